@@ -1,0 +1,14 @@
+# Commands of the synthesis, simulation, place-and-route and equivalence tools
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+
+# Simulation: FILES and TOP given by the caller, seed by SEED
+POPPY_SIM = $(POPPY) sim
+POPPY_RANDOM_STATE = --two-state=random:$(SEED)
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CHECK = $(GATESYN) lint --rules chip --no-latches
+ELAB_TRUSTED = $(foreach m,$(MACRO_MODELS),--ours $(m))
