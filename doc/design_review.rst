@@ -1,0 +1,188 @@
+=============
+Design review
+=============
+
+The plan of the core was reviewed twice before design work, both times by working
+concrete cases through it: operations that meet on the same state, full queues, errors
+and resets in mid-operation, and the budgets. Each row below is a fault that a review
+showed with a failing case, followed by what the design does about it. The first twelve
+rows come from the first review and the last six from the second. The specification
+(the jc_core interface and the architecture documents) already contains every fix.
+
+No test of the full core exists yet. Each test named below is planned in the
+verification plan, and the last column says what it waits for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The blocking load pseudo-retires at runahead entry but stays on its MSHR's waiter
+       list. A younger INV load frees its destination register, the other hart
+       allocates it, and when the fill arrives hundreds of cycles later it writes the
+       first hart's data into the other hart's register. A freed LQ entry can be
+       overwritten the same way.
+     - High
+     - At entry every load of the hart that waits on an MSHR, the blocking one included,
+       leaves the waiter list and completes INV. The hart keeps only a pointer to the
+       blocking MSHR to see its fill.
+     - ra_detach, with the register conservation check. Waits for jc_ra, jc_lsu,
+       jc_rob and the top-level testbench.
+   * - 2
+     - Branch C lies on the wrong path of branch B, and both snapshots record register
+       P40. C recovers first and frees P40, the other hart allocates it, and then B
+       recovers and frees P40 a second time, so two owners hold it.
+     - High
+     - A recovery frees only the recorded registers that the hart still owns, as its
+       ownership vector shows.
+     - jc_ren unit test of nested recoveries with the other hart allocating between them,
+       and the free-list proof of make formal. Waits for the jc_ren testbench and the
+       formal setup.
+   * - 3
+     - A hart in runahead reaches an AMO or SC, performs it as a locked read-modify-write
+       and so writes memory, then performs it again after the exit. It also clears the
+       other hart's reservation.
+     - High
+     - LR, SC and AMOs complete INV in runahead, and jc_dc's locked path refuses every
+       request of a hart in runahead, which an assertion checks.
+     - ra_atomics. Waits for jc_ra, jc_lsu, jc_rob and the top-level testbench.
+   * - 4
+     - A store writes new code and FENCE.I follows. FENCE.I only flushes the hart, the
+       store is still dirty in the L1D, and the L1I either hits its old line or refills
+       the old bytes from the L2.
+     - High
+     - FENCE.I drains the hart's stores, writes back every dirty L1D line, invalidates
+       the L1I and drops L1I fills in flight, then refetches.
+     - fence_i_selfmod. Waits for jc_lsu, jc_rob and the top-level testbench.
+   * - 5
+     - A store changes a PTE, then SFENCE.VMA and a load follow. The store has not
+       drained, so the new walk reads the old PTE. A walk that began before the fence
+       finishes after it and installs the old translation.
+     - High
+     - SFENCE.VMA and satp writes wait for the hart's stores to drain. Walks carry a
+       per-hart translation generation, and a walk from an older generation fills
+       nothing.
+     - sfence_pte. Waits for jc_lsu, jc_rob and the top-level testbench.
+   * - 6
+     - An I/O load after an I/O store to the same device register takes the store's data
+       by forwarding. An I/O load from a status register overtakes an older I/O store on
+       the bus.
+     - High
+     - I/O loads never take forwarded data and are sent only after every older I/O
+       store of the hart has its B response.
+     - io_order, with a device model that checks the order of accesses. Waits for
+       jc_lsu, jc_rob and the top-level testbench.
+   * - 7
+     - The core accepts a back-invalidate while in reset, keeps no record of it and never
+       answers, so the L2 hangs. Responses to requests from before a reset arrive after
+       it and match reused IDs.
+     - High
+     - bi_req_ready_o and apb_pready_o are low in reset, and the L2 side of both ports is
+       reset with the core.
+     - rst_alone, rst_mid_traffic and rst_first_cycle. Wait for the top-level
+       testbench.
+   * - 8
+     - The overlap filter measured a period by everything it pseudo-retired, about 880
+       instructions, although the MSHRs let it prefetch only about 16 probes ahead. Entry
+       then stayed blocked for about 73 probes, and hash-probe gained only about 5%.
+     - High
+     - The overlap distance is the pseudo-retired count at the period's last prefetch.
+     - make ra-sweep on hash-probe against the 25% target, and ra_overlap. Wait for
+       jc_ra and the top-level testbench.
+   * - 9
+     - The prefetches of one hart in runahead take all 16 MSHRs and all 16 read IDs, so
+       the other hart's demand misses and L1I misses wait about 250 cycles. With one
+       read per ID, an L1I miss also leaves only 15 IDs for data misses.
+     - High
+     - Prefetches are capped by an APB count (12 of 16 by default), and a hart in
+       runahead stops fetching at the cap. An ARID can carry several reads returned in
+       order, so 16 data misses, both L1I misses and an I/O read fit together.
+     - make sim with hash-probe on hart 0 and a compute kernel on hart 1 against the 75%
+       target, and ra_both_full. Wait for jc_ra, jc_lsu and the top-level testbench.
+   * - 10
+     - TG held the DTLB CAM, the PPN mux, the 8-way tag compare, the way encode and the
+       bank select, about 24 gate levels or 2.86 ns with flop overheads, more than the
+       2.78 ns cycle.
+     - Medium
+     - The DTLB is looked up in EX with the base register's page, beside the address
+       add. An access that leaves that page replays once. TG keeps only the tag and SQ
+       compares.
+     - make synth timing of jc_lsu, jc_dc and jc_mmu at the slow corner, and
+       page_cross. Wait for those units and their synthesis.
+   * - 11
+     - Thirty mutants that each rebuild the whole two-hart model cannot finish within the
+       30-minute CI on a two-core machine.
+     - Medium
+     - A mutant rebuilds a unit harness, or only the mutated unit's part of a prebuilt
+       model.
+     - Run time of make mutants in CI. Waits for the mutant table and the unit
+       harnesses.
+   * - 12
+     - The useless filter lowered a PC's counter when a period found every MSHR busy, for
+       example with both harts in runahead. A low counter blocked every later period, so
+       it could never rise again.
+     - Medium
+     - The counter is not lowered when no MSHR was ever free, and every eighth blocked
+       decision runs a period anyway.
+     - ra_useless_recover. Waits for jc_ra and the top-level testbench.
+   * - 13
+     - An interrupt flushes an I/O load that the bus has already performed, or an AMO
+       that the L1D has already performed. The instruction runs again after the handler,
+       so the device or memory sees it twice.
+     - High
+     - Once an I/O load is sent, or jc_dc accepts an LR, SC or AMO, the hart's
+       interrupts are held off until the instruction commits or takes its own
+       exception.
+     - irq_once. Waits for jc_rob, jc_lsu and the top-level testbench.
+   * - 14
+     - FENCE.I writes a dirty line back and leaves it valid. A store dirties it again and
+       it is evicted while the first write-back still waits for its B response. The two
+       write-backs carry different AWIDs, the L2 performs them in the opposite order, and
+       the committed store is lost.
+     - High
+     - No write-back of a line is issued while an earlier write-back of that line waits
+       for its B response.
+     - wb_after_wb, with an L2 model that completes writes of different IDs out of
+       order. Waits for jc_rob, jc_lsu and the top-level testbench.
+   * - 15
+     - Several back-invalidates are in progress and complete out of order, but a
+       response carries no address, so the L2 cannot tell which request it ends.
+     - High
+     - Each response carries its line address in bi_rsp_addr_o, and responses may
+       return in any order.
+     - bi_order. Waits for the top-level testbench.
+   * - 16
+     - A back-invalidate meets an MSHR, so the fill is not installed but still serves
+       the loads waiting on it. A younger load keeps that old value, while an older load
+       of the same address misses later and reads the new value, so the hart sees new
+       data and then old.
+     - High
+     - Every load served by a fill that is not installed is marked for replay unless it
+       is already at its hart's ROB head. An LR served by such a fill sets no
+       reservation.
+     - bi_fill_replay, with the RVWMO checker. Waits for jc_lsu, jc_rob and the
+       top-level testbench.
+   * - 17
+     - A tag upset strikes a line after a store has made it dirty. The next lookup finds
+       a parity error and invalidates the line as if it were clean, so a committed store
+       disappears without any report.
+     - High
+     - The L1D tags carry SECDED. A single-bit error is corrected and the dirty line
+       kept. An uncorrectable error on a dirty line raises err_irq and logs the loss, and
+       on a clean line invalidates it and fetches it again.
+     - inj_l1d_tag_single and inj_l1d_tag_double_dirty. Wait for jc_lsu and the
+       top-level testbench.
+   * - 18
+     - The L2 could answer an L1D read while another agent still held the line, yet the
+       L1D writes a line it holds without asking for permission, so two copies of the
+       line could diverge.
+     - High
+     - The L2 must hold a line exclusively before it answers an L1D read of it, and must
+       complete a back-invalidate of the line before it gives that ownership up.
+     - l2_exclusive, with a second agent in the L2 model and the model's own ownership
+       check. Waits for the top-level testbench.

@@ -1,0 +1,1 @@
+The port table of jc_dc is not written yet.

@@ -1,0 +1,1 @@
+The port table of jc_fp is not written yet.

@@ -1,0 +1,1 @@
+The port table of jc_iq is not written yet.

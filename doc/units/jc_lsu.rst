@@ -1,0 +1,1 @@
+The port table of jc_lsu is not written yet.

@@ -1,0 +1,1 @@
+The port table of jc_mmu is not written yet.

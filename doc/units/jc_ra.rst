@@ -1,0 +1,1 @@
+The port table of jc_ra is not written yet.

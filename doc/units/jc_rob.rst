@@ -1,0 +1,1 @@
+The port table of jc_rob is not written yet.

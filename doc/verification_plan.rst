@@ -1,0 +1,420 @@
+=================
+Verification plan
+=================
+
+The core is verified at its ports against the jc_core interface document, with a
+transaction-level reference model and checkers written from that document alone.
+Expected values come from the reference model or from an independent implementation,
+never from the design. Every test, check and cover point in this plan is planned. None
+has run yet, and this plan claims no result.
+
+Testbench
+=========
+
+The top-level testbench is SystemVerilog and runs on Verilator, which also measures line
+and branch coverage, and on the simulator. It contains:
+
+* an AXI4 L2 and memory model with per-region latency, out-of-order responses between
+  IDs, random backpressure on every channel, back-invalidates, SLVERR and DECERR
+  responses, and a second agent that can hold and write lines, to exercise the ownership
+  rules,
+* an interrupt and timer source driving the four interrupt inputs of each hart and
+  mtime_i,
+* an APB driver with random idle and wait timing,
+* an ELF loader that places one program per hart,
+* monitors on every port that feed the reference model and the checkers.
+
+Each test runs from a fixed seed, reports its progress as it runs, and ends with a cycle
+watchdog. A run also starts from random flop state (Verilator's random reset values) to
+show that nothing relies on initial values.
+
+Reference model and checks
+==========================
+
+Commit model
+------------
+
+A per-hart architectural commit model, written from the RISC-V specifications, steps one
+instruction for every commit slot of its hart on the trace and compares the PC, the
+instruction bits, the destination register and value, and the store address, mask and
+data. For a trap slot it compares the cause, the interrupt flag, the PC written to the
+exception PC register and the trap value, and then enters the handler.
+
+An interrupt slot is accepted when the model finds that interrupt pending and enabled at
+that point, given the inputs the monitor saw. The model takes the values of cycle,
+mcycle, time and the input-driven bits of mip from the trace, after checking that cycle
+and time never decrease. For memory that only one hart writes, the model predicts every
+load value. For memory that both harts write, it takes load values from the trace and
+hands them to the RVWMO checker. An SC may fail in the model whenever the interface
+document lets the reservation be lost (a back-invalidate or eviction of the line, a store
+of the other hart, a trap), and must fail when the monitor saw a back-invalidate of the
+reserved line.
+
+make cosim compares the same run against Spike's commit log for each hart, and the FP
+unit's results are checked against softfloatpy.
+
+Port checkers
+-------------
+
+Bound SystemVerilog checkers on the top-level ports check:
+
+* AXI4 handshakes (valid held until ready, payload stable), burst shapes, AxCACHE,
+  AxPROT and AWID values, W order and the outstanding limits,
+* the core's ordering rules: one L1D read per line, no read or write-back of a line
+  while a write-back of it waits for its B response, no read of a line between the
+  acceptance of its back-invalidate and the response, one I/O read at a time and no
+  I/O read ahead of an older I/O store's B response,
+* one back-invalidate response per accepted request, naming a line that is outstanding,
+  sent only after the write-backs and fills of that line have completed,
+* APB3 rules, the completion bound of 8 cycles and PSLVERR for every unmapped address,
+* reset values on every output while rst_ni is low, from the cycle it falls,
+* err_irq_o equal to the OR of the interrupting ERR_STATUS bits as the APB model
+  tracks them.
+
+APB model
+---------
+
+An APB register model holds the map, reset values, access types and counter rules. It
+checks every read of a control register exactly and checks counters against what the
+monitors saw: INSTRET against the hart's commit slots, BUS_ERR against the error
+responses the L2 model sent, CYCLE against elapsed cycles within the counting lag of 8
+cycles, RA_ENTERED as zero while runahead is disabled, PF_ISSUED against the L1D reads on
+AXI, and MSHR_FULL, MSHR_OCC and RA_CYCLES against their bounds.
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Invariant
+     - Check
+   * - The commit stream is identical with runahead on and off.
+     - ra_onoff runs every kernel and a set of random programs twice, once with
+       RA_CTRL.EN set and once with it cleared on both harts, and compares the two traces
+       of each hart slot by slot, together with the final memory image. These programs
+       share no written data between harts and take no asynchronous interrupt, and the
+       values of cycle, mcycle, time and mip reads are excluded from the compare.
+   * - Physical registers are conserved.
+     - A checker bound to jc_ren checks every cycle that each integer and FP register is
+       either free or owned by exactly one hart, and that the counts add up to 192 and
+       128. At the end of each test both harts are idle and the free counts are checked
+       against the committed maps. The SymbiYosys proof of the free lists covers the
+       same property at small sizes.
+   * - A hart in runahead never writes memory or CSRs and never traps.
+     - Checkers bound to jc_ra, jc_rob, jc_lsu and jc_dc check that, while a hart is in
+       runahead, no commit, trap or CSR write of that hart happens, no store of that
+       hart drains to the L1D, no I/O access of that hart is sent, and the locked
+       read-modify-write path accepts nothing from it. ra_onoff checks the same from the
+       ports.
+   * - Every load returns a value that RVWMO allows.
+     - The RVWMO checker below.
+
+RVWMO checker
+-------------
+
+Tests of shared memory write a distinct value with every store, so each load value names
+the store it read. From the trace the checker builds program order and the reads-from
+relation for both harts. It derives coherence edges from them: the program order of each
+hart's own stores to an address, the order implied by a hart reading one store and later
+another, and the final value of each address read back after the test, which fixes the
+last store. It then checks the axioms of the RISC-V unprivileged specification, chapter
+RVWMO Memory Consistency Model: every load reads a store to its address that was
+committed before the load, never a store of its own hart that follows it in program
+order, and never a store older in coherence order than one its hart has already seen
+for that address. LR and SC pairs keep atomicity, and the global order built from
+preserved program order, reads-from, coherence and from-reads has no cycle. The checker
+fails a test only when the known edges already form a cycle, so it never rejects a legal
+execution, and it can miss a violation that would need a coherence edge it cannot
+observe.
+
+Directed tests
+==============
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ra_fill_at_entry
+     - A load blocks at the ROB head on a miss. The L2 model sweeps the fill's latency
+       over a window of cycles around the entry decision until the last beat arrives in
+       the decision cycle.
+     - The hart does not enter for that load. cp_ra_fill_at_decision is hit. The trace
+       matches the model.
+   * - ra_irq
+     - An external interrupt rises while the hart is in runahead.
+     - The hart exits, the trap is taken with the blocking load's PC, the load runs
+       again after the handler, and the trace matches the model.
+   * - ra_bi_reserved
+     - A hart takes an LR reservation, then blocks on another line and enters runahead.
+       The L2 model back-invalidates the reserved line during the period.
+     - The SC after the exit fails. The other hart's view of memory is unchanged.
+   * - ra_both_full
+     - Both harts run list-walk with PF_CAP at 16, so both are in runahead and all 16
+       MSHRs are taken.
+     - No hang. Each blocking fill ends its period. The demand misses after exit are
+       served. The useless counters are not lowered (cp_ra_no_free_mshr).
+   * - ra_inv_branch_exit
+     - A branch depends on the blocking load through a long divide chain, so it resolves
+       after the exit.
+     - The late resolution is dropped by the kill, and the trace matches the model.
+   * - ra_walk_exit
+     - A runahead load needs a walk whose PTE lines have a long latency, and the
+       blocking fill arrives before the walk ends.
+     - The walk completes and fills the TLBs, answers nobody and traps nowhere. The
+       trace matches the model.
+
+Design review rows 13 to 18
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Check
+   * - irq_once
+     - An I/O load with a 200-cycle device latency, and an AMO to a cacheable line. An
+       interrupt is raised at every cycle offset of a window around the AR of the I/O
+       load and around the AMO's fill.
+     - The device model sees each I/O read once, the AMO's location changes once, and
+       when the bus saw the operation the trace shows its commit before the trap.
+   * - wb_after_wb
+     - FENCE.I cleans a dirty line, a store dirties it again, and nine conflicting lines
+       evict it while the L2 model holds the first write-back's B response for 500
+       cycles.
+     - The second write-back's AW follows the first B response. Memory ends with the
+       newest store.
+   * - bi_order
+     - The L2 model back-invalidates four lines at once: one dirty with a slow B
+       response, one clean, one with an MSHR in flight, one not cached.
+     - Four responses, each naming one of the lines once, in any order, each after the
+       completion conditions of its line.
+   * - bi_fill_replay
+     - Two loads of a line wait on one MSHR, an older load of the line issues later, and
+       the L2 model back-invalidates the line and lets its second agent write a new
+       value before the older load's miss is served. A variant waits with an LR.
+     - The RVWMO checker finds no new-then-old pair. In the LR variant the SC fails.
+   * - inj_l1d_tag_single, inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean
+     - ERR_INJ is armed for the L1D tag, then a committed store misses and installs its
+       line dirty (for the clean case a load installs it), and a load of the line
+       follows.
+     - With one bit flipped, the store's data survives to the write-back and CORRECTED
+       is logged. With two bits flipped in a dirty line, err_irq_o rises, TAG_LOSS is
+       logged with the line, and clearing ERR_STATUS lowers err_irq_o. With two bits
+       flipped in a clean line, REFETCHED is logged and the load returns memory's
+       value.
+   * - l2_exclusive
+     - The L2 model's second agent holds a line, the core reads it through the L1D and
+       stores to it, and the agent then reads it.
+     - The model never answers an L1D read without ownership, back-invalidates the core
+       before the agent's read, and the agent sees the stored value.
+
+Design review rows 1 to 12
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ra_detach
+     - Hart 0 enters runahead with several loads waiting on misses while hart 1
+       allocates registers and LQ entries heavily. No fill reaches a freed entry.
+   * - ra_atomics
+     - LR, SC, AMOs and fences reached in runahead complete INV and write nothing, and
+       the other hart's reservation survives.
+   * - fence_i_selfmod
+     - A program writes new code, executes FENCE.I and runs the new code.
+   * - sfence_pte
+     - A program changes a PTE, executes SFENCE.VMA and uses the new mapping, while a
+       walk of the old mapping is in flight.
+   * - io_order
+     - I/O stores and loads to one device register and to a status register, with a
+       device model that checks the order of accesses and never sees forwarded data.
+   * - ra_overlap
+     - Back-to-back periods on hash-probe show entry blocked only for the distance of
+       the last prefetch.
+   * - ra_useless_recover
+     - A load PC whose periods found no free MSHR keeps entering, and a low counter lets
+       every eighth decision through.
+   * - page_cross
+     - Loads and stores whose address leaves the base register's page replay once and
+       return the right data.
+
+Reset tests
+===========
+
+The core has one reset domain, so each of these tests covers every reset of the core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Check
+   * - rst_alone
+     - Reset with no traffic, held for one cycle and for 20 cycles, repeated.
+     - Every output takes its reset value in the cycle rst_ni falls. Every APB register
+       reads its reset value afterwards. Programs run correctly after each reset.
+   * - rst_mid_traffic
+     - Reset at random points of a busy two-hart run, with bursts, write-backs waiting
+       for B, back-invalidates and APB transfers in flight. The L2 model is reset too.
+     - Outputs reset at once. No transfer completes during reset. After reset both
+       programs run again from their boot addresses and pass.
+   * - rst_first_cycle
+     - In the first cycle after reset the L2 model presents a back-invalidate, holds
+       AWREADY and ARREADY high, and the APB driver has an access phase pending (a read
+       of ID, and in a variant a write of RA_CTRL).
+     - The back-invalidate is answered, the APB transfer completes with the right data or
+       effect, and the first fetch is served.
+
+Error cases
+===========
+
+make inject runs programs while ERR_INJ arms one injection at a time for a seed-chosen
+target, bit positions and moment, and reports how each error was handled from ERR_LOG.
+The expected outcome of each case comes from the array error table of the interface
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Check
+   * - Single-bit flips in every target
+     - The commit stream is identical to Spike's, and the log shows CORRECTED or
+       REFETCHED with the right array.
+   * - Double-bit flip in L1D data, clean line
+     - REFETCHED, and the commit stream is identical to Spike's.
+   * - Double-bit flip in L1D data, dirty line, then a load, LR or AMO of the word
+     - Cause 24 at that instruction with its address in tval, POISON_TRAP logged.
+   * - Double-bit flip in L1D data, dirty line, then eviction
+     - err_irq_o rises with WB_POISON and the line's address.
+   * - Partial store, then full store, into a poisoned word
+     - The partial store keeps the poison (a later load takes cause 24). The full store
+       clears it.
+   * - A hart in runahead loads a poisoned word
+     - No trap and no event during the period. The real load after the exit takes cause
+       24.
+   * - Double-bit flips in L1I data under two parity bits
+     - REFETCHED and an identical commit stream.
+   * - Bus error on each transaction kind of the bus error table
+     - The outcome and event of that table, BUS_ERR counts each failed transaction once,
+       and a prefetch error adds to PF_DROPPED.
+
+Cover points
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - What it observes
+   * - cp_ra_enter
+     - A hart enters runahead.
+   * - cp_ra_flt_short, cp_ra_flt_overlap, cp_ra_flt_useless
+     - An entry decision blocked by each filter.
+   * - cp_ra_useless_eighth
+     - A decision that the useless filter would block runs as the eighth.
+   * - cp_ra_fill_at_decision
+     - The blocking fill is installed in the entry decision cycle.
+   * - cp_ra_exit_fill, cp_ra_exit_irq, cp_ra_exit_disable
+     - Each of the three exit causes.
+   * - cp_ra_exit_uninstalled
+     - A period ends on a blocking fill that a back-invalidate kept from being installed.
+   * - cp_ra_both
+     - Both harts in runahead in one cycle.
+   * - cp_ra_no_free_mshr
+     - A period ends having never found a free MSHR.
+   * - cp_pf_cap_reached
+     - The prefetch cap is reached and a hart in runahead stops fetching.
+   * - cp_mshr_full_both_ra
+     - All 16 MSHRs in use while both harts are in runahead.
+   * - cp_br_resolve_after_exit
+     - A branch resolution arrives after its hart's runahead exit.
+   * - cp_walk_across_exit
+     - A walk begun in runahead completes after the exit.
+   * - cp_bi_mshr, cp_bi_l1i_miss
+     - A back-invalidate meets an MSHR or an L1I miss of its line.
+   * - cp_bi_dirty, cp_bi_wb_pending
+     - A back-invalidate meets a dirty line, or a write-back of its line waiting for B.
+   * - cp_bi_reserved, cp_bi_amo_locked
+     - A back-invalidate meets a reserved line, or a line held by a locked AMO.
+   * - cp_bi_prefetched
+     - A back-invalidate meets a prefetch in flight of a hart in runahead.
+   * - cp_bi_rsp_reordered
+     - Back-invalidate responses leave in another order than their requests.
+   * - cp_bi_four
+     - Four back-invalidates in progress, with bi_req_ready_o low.
+   * - cp_uninstalled_fill_replay, cp_uninstalled_fill_lr
+     - A load marked for replay, or an LR left without a reservation, by a fill that is
+       not installed.
+   * - cp_wb_after_wb
+     - A write-back held because its line has an earlier write-back waiting for B.
+   * - cp_irq_held_io, cp_irq_held_atomic
+     - An interrupt held off by an I/O load on the bus, or by an accepted LR, SC or AMO.
+   * - cp_bank_conflict
+     - Two loads on different rows of one bank in one cycle.
+   * - cp_drain_fill_set
+     - A store drain and a fill on one set in one cycle.
+   * - cp_cross_hart_store_load
+     - A store of one hart marks an executed load of the other hart.
+   * - cp_sc_fail_other_hart
+     - An SC fails because the other hart stored to the reserved line.
+   * - cp_arid_shared
+     - Two outstanding reads share one ARID.
+   * - cp_r_interleave
+     - R beats of two reads interleave.
+   * - cp_ecc_single, cp_ecc_double_clean, cp_ecc_poison_trap, cp_ecc_poison_wb
+     - Each L1D data error outcome.
+   * - cp_tag_single, cp_tag_double_clean, cp_tag_double_dirty
+     - Each L1D tag error outcome.
+   * - cp_parity_l1i, cp_parity_tlb
+     - A parity error in the L1I and in each TLB.
+   * - cp_bus_err_kind
+     - A bus error on each transaction kind of the bus error table.
+   * - cp_apb_write_vs_inc
+     - An APB counter write and an increment at one edge.
+   * - cp_apb_wait
+     - An APB transfer with wait states.
+   * - cp_apb_slverr
+     - An APB transfer ending with PSLVERR.
+   * - cp_rst_mid_axi, cp_rst_mid_bi, cp_rst_mid_apb
+     - Reset while an AXI transaction, a back-invalidate or an APB transfer is in
+       progress.
+   * - cp_rst_first_bi, cp_rst_first_apb, cp_rst_first_axi
+     - A handshake on each port in the first cycle after reset.
+
+Formal and protocol models
+==========================
+
+SymbiYosys proves, at small sizes, that the free lists and ownership vectors never lose
+or duplicate a register and that checkpoint restore returns the committed map. A bounded
+proof states its depth. Each property is also written as concurrent SVA and runs in
+simulation.
+
+The fill, write-back and back-invalidate protocol between the L1s and the L2 is model
+checked with Murphi models run by make model, outside CI. Each counterexample they find
+becomes a directed test in this plan.
+
+Targets
+=======
+
+make sim, make ra-sweep and make inject measure the targets of the architecture's
+budget table on the team's kernels: st1 IPC on the L1-resident integer kernel, the
+runahead gain on hash-probe and list-walk and its cost on L1-resident kernels, the smt2
+compute kernel's share of its single-hart IPC, and the recovery of injected errors. The
+README reports each figure with the make target that measured it.
