@@ -522,7 +522,7 @@ handshake from that cycle on. Each hart starts fetching at its boot address in t
 cycle after reset, and its first AXI read follows a few cycles later.
 
 After reset every hart is in M mode at its boot address with bare translation, as the
-RISC-V privileged specification, section 3.4 (Reset), describes. mstatus.MIE and
+RISC-V privileged specification, section "Reset", describes. mstatus.MIE and
 mstatus.MPRV are zero, every PMP entry is off, mcause is zero and misa reports RV64 with
 the extensions I, M, A, F, D, C, S and U.
 
@@ -563,7 +563,7 @@ A physical address above bit 39 can come from a PTE, whose PPN is wider than 28 
 from an address used in bare mode. Either raises an access fault of the access type
 (cause 1 for a fetch, 5 for a load, 7 for a store or AMO). So does a page-table walk that
 would read a PTE in the I/O region or above bit 39, as the RISC-V privileged
-specification, section 4.3.2 (Virtual Address Translation Process), requires for a PTE
+specification, section "Virtual Address Translation Process" of Sv32, which Sv39 follows, requires for a PTE
 access that fails a physical-memory check.
 
 An I/O access is one AXI transfer of the access's size. A fetch from the I/O region never
@@ -620,8 +620,8 @@ Exception and interrupt codes
 
 Interrupt codes are 1 (supervisor software), 3 (machine software), 5 (supervisor timer),
 7 (machine timer), 9 (supervisor external) and 11 (machine external). The code values and
-the exceptions' tval values follow the RISC-V privileged specification, sections 3.1.15
-(Machine Cause Register) and 3.1.16 (Machine Trap Value Register). Code 24 lies in the
+the exceptions' tval values follow the RISC-V privileged specification, sections
+"Machine Cause Register" and "Machine Trap Value Register". Code 24 lies in the
 range that section reserves for custom use.
 
 Interrupts
@@ -629,8 +629,8 @@ Interrupts
 
 The interrupt inputs are level sensitive and registered once. mip.MTIP, mip.MSIP and
 mip.MEIP follow their inputs. mip.SEIP reads as the OR of irq_seip_i and the bit that
-software writes, as the RISC-V privileged specification, section 3.1.9 (Machine Interrupt
-Registers), allows. SSIP and STIP are written by software. A pending and enabled
+software writes, as the RISC-V privileged specification, section "Machine Interrupt
+Registers", allows. SSIP and STIP are written by software. A pending and enabled
 interrupt is taken at an instruction boundary within 100 cycles, except while it is held
 off as described below, and a hart in WFI resumes when an interrupt becomes pending and
 enabled in mie, whatever the global enable bits are.
@@ -939,7 +939,7 @@ The port follows the AMBA APB protocol specification (APB3). Registers are 32 bi
 at word-aligned byte addresses. The core may insert wait states and completes every
 transfer within 8 cycles of the start of its access phase. A transfer to an unmapped
 address, to an address with bits 1:0 not zero, or to the block of hart 1 in st1 completes
-with PSLVERR high, as in section 3.3 (Error response) of that specification. Such a read
+with PSLVERR high, as in the section "Error response" of that specification. Such a read
 returns zero and such a write changes nothing. A write to a read-only register or
 read-only bit is ignored without an error. Reserved bits read as zero.
 
