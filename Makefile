@@ -22,6 +22,7 @@ endif
 TESTS :=
 UNITS :=
 HARTED_UNITS :=
+FORMAL :=
 
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 LINT_WAIVERS := rtl/lint/verilator.vlt

@@ -1,5 +1,6 @@
 `verilator_config
 // Macro models are trusted simulation views
 lint_off -rule UNUSEDSIGNAL -file "*/dv/macros/*"
-// Shared constants: each module uses only a few of them
-lint_off -rule UNUSEDPARAM -file "*/rtl/include/*"
+// Every module includes the shared constant files and uses only a few of them; Verilator
+// reports the unused ones against the including file, so the rule is off for the RTL
+lint_off -rule UNUSEDPARAM -file "*rtl/*"

@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Apply each fault of the mutant table to a copy of the tree and run the test that must catch it."""
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+TABLE = Path(__file__).with_name("mutants.tsv")
+COPY = ["Makefile", "mk", "rtl", "dv", "tools", "sw"]
+
+
+def run_one(row, build, timeout):
+    ident, unit, path, line, _kind, old, new, test, waiver = (row.split("\t") + [""])[:9]
+    tree = build / ident
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for name in COPY:
+        src = Path(name)
+        if src.is_dir():
+            shutil.copytree(src, tree / name)
+        elif src.exists():
+            shutil.copy(src, tree / name)
+
+    # Apply the fault to the copy only
+    target = tree / path
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(line) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "gone", f"line {line} of {path} no longer reads as drawn"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    target.write_text("".join(lines))
+
+    try:
+        result = subprocess.run(["make", "-s", test, "BUILD=build"], cwd=tree, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "timeout", "wall-clock time-out, counted as no kill"
+    log = (result.stdout + result.stderr)
+    (build / f"{ident}.log").write_text(log)
+    if result.returncode == 0:
+        return ident, "survived", waiver
+    # A build error is no kill
+    if "Exiting due to" in log or re.search(r"\.(cpp|h|v|sv):\d+:\d+: error:", log):
+        return ident, "build-error", "does not build"
+    return ident, "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    rows = TABLE.read_text().splitlines()[1:]
+    rows = [r for r in rows if not args.ids or r.split("\t")[0] in args.ids]
+    if not rows:
+        sys.exit("mutants: the table has no rows to run")
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: running {len(rows)} faults, {args.jobs} at a time")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, build, args.timeout), rows))
+
+    killed = survived = failed = waived = 0
+    for ident, status, note in results:
+        print(f"mutants: {ident} {status} {note}".rstrip())
+        if status == "killed":
+            killed += 1
+        elif status == "survived" and note:
+            waived += 1
+        else:
+            survived += status == "survived"
+            failed += status != "survived"
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {failed} did not run to a verdict")
+    if waived > 2:
+        print("mutants: more than two waivers")
+    print(f"mutants: {killed + waived} passed, {survived + failed} failed")
+    sys.exit(0 if survived == 0 and failed == 0 and waived <= 2 else 1)
+
+
+if __name__ == "__main__":
+    main()
