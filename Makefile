@@ -35,30 +35,25 @@ include $(sort $(wildcard mk/*.mk))
 .PHONY: all lint elab test
 all: lint test elab
 
+# A unit's file list and the hart counts it is built with
+unit_flist = $(or $($(1)_FLIST),rtl/$(1)/$(1).f)
+unit_harts = $(if $(filter $(1),$(HARTED_UNITS)),1 2,0)
+unit_param = $(if $(filter 0,$(2)),,-GNUM_HARTS=$(2))
+
 # Each unit top, with one and two harts where it is parameterized by harts
 lint:
-	@set -e; for u in $(UNITS); do \
-	  for h in $(if $(filter $$u,$(HARTED_UNITS)),1 2,0); do :; done; \
-	  harts="0"; case " $(HARTED_UNITS) " in *" $$u "*) harts="1 2";; esac; \
-	  for h in $$harts; do \
-	    g=""; [ $$h = 0 ] || g="-GNUM_HARTS=$$h"; \
-	    echo "lint: $$u $$g (verilator)"; \
-	    $(VERILATOR_LINT) --top-module $$u $$g -F rtl/$$u/$$u.f $(MACRO_MODELS); \
-	    echo "lint: $$u $$g (slang)"; \
-	    $(SLANG_LINT) --top $$u $$g -F rtl/$$u/$$u.f $(MACRO_MODELS) -q; \
-	  done; \
-	done
+	@set -e; $(foreach u,$(UNITS),$(foreach h,$(call unit_harts,$(u)), \
+	  echo "lint: $(u) $(call unit_param,$(u),$(h)) (verilator)"; \
+	  $(VERILATOR_LINT) --top-module $(u) $(call unit_param,$(u),$(h)) -F $(call unit_flist,$(u)) $(MACRO_MODELS); \
+	  echo "lint: $(u) $(call unit_param,$(u),$(h)) (slang)"; \
+	  $(SLANG_LINT) --top $(u) $(call unit_param,$(u),$(h)) -F $(call unit_flist,$(u)) $(MACRO_MODELS) -q;))
 	@echo "lint: passed for $(words $(UNITS)) units"
 
 elab:
-	@set -e; for u in $(UNITS); do \
-	  harts="0"; case " $(HARTED_UNITS) " in *" $$u "*) harts="1 2";; esac; \
-	  for h in $$harts; do \
-	    g=""; [ $$h = 0 ] || g="-G NUM_HARTS=$$h"; \
-	    echo "elab: $$u $$g"; \
-	    $(ELAB_CHECK) $(ELAB_TRUSTED) --top $$u $$g -I rtl/include -F rtl/$$u/$$u.f; \
-	  done; \
-	done
+	@set -e; $(foreach u,$(UNITS),$(foreach h,$(call unit_harts,$(u)), \
+	  echo "elab: $(u) $(call unit_param,$(u),$(h))"; \
+	  $(ELAB_CHECK) $(ELAB_TRUSTED) --top $(u) $(subst -G,-G ,$(call unit_param,$(u),$(h))) -I rtl/include \
+	    -F $(call unit_flist,$(u));))
 	@echo "elab: passed for $(words $(UNITS)) units"
 
 test: $(TESTS)

@@ -125,6 +125,11 @@ localparam CVT_L = 2'd2;
 localparam CVT_LU = 2'd3;
 
 // Decoded micro-op layout, from jc_fe to jc_ren
+// DU_FMT picks the format of FP loads, stores and moves (FMV.X.W or FMV.X.D); for FCVT_F_F it names the
+// result and the source is the other format.
+// DU_USE_IMM is set for OP-IMM, OP-IMM-32, LUI, AUIPC, JAL, JALR, loads, stores and the CSR immediate
+// forms. A shift by an immediate keeps only the shift amount in DU_IMM. Source enables stay set for x0.
+// DU_CALL and DU_RET follow the return-address hints of the ISA; both set means pop, then push.
 localparam DU_FU_LSB = 0;
 localparam DU_FU_W = FU_W;
 localparam DU_OP_LSB = DU_FU_LSB + DU_FU_W;
