@@ -1,0 +1,27 @@
+# Synthesis of each unit at the slow corner
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(g)_RVT_SS_nldm_2*.lib.gz))
+SYN_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+SYN_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYN_THREADS ?= $(shell nproc)
+SYN_SDC ?= syn/jc_unit.sdc
+
+.PHONY: synth
+synth:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@mkdir -p $(BUILD)/syn
+	@set -e; $(foreach u,$(UNITS), \
+	  echo "synth: $(u)"; \
+	  mkdir -p $(BUILD)/syn/$(u); \
+	  $(GATESYN) --top $(u) $(if $(filter $(u),$(HARTED_UNITS)),-G NUM_HARTS=2) \
+	    $(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(l)) \
+	    $(foreach d,$(SYN_DONT_USE),--dont-use $(d)) --sdc $(SYN_SDC) --same-polarity \
+	    --threads $(SYN_THREADS) --stat $(BUILD)/syn/$(u)/stat.txt -o $(BUILD)/syn/$(u)/$(u).v \
+	    $(foreach m,$(MACRO_MODELS),--blackbox $(basename $(notdir $(m)))) \
+	    -I rtl/include -F $(call unit_flist,$(u)) $(MACRO_MODELS) > $(BUILD)/syn/$(u)/synth.log 2>&1 \
+	    || { tail -20 $(BUILD)/syn/$(u)/synth.log; exit 1; }; \
+	  grep -h 'FLOW-040' $(BUILD)/syn/$(u)/synth.log | sed 's/^/synth: $(u): /' | head -1; \
+	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || { echo "synth: $(u) misses the clock"; exit 1; };)
+	@echo "synth: $(words $(UNITS)) units meet the clock by the layout estimate"
