@@ -30,6 +30,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall -Irtl/include $(LINT_WAIVERS)
 SLANG_LINT = $(SLANG) -Irtl/include --error-limit=20 -Werror
 
 include tools/flow.mk
+include tools/synth.mk
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: all lint elab test
