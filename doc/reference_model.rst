@@ -1,0 +1,350 @@
+Reference model
+===============
+
+The reference model is a per-hart architectural commit model of the core. It was written from The RISC-V
+Instruction Set Manual, Volume I (Unprivileged ISA) and Volume II (Privileged Architecture), and it shares no code
+with Spike or any other simulator. The testbench steps it once for every slot of the commit trace and compares the
+slot with what the model expects. A standalone runner executes the same model on a program and writes a commit log
+in Spike's format, so the model and Spike check each other on every team program.
+
+Every hart of the model holds its registers, program counter, privilege mode and CSRs. The harts share one memory,
+which is separate from the testbench memory that the AXI model reads and writes. Both memories are loaded from the
+same ELF files. A store of one hart ends the reservations that the other harts hold on the same 64-byte line.
+
++--------------------------------+------------------------------------------------------------+
+| Source                         | Contents                                                   |
++================================+============================================================+
+| dv/refmodel/jc_ref_hart.*      | Hart state, fetch and the RV64I, M and A instructions      |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_rvc.cc      | Expansion of compressed instructions                       |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_csr.cc      | CSRs, trap entry, MRET and interrupts                      |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_system.*    | Shared memory, reservations and the trace check            |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_config.cc   | ISA strings, misa and names                                |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_log.*       | Commit log lines in Spike's format                         |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_iss.cc          | Standalone runner                                          |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_selftest.cc | Self-test of the trace check through the DPI functions     |
++--------------------------------+------------------------------------------------------------+
+| dv/common/                     | ELF loader, sparse memory, DPI functions and their package |
++--------------------------------+------------------------------------------------------------+
+
+Scope
+-----
+
+The model implements RV64IMAC with Zicsr, Zifencei and Zicntr in machine mode. An instruction or CSR that the core
+has and the model does not implement yet stops the check with the message "unimplemented in the reference model",
+so it always fails and never passes unchecked.
+
++-----------------------------------------+--------------------------------------------------------------+
+| Area                                    | Status                                                       |
++=========================================+==============================================================+
+| RV64I, M, A and C, FENCE, FENCE.I       | Implemented                                                  |
++-----------------------------------------+--------------------------------------------------------------+
+| ECALL, EBREAK, MRET, WFI                | Implemented in M mode                                        |
++-----------------------------------------+--------------------------------------------------------------+
+| Exceptions                              | Illegal instruction, breakpoint, environment call,           |
+|                                         | misaligned load, store and AMO, access faults                |
++-----------------------------------------+--------------------------------------------------------------+
+| Interrupts                              | MSI, MTI, MEI, SEI inputs and the software-written SSIP,     |
+|                                         | STIP and SEIP bits, taken in M mode                          |
++-----------------------------------------+--------------------------------------------------------------+
+| Machine CSRs                            | mstatus, misa, medeleg, mideleg, mie, mip, mtvec,            |
+|                                         | mcounteren, mscratch, mepc, mcause, mtval, mcycle,           |
+|                                         | minstret, mhpmcounter3 to 31 and mhpmevent3 to 31 (hardwired |
+|                                         | zero), mvendorid, marchid, mimpid, mhartid, mconfigptr       |
++-----------------------------------------+--------------------------------------------------------------+
+| Counters                                | cycle, time, instret                                         |
++-----------------------------------------+--------------------------------------------------------------+
+| F and D instructions, fflags, frm, fcsr | Unimplemented in the reference model                         |
++-----------------------------------------+--------------------------------------------------------------+
+| S and U modes (MRET to S or U, SRET,    | Unimplemented in the reference model                         |
+| traps below M, supervisor CSRs)         |                                                              |
++-----------------------------------------+--------------------------------------------------------------+
+| Sv39, SFENCE.VMA, satp, PMP CSRs        | Unimplemented in the reference model                         |
++-----------------------------------------+--------------------------------------------------------------+
+| menvcfg, mcountinhibit                  | Unimplemented in the reference model                         |
++-----------------------------------------+--------------------------------------------------------------+
+
+An ISA string selects the extensions. The DPI functions configure the model as the core (RV64IMAFDC with M, S and U
+modes), so misa and the mstatus FS field read as the core's. With F present and FS set, a floating-point instruction
+is unimplemented. With FS clear it raises an illegal-instruction exception, as the specification requires.
+
+Trace check rules
+-----------------
+
+jc_ref_check steps the hart by one trace slot and compares every field that the model can know. The model cannot
+know the cycle on which something happens, so the following rules apply.
+
++-------------------------------+----------------------------------------------------------------------+
+| Case                          | Rule                                                                 |
++===============================+======================================================================+
+| Interrupt slot                | Accepted when the interrupt is pending and enabled in the model at   |
+|                               | that slot (its mip bit and mie bit set, not delegated, and MIE set   |
+|                               | in M mode). Its tval must be zero. Priority among several ready      |
+|                               | interrupts is not checked.                                           |
++-------------------------------+----------------------------------------------------------------------+
+| Interrupt never taken         | An interrupt that stays pending and enabled for more than 4,096      |
+|                               | commits of its hart is reported.                                     |
++-------------------------------+----------------------------------------------------------------------+
+| cycle, time, instret, mcycle, | The value read comes from the slot's rd_data and the model continues |
+| minstret reads                | with it. A write to mcycle or minstret is still modelled.            |
++-------------------------------+----------------------------------------------------------------------+
+| mip reads                     | The MSIP, MTIP and MEIP bits, and SEIP when software has not set     |
+|                               | it, come from the slot. The other bits must match.                   |
++-------------------------------+----------------------------------------------------------------------+
+| Loads below 0x8000_0000 (I/O) | The value comes from the slot. The address must match.               |
++-------------------------------+----------------------------------------------------------------------+
+| Loads of data the other hart  | The value comes from the slot, because the order in which the harts  |
+| wrote last                    | see each other's stores depends on timing. The memory-order checker  |
+|                               | judges these values.                                                 |
++-------------------------------+----------------------------------------------------------------------+
+| SC                            | A failure in the slot is always accepted. A success is accepted only |
+|                               | when the model holds a reservation for the same address.             |
++-------------------------------+----------------------------------------------------------------------+
+| Access fault from a bus error | Refused by default. After jc_ref_accept_bus_faults(1), an            |
+|                               | instruction access fault at a fetch or a load access fault at a load |
+|                               | is accepted with the address as tval.                                |
++-------------------------------+----------------------------------------------------------------------+
+| Store data                    | Only the bytes that st_mask selects are compared.                    |
++-------------------------------+----------------------------------------------------------------------+
+| Exception slot                | cause and tval must match. insn must match except for an instruction |
+|                               | access fault. The slot must not write a register or store.           |
++-------------------------------+----------------------------------------------------------------------+
+| Everything else               | Must match exactly: pc, insn, rd_we, rd_fp, rd, rd_data, st_valid,   |
+|                               | st_addr, st_mask.                                                    |
++-------------------------------+----------------------------------------------------------------------+
+
+On a mismatch jc_ref_check returns 1, and 2 for an unimplemented instruction. jc_ref_last_error then gives one line
+in the form ``hart H pc P insn I: expected ..., seen ...``.
+
+Choices the specification leaves open
+-------------------------------------
+
+Where the specification allows a choice, the model takes the one below. The core's specification must make the same
+choice, or the model is changed to follow it.
+
++----------------------------+---------------------------------------------------------------------------+
+| Item                       | Choice                                                                    |
++============================+===========================================================================+
+| Reset values               | Registers and every CSR field the specification leaves open reset to      |
+|                            | zero, so mstatus.MPP reads U and mtvec reads 0.                           |
++----------------------------+---------------------------------------------------------------------------+
+| mtval                      | Faulting address for misaligned and access faults (the upper half's       |
+|                            | address when only the upper half of an instruction faults), the           |
+|                            | instruction bits for an illegal instruction (16 bits for a compressed     |
+|                            | one), the pc for a breakpoint, zero for ECALL and interrupts.             |
++----------------------------+---------------------------------------------------------------------------+
+| Exception priority         | A misaligned address is reported before an access fault.                  |
++----------------------------+---------------------------------------------------------------------------+
+| Access faults              | Data addresses with any of bits 63 to 40 set. Fetches from such addresses |
+|                            | or from I/O (below 0x8000_0000). LR, SC and AMOs to I/O.                  |
++----------------------------+---------------------------------------------------------------------------+
+| LR and SC                  | LR reserves its address. SC succeeds only at that address. SC, every trap |
+|                            | and a store of another hart to the reservation's 64-byte line end it. A   |
+|                            | store of the same hart does not. SC fails with 1.                         |
++----------------------------+---------------------------------------------------------------------------+
+| misa                       | Read-only.                                                                |
++----------------------------+---------------------------------------------------------------------------+
+| mstatus                    | SXL and UXL read 2. FS is writable when F or S is present. A write of MPP |
+|                            | that names an absent mode leaves MPP unchanged.                           |
++----------------------------+---------------------------------------------------------------------------+
+| mtvec                      | Writes clear bit 1, so the reserved modes 2 and 3 read as 0 and 1.        |
++----------------------------+---------------------------------------------------------------------------+
+| medeleg, mideleg           | medeleg bits 1 to 9, 12, 13 and 15 are writable. mideleg bits 1, 5 and 9. |
++----------------------------+---------------------------------------------------------------------------+
+| mcounteren                 | Bits 0 to 2 are writable.                                                 |
++----------------------------+---------------------------------------------------------------------------+
+| mvendorid, marchid, mimpid | Read zero.                                                                |
++----------------------------+---------------------------------------------------------------------------+
+| minstret and mcycle writes | The writing instruction does not increment the counter it writes.         |
++----------------------------+---------------------------------------------------------------------------+
+| WFI in M mode              | Retires as a no-op.                                                       |
++----------------------------+---------------------------------------------------------------------------+
+
+DPI functions
+-------------
+
+dv/common/jc_dpi.h declares the functions with C linkage, and dv/common/jc_dpi_pkg.sv imports them as the package
+jc_dpi_pkg. The testbench compiles the files that mk/refmodel.mk lists in JC_DPI_SOURCES, with JC_DPI_INCLUDES.
+
++--------------------------------------+-------------------------------------------------------------+
+| Function                             | Action                                                      |
++======================================+=============================================================+
+| jc_mem_load_elf(path, entry)         | Loads the ELF into the testbench memory and into the        |
+|                                      | model's memory, returns 0 on success and the entry point.   |
++--------------------------------------+-------------------------------------------------------------+
+| jc_elf_symbol(path, name)            | Address of a symbol such as tohost, or -1.                  |
++--------------------------------------+-------------------------------------------------------------+
+| jc_mem_read64(paddr)                 | Reads the aligned 8 bytes of the testbench memory that hold |
+|                                      | paddr.                                                      |
++--------------------------------------+-------------------------------------------------------------+
+| jc_mem_write64(paddr, data, strb)    | Writes the bytes of the aligned 8 bytes that strb selects.  |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_init(num_harts, hart_id_base) | Creates the harts. Memory contents are kept, so you may     |
+|                                      | load the ELF files before or after.                         |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_reset_hart(hart, boot_pc)     | Resets one hart to boot_pc in M mode.                       |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_set_irq(hart, mip_bits)       | Interrupt input levels as the core sees them (MSIP bit 3,   |
+|                                      | MTIP bit 7, SEIP bit 9, MEIP bit 11).                       |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_set_mtime(mtime)              | Platform timer value.                                       |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_check(hart, pc, insn, ...)    | Steps the hart by one trace slot with the trace fields in   |
+|                                      | their port order and compares. Returns 0 on a match.        |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_last_error()                  | The one-line description of the last mismatch.              |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_accept_bus_faults(enable)     | Accepts access faults from bus errors (off at start).       |
++--------------------------------------+-------------------------------------------------------------+
+
+Standalone runner and Spike
+---------------------------
+
+The runner executes an ELF on one hart until the program writes a nonzero value to tohost, and writes the commit
+log. Its exit status is 0 when tohost is 1, 1 for any other value, 3 for an unimplemented instruction and 4 when
+the program does not finish.
+
+.. code-block:: sh
+
+   build/refmodel/jc_iss --isa=rv64imac --hartid=0 --irq-levels=0x80 --log=model.log PROGRAM.elf
+   spike --isa=rv64imac_zicntr --hartids=0 -l --log-commits --log=spike.log PROGRAM.elf
+
+Spike 0.0.5.dev20 (it reports itself as ``0.0.5.dev20+pyspike.g40ac8a8.spike.g591cff16``) needs these details:
+
++--------------------------------+----------------------------------------------------------------------+
+| Need                           | Reason                                                               |
++================================+======================================================================+
+| ``--isa=rv64imac_zicntr``      | With ``--isa=rv64imac`` the counter CSRs are illegal.                |
++--------------------------------+----------------------------------------------------------------------+
+| ``-l`` with ``--log-commits``  | The commit lines do not show exceptions. ``-l`` adds the exception   |
+|                                | lines, and the scripts skip its disassembly lines.                   |
++--------------------------------+----------------------------------------------------------------------+
+| The dtc program on the path    | Spike stops with "Failed to run dtc" without it. On Debian it comes  |
+|                                | from the package device-tree-compiler.                               |
++--------------------------------+----------------------------------------------------------------------+
+| Symbols tohost and fromhost    | Without both Spike never ends the program.                           |
++--------------------------------+----------------------------------------------------------------------+
+| No bound by ``--instructions`` | The run stops early once a trap has been taken, so the scripts use a |
+|                                | time-out and stop Spike after the store to tohost.                   |
++--------------------------------+----------------------------------------------------------------------+
+| Skipping the boot code         | Spike runs five instructions at 0x1000 before the program's entry.   |
++--------------------------------+----------------------------------------------------------------------+
+
+Spike's platform differs from the core's in ways that the programs avoid. Its timer interrupt is pending from reset
+(the runner's ``--irq-levels=0x80`` copies that into mip), marchid reads 5, medeleg bits 18 and 19 are writable, a
+write of mip is also logged as its own CSR 0x309, and devices answer at some I/O addresses. The scripts compare
+only the machine-mode CSRs that the model implements.
+
+Commit log format
+-----------------
+
+The runner writes Spike's format, and a testbench that writes a log for ``make cosim`` must do the same. Each commit
+is one line. Each exception is one line, followed by a tval line for every cause except the environment calls.
+
+.. code-block:: text
+
+   core   0: 3 0x0000000080000010 (0x00b50633) x12 0x0000000000000003
+   core   0: 3 0x0000000080000012 (0x4505) x10 0x0000000000000001
+   core   0: 3 0x0000000080000018 (0x00b2b023) mem 0x0000000080001048 0xfffffffffffffff9
+   core   0: exception trap_load_address_misaligned, epc 0x00000000800000ac
+   core   0:           tval 0x0000000080001009
+
+A compressed instruction shows four hex digits. A store shows its byte address and its value at the access width.
+dv/scripts/cosim.py compares pc, instruction, destination register and value, store address and value, and each
+exception's name, epc and tval. It does not compare load addresses, CSR writes or the privilege field, which the
+trace does not carry. Values read from the counters or from I/O are not compared.
+
+.. code-block:: sh
+
+   python3 dv/scripts/cosim.py --program PROGRAM.elf --log HART.log [--hartid N] [--isa rv64imac_zicntr]
+
+Team programs
+-------------
+
+The programs are in dv/tests/cases and are built with ``riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei
+-mabi=lp64 -O2 -nostdlib -static`` against crt0.S and link.ld. Each is linked twice, at 0x8000_0000 for hart 0
+and at 0x8100_0000 for hart 1, into $(BUILD)/refmodel/cases/hart0 and hart1. A program ends by writing 1 to tohost
+for a pass and (code << 1) | 1 for a failure. The directed tests compare against constants worked out from the
+specification. The kernels compare against a value that a host build of the same C source prints.
+
++--------------+-----------------------------------------------------------------+---------------+
+| Program      | Contents                                                        | Instructions  |
++==============+=================================================================+===============+
+| rv64i_alu    | Arithmetic, logic, compares, shifts by 0, 31 and 63, word forms | 555           |
++--------------+-----------------------------------------------------------------+---------------+
+| rv64i_branch | Every branch both ways, JAL and JALR links and targets          | 242           |
++--------------+-----------------------------------------------------------------+---------------+
+| rv64i_mem    | Every load and store width, sign extension, byte merging        | 558           |
++--------------+-----------------------------------------------------------------+---------------+
+| rv64m        | MUL and MULH signs, division by zero and overflow, word forms   | 491           |
++--------------+-----------------------------------------------------------------+---------------+
+| rv64a        | Every AMO in both widths, LR and SC success and failure         | 603           |
++--------------+-----------------------------------------------------------------+---------------+
+| rv64c        | Every compressed instruction class, largest offsets, hints      | 338           |
++--------------+-----------------------------------------------------------------+---------------+
+| traps        | ECALL, EBREAK, illegal and reserved encodings, misaligned and   | 1,331 and 50  |
+|              | access faults, MRET, vectored mtvec, a software interrupt, WFI  | traps         |
++--------------+-----------------------------------------------------------------+---------------+
+| csr          | CSR instruction forms and machine CSR fields                    | 324           |
++--------------+-----------------------------------------------------------------+---------------+
+| misc         | Fences and self-modifying code with FENCE.I                     | 83            |
++--------------+-----------------------------------------------------------------+---------------+
+| io           | Loads and stores below 0x8000_0000, fetch from I/O              | 88 and 1 trap |
++--------------+-----------------------------------------------------------------+---------------+
+| intkernel    | L1-resident integer kernel with four independent chains         | 138,517       |
++--------------+-----------------------------------------------------------------+---------------+
+| hashprobe    | Probes of a 1 MiB hash table with independent work              | 262,711       |
++--------------+-----------------------------------------------------------------+---------------+
+| listwalk     | Walk of 3,000 nodes spread over 8 MiB with independent work     | 75,076        |
++--------------+-----------------------------------------------------------------+---------------+
+| compute      | 24 by 24 integer matrix multiply                                | 113,958       |
++--------------+-----------------------------------------------------------------+---------------+
+| sgemm        | 16 by 16 single-precision matrix multiply, built for RV64IMAFDC | not run       |
++--------------+-----------------------------------------------------------------+---------------+
+
+The instruction counts are those that ``make test-refmodel`` compared on hart 0. sgemm is built but is not run in
+CI until the model implements F and D. Spike with ``--isa=rv64imafdc_zicntr`` runs it to a pass.
+
+dv/scripts/randprog.py writes a random RV64IMC program for a seed. It sets every register, then runs straight-line
+blocks and counted loops of ALU, multiply, divide, load, store, compressed and CSR instructions with forward
+branches, and takes ECALL, EBREAK, illegal-instruction and misaligned traps that its handler steps over. Loads and
+stores stay in a 512-byte data region. The file it writes says that it is generated.
+
+Tests
+-----
+
++------------------------+-----------------------------------------------------------------------------------+
+| Target                 | Check                                                                             |
++========================+===================================================================================+
+| make test-refmodel     | Runs every program except sgemm on hart 0, the directed tests and compute on      |
+|                        | hart 1, and randprog seeds 1 to 20 in the runner and in Spike. The logs are       |
+|                        | compared record by record, including exceptions, load addresses and machine CSR   |
+|                        | writes, and both must end with a store of 1 to tohost. It then runs cosim.py on   |
+|                        | the runner's logs of traps and listwalk.                                          |
++------------------------+-----------------------------------------------------------------------------------+
+| make test-refmodel-dpi | Replays a trace from a second copy of the model through the DPI functions, with   |
+|                        | jitter in counter and I/O values, and checks that every slot matches. It corrupts |
+|                        | 12 slots of each program one at a time and checks that each is reported. It also  |
+|                        | checks the interrupt and bus-fault rules, strobed testbench writes and two        |
+|                        | programs on two harts interleaved.                                                |
++------------------------+-----------------------------------------------------------------------------------+
+
+A missing tool, a crash, a time-out, an empty or unreadable log or a program that does not report a pass fails the
+test. The last run of ``make test-refmodel`` compared 758,778 instructions of 45 programs and found no difference.
+
+Known limits
+------------
+
+- F and D, S and U modes, Sv39, PMP, menvcfg and mcountinhibit are not implemented yet.
+- Interrupt priority is not checked in the trace, and the bound of 4,096 commits is the model's, not the core's.
+- Loads of data that the other hart wrote last take their values from the trace, so this model checks no
+  communication between harts. The cross-hart reservation rule has no test yet.
+- The directed tests rely on some of the choices above (the mtval of EBREAK, medeleg bit 8, mideleg bits 1, 5 and
+  9, mcounteren bits 0 to 2). If the core's specification chooses otherwise, those tests and the model change
+  together.

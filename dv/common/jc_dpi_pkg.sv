@@ -1,0 +1,54 @@
+// Testbench DPI-C imports
+package jc_dpi_pkg;
+
+  // ELF images and the testbench memory
+  import "DPI-C" function int jc_mem_load_elf(
+    input  string  path,
+    output longint entry
+  );
+  import "DPI-C" function longint jc_elf_symbol(
+    input string path,
+    input string name
+  );
+  import "DPI-C" function longint jc_mem_read64(input longint paddr);
+  import "DPI-C" function void jc_mem_write64(
+    input longint paddr,
+    input longint data,
+    input byte strb
+  );
+
+  // Reference model
+  import "DPI-C" function void jc_ref_init(
+    input int num_harts,
+    input longint hart_id_base
+  );
+  import "DPI-C" function void jc_ref_reset_hart(
+    input int hart,
+    input longint boot_pc
+  );
+  import "DPI-C" function void jc_ref_set_irq(
+    input int hart,
+    input int mip_bits
+  );
+  import "DPI-C" function void jc_ref_set_mtime(input longint mtime);
+  import "DPI-C" function int jc_ref_check(
+    input int hart,
+    input longint pc,
+    input int insn,
+    input int trap,
+    input int intr,
+    input int cause,
+    input longint tval,
+    input int rd_we,
+    input int rd_fp,
+    input int rd,
+    input longint rd_data,
+    input int st_valid,
+    input longint st_addr,
+    input int st_mask,
+    input longint st_data
+  );
+  import "DPI-C" function string jc_ref_last_error();
+  import "DPI-C" function void jc_ref_accept_bus_faults(input int enable);
+
+endpackage

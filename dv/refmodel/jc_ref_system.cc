@@ -1,0 +1,193 @@
+// Reference model system and trace check
+#include "jc_ref_system.h"
+
+#include <cinttypes>
+#include <cstdio>
+
+namespace jc {
+
+namespace {
+
+constexpr unsigned kLineShift = 6;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%016" PRIx64, value);
+  return text;
+}
+
+std::string describe(const Slot& slot) {
+  char text[160];
+  if (slot.trap) {
+    std::snprintf(text, sizeof(text), "%s cause %u tval 0x%" PRIx64, slot.intr ? "interrupt" : "exception", slot.cause,
+                  slot.tval);
+    return text;
+  }
+  std::string result = "commit";
+  if (slot.rd_we) {
+    std::snprintf(text, sizeof(text), " %s%u=0x%016" PRIx64, slot.rd_fp ? "f" : "x", slot.rd, slot.rd_data);
+    result += text;
+  }
+  if (slot.st_valid) {
+    std::snprintf(text, sizeof(text), " store 0x%" PRIx64 " mask 0x%02x data 0x%016" PRIx64, slot.st_addr, slot.st_mask,
+                  slot.st_data);
+    result += text;
+  }
+  return result;
+}
+
+uint64_t byte_mask(uint32_t mask) {
+  uint64_t result = 0;
+  for (unsigned i = 0; i < 8; i++) {
+    if ((mask >> i) & 1) result |= 0xffull << (8 * i);
+  }
+  return result;
+}
+
+}  // namespace
+
+void System::configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfig& config) {
+  harts_.clear();
+  for (unsigned i = 0; i < num_harts; i++) {
+    harts_.emplace_back(new Hart(*this, i, hart_id_base + i, config));
+  }
+  ready_commits_.assign(num_harts, 0);
+  writer_.clear();
+}
+
+uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const {
+  other_writer = false;
+  if (harts_.size() > 1) {
+    auto it = writer_.find(addr >> 3);
+    other_writer = it != writer_.end() && it->second != hart;
+  }
+  return memory.read(addr, size);
+}
+
+void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) {
+  memory.write(addr, value, size);
+  if (harts_.size() < 2) return;
+  writer_[addr >> 3] = hart;
+
+  // A store of one hart ends the other harts' reservations on the line
+  for (auto& other : harts_) {
+    if (other->index() != hart && other->reservation_valid() &&
+        (other->reservation_addr() >> kLineShift) == (addr >> kLineShift)) {
+      other->clear_reservation();
+    }
+  }
+}
+
+std::string compare_slots(const Slot& expected, const Slot& seen) {
+  const std::string difference = "expected " + describe(expected) + ", seen " + describe(seen);
+  if (expected.trap != seen.trap || expected.intr != seen.intr) return difference;
+  if (expected.trap) {
+    if (expected.cause != seen.cause || expected.tval != seen.tval) return difference;
+    if (expected.cause != kCauseFetchAccess && !expected.intr && expected.insn != seen.insn) {
+      return "expected insn " + hex(expected.insn) + ", seen insn " + hex(seen.insn);
+    }
+    if (seen.rd_we || seen.st_valid) return "expected no write in a trap slot, seen " + describe(seen);
+    return "";
+  }
+  if (expected.insn != seen.insn) return "expected insn " + hex(expected.insn) + ", seen insn " + hex(seen.insn);
+  if (seen.rd_we && seen.rd == 0 && !seen.rd_fp) return "expected no write to x0, seen " + describe(seen);
+  if (expected.rd_we != seen.rd_we) return difference;
+  if (expected.rd_we &&
+      (expected.rd_fp != seen.rd_fp || expected.rd != seen.rd || expected.rd_data != seen.rd_data)) {
+    return difference;
+  }
+  if (expected.st_valid != seen.st_valid) return difference;
+  if (expected.st_valid) {
+    const uint64_t mask = byte_mask(expected.st_mask);
+    if (expected.st_addr != seen.st_addr || expected.st_mask != seen.st_mask ||
+        (expected.st_data & mask) != (seen.st_data & mask)) {
+      return difference;
+    }
+  }
+  return "";
+}
+
+int System::check(unsigned index, const Slot& seen, std::string& error) {
+  char prefix[96];
+  std::snprintf(prefix, sizeof(prefix), "hart %u pc 0x%016" PRIx64 " insn 0x%08x: ", index, seen.pc, seen.insn);
+  error.clear();
+  if (index >= harts_.size()) {
+    error = std::string(prefix) + "expected a hart below " + std::to_string(harts_.size()) + ", seen hart " +
+            std::to_string(index);
+    return 1;
+  }
+  Hart& hart = *harts_[index];
+  if (seen.pc != hart.pc()) {
+    error = std::string(prefix) + "expected pc " + hex(hart.pc()) + ", seen pc " + hex(seen.pc);
+    return 1;
+  }
+
+  // Interrupts: accepted when pending and enabled in the model now
+  if (seen.trap && seen.intr) {
+    const uint64_t ready = hart.interrupts_ready();
+    if (seen.cause >= 64 || ((ready >> seen.cause) & 1) == 0) {
+      char text[96];
+      std::snprintf(text, sizeof(text), "expected no interrupt cause %u (ready mask 0x%" PRIx64 "), seen one",
+                    seen.cause, ready);
+      error = std::string(prefix) + text;
+      return 1;
+    }
+    if (seen.tval != 0 || seen.rd_we || seen.st_valid) {
+      error = std::string(prefix) + "expected interrupt with tval 0 and no write, seen " + describe(seen);
+      return 1;
+    }
+    Commit commit;
+    hart.take_interrupt(seen.cause, commit);
+    if (commit.unimplemented) {
+      error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
+      return 2;
+    }
+    ready_commits_[index] = 0;
+    return 0;
+  }
+
+  // Bus errors on fetch or load give access faults the model cannot predict
+  const bool bus_fault = accept_bus_faults && seen.trap &&
+                         (seen.cause == kCauseFetchAccess || seen.cause == kCauseLoadAccess);
+  std::unique_ptr<Hart> before;
+  if (bus_fault) before.reset(new Hart(hart));
+
+  Commit commit;
+  hart.step(&seen, commit);
+  if (commit.unimplemented) {
+    error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
+    return 2;
+  }
+  if (bus_fault && !commit.slot.trap) {
+    const bool fetch_fault = seen.cause == kCauseFetchAccess &&
+                             (seen.tval == commit.slot.pc || (commit.length == 4 && seen.tval == commit.slot.pc + 2));
+    const bool load_fault = seen.cause == kCauseLoadAccess && commit.load_valid && !commit.slot.st_valid &&
+                            seen.tval == commit.load_addr;
+    if (fetch_fault || load_fault) {
+      const uint32_t insn = commit.slot.insn;
+      hart = *before;
+      hart.take_exception(seen.cause, seen.tval, commit);
+      commit.slot.insn = insn;
+    }
+  }
+
+  const std::string difference = compare_slots(commit.slot, seen);
+  if (!difference.empty()) {
+    error = std::string(prefix) + difference;
+    return 1;
+  }
+
+  // An interrupt that stays ready must be taken within a bounded number of commits
+  if (!commit.slot.trap && hart.interrupts_ready() != 0) {
+    if (++ready_commits_[index] > interrupt_commit_limit) {
+      error = std::string(prefix) + "expected an interrupt within " + std::to_string(interrupt_commit_limit) +
+              " commits of it becoming pending and enabled, seen none";
+      return 1;
+    }
+  } else {
+    ready_commits_[index] = 0;
+  }
+  return 0;
+}
+
+}  // namespace jc

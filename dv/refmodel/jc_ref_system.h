@@ -1,0 +1,52 @@
+// Reference model system
+#pragma once
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "jc_ref_hart.h"
+#include "jc_sparse_mem.h"
+
+namespace jc {
+
+// Signals thrown inside a step and caught by Hart::step
+struct TrapSignal {
+  unsigned cause;
+  uint64_t tval;
+};
+
+struct UnimplementedSignal {
+  std::string what;
+};
+
+class System {
+ public:
+  void configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfig& config);
+  unsigned num_harts() const { return static_cast<unsigned>(harts_.size()); }
+  Hart& hart(unsigned index) { return *harts_[index]; }
+
+  // Memory as harts see it, with reservation effects
+  uint64_t load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const;
+  void store(unsigned hart, uint64_t addr, uint64_t value, unsigned size);
+
+  // Step hart by one trace slot and compare, returning 0 on a match
+  int check(unsigned hart, const Slot& seen, std::string& error);
+
+  SparseMemory memory;
+  uint64_t mtime = 0;
+  bool accept_bus_faults = false;
+  unsigned interrupt_commit_limit = 4096;
+
+ private:
+  std::vector<std::unique_ptr<Hart>> harts_;
+  std::vector<unsigned> ready_commits_;
+  std::unordered_map<uint64_t, unsigned> writer_;
+};
+
+// Describe the first difference between expected and seen slots
+std::string compare_slots(const Slot& expected, const Slot& seen);
+
+}  // namespace jc

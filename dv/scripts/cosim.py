@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Testbench commit log against Spike"""
+
+import argparse
+import itertools
+import os
+import sys
+import threading
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import commitlog  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--program", required=True, help="ELF file the hart ran")
+    parser.add_argument("--log", required=True, help="commit log of the hart, in Spike's format")
+    parser.add_argument("--spike", default="spike")
+    parser.add_argument("--isa", default="rv64imac_zicntr", help="ISA string for Spike")
+    parser.add_argument("--hartid", type=int, default=0, help="mhartid of the hart")
+    parser.add_argument("--timeout", type=float, default=300.0)
+    parser.add_argument("--spike-log", help="also keep Spike's log in this file")
+    options = parser.parse_args()
+    name = os.path.basename(options.program)
+
+    try:
+        symbols = commitlog.elf_symbols(options.program, ["tohost"])
+        with open(options.log) as handle:
+            seen_records = list(commitlog.program_records(commitlog.parse(handle), symbols["entry"],
+                                                          symbols["tohost"]))
+    except (OSError, commitlog.LogError) as error:
+        print(f"cosim: {name}: cannot read the inputs: {error}")
+        return 1
+    if not seen_records:
+        print(f"cosim: {name}: the log {options.log} holds no commit of the program")
+        return 1
+    print(f"cosim: {name}: comparing {len(seen_records)} records with Spike", flush=True)
+
+    try:
+        spike = commitlog.Spike(options.spike, options.isa, options.program, options.hartid, options.spike_log)
+    except commitlog.LogError as error:
+        print(f"cosim: {name}: {error}")
+        return 1
+    timer = threading.Timer(options.timeout, spike.process.kill)
+    timer.start()
+    instructions = 0
+    traps = 0
+    message = ""
+    try:
+        expected_records = commitlog.program_records(commitlog.parse(spike.lines()), symbols["entry"],
+                                                     symbols["tohost"])
+        for expected, seen in itertools.zip_longest(expected_records, seen_records):
+            if expected is None:
+                message = f"Spike's log ends, seen {seen.describe()}"
+                break
+            if seen is None:
+                message = f"expected {expected.describe()}, the log ends"
+                break
+            difference = commitlog.compare_records(expected, seen, strict=False)
+            if difference:
+                message = difference
+                break
+            if expected.kind == "trap":
+                traps += 1
+            else:
+                instructions += 1
+    except commitlog.LogError as error:
+        message = f"cannot read a log: {error}"
+    finally:
+        timer.cancel()
+        status, errors = spike.stop()
+
+    if message:
+        print(f"cosim: {name}: mismatch at instruction {instructions + 1}: {message}")
+        return 1
+    if instructions == 0:
+        print(f"cosim: {name}: Spike logged nothing (status {status}): {errors.strip()}")
+        return 1
+    print(f"cosim: {name}: {instructions} instructions and {traps} traps match Spike")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

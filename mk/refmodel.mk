@@ -1,0 +1,106 @@
+# Reference model, team programs and the Spike comparison
+
+BUILD ?= build
+PYTHON ?= python3
+SPIKE ?= spike
+HOST_CC ?= gcc
+REFMODEL_CXX ?= g++
+RISCV_PREFIX ?= riscv64-unknown-elf-
+
+REFMODEL_BUILD := $(BUILD)/refmodel
+REFMODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/common -Idv/refmodel
+
+# Model and DPI sources, also compiled into the testbench
+REFMODEL_SOURCES := $(filter-out dv/refmodel/jc_iss.cc dv/refmodel/jc_ref_selftest.cc,$(wildcard dv/refmodel/*.cc))
+REFMODEL_HEADERS := $(wildcard dv/refmodel/*.h) $(wildcard dv/common/*.h)
+JC_DPI_SOURCES := dv/common/jc_dpi.cc dv/common/jc_elf.cc dv/common/jc_sparse_mem.cc $(REFMODEL_SOURCES)
+JC_DPI_INCLUDES := -Idv/common -Idv/refmodel
+
+$(REFMODEL_BUILD)/jc_iss: dv/refmodel/jc_iss.cc $(REFMODEL_SOURCES) dv/common/jc_elf.cc dv/common/jc_sparse_mem.cc $(REFMODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -o $@ $(filter %.cc,$^)
+
+$(REFMODEL_BUILD)/jc_ref_selftest: dv/refmodel/jc_ref_selftest.cc $(JC_DPI_SOURCES) $(REFMODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -o $@ $(filter %.cc,$^)
+
+# Team programs: each is linked at hart 0's and at hart 1's boot address
+CASES_DIR := dv/tests/cases
+CASES_ASM := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rv64c traps csr misc io
+CASES_KERNELS := intkernel hashprobe listwalk compute
+CASES_FP_KERNELS := sgemm
+CASES_ALL := $(CASES_ASM) $(CASES_KERNELS) $(CASES_FP_KERNELS)
+CASES_RUN := $(CASES_ASM) $(CASES_KERNELS)
+CASES_BUILD := $(REFMODEL_BUILD)/cases
+CASES_BOOT_hart0 := 0x80000000
+CASES_BOOT_hart1 := 0x81000000
+CASES_START := $(CASES_DIR)/crt0.S $(CASES_DIR)/jc_trap.S
+CASES_DEPS := $(CASES_START) $(CASES_DIR)/link.ld $(CASES_DIR)/jc_test.h $(CASES_DIR)/jc_kernel.h
+CASES_CFLAGS := -mabi=lp64 -O2 -nostdlib -static -mcmodel=medany -ffreestanding -fno-builtin \
+  -fno-tree-loop-distribute-patterns -ffp-contract=off -I$(CASES_DIR) -T $(CASES_DIR)/link.ld -Wl,--no-warn-rwx-segments
+CASES_ARCH := -march=rv64imac_zicsr_zifencei
+CASES_FP_ARCH := -march=rv64imafdc_zicsr_zifencei
+
+cases_hart = $(patsubst hart%,%,$(notdir $(patsubst %/,%,$(dir $(1)))))
+cases_link = -DJC_HART=$(call cases_hart,$@) -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$(call cases_hart,$@))
+
+$(foreach hart,hart0 hart1,$(foreach name,$(CASES_ASM),$(eval \
+$(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).S $(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) $$(cases_link) -o $$@ $(CASES_START) $$<)))
+
+# Kernels check against a value from a host build of the same source
+$(CASES_BUILD)/host/%.expected.h: $(CASES_DIR)/%.c $(CASES_DIR)/jc_kernel.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -ffp-contract=off -DJC_HOST -I$(CASES_DIR) -o $(@D)/$* $<
+	$(@D)/$* > $@
+
+$(foreach hart,hart0 hart1,$(foreach name,$(CASES_KERNELS),$(eval \
+$(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$(name).expected.h $(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) $$(cases_link) \
+	  -include $(CASES_BUILD)/host/$(name).expected.h -o $$@ $(CASES_START) $$<)))
+
+$(foreach hart,hart0 hart1,$(foreach name,$(CASES_FP_KERNELS),$(eval \
+$(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$(name).expected.h $(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) $$(cases_link) \
+	  -include $(CASES_BUILD)/host/$(name).expected.h -o $$@ $(CASES_START) $$<)))
+
+CASES_ELFS := $(foreach hart,hart0 hart1,$(foreach name,$(CASES_ALL),$(CASES_BUILD)/$(hart)/$(name).elf))
+
+# Random programs on fixed seeds
+RANDPROG_SEEDS ?= $(shell seq 1 20)
+RANDPROG_BUILD := $(REFMODEL_BUILD)/rand
+RANDPROG_ELFS := $(foreach seed,$(RANDPROG_SEEDS),$(RANDPROG_BUILD)/seed$(seed).elf)
+
+$(RANDPROG_BUILD)/seed%.S: dv/scripts/randprog.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/randprog.py --seed $* --output $@
+
+$(RANDPROG_BUILD)/seed%.elf: $(RANDPROG_BUILD)/seed%.S $(CASES_DEPS)
+	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
+	  -o $@ $(CASES_START) $<
+
+.PRECIOUS: $(RANDPROG_BUILD)/seed%.S $(CASES_BUILD)/host/%.expected.h
+
+.PHONY: refmodel refmodel-cases test-refmodel test-refmodel-dpi
+refmodel: $(REFMODEL_BUILD)/jc_iss $(REFMODEL_BUILD)/jc_ref_selftest
+refmodel-cases: $(CASES_ELFS)
+
+# Every program but the FP kernel on hart 0, the directed tests and one kernel on hart 1, and the random programs
+REFMODEL_TEST_PROGRAMS := $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(name).elf) \
+  $(foreach name,$(CASES_ASM) compute,$(CASES_BUILD)/hart1/$(name).elf:1) $(RANDPROG_ELFS)
+
+test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS)
+	$(PYTHON) dv/scripts/refmodel_test.py --iss $(REFMODEL_BUILD)/jc_iss --spike $(SPIKE) \
+	  --work $(REFMODEL_BUILD)/logs $(REFMODEL_TEST_PROGRAMS)
+	$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(CASES_BUILD)/hart0/traps.elf \
+	  --log $(REFMODEL_BUILD)/logs/traps.model.log
+	$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(CASES_BUILD)/hart0/listwalk.elf \
+	  --log $(REFMODEL_BUILD)/logs/listwalk.model.log
+
+# The trace check the testbench calls, driven from a second copy of the model
+test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS)
+	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(name).elf) \
+	  $(RANDPROG_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
+	  $(CASES_BUILD)/hart0/traps.elf+$(CASES_BUILD)/hart1/rv64a.elf
+
+TESTS += test-refmodel test-refmodel-dpi
