@@ -1,0 +1,109 @@
+// Back-invalidate port checker
+
+module jc_bi_checker #(
+    parameter int LINE_W = 34
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bi_req_valid_i,
+    input logic [LINE_W-1:0] bi_req_addr_i,
+    input logic bi_req_ready_o,
+    input logic bi_rsp_valid_o,
+    input logic [LINE_W-1:0] bi_rsp_addr_o,
+    input logic bi_rsp_ready_i
+);
+
+  wire req_fire = bi_req_valid_i && bi_req_ready_o;
+  wire rsp_fire = bi_rsp_valid_o && bi_rsp_ready_i;
+
+  // Requests and responses held until taken
+  a_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bi_req_valid_i && !bi_req_ready_o |=> bi_req_valid_i && $stable(
+      bi_req_addr_i
+  ))
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: request dropped or changed before ready");
+  end
+
+  a_rsp_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bi_rsp_valid_o && !bi_rsp_ready_i |=> bi_rsp_valid_o && $stable(
+      bi_rsp_addr_o
+  ))
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: response dropped or changed before ready");
+  end
+
+  // No transfer is accepted or offered in reset and until the third edge that samples rst_ni high
+  int released;
+  always @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) released <= 0;
+    else if (released < 3) released <= released + 1;
+  wire in_reset = !rst_ni || released < 3;
+
+  a_reset_values :
+  assert property (@(posedge clk_i) in_reset |-> !bi_req_ready_o && !bi_rsp_valid_o &&
+      bi_rsp_addr_o == 0)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: output not at its reset value in reset");
+  end
+
+  // Known values
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {bi_req_ready_o, bi_rsp_valid_o}
+  ) && (!bi_rsp_valid_o || !$isunknown(
+      bi_rsp_addr_o
+  )))
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: unknown ready, valid or response line");
+  end
+
+  // One request per line at a time, and responses only for open lines
+  bit open_line[longint unsigned];
+  logic err_twice;
+  logic err_unasked;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_line.delete();
+      err_twice   <= 1'b0;
+      err_unasked <= 1'b0;
+    end else begin
+      logic twice;
+      logic unasked;
+      twice   = 1'b0;
+      unasked = 1'b0;
+      if (rsp_fire) begin
+        if (!open_line.exists(longint'(bi_rsp_addr_o))) unasked = 1'b1;
+        else open_line.delete(longint'(bi_rsp_addr_o));
+      end
+      if (req_fire) begin
+        if (open_line.exists(longint'(bi_req_addr_i))) twice = 1'b1;
+        open_line[longint'(bi_req_addr_i)] = 1'b1;
+      end
+      err_twice   <= twice;
+      err_unasked <= unasked;
+    end
+  end
+
+  a_one_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !err_twice)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: second request for a line with one open");
+  end
+
+  a_rsp_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !err_unasked)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: response for a line without an open request");
+  end
+
+endmodule

@@ -1,0 +1,279 @@
+// Back-invalidate source of the L2 model
+
+module jc_bi_source
+  import jc_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Back-invalidate ports
+    output logic bi_req_valid_o,
+    output logic [LINE_ADDR_BITS-1:0] bi_req_addr_o,
+    input logic bi_req_ready_i,
+    input logic bi_rsp_valid_i,
+    input logic [LINE_ADDR_BITS-1:0] bi_rsp_addr_i,
+    output logic bi_rsp_ready_o,
+
+    // AXI traffic seen by the L2
+    input logic [AXI_ID_W-1:0] axi_arid_i,
+    input logic [AXI_ADDR_W-1:0] axi_araddr_i,
+    input logic axi_arvalid_i,
+    input logic axi_arready_i,
+    input logic [AXI_ID_W-1:0] axi_rid_i,
+    input logic axi_rlast_i,
+    input logic axi_rvalid_i,
+    input logic axi_rready_i,
+    input logic [AXI_ID_W-1:0] axi_awid_i,
+    input logic [AXI_ADDR_W-1:0] axi_awaddr_i,
+    input logic axi_awvalid_i,
+    input logic axi_awready_i,
+    input logic [AXI_ID_W-1:0] axi_bid_i,
+    input logic axi_bvalid_i,
+    input logic axi_bready_i
+);
+
+  localparam longint unsigned NO_LINE = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // Settings
+  longint unsigned rate_pm = plus_dec("bi_rate", 0);
+  longint unsigned max_open = plus_dec("bi_max_open", 4);
+  longint unsigned window_n = plus_dec("bi_window", 64);
+  longint unsigned rsp_bp_pct = plus_dec("bi_rsp_bp", plus_dec("axi_bp", 0));
+  longint unsigned timeout = plus_dec("bi_timeout", 100000);
+  longint unsigned cold_pct = plus_dec("bi_cold", 10);
+  bit after_reset = plus_dec("bi_after_reset", 1) != 0;
+
+  // State
+  jc_rng rng = new(plus_seed(), 64'hB1);
+  longint unsigned cycle;
+  longint unsigned bi_open[longint unsigned];
+  int rd_open[longint unsigned];
+  int wb_open[longint unsigned];
+  longint unsigned rd_lines[AXI_IDS][$];
+  longint unsigned wr_lines[AXI_IDS][$];
+  longint unsigned window[$];
+  bit in_window[longint unsigned];
+  bit ever_read[longint unsigned];
+  bit read_since_mark[longint unsigned];
+  longint unsigned forced[$];
+  bit first_after_reset;
+  bit paused = 1'b0;
+  bit rsp_held;
+  bit ar_held;
+  longint unsigned closing[$];
+  logic req_valid_n;
+  longint unsigned req_line_n;
+
+  // Statistics and errors, read by tests
+  longint unsigned stat_requests = 0;
+  longint unsigned stat_responses = 0;
+  longint unsigned stat_max_open = 0;
+  longint unsigned stat_errors = 0;
+
+  initial begin
+    if (max_open < 1) max_open = 1;
+    if (window_n < 1) window_n = 1;
+    $display("jc_bi_source: rate %0d per mille, up to %0d open, window %0d lines", rate_pm,
+             max_open, window_n);
+  end
+
+  function automatic void fail(string msg);
+    stat_errors++;
+    $error("jc_bi_source: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Testbench control
+  function automatic void force_line(longint unsigned line);
+    forced.push_back(line);
+  endfunction
+
+  function automatic void mark();
+    read_since_mark.delete();
+  endfunction
+
+  function automatic void pause(bit on);
+    paused = on;
+  endfunction
+
+  function automatic int busy();
+    return forced.size() + bi_open.num() + int'(bi_req_valid_o);
+  endfunction
+
+  function automatic void note_read(longint unsigned line);
+    ever_read[line] = 1'b1;
+    read_since_mark[line] = 1'b1;
+    if (in_window.exists(line)) return;
+    window.push_back(line);
+    in_window[line] = 1'b1;
+    if (longint'(window.size()) > longint'(window_n)) in_window.delete(window.pop_front());
+  endfunction
+
+  // Checks a new response against the open requests and the line's traffic before this edge
+  function automatic void check_response(longint unsigned line);
+    if (!bi_open.exists(line)) begin
+      fail($sformatf("response for line %h without an open request", line));
+      return;
+    end
+    if (rd_open.exists(line))
+      fail($sformatf("response for line %h before the last beat of its read", line));
+    if (wb_open.exists(line))
+      fail($sformatf("response for line %h while its write-back waits for B", line));
+    if (axi_awvalid_i && axi_awready_i && !is_io(
+            axi_awaddr_i
+        ) && longint'(line_of(
+            axi_awaddr_i
+        )) == line)
+      fail($sformatf("response for line %h in the cycle its write-back is issued", line));
+  endfunction
+
+  function automatic void take_response(longint unsigned line);
+    if (!bi_open.exists(line)) return;
+    bi_open.delete(line);
+    closing.push_back(line);
+    stat_responses++;
+  endfunction
+
+  // No read of a line is issued between the acceptance of its back-invalidate and the response
+  function automatic void check_read_issue();
+    longint unsigned line;
+    if (is_io(axi_araddr_i)) return;
+    line = longint'(line_of(axi_araddr_i));
+    foreach (closing[i])
+    if (closing[i] == line)
+      fail($sformatf("read of line %h issued before its back-invalidate response was taken", line));
+    if (bi_open.exists(line) && bi_open[line] < cycle)
+      fail($sformatf("read of line %h issued while its back-invalidate is open", line));
+  endfunction
+
+  function automatic void rd_count(longint unsigned line, int delta);
+    int n;
+    n = (rd_open.exists(line) ? rd_open[line] : 0) + delta;
+    if (n > 0) rd_open[line] = n;
+    else rd_open.delete(line);
+  endfunction
+
+  function automatic void wb_count(longint unsigned line, int delta);
+    int n;
+    n = (wb_open.exists(line) ? wb_open[line] : 0) + delta;
+    if (n > 0) wb_open[line] = n;
+    else wb_open.delete(line);
+  endfunction
+
+  function automatic void track_axi();
+    longint unsigned line;
+    if (axi_arvalid_i && axi_arready_i) begin
+      line = is_io(axi_araddr_i) ? NO_LINE : longint'(line_of(axi_araddr_i));
+      rd_lines[axi_arid_i].push_back(line);
+      if (line != NO_LINE) begin
+        rd_count(line, 1);
+        note_read(line);
+      end
+    end
+    if (axi_rvalid_i && axi_rready_i && axi_rlast_i && rd_lines[axi_rid_i].size() != 0) begin
+      line = rd_lines[axi_rid_i].pop_front();
+      if (line != NO_LINE) rd_count(line, -1);
+    end
+    if (axi_awvalid_i && axi_awready_i) begin
+      line = is_io(axi_awaddr_i) ? NO_LINE : longint'(line_of(axi_awaddr_i));
+      wr_lines[axi_awid_i].push_back(line);
+      if (line != NO_LINE) wb_count(line, 1);
+    end
+    if (axi_bvalid_i && axi_bready_i && wr_lines[axi_bid_i].size() != 0) begin
+      line = wr_lines[axi_bid_i].pop_front();
+      if (line != NO_LINE) wb_count(line, -1);
+    end
+  endfunction
+
+  // Picks the next request: forced lines first, then random recently read lines
+  function automatic void next_request();
+    longint unsigned line;
+    req_valid_n = 1'b0;
+    if (longint'(bi_open.num()) >= longint'(max_open)) return;
+    if (forced.size() != 0) begin
+      for (int i = 0; i < forced.size(); i++)
+      if (!bi_open.exists(forced[i])) begin
+        req_valid_n = 1'b1;
+        req_line_n  = forced[i];
+        forced.delete(i);
+        return;
+      end
+      return;
+    end
+    if (paused || window.size() == 0 || !rng.chance_pm(int'(rate_pm))) return;
+    line = window[rng.below(window.size())];
+
+    // Now and then a line that the core never read, in memory or in I/O
+    if (rng.chance(int'(cold_pct)))
+      line = rng.chance(
+          50
+      ) ? longint'(line_of(
+          PADDR_W'(rng.below(1 << 20) << LINE_OFF_W)
+      )) : line + 64'(rng.range(
+          1, 1 << 12
+      ));
+    if (bi_open.exists(line)) return;
+    req_valid_n = 1'b1;
+    req_line_n  = line;
+  endfunction
+
+  function automatic void clear_state();
+    for (int id = 0; id < AXI_IDS; id++) begin
+      rd_lines[id].delete();
+      wr_lines[id].delete();
+    end
+    bi_open.delete();
+    rd_open.delete();
+    wb_open.delete();
+    forced.delete();
+    read_since_mark.delete();
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_state();
+      cycle = 0;
+      first_after_reset = after_reset;
+      rsp_held = 1'b0;
+      ar_held = 1'b0;
+      bi_req_valid_o <= 1'b0;
+      bi_req_addr_o  <= '0;
+      bi_rsp_ready_o <= 1'b0;
+    end else begin
+      cycle++;
+
+      // A response is checked in its first cycle, against the state before this edge
+      closing.delete();
+      if (bi_rsp_valid_i && !rsp_held) check_response(longint'(bi_rsp_addr_i));
+      if (bi_rsp_valid_i && bi_rsp_ready_o) take_response(longint'(bi_rsp_addr_i));
+      rsp_held = bi_rsp_valid_i && !bi_rsp_ready_o;
+      if (axi_arvalid_i && !ar_held) check_read_issue();
+      ar_held = axi_arvalid_i && !axi_arready_i;
+      if (bi_req_valid_o && bi_req_ready_i) begin
+        bi_open[longint'(bi_req_addr_o)] = cycle;
+        stat_requests++;
+        if (longint'(bi_open.num()) > longint'(stat_max_open)) stat_max_open = bi_open.num();
+      end
+      track_axi();
+      foreach (bi_open[line])
+      if (cycle - bi_open[line] == timeout)
+        fail($sformatf("no response for line %h after %0d cycles", line, timeout));
+
+      // Hold a request until it is taken
+      if (bi_req_valid_o && !bi_req_ready_i) begin
+        req_valid_n = 1'b1;
+        req_line_n  = longint'(bi_req_addr_o);
+      end else if (first_after_reset) begin
+        req_valid_n = 1'b1;
+        req_line_n = window.size() != 0 ? window[rng.below(window.size())] :
+            longint'(line_of(IO_LIMIT));
+      end else begin
+        next_request();
+      end
+      first_after_reset = 1'b0;
+      bi_req_valid_o <= req_valid_n;
+      if (req_valid_n) bi_req_addr_o <= LINE_ADDR_BITS'(req_line_n);
+      bi_rsp_ready_o <= !rng.chance(int'(rsp_bp_pct));
+    end
+  end
+
+endmodule

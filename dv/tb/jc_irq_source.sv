@@ -1,0 +1,136 @@
+// Interrupt and timer source
+
+module jc_irq_source
+  import jc_tb_pkg::*;
+  import jc_dpi_pkg::*;
+#(
+    parameter int NUM_HARTS = 2
+) (
+    input logic clk_i,
+    output logic [NUM_HARTS-1:0] irq_mtip_o,
+    output logic [NUM_HARTS-1:0] irq_msip_o,
+    output logic [NUM_HARTS-1:0] irq_meip_o,
+    output logic [NUM_HARTS-1:0] irq_seip_o,
+    output logic [63:0] mtime_o
+);
+
+  localparam int KINDS = 4;
+  localparam int K_MTIP = 0;
+  localparam int K_MSIP = 1;
+  localparam int K_MEIP = 2;
+  localparam int K_SEIP = 3;
+
+  // Settings
+  longint unsigned mtime_div = plus_dec("mtime_div", 1);
+  longint unsigned rate = plus_dec("irq_rate", 0);
+  longint unsigned width = plus_dec("irq_width", 500);
+  longint unsigned kind_mask = plus_hex("irq_mask", 'hF);
+  longint unsigned start = plus_dec("irq_start", 0);
+  longint unsigned mtimecmp[NUM_HARTS];
+  bit cmp_on[NUM_HARTS];
+  longint unsigned mtip_width = plus_dec("mtip_width", 0);
+  longint unsigned mtip_period = plus_dec("mtip_period", 0);
+
+  // State
+  jc_rng rng = new(plus_seed(), 64'h1C);
+  longint unsigned cycle;
+  longint unsigned tick;
+  longint unsigned countdown[NUM_HARTS][KINDS];
+  bit pulse[NUM_HARTS][KINDS];
+  logic [31:0] mip_sent[NUM_HARTS];
+
+  // Statistics, read by tests
+  longint unsigned stat_pulses = 0;
+
+  initial begin
+    if (mtime_div < 1) mtime_div = 1;
+    if (width < 2) width = 2;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      logic [63:0] cmp;
+      cmp_on[h]   = $value$plusargs($sformatf("mtimecmp%0d=%%h", h), cmp) != 0;
+      mtimecmp[h] = cmp_on[h] ? cmp : '1;
+      mip_sent[h] = '0;
+      for (int k = 0; k < KINDS; k++) begin
+        pulse[h][k] = 1'b0;
+        countdown[h][k] = 0;
+      end
+    end
+    cycle = 0;
+    tick = 0;
+    irq_mtip_o = '0;
+    irq_msip_o = '0;
+    irq_meip_o = '0;
+    irq_seip_o = '0;
+    mtime_o = plus_hex("mtime_start", 0);
+    if (rate != 0)
+      $display(
+          "jc_irq_source: random pulses every %0d cycles on average, width up to %0d, kinds %h",
+          rate,
+          width,
+          kind_mask
+      );
+  end
+
+  // Sends every hart's levels again, after the reference model was reset
+  function automatic void refresh();
+    for (int h = 0; h < NUM_HARTS; h++) mip_sent[h] = '1;
+  endfunction
+
+  // Draws the next random change of one source
+  function automatic void step_pulse(int h, int k);
+    if (rate == 0 || cycle < start || !kind_mask[k]) begin
+      pulse[h][k] = 1'b0;
+      return;
+    end
+    if (countdown[h][k] != 0) begin
+      countdown[h][k]--;
+      return;
+    end
+    pulse[h][k] = !pulse[h][k];
+    if (pulse[h][k]) begin
+      stat_pulses++;
+      countdown[h][k] = rng.range(int'(width / 2), int'(width));
+    end else begin
+      countdown[h][k] = rng.range(1, int'(2 * rate));
+    end
+  endfunction
+
+  // Timer compare per hart, with an optional width and period
+  function automatic bit timer_level(int h, longint unsigned now);
+    if (!cmp_on[h] || now < mtimecmp[h]) return 1'b0;
+    if (mtip_period != 0 && now >= mtimecmp[h] + mtip_period) mtimecmp[h] += mtip_period;
+    if (mtip_width != 0 && now >= mtimecmp[h] + mtip_width) return 1'b0;
+    return now >= mtimecmp[h];
+  endfunction
+
+  // Keep the reference model informed of every level it can see
+  always @(posedge clk_i) begin
+    logic [63:0] now;
+    logic [31:0] mip;
+    cycle++;
+    now = mtime_o;
+    if (++tick == mtime_div) begin
+      tick = 0;
+      now  = now + 1;
+      jc_ref_set_mtime(now);
+    end
+    mtime_o <= now;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int k = 0; k < KINDS; k++) step_pulse(h, k);
+      mip = '0;
+      mip[MIP_MTIP] = pulse[h][K_MTIP] || timer_level(h, now);
+      mip[MIP_MSIP] = pulse[h][K_MSIP];
+      mip[MIP_MEIP] = pulse[h][K_MEIP];
+      mip[MIP_SEIP] = pulse[h][K_SEIP];
+      irq_mtip_o[h] <= mip[MIP_MTIP];
+      irq_msip_o[h] <= mip[MIP_MSIP];
+      irq_meip_o[h] <= mip[MIP_MEIP];
+      irq_seip_o[h] <= mip[MIP_SEIP];
+      if (mip != mip_sent[h]) begin
+        jc_ref_set_irq(h, int'(mip));
+        mip_sent[h] = mip;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,668 @@
+// Jicin-SMT top-level testbench
+
+`ifndef JC_TB_NUM_HARTS
+`define JC_TB_NUM_HARTS 2
+`endif
+
+module tb
+  import jc_tb_pkg::*;
+  import jc_dpi_pkg::*;
+#(
+    parameter int NUM_HARTS = `JC_TB_NUM_HARTS
+);
+
+  `include "jc_apb.vh"
+
+  localparam int SLOTS = 4;
+  localparam int HALF_PERIOD = 5;
+  localparam int APB_WRITES_MAX = 16;
+  localparam longint unsigned COUNTER_LAG = 8;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #HALF_PERIOD clk = ~clk;
+
+  // Configuration
+  logic [NUM_HARTS*PADDR_W-1:0] boot_addr;
+  logic [63:0] hart_id_base;
+
+  // Interrupts
+  logic [NUM_HARTS-1:0] irq_mtip;
+  logic [NUM_HARTS-1:0] irq_msip;
+  logic [NUM_HARTS-1:0] irq_meip;
+  logic [NUM_HARTS-1:0] irq_seip;
+  logic [63:0] mtime;
+  logic err_irq;
+
+  // AXI
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [AXI_ADDR_W-1:0] axi_awaddr;
+  logic [AXI_LEN_W-1:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awlock;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AXI_DATA_W-1:0] axi_wdata;
+  logic [AXI_STRB_W-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [AXI_ADDR_W-1:0] axi_araddr;
+  logic [AXI_LEN_W-1:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arlock;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+
+  // Back-invalidate
+  logic bi_req_valid;
+  logic [LINE_ADDR_BITS-1:0] bi_req_addr;
+  logic bi_req_ready;
+  logic bi_rsp_valid;
+  logic [LINE_ADDR_BITS-1:0] bi_rsp_addr;
+  logic bi_rsp_ready;
+
+  // APB
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  // Commit trace
+  logic [SLOTS-1:0] trc_valid;
+  logic [SLOTS-1:0] trc_hart;
+  logic [SLOTS*64-1:0] trc_pc;
+  logic [SLOTS*32-1:0] trc_insn;
+  logic [SLOTS-1:0] trc_trap;
+  logic [SLOTS-1:0] trc_intr;
+  logic [SLOTS*6-1:0] trc_cause;
+  logic [SLOTS*64-1:0] trc_tval;
+  logic [SLOTS-1:0] trc_rd_we;
+  logic [SLOTS-1:0] trc_rd_fp;
+  logic [SLOTS*5-1:0] trc_rd;
+  logic [SLOTS*64-1:0] trc_rd_data;
+  logic [SLOTS-1:0] trc_st_valid;
+  logic [SLOTS*64-1:0] trc_st_addr;
+  logic [SLOTS*8-1:0] trc_st_mask;
+  logic [SLOTS*64-1:0] trc_st_data;
+
+  jc_core #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_core (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .boot_addr_i(boot_addr),
+      .hart_id_base_i(hart_id_base),
+      .irq_mtip_i(irq_mtip),
+      .irq_msip_i(irq_msip),
+      .irq_meip_i(irq_meip),
+      .irq_seip_i(irq_seip),
+      .mtime_i(mtime),
+      .err_irq_o(err_irq),
+      .axi_awid_o(axi_awid),
+      .axi_awaddr_o(axi_awaddr),
+      .axi_awlen_o(axi_awlen),
+      .axi_awsize_o(axi_awsize),
+      .axi_awburst_o(axi_awburst),
+      .axi_awlock_o(axi_awlock),
+      .axi_awcache_o(axi_awcache),
+      .axi_awprot_o(axi_awprot),
+      .axi_awvalid_o(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .axi_wdata_o(axi_wdata),
+      .axi_wstrb_o(axi_wstrb),
+      .axi_wlast_o(axi_wlast),
+      .axi_wvalid_o(axi_wvalid),
+      .axi_wready_i(axi_wready),
+      .axi_bid_i(axi_bid),
+      .axi_bresp_i(axi_bresp),
+      .axi_bvalid_i(axi_bvalid),
+      .axi_bready_o(axi_bready),
+      .axi_arid_o(axi_arid),
+      .axi_araddr_o(axi_araddr),
+      .axi_arlen_o(axi_arlen),
+      .axi_arsize_o(axi_arsize),
+      .axi_arburst_o(axi_arburst),
+      .axi_arlock_o(axi_arlock),
+      .axi_arcache_o(axi_arcache),
+      .axi_arprot_o(axi_arprot),
+      .axi_arvalid_o(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_rid_i(axi_rid),
+      .axi_rdata_i(axi_rdata),
+      .axi_rresp_i(axi_rresp),
+      .axi_rlast_i(axi_rlast),
+      .axi_rvalid_i(axi_rvalid),
+      .axi_rready_o(axi_rready),
+      .bi_req_valid_i(bi_req_valid),
+      .bi_req_addr_i(bi_req_addr),
+      .bi_req_ready_o(bi_req_ready),
+      .bi_rsp_valid_o(bi_rsp_valid),
+      .bi_rsp_addr_o(bi_rsp_addr),
+      .bi_rsp_ready_i(bi_rsp_ready),
+      .apb_psel_i(apb_psel),
+      .apb_penable_i(apb_penable),
+      .apb_pwrite_i(apb_pwrite),
+      .apb_paddr_i(apb_paddr),
+      .apb_pwdata_i(apb_pwdata),
+      .apb_prdata_o(apb_prdata),
+      .apb_pready_o(apb_pready),
+      .apb_pslverr_o(apb_pslverr),
+      .trc_valid_o(trc_valid),
+      .trc_hart_o(trc_hart),
+      .trc_pc_o(trc_pc),
+      .trc_insn_o(trc_insn),
+      .trc_trap_o(trc_trap),
+      .trc_intr_o(trc_intr),
+      .trc_cause_o(trc_cause),
+      .trc_tval_o(trc_tval),
+      .trc_rd_we_o(trc_rd_we),
+      .trc_rd_fp_o(trc_rd_fp),
+      .trc_rd_o(trc_rd),
+      .trc_rd_data_o(trc_rd_data),
+      .trc_st_valid_o(trc_st_valid),
+      .trc_st_addr_o(trc_st_addr),
+      .trc_st_mask_o(trc_st_mask),
+      .trc_st_data_o(trc_st_data)
+  );
+
+  jc_axi_mem #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axi_awid_i(axi_awid),
+      .axi_awaddr_i(axi_awaddr),
+      .axi_awlen_i(axi_awlen),
+      .axi_awsize_i(axi_awsize),
+      .axi_awburst_i(axi_awburst),
+      .axi_awlock_i(axi_awlock),
+      .axi_awcache_i(axi_awcache),
+      .axi_awprot_i(axi_awprot),
+      .axi_awvalid_i(axi_awvalid),
+      .axi_awready_o(axi_awready),
+      .axi_wdata_i(axi_wdata),
+      .axi_wstrb_i(axi_wstrb),
+      .axi_wlast_i(axi_wlast),
+      .axi_wvalid_i(axi_wvalid),
+      .axi_wready_o(axi_wready),
+      .axi_bid_o(axi_bid),
+      .axi_bresp_o(axi_bresp),
+      .axi_bvalid_o(axi_bvalid),
+      .axi_bready_i(axi_bready),
+      .axi_arid_i(axi_arid),
+      .axi_araddr_i(axi_araddr),
+      .axi_arlen_i(axi_arlen),
+      .axi_arsize_i(axi_arsize),
+      .axi_arburst_i(axi_arburst),
+      .axi_arlock_i(axi_arlock),
+      .axi_arcache_i(axi_arcache),
+      .axi_arprot_i(axi_arprot),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_o(axi_arready),
+      .axi_rid_o(axi_rid),
+      .axi_rdata_o(axi_rdata),
+      .axi_rresp_o(axi_rresp),
+      .axi_rlast_o(axi_rlast),
+      .axi_rvalid_o(axi_rvalid),
+      .axi_rready_i(axi_rready)
+  );
+
+  jc_bi_source u_bi (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .bi_req_valid_o(bi_req_valid),
+      .bi_req_addr_o(bi_req_addr),
+      .bi_req_ready_i(bi_req_ready),
+      .bi_rsp_valid_i(bi_rsp_valid),
+      .bi_rsp_addr_i(bi_rsp_addr),
+      .bi_rsp_ready_o(bi_rsp_ready),
+      .axi_arid_i(axi_arid),
+      .axi_araddr_i(axi_araddr),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_rid_i(axi_rid),
+      .axi_rlast_i(axi_rlast),
+      .axi_rvalid_i(axi_rvalid),
+      .axi_rready_i(axi_rready),
+      .axi_awid_i(axi_awid),
+      .axi_awaddr_i(axi_awaddr),
+      .axi_awvalid_i(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .axi_bid_i(axi_bid),
+      .axi_bvalid_i(axi_bvalid),
+      .axi_bready_i(axi_bready)
+  );
+
+  jc_irq_source #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_irq (
+      .clk_i(clk),
+      .irq_mtip_o(irq_mtip),
+      .irq_msip_o(irq_msip),
+      .irq_meip_o(irq_meip),
+      .irq_seip_o(irq_seip),
+      .mtime_o(mtime)
+  );
+
+  jc_apb_driver u_apb (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_psel_o(apb_psel),
+      .apb_penable_o(apb_penable),
+      .apb_pwrite_o(apb_pwrite),
+      .apb_paddr_o(apb_paddr),
+      .apb_pwdata_o(apb_pwdata),
+      .apb_prdata_i(apb_prdata),
+      .apb_pready_i(apb_pready),
+      .apb_pslverr_i(apb_pslverr)
+  );
+
+  jc_trace_monitor #(
+      .NUM_HARTS(NUM_HARTS),
+      .SLOTS(SLOTS)
+  ) u_trace (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .trc_valid_i(trc_valid),
+      .trc_hart_i(trc_hart),
+      .trc_pc_i(trc_pc),
+      .trc_insn_i(trc_insn),
+      .trc_trap_i(trc_trap),
+      .trc_intr_i(trc_intr),
+      .trc_cause_i(trc_cause),
+      .trc_tval_i(trc_tval),
+      .trc_rd_we_i(trc_rd_we),
+      .trc_rd_fp_i(trc_rd_fp),
+      .trc_rd_i(trc_rd),
+      .trc_rd_data_i(trc_rd_data),
+      .trc_st_valid_i(trc_st_valid),
+      .trc_st_addr_i(trc_st_addr),
+      .trc_st_mask_i(trc_st_mask),
+      .trc_st_data_i(trc_st_data)
+  );
+
+  // Settings
+  longint unsigned seed;
+  longint unsigned max_cycles;
+  longint unsigned stall_cycles;
+  longint unsigned reset_cycles;
+  longint unsigned reset_at;
+  longint unsigned drain_cycles;
+  bit flush_check;
+  bit bi_on_evict;
+  bit err_irq_ok;
+  string elf[NUM_HARTS];
+
+  // State
+  longint unsigned cycle;
+  longint unsigned resets;
+  longint unsigned err_irq_events;
+  int errors;
+
+  // Counts events on the error interrupt, which is low in reset
+  logic err_irq_before = 1'b0;
+  int released = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released <= 0;
+    else if (released < 3) released <= released + 1;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    err_irq_before <= rst_n && err_irq === 1'b1;
+    if (!rst_n || released < 3) begin
+      if (err_irq !== 1'b0) begin
+        $error("tb: err_irq %b in reset at cycle %0d", err_irq, cycle);
+        errors++;
+      end
+    end else begin
+      if ($isunknown(err_irq)) begin
+        $error("tb: err_irq unknown at cycle %0d", cycle);
+        errors++;
+      end else if (err_irq && !err_irq_before) begin
+        err_irq_events++;
+        $display("tb: err_irq asserted at cycle %0d", cycle);
+        if (!err_irq_ok) begin
+          $error("tb: err_irq asserted at cycle %0d without +err_irq_ok", cycle);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Loads every hart's program and resets its reference
+  task automatic load_programs();
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      longint entry;
+      longint sym;
+      if (jc_mem_load_elf(elf[h], entry) != 0) $fatal(1, "tb: cannot load %s", elf[h]);
+      sym = jc_elf_symbol(elf[h], "tohost");
+      if (sym == -1) $fatal(1, "tb: %s has no tohost symbol", elf[h]);
+      boot_addr[h*PADDR_W+:PADDR_W] = PADDR_W'(entry);
+      u_trace.elf_name[h] = elf[h];
+      u_trace.tohost[h] = sym;
+      u_mem.watch_addr[h] = PADDR_W'(sym);
+      u_mem.watch_seen[h] = 1'b0;
+      jc_ref_reset_hart(h, entry);
+      u_irq.refresh();
+      $display("tb: hart %0d runs %s from %h, tohost at %h", h, elf[h], entry, sym);
+    end
+  endtask
+
+  task automatic apb_write_checked(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    bit slverr;
+    bit done;
+    u_apb.write(addr, data, slverr, done);
+    if (!done || slverr) begin
+      $error("tb: APB write %h of %h failed (done %0d slverr %0d)", addr, data, done, slverr);
+      errors++;
+    end
+  endtask
+
+  task automatic apb_read64(logic [APB_ADDR_W-1:0] addr, output longint unsigned value);
+    logic [APB_DATA_W-1:0] lo;
+    logic [APB_DATA_W-1:0] hi;
+    bit slverr;
+    bit done;
+    u_apb.read(addr, lo, slverr, done);
+    if (done && !slverr) u_apb.read(addr + 4, hi, slverr, done);
+    if (!done || slverr) begin
+      $error("tb: APB read %h failed (done %0d slverr %0d)", addr, done, slverr);
+      errors++;
+    end
+    value = {hi, lo};
+  endtask
+
+  // Settings through APB, given as +apbw<n>=ADDR:DATA in hex, then +ra_ctrl=HEX for every hart
+  task automatic program_settings();
+    string text;
+    int addr;
+    int data;
+    for (int n = 0; n < APB_WRITES_MAX; n++)
+      if ($value$plusargs($sformatf("apbw%0d=%%s", n), text)) begin
+        if ($sscanf(text, "%h:%h", addr, data) != 2) $fatal(1, "tb: bad +apbw%0d=%s", n, text);
+        apb_write_checked(APB_ADDR_W'(addr), data);
+      end
+    if ($value$plusargs("ra_ctrl=%h", data))
+      for (int h = 0; h < NUM_HARTS; h++)
+        apb_write_checked(APB_HART_BASE_OFS + APB_HART_STRIDE * h + APB_RA_CTRL_OFS, data);
+  endtask
+
+  // Starts an access on every slave port in the first cycle after reset
+  task automatic after_reset();
+    logic [APB_DATA_W-1:0] id;
+    bit slverr;
+    bit done;
+    u_apb.read(APB_ID_OFS, id, slverr, done);
+    if (!done || slverr || id != APB_ID_RST) begin
+      $error("tb: ID register read %h after reset (done %0d slverr %0d), expected %h", id, done,
+             slverr, APB_ID_RST);
+      errors++;
+    end
+    program_settings();
+  endtask
+
+  // Asserts reset between clock edges, then releases it. The APB read of the ID register
+  // starts in reset and stays open through it, so it can end in the first cycle after reset.
+  task automatic apply_reset(bit reload);
+    #(1 + (reload ? seed % (2 * HALF_PERIOD - 1) : 0));
+    rst_n = 1'b0;
+    resets++;
+    fork
+      after_reset();
+    join_none
+    repeat (int'(reset_cycles)) @(posedge clk);
+    if (reload) load_programs();
+    #(HALF_PERIOD / 2 + 1);
+    rst_n = 1'b1;
+    $display("tb: reset %0d released at cycle %0d", resets, cycle);
+  endtask
+
+  // Flushes the L1s by back-invalidates and compares memory with the committed stores
+  task automatic final_memory_check();
+    longint unsigned lines[$];
+    int round;
+    int bad;
+    repeat (int'(drain_cycles)) @(posedge clk);
+    u_bi.pause(1'b1);
+    foreach (u_bi.ever_read[line]) lines.push_back(line);
+    for (round = 0; round < 4 && lines.size() != 0; round++) begin
+      u_bi.mark();
+      foreach (lines[i]) u_bi.force_line(lines[i]);
+      $display("tb: flush round %0d, %0d lines", round, lines.size());
+      while (u_bi.busy() != 0) @(posedge clk);
+      repeat (int'(drain_cycles)) @(posedge clk);
+      lines.delete();
+      foreach (u_bi.read_since_mark[line])
+      for (int h = 0; h < NUM_HARTS; h++)
+      for (int b = 0; b < LINE_BYTES; b++)
+      if (u_trace.stored[h].exists((line << LINE_OFF_W) + b)) begin
+        lines.push_back(line);
+        b = LINE_BYTES;
+        h = NUM_HARTS;
+      end
+    end
+    if (lines.size() != 0) begin
+      $error("tb: stored lines still read again after %0d flush rounds", round);
+      errors++;
+    end
+    bad = 0;
+    for (int h = 0; h < NUM_HARTS; h++)
+      foreach (u_trace.stored[h][addr]) begin
+        logic [63:0] word;
+        logic [7:0] value;
+        bit match;
+        if (is_io(PADDR_W'(addr))) continue;
+        word  = jc_mem_read64(addr & ~longint'(7));
+        value = word[8*(addr%8)+:8];
+        match = 1'b0;
+        for (int g = 0; g < NUM_HARTS; g++)
+        if (u_trace.stored[g].exists(addr) && u_trace.stored[g][addr] == value) match = 1'b1;
+        if (!match) begin
+          if (bad < 8)
+            $error(
+                "tb: memory byte %h holds %h after the flush, hart %0d stored %h",
+                addr,
+                value,
+                h,
+                u_trace.stored[h][addr]
+            );
+          bad++;
+        end
+      end
+    if (bad != 0) errors++;
+    $display("tb: final memory check of %0d stored bytes, %0d wrong", u_trace.stored[0].num(), bad);
+  endtask
+
+  // Reads the counters and prints the report
+  task automatic final_report();
+    longint unsigned value;
+    longint unsigned short_flt;
+    longint unsigned overlap_flt;
+    longint unsigned useless_flt;
+    longint unsigned cycles;
+    logic [APB_ADDR_W-1:0] base;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      cycles = u_trace.done_cycle[h];
+      $display(
+          "tb: hart %0d program %s cycles %0d instructions %0d ipc %0.3f traps %0d interrupts %0d",
+          h, elf[h], cycles, u_trace.done_instret[h],
+          cycles == 0 ? 0.0 : real'(u_trace.done_instret[h]) / real'(cycles), u_trace.traps[h],
+          u_trace.interrupts[h]);
+    end
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      base = APB_HART_BASE_OFS + APB_HART_STRIDE * h;
+      apb_read64(base + APB_RA_ENTERED_LO_OFS, value);
+      apb_read64(base + APB_RA_FLT_SHORT_LO_OFS, short_flt);
+      apb_read64(base + APB_RA_FLT_OVERLAP_LO_OFS, overlap_flt);
+      apb_read64(base + APB_RA_FLT_USELESS_LO_OFS, useless_flt);
+      $display(
+          "tb: hart %0d runahead periods entered %0d filtered %0d (short %0d overlapping %0d useless %0d)",
+          h, value, short_flt + overlap_flt + useless_flt, short_flt, overlap_flt, useless_flt);
+      apb_read64(base + APB_PF_ISSUED_LO_OFS, value);
+      $display("tb: hart %0d prefetches issued %0d", h, value);
+
+      // INSTRET counts the hart's commit slots since reset, up to 8 cycles late
+      begin
+        longint unsigned start;
+        longint unsigned low;
+        longint unsigned high;
+        start = u_trace.cycle;
+        apb_read64(base + APB_INSTRET_LO_OFS, value);
+        low  = u_trace.instret_at(h, start > COUNTER_LAG + 2 ? start - COUNTER_LAG - 2 : 0);
+        high = u_trace.instret[h];
+        if (value < low || value > high) begin
+          $error("tb: hart %0d INSTRET %0d, the trace shows between %0d and %0d commits", h, value,
+                 low, high);
+          errors++;
+        end
+      end
+    end
+
+    // BUS_ERR counts the error responses the L2 model sent since reset
+    apb_read64(APB_BUS_ERR_LO_OFS, value);
+    if (value != u_mem.stat_err_since_reset) begin
+      $error("tb: BUS_ERR %0d, the L2 model sent %0d error responses", value,
+             u_mem.stat_err_since_reset);
+      errors++;
+    end
+    if (err_irq_events != 0) begin
+      logic [APB_DATA_W-1:0] status;
+      logic [APB_DATA_W-1:0] log_word;
+      bit slverr;
+      bit done;
+      u_apb.read(APB_ERR_STATUS_OFS, status, slverr, done);
+      u_apb.read(APB_ERR_LOG_OFS, log_word, slverr, done);
+      $display("tb: ERR_STATUS %h ERR_LOG %h", status, log_word);
+    end
+    apb_read64(APB_MSHR_OCC_LO_OFS, value);
+    cycles = u_trace.cycle;
+    $display("tb: MSHR occupancy %0d MSHR-cycles over %0d cycles, %0.2f on average", value, cycles,
+             cycles == 0 ? 0.0 : real'(value) / real'(cycles));
+    $display(
+        "tb: AXI reads %0d (L2 hits %0d, misses %0d) writes %0d, back-invalidates %0d, err_irq events %0d",
+        u_mem.stat_reads, u_mem.stat_l2_hits, u_mem.stat_l2_misses, u_mem.stat_writes,
+        u_bi.stat_responses, err_irq_events);
+  endtask
+
+  task automatic finish_test();
+    int failed;
+    failed = 0;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      logic [63:0] value;
+      value = u_trace.tohost_word[h];
+      if (!u_trace.done[h]) begin
+        $error("tb: hart %0d did not finish", h);
+        failed++;
+      end else if (value != 1) begin
+        if (value[0]) $error("tb: hart %0d failed with code %0d", h, value >> 1);
+        else $error("tb: hart %0d wrote tohost %h, which is not an exit", h, value);
+        failed++;
+      end
+    end
+    failed += errors;
+    if (failed == 0) $display("tb: PASS seed %0d", seed);
+    else $display("tb: FAIL seed %0d, %0d errors", seed, failed);
+    $finish;
+  endtask
+
+  // Watches for the end of the test, a hang and the mid-run reset
+  task automatic watch();
+    longint unsigned since_reset;
+    since_reset = 0;
+    forever begin
+      @(posedge clk);
+      since_reset++;
+      for (int h = 0; h < NUM_HARTS; h++)
+      if (u_mem.watch_seen[h]) u_trace.finish_hart(h, u_mem.watch_data[h], "bus");
+
+      // The inclusive L2 back-invalidates what it evicts
+      while (u_mem.evicted.size() != 0) begin
+        longint unsigned line;
+        line = u_mem.evicted.pop_front();
+        if (bi_on_evict && u_bi.ever_read.exists(line)) u_bi.force_line(line);
+      end
+      if (u_trace.all_done()) break;
+      if (cycle >= max_cycles) begin
+        $error("tb: watchdog, %0d cycles without the end of every program", max_cycles);
+        errors++;
+        break;
+      end
+      if (rst_n && since_reset > stall_cycles && u_trace.cycle - u_trace.last_commit_cycle > stall_cycles)
+      begin
+        $error("tb: no commit for %0d cycles at cycle %0d", stall_cycles, cycle);
+        errors++;
+        break;
+      end
+      if (reset_at != 0 && cycle == reset_at) begin
+        apply_reset(1'b1);
+        since_reset = 0;
+      end
+    end
+  endtask
+
+  initial begin
+    string text;
+    cycle = 0;
+    resets = 0;
+    errors = 0;
+    err_irq_events = 0;
+    seed = plus_seed();
+    max_cycles = plus_dec("max_cycles", 2_000_000);
+    stall_cycles = plus_dec("stall_cycles", 20_000);
+    reset_cycles = plus_dec("reset_cycles", 8);
+    drain_cycles = plus_dec("drain_cycles", 2_000);
+    flush_check = plus_dec("flush_check", 1) != 0;
+    bi_on_evict = plus_dec("bi_on_evict", 1) != 0;
+    err_irq_ok = $test$plusargs("err_irq_ok");
+    hart_id_base = plus_hex("hart_id_base", 0);
+    reset_at = plus_dec("reset_at", 0);
+    if ($test$plusargs("reset_rand")) begin
+      jc_rng rng;
+      rng = new(seed, 64'h7E5);
+      reset_at = rng.range(int'(plus_dec("reset_rand_lo", 2_000)),
+                           int'(plus_dec("reset_rand_hi", 20_000)));
+    end
+    for (int h = 0; h < NUM_HARTS; h++)
+    if (!$value$plusargs($sformatf("elf%0d=%%s", h), elf[h]))
+      $fatal(1, "tb: +elf%0d= is required with %0d harts", h, NUM_HARTS);
+    $display("tb: %0d harts, seed %0d, watchdog %0d cycles, reset at %0d", NUM_HARTS, seed,
+             max_cycles, reset_at);
+
+    jc_ref_init(NUM_HARTS, hart_id_base);
+
+    // Error regions make access faults that only the bus decides
+    if (u_mem.slverr_hi > u_mem.slverr_lo || u_mem.decerr_hi > u_mem.decerr_lo)
+      jc_ref_accept_bus_faults(1);
+    load_programs();
+    apply_reset(1'b0);
+    watch();
+    if (errors == 0 && flush_check && u_trace.physical_stores) final_memory_check();
+    final_report();
+    finish_test();
+  end
+
+endmodule
