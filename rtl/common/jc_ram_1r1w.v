@@ -94,12 +94,11 @@ module jc_ram_1r1w #(
       localparam PAD_W = COL_TILES * BITS;
 
       wire [PAD_W-1:0] wdata_pad;
-      wire [PAD_W-1:0] tile_rdata  [0:ROW_TILES-1];
+      wire [PAD_W-1:0] tile_rdata [0:ROW_TILES-1];
       wire [ROW_W-1:0] tile_raddr;
       wire [ROW_W-1:0] tile_waddr;
       wire [SEL_W-1:0] tile_rsel;
       wire [SEL_W-1:0] tile_wsel;
-      reg  [SEL_W-1:0] tile_rsel_q;
 
       assign wdata_pad  = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
       assign tile_raddr = raddr_i[ROW_W-1:0];
@@ -112,12 +111,6 @@ module jc_ram_1r1w #(
         assign tile_wsel = {SEL_W{1'b0}};
       end
 
-      // Remember which row of tiles was read
-      always @(posedge clk_i) begin
-        if (re_i) begin
-          tile_rsel_q <= tile_rsel;
-        end
-      end
 
       genvar row;
       genvar col;
@@ -165,7 +158,21 @@ module jc_ram_1r1w #(
         end
       end
 
-      assign rdata_o = tile_rdata[tile_rsel_q][WIDTH-1:0];
+      // Pick the row of tiles that was read
+      if (ROW_TILES > 1) begin : g_rmux
+        reg [SEL_W-1:0] tile_rsel_q;
+
+        // Remember which row of tiles was read
+        always @(posedge clk_i) begin
+          if (re_i) begin
+            tile_rsel_q <= tile_rsel;
+          end
+        end
+
+        assign rdata_o = tile_rdata[tile_rsel_q][WIDTH-1:0];
+      end else begin : g_rone
+        assign rdata_o = tile_rdata[0][WIDTH-1:0];
+      end
     end
   endgenerate
 

@@ -101,10 +101,9 @@ module jc_ram_sp #(
       localparam PAD_W = COL_TILES * BITS;
 
       wire [PAD_W-1:0] wdata_pad;
-      wire [PAD_W-1:0] tile_rdata [0:ROW_TILES-1];
+      wire [PAD_W-1:0] tile_rdata[0:ROW_TILES-1];
       wire [ROW_W-1:0] tile_addr;
       wire [SEL_W-1:0] tile_sel;
-      reg  [SEL_W-1:0] tile_sel_q;
 
       assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
       assign tile_addr = addr_i[ROW_W-1:0];
@@ -114,12 +113,6 @@ module jc_ram_sp #(
         assign tile_sel = {SEL_W{1'b0}};
       end
 
-      // Remember which row of tiles was read
-      always @(posedge clk_i) begin
-        if (en_i && !we_i) begin
-          tile_sel_q <= tile_sel;
-        end
-      end
 
       genvar row;
       genvar col;
@@ -175,7 +168,21 @@ module jc_ram_sp #(
         end
       end
 
-      assign rdata_o = tile_rdata[tile_sel_q][WIDTH-1:0];
+      // Pick the row of tiles that was read
+      if (ROW_TILES > 1) begin : g_rmux
+        reg [SEL_W-1:0] tile_sel_q;
+
+        // Remember which row of tiles was read
+        always @(posedge clk_i) begin
+          if (en_i && !we_i) begin
+            tile_sel_q <= tile_sel;
+          end
+        end
+
+        assign rdata_o = tile_rdata[tile_sel_q][WIDTH-1:0];
+      end else begin : g_rone
+        assign rdata_o = tile_rdata[0][WIDTH-1:0];
+      end
     end
   endgenerate
 
