@@ -68,7 +68,9 @@ def main():
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    files = sorted(Path("rtl", args.unit).glob("*.v"))
+    tracked = subprocess.run(["git", "ls-files", f"rtl/{args.unit}/*.v"], capture_output=True, text=True,
+                             check=True)
+    files = [Path(name) for name in sorted(tracked.stdout.split())]
     if not files:
         sys.exit(f"draw: no RTL in rtl/{args.unit}")
     pool = [f"{path}\t{number}\t{kind}" for path in files for number, _, kind in candidates(path)]
