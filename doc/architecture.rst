@@ -328,12 +328,15 @@ The L2 is inclusive and answers an L1D read only when it holds the line exclusiv
 L1D writes a line it holds with no upgrade request, and a plain AXI4 read does not tell
 the L2 that a write may follow, so this rule is what gives the L1D its write permission.
 
-jc_dc handles up to four back-invalidates at once. Each looks up the line through the
-third tag port, writes back a dirty copy, invalidates the L1I copy, and sets the
-no-install flag of a matching MSHR or L1I miss. A back-invalidate of a line held by a
-locked AMO waits until the AMO has written its result. When every part is done, the
-response is queued with its line address. Responses leave in the order in which they
-complete, and the line address tells the L2 which request each one ends.
+jc_biu takes up to four back-invalidates at once and sends each line to both jc_dc and
+jc_fe. jc_dc looks the line up through the third tag port, hands a dirty copy to the
+write-back buffer, invalidates the line and sets the no-install flag of a matching MSHR.
+A back-invalidate of a line held by a locked AMO waits until the AMO has written its
+result. jc_fe invalidates its copy and sets the no-install flag of a matching L1I miss.
+jc_biu then waits for the fills of reads that were already on the bus and for the B
+responses of the line's write-backs, and queues the response with its line address.
+Responses leave in the order in which they complete, and the line address tells the L2
+which request each one ends.
 
 MMU
 ===
