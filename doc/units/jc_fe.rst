@@ -3,7 +3,484 @@ Front end (jc_fe)
 
 The front end fetches 16 bytes a cycle for one hart, expands compressed
 parcels in F3 and decodes up to four instructions a cycle into per-hart
-instruction queues that rename reads. This page describes the decode part.
+instruction queues that rename reads. This page describes the fetch part and
+the decode part.
+
+Fetch
+-----
+
+Fetch is a four-stage pipeline that handles one 16-byte block of one hart a
+cycle. F0 picks the hart and its fetch address. F1 reads the four L1I data
+ways, the ITLB and the predictor tables. F2 compares the tags, selects the way,
+checks parity, the physical memory attributes and PMP, and takes the predictor's
+first answer. F3 finds the instruction boundaries, expands compressed parcels,
+sends the predecode vectors to ``jc_bp`` and registers up to four instructions,
+which ``jc_fe_decode`` decodes in DE in the next cycle. The top ``jc_fe`` holds
+``jc_fe_f0``, ``jc_fe_f2``, ``jc_fe_f3``, the arrays in ``jc_fe_l1i``, the misses in ``jc_fe_miss``, the
+ITLB (``jc_mmu_tlb`` from ``rtl/jc_mmu``) and ``jc_fe_decode``.
+
+Hart choice and fetch address
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each hart has its own fetch address. After reset it is the hart's
+``boot_pc_i``. F0 works from the first cycle after reset, so the first F1
+request is made in the second cycle. F0 picks among the harts that may fetch.
+A hart may not fetch while its L1I miss or ITLB miss is outstanding, after it has delivered a fetch fault and
+until it is flushed or redirected, while ``ra_fetch_stop_i`` is set for it,
+while its instruction queue holds more than 20 entries, and no hart fetches in
+a cycle in which ``fe_fill_valid_i`` is high, because the fill beat is written
+into the data array in the next cycle.
+
+Between two harts that may fetch, the hart with the lower count wins. The
+count is the hart's ``iq_count_o`` plus its ``be_icount_i``, the instructions it
+holds in rename and the issue queues. Equal counts alternate. A counter runs
+from 0 to ``smt_ra_yield_i`` - 1, and in every cycle in which it is not 0 a
+hart with ``ra_active_i`` set loses to a hart without it. With
+``smt_ra_yield_i`` at 1 a runahead hart never yields.
+
+The address of the chosen hart passes through a priority multiplexer of this
+cycle's redirects, so a redirect and the first request from its target share a
+cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Order
+     - Source
+     - Next address of the hart
+   * - 1
+     - ``flush_valid_i``
+     - ``flush_pc_i``
+   * - 2
+     - ``brk_valid_i`` with ``brk_mispredict_i``
+     - ``rs_pc_i``
+   * - 3
+     - F3 block not delivered
+     - The block's own address, fetched again
+   * - 3
+     - F3 block delivered with ``f3_redirect_o``
+     - ``f3_npc_o``
+   * - 4
+     - F2 block that must be fetched again (L1I or ITLB miss, parity error,
+       wrong set index)
+     - The block's own address, with no request in this cycle
+   * - 4
+     - F2 block with ``f2_taken_o``
+     - ``f2_target_o``
+   * - 5
+     - None
+     - The next block
+
+Every redirect of a hart drops that hart's younger blocks in F1 and F2 in the
+same cycle. A flush or a mispredict also drops its F3 block, the straddle
+state and the leftover group, and empties its instruction queue
+(``jc_fe_decode`` takes ``brk_valid_i && brk_mispredict_i`` as its redirect).
+The blocks that fetch drops are exactly those that ``jc_bp`` drops, because a
+block dropped in F2 for a miss suppresses the hart's request in that cycle.
+
+L1I
+~~~
+
+The L1I holds 32 KiB in four ways of 128 sets of 64-byte lines. Each way is one
+``jc_ram_sp`` of 512 rows (set and 16-byte beat) by 132 bits, 128 data bits
+and one even parity bit per 32 bits (bit 128+k covers bits 32k+31 to 32k). The
+tags are physical address bits 39 to 13 with one parity bit, and they and the
+valid bits are flops. F1 reads the row of the block from all four ways. F2
+compares the four tags of the set with the translated address.
+
+The set index uses address bit 12, which lies above the 4 KiB page offset.
+F1 indexes with the virtual bit 12, flipped when the hart's last translation
+had a physical bit 12 different from the virtual one on the same page. If F2
+finds that the set read was not the physical set, the block is fetched again
+with the corrected index. In bare mode the two are always equal.
+
+A parity error on the tag of a valid way of the set, or on any word of the
+row that hit, invalidates the way (every way with a tag error) and fetches the
+block again, which then misses and refetches the line. The error is reported on
+``err_evt_*`` with code 2 (REFETCHED), array 0 for the tag or 1 for the data and
+the physical line address. A parity error in an ITLB entry is reported the same
+way with array 4 and the virtual page.
+
+Misses
+~~~~~~
+
+An F2 block that misses starts the hart's miss and takes its victim way: an
+invalid way of the set, otherwise the round-robin way, never the way that the
+other hart's outstanding miss holds in the same set. The request goes to
+``jc_biu`` on ``fe_rd_req``, lowest hart first, and is held until it is taken.
+The hart fetches nothing until the last beat of its fill. The other hart keeps
+fetching.
+
+Fill beats are always taken (``fe_fill_ready_o`` is high from the first cycle
+after reset). Each beat is registered and written into its row of the victim
+way in the next cycle. The write of beat 0 invalidates the victim. After the
+last beat the tag is written and the line made valid, unless a beat had an
+error, the line was marked not to be installed, or the set already holds the
+line (both harts can miss on one line). A line is marked not to be installed
+when a back-invalidate of it or a FENCE.I arrives while its miss is outstanding,
+including the cycle of the last beat.
+
+A fill that ends with an error is not installed. The hart remembers the line,
+and its next fetch that misses on that line delivers an instruction access fault
+instead of a new request. A flush or a mispredict of the hart forgets the line.
+
+Back-invalidates and FENCE.I
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle of ``bi_inv_valid_i`` every valid way that holds the line is
+invalidated, and an outstanding miss of either hart for the line is marked not
+to be installed. ``bi_fe_done_valid_o`` follows in the next cycle with the same
+slot, as ``jc_biu`` expects.
+
+FENCE.I uses a request and completion pair with ``jc_rob``. ``jc_rob`` raises
+``fencei_req_i`` for one cycle once the hart's stores have drained and
+``jc_dc`` has written back its dirty lines. In that cycle every L1I valid bit is
+cleared and every outstanding miss is marked not to be installed.
+``fencei_done_o`` is high for one cycle in the next cycle. ``jc_rob`` then
+flushes the hart with the address after the FENCE.I, in the cycle of the request
+or later, never earlier. The other hart keeps fetching and may still hold
+instructions fetched before the FENCE.I, which the ISA allows.
+
+Translation and checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ITLB is ``jc_mmu_tlb`` with 32 entries and one lookup port, looked up in F1
+with bits 40 to 12 of the fetch address. It answers in F2. In bare mode (or in
+M mode) the physical address is the fetch address and an address with bit 40
+set takes an instruction access fault. A physical address below 0x8000_0000 is
+I/O and takes an instruction access fault at once, without a miss. PMP is
+checked in F2 through ``fe_pmp_*``, which gives one bit for each 4-byte word of
+the physical block. PMP is checked on hits. A miss fetches the line before the
+check, because the line lies in cacheable memory, and the refetched block is
+checked.
+
+An ITLB miss puts the hart on the ``itw_req`` channel to ``jc_mmu`` with its
+page number and stops the hart until ``itw_rsp_valid_i`` names it. Exactly one
+answer must come for every request. ``jc_mmu`` fills the ITLB through
+``itlb_fill_*`` before or with the answer. An answer with ``itw_rsp_fault_i``
+makes the hart's next ITLB miss deliver a fetch fault with ``itw_rsp_cause_i``.
+A flush or mispredict of a waiting hart raises ``itw_cancel_o`` for it, and the
+hart then ignores the fault of the answer.
+
+Alignment, predecode and delivery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+F3 walks the eight halfwords of the block from the offset. A 32-bit instruction
+that starts in halfword 7 leaves its first half in the hart's straddle register,
+and the next block of the hart, which then starts at offset 0, completes it at
+position 0. Each instruction is known by the position of its last halfword,
+which is also its position for ``jc_bp``. F3 marks conditional branches, jumps,
+calls and returns by position as ``jc_bp`` defines them. Compressed parcels go
+through one ``jc_fe_rvc`` per halfword.
+
+A fetch fault stops the block at the first instruction that has a faulting
+halfword. That instruction is delivered with ``de_exc_i`` set and its cause,
+and no later instruction of the block is delivered. The hart then stops until
+it is flushed or redirected. A fetch fault carries in ``de_insn_i``, and so in
+``DU_INSN``, the offset of the faulting part from the PC: 0 when the first
+halfword faulted and 2 when only the second half of a 32-bit instruction did.
+The trap value is PC plus that offset. ``de_rvc_i`` is clear for a fault.
+
+A block is offered to ``jc_bp`` (``f3_valid_i``) when no leftover group is
+waiting and the hart has room. The hart's ``iq_count_o`` plus the group of the
+hart in DE must be at most 28 when the block holds at most four instructions
+from its offset, and at most 24 otherwise. It is delivered when ``f3_stall_o``
+is low and no kill of its hart arrives. Up to four instructions go into the DE
+register at the end of that cycle. The fifth to eighth go into the leftover
+group, which enters DE one cycle later, and any block in F3 in that cycle is
+fetched again. The room rule makes every group in DE fit its queue, so DE never
+holds a group back and ``de_ready_o`` is not used. A kill of the leftover's hart
+drops it before DE, and a kill in DE is applied by ``jc_fe_decode``. Each branch instruction carries
+``f3_bpq_o`` plus the number of branches before it in the block. The
+instruction at ``f3_pos_o`` of a taken block is marked predicted taken, and
+every instruction carries ``f3_npc_o`` as its predicted target.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Same cycle or same line
+     - Outcome
+   * - Flush and mispredict of one hart
+     - The flush address is used.
+   * - Kill of a hart and its block in F3
+     - The block is not delivered and the kill's address is fetched.
+   * - Back-invalidate and the last fill beat of its line
+     - The line is not installed.
+   * - Back-invalidate and a hit on its line in F2
+     - The hit is delivered. The line is invalid from the next cycle.
+   * - FENCE.I and the last beat of any fill
+     - The line is not installed.
+   * - FENCE.I or back-invalidate during a miss of the line
+     - The fill completes and is not installed. The hart fetches again and misses.
+   * - Fill beat and an F1 read
+     - No F1 request is made in the cycle before a fill write.
+   * - Both harts miss on one line
+     - Both read it. The second install finds the line present and is dropped.
+   * - Two misses in one set
+     - They take different victim ways.
+   * - ``inj_arm_i`` and the next L1I install (target 0)
+     - The tag word is written with the chosen bits inverted and ``inj_done_o``
+       is high in that cycle.
+   * - ``inj_arm_i`` and the next fill (target 1)
+     - Beat 0 of the fill is written with the chosen bits inverted and
+       ``inj_done_o`` is high in that cycle.
+
+Ports of jc_fe
+~~~~~~~~~~~~~~
+
+``jc_fe`` has the parameter ``NUM_HARTS`` (2 for smt2, 1 for st1). Per-hart
+vectors hold hart *h* in bits ``[W*h+W-1:W*h]``. Inputs are sampled at the
+rising edge of ``clk_i``. The decode ports ``iq_*`` and ``ren_pop_*`` are those
+of ``jc_fe_decode`` above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 14 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Core clock and active-low asynchronous reset.
+   * - ``boot_pc_i``
+     - in
+     - NUM_HARTSx41
+     - Address of each hart's first fetch after reset. Must be stable.
+   * - ``be_icount_i``
+     - in
+     - NUM_HARTSx7
+     - Instructions of the hart in rename and the issue queues, for ICOUNT.
+   * - ``ra_active_i``
+     - in
+     - NUM_HARTS
+     - The hart is in runahead (``jc_ra``).
+   * - ``ra_fetch_stop_i``
+     - in
+     - NUM_HARTS
+     - The hart is in runahead at the prefetch cap. No request is made for it in
+       the next cycle.
+   * - ``smt_ra_yield_i``
+     - in
+     - 4
+     - RA_YIELD from ``jc_biu``, 1 to 15.
+   * - ``brk_valid_i``, ``brk_mispredict_i``
+     - in
+     - 1, 1
+     - Kill bus. A mispredict redirects hart ``rs_hart_i``.
+   * - ``rs_hart_i``, ``rs_pc_i``
+     - in
+     - 1, 41
+     - Hart and correct next address of the resolved branch (``res_hart_o``
+       and ``res_redirect_pc_o`` of ``jc_ex``).
+   * - ``flush_valid_i``, ``flush_hart_i``, ``flush_pc_i``
+     - in
+     - 1, 1, 41
+     - Kill bus hart flush and the address to fetch from (``jc_rob``).
+   * - ``fencei_req_i``
+     - in
+     - 1
+     - One-cycle FENCE.I request from ``jc_rob``.
+   * - ``fencei_done_o``
+     - out
+     - 1
+     - One-cycle completion, the cycle after the request. A flop.
+   * - ``bp_f1_valid_o``, ``bp_f1_hart_o``, ``bp_f1_pc_o``
+     - out
+     - 1, 1, 40
+     - To ``f1_valid_i``, ``f1_hart_i`` and ``f1_pc_i`` of ``jc_bp``. Flops.
+   * - ``bp_f2_taken_i``, ``bp_f2_target_i``
+     - in
+     - 1, 41
+     - From ``f2_taken_o`` and ``f2_target_o``.
+   * - ``bp_f3_valid_o``, ``bp_f3_pd_cond_o``, ``bp_f3_pd_jump_o``,
+       ``bp_f3_pd_call_o``, ``bp_f3_pd_ret_o``
+     - out
+     - 1, 8 each
+     - To ``f3_valid_i`` and the predecode inputs.
+   * - ``bp_f3_taken_i``, ``bp_f3_pos_i``, ``bp_f3_npc_i``,
+       ``bp_f3_redirect_i``, ``bp_f3_stall_i``, ``bp_f3_bpq_i``
+     - in
+     - 1, 3, 41, 1, 1, 6
+     - From the F3 outputs of ``jc_bp``.
+   * - ``fe_rd_req_valid_o``, ``fe_rd_req_hart_o``, ``fe_rd_req_line_o``
+     - out
+     - 1, 1, 34
+     - L1I line read to ``jc_biu``. Flops, held until ready.
+   * - ``fe_rd_req_ready_i``
+     - in
+     - 1
+     - ``jc_biu`` takes the request.
+   * - ``fe_fill_valid_i``, ``fe_fill_hart_i``, ``fe_fill_beat_i``,
+       ``fe_fill_last_i``, ``fe_fill_data_i``, ``fe_fill_err_i``
+     - in
+     - 1, 1, 2, 1, 128, 1
+     - Fill beats from ``jc_biu``.
+   * - ``fe_fill_ready_o``
+     - out
+     - 1
+     - A flop, low in reset and high from the first cycle after it.
+   * - ``bi_inv_valid_i``, ``bi_inv_slot_i``, ``bi_inv_line_i``
+     - in
+     - 1, 2, 34
+     - Back-invalidate pulse from ``jc_biu``.
+   * - ``bi_fe_done_valid_o``, ``bi_fe_done_slot_o``
+     - out
+     - 1, 2
+     - Completion, the cycle after the pulse. Flops.
+   * - ``inj_arm_i``, ``inj_double_i``, ``inj_target_i``, ``inj_bit0_i``,
+       ``inj_bit1_i``
+     - in
+     - 1, 1, 3, 8, 8
+     - ERR_INJ fields. Targets 0 (L1I tag), 1 (L1I data) and 4 (ITLB) are
+       applied here.
+   * - ``inj_done_o``
+     - out
+     - 1
+     - The armed flip is applied at this edge. Combinational.
+   * - ``err_evt_valid_o``, ``err_evt_code_o``, ``err_evt_array_o``,
+       ``err_evt_hart_o``, ``err_evt_addr_o``
+     - out
+     - 1, 4, 3, 1, 40
+     - Error event, source 1 of ``jc_biu``. Flops.
+   * - ``csr_priv_i``, ``csr_sum_i``, ``csr_mxr_i``, ``csr_sv39_i``,
+       ``csr_asid_i``
+     - in
+     - NUM_HARTSx2, NUM_HARTS, NUM_HARTS, NUM_HARTS, NUM_HARTSx16
+     - Translation state per hart for the ITLB.
+   * - ``itlb_fill_valid_i``, ``itlb_fill_entry_i``
+     - in
+     - 1, ``TE_DATA_W``
+     - ITLB fill from ``jc_mmu``.
+   * - ``sf_valid_i``, ``sf_hart_i``, ``sf_addr_valid_i``, ``sf_vpn_i``,
+       ``sf_asid_valid_i``, ``sf_asid_i``
+     - in
+     - 1, 1, 1, 27, 1, 16
+     - SFENCE.VMA of one hart for the ITLB.
+   * - ``itw_req_valid_o``, ``itw_req_hart_o``, ``itw_req_vpn_o``
+     - out
+     - 1, 1, 27
+     - ITLB miss to ``jc_mmu``. Flops, held until ready.
+   * - ``itw_req_ready_i``
+     - in
+     - 1
+     - ``jc_mmu`` takes the miss.
+   * - ``itw_cancel_o``
+     - out
+     - NUM_HARTS
+     - The waiting hart was flushed or redirected.
+   * - ``itw_rsp_valid_i``, ``itw_rsp_hart_i``, ``itw_rsp_fault_i``,
+       ``itw_rsp_cause_i``
+     - in
+     - 1, 1, 1, 6
+     - Answer to an ITLB miss, one per request.
+   * - ``fe_pmp_hart_o``, ``fe_pmp_block_o``
+     - out
+     - 1, 36
+     - Hart and physical block (address bits 39 to 4) of the block in F2.
+   * - ``fe_pmp_ok_i``
+     - in
+     - 4
+     - PMP allows execution in word *k* of the block. Combinational from
+       ``fe_pmp_block_o``.
+
+Verification of fetch
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-jc_fe`` runs ``jc_fe`` with ``jc_bp`` beside it, one environment
+with one hart and one with two, on Verilator and twice on the simulator (from
+unknown and from random start state). Each environment generates a program of
+84 functions and about 36 KiB of mixed 16-bit and 32-bit code (calls chained
+deeper than 16, conditional branches, forward jumps, indirect jumps and calls,
+returns) and answers L1I misses from its memory image with random latency and
+interleaved beats. Six lines return bus errors, six 4-byte words are denied by
+PMP, and some indirect jumps go to I/O or to an address with bit 40 set. A model
+of each hart's true path, written from the ISA, decides every branch outcome and
+indirect target, checks every instruction that rename pops (PC, bits, RVC flag,
+fault, cause and offset, predicted target against its own next address, and
+queue index), resolves mispredicts through ``brk_*`` and ``ex_*`` and commits
+branches in order. It also sends random flushes, back-invalidates of code lines
+and of lines being filled, changes code followed by FENCE.I or by
+back-invalidates of the changed lines and a flush, arms L1I tag and data
+injections, drives runahead and the prefetch-cap stop, and resets in
+mid-traffic. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
+``jc_bp_checker`` are bound.
+
+.. list-table:: Results of make test-jc_fe (SEED=1), identical on Verilator and the simulator
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Measure
+     - One hart
+     - Two harts
+   * - Cycles run
+     - 80,000
+     - 60,000
+   * - Instructions checked on the true path
+     - 28,650
+     - 31,065
+   * - Compressed instructions
+     - 13,652
+     - 16,874
+   * - 32-bit instructions across blocks, across lines
+     - 2,682, 753
+     - 2,256, 510
+   * - Calls, returns, returns deeper than 16, deepest call
+     - 1,710, 1,313, 818, 41
+     - 1,357, 861, 503, 52
+   * - Indirect jumps, mispredicts resolved, flushes
+     - 785, 1,856, 515
+     - 964, 3,487, 567
+   * - L1I misses, failed fills, back-invalidates
+     - 1,344, 167, 978
+     - 1,613, 500, 709
+   * - Bus error faults on the first half, on the second half
+     - 58, 48
+     - 159, 145
+   * - PMP faults on the first half, on the second half
+     - 140, 1
+     - 0, 20
+   * - I/O fetch faults, faults above bit 39
+     - 2, 80
+     - 36, 31
+   * - Code changes published by FENCE.I, by back-invalidates
+     - 15, 17
+     - 10, 11
+   * - Tag and data injections, parity events
+     - 26 and 25, 24 and 14
+     - 20 and 19, 19 and 10
+   * - Checks passed, both environments and the two fault-kind checks
+     - 584,020
+     -
+   * - Checks failed, assertion failures
+     - 0, 0
+     -
+
+Twelve deliberate test bugs, each applied to a copy of ``rtl/jc_fe`` and run on
+the simulator, were all caught: no install block on a back-invalidate, the fault
+offset forced to 0, no data parity check, ICOUNT reversed, no back-invalidate of
+a valid line, no FENCE.I invalidation, the wrong straddle half, no queue index
+increment, no victim exclusion between the harts, no duplicate-line check, no
+room check before DE and no kill of the leftover group. The script that applied
+them is not part of the project.
+
+Limitations
+~~~~~~~~~~~
+
+* A block with more than four instructions from its offset costs a refetch of
+  the next block in F3, and a hart that misses fetches nothing until its fill
+  ends. Neither the IPC nor the fetch rate has been measured on the team's
+  kernels, and no stage has been timed by synthesis.
+* Sv39 translation, ITLB misses, the ``itw`` channel and the set-index
+  correction are not exercised by ``make test-jc_fe``, which runs in bare mode.
+* PMP is checked on hits only, and a line is filled before the check.
 
 Decode and instruction queues
 -----------------------------
