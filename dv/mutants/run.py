@@ -12,6 +12,58 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 COPY = ["Makefile", "mk", "rtl", "dv", "tools", "sw"]
 
 
+def flist_files(path):
+    """Verilog sources and include folders of a -F file list, nested lists followed."""
+    sources, includes = [], []
+    base = path.parent
+    for word in path.read_text().split():
+        if word.startswith("+incdir+"):
+            includes.append((base / word[len("+incdir+"):]).resolve())
+        elif word == "-F" or word.startswith("//"):
+            continue
+        elif word.endswith(".f"):
+            more_sources, more_includes = flist_files(base / word)
+            sources += more_sources
+            includes += more_includes
+        elif word.endswith((".v", ".sv")):
+            sources.append((base / word).resolve())
+    return sources, includes
+
+
+def prove_equivalent(tree, path, unit, timeout):
+    """Prove the mutated design equal to the original with eqy; True only on a full pass."""
+    flist = Path("rtl", unit, f"{unit}.f")
+    if not flist.exists():
+        return False
+    sources, includes = flist_files(flist)
+    original = Path(path).resolve()
+    mutated = (tree / path).resolve()
+    top = re.search(r"^\s*module\s+(\w+)", original.read_text(), re.M).group(1)
+    incs = " ".join(f"-I{inc}" for inc in includes)
+    gold = " ".join(str(src) for src in sources)
+    gate = " ".join(str(mutated if src == original else src) for src in sources)
+    job = tree / "equiv.eqy"
+    job.write_text(f"""[gold]
+read_verilog -sv {incs} {gold}
+prep -top {top}
+
+[gate]
+read_verilog -sv {incs} {gate}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 5
+""")
+    try:
+        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=tree, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    (tree / "equiv.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
 def run_one(row, build, timeout):
     ident, unit, path, line, _kind, old, new, test, waiver = (row.split("\t") + [""])[:9]
     tree = build / ident
@@ -43,6 +95,8 @@ def run_one(row, build, timeout):
     log = (result.stdout + result.stderr)
     (build / f"{ident}.log").write_text(log)
     if result.returncode == 0:
+        if prove_equivalent(tree, path, unit, timeout):
+            return ident, "equivalent", "proved equal to the original by eqy"
         return ident, "survived", waiver
     # A build error is no kill
     if "Exiting due to" in log or re.search(r"\.(cpp|h|v|sv):\d+:\d+: error:", log):
@@ -71,14 +125,14 @@ def main():
     killed = survived = failed = waived = 0
     for ident, status, note in results:
         print(f"mutants: {ident} {status} {note}".rstrip())
-        if status == "killed":
+        if status in ("killed", "equivalent"):
             killed += 1
         elif status == "survived" and note:
             waived += 1
         else:
             survived += status == "survived"
             failed += status != "survived"
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {failed} did not run to a verdict")
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {waived} waived, {failed} did not run to a verdict")
     if waived > 2:
         print("mutants: more than two waivers")
     print(f"mutants: {killed + waived} passed, {survived + failed} failed")
