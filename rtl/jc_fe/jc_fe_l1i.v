@@ -91,7 +91,9 @@ module jc_fe_l1i (
 
   localparam WORD_BITS = 32;
 
-  reg [L1I_TAGW_BITS-1:0] tag_q[0:L1I_SETS*L1I_WAYS-1];
+  wire [L1I_WAYS*L1I_TAGW_BITS-1:0] tag_lk;
+  wire [L1I_WAYS*L1I_TAGW_BITS-1:0] tag_ins;
+  wire [L1I_WAYS*L1I_TAGW_BITS-1:0] tag_bi;
   reg [L1I_SETS*L1I_WAYS-1:0] valid_q;
   reg [L1I_WAYS*L1I_SETS-1:0] valid_d;
   reg [L1I_WAY_W-1:0] rr_q;
@@ -153,7 +155,7 @@ module jc_fe_l1i (
   always @(*) begin : b_lk_tag
     integer i;
     for (i = 0; i < L1I_WAYS; i = i + 1) begin
-      lk_tag_o[i*L1I_TAGW_BITS+:L1I_TAGW_BITS] = tag_q[{lk_set_i, i[L1I_WAY_W-1:0]}];
+      lk_tag_o[i*L1I_TAGW_BITS+:L1I_TAGW_BITS] = tag_lk[i*L1I_TAGW_BITS+:L1I_TAGW_BITS];
       lk_valid_o[i] = valid_q[{lk_set_i, i[L1I_WAY_W-1:0]}];
     end
   end
@@ -168,9 +170,9 @@ module jc_fe_l1i (
     integer i;
     for (i = 0; i < L1I_WAYS; i = i + 1) begin
       ins_dup[i] = valid_q[{ins_set_i, i[L1I_WAY_W-1:0]}] && i[L1I_WAY_W-1:0] != ins_way_i &&
-          tag_q[{ins_set_i, i[L1I_WAY_W-1:0]}][L1I_TAG_W-1:0] == ins_tag_i;
+          tag_ins[i*L1I_TAGW_BITS+:L1I_TAG_W] == ins_tag_i;
       bi_hit[i] = bi_valid_i && valid_q[{bi_set, i[L1I_WAY_W-1:0]}] &&
-          tag_q[{bi_set, i[L1I_WAY_W-1:0]}][L1I_TAG_W-1:0] == bi_tag;
+          tag_bi[i*L1I_TAGW_BITS+:L1I_TAG_W] == bi_tag;
     end
   end
 
@@ -212,10 +214,22 @@ module jc_fe_l1i (
     rr_next = vic_way_o + 1'b1;
   end
 
-  // Tag writes
-  always @(posedge clk_i) begin
-    if (ins_go) tag_q[{ins_set_i, ins_way_i}] <= ins_word;
-  end
+  // Tag arrays, one per way to keep each under the flop-array limit
+  genvar way;
+  generate
+    for (way = 0; way < L1I_WAYS; way = way + 1) begin : g_tag
+      localparam [L1I_WAY_W-1:0] WAY_ID = way;
+      reg [L1I_TAGW_BITS-1:0] tag_q[0:L1I_SETS-1];
+
+      always @(posedge clk_i) begin
+        if (ins_go && ins_way_i == WAY_ID) tag_q[ins_set_i] <= ins_word;
+      end
+
+      assign tag_lk[way*L1I_TAGW_BITS+:L1I_TAGW_BITS]  = tag_q[lk_set_i];
+      assign tag_ins[way*L1I_TAGW_BITS+:L1I_TAGW_BITS] = tag_q[ins_set_i];
+      assign tag_bi[way*L1I_TAGW_BITS+:L1I_TAGW_BITS]  = tag_q[bi_set];
+    end
+  endgenerate
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
