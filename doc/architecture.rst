@@ -338,6 +338,10 @@ responses of the line's write-backs, and queues the response with its line addre
 Responses leave in the order in which they complete, and the line address tells the L2
 which request each one ends.
 
+The ordering rules of the bus side (B1 to B11) and of the L1D pipeline (P1 to P13) that
+the protocol models check are listed in the protocol models document, section "Rules for
+the specification", and are part of this specification. jc_dc and jc_biu follow them.
+
 MMU
 ===
 

@@ -774,6 +774,13 @@ Requirements on the L2
   holds without asking again. An L1I read needs only a readable copy.
 * The L2 answers reads and write-backs without waiting for any back-invalidate response.
 * The L2 has at most one back-invalidate outstanding per line.
+* When the L2 answers a read of a line while its back-invalidate of that line is
+  outstanding, it must still count the line as held by the core after the response
+  arrives, because the core may have sent the response before it issued that read. Only a
+  later back-invalidate releases the line.
+* The L2 never makes ARREADY wait for a back-invalidate handshake, because the core does
+  not accept a back-invalidate while the AR channel holds an unaccepted read of the same
+  line.
 * A write-back carries the newest data of its line.
 * The L2 is reset with the core.
 

@@ -1,0 +1,740 @@
+Memory protocol models
+======================
+
+Two Murphi models check the protocol between the L1 caches and the private L2
+and the L1D pipeline that reads and writes the cache state. The L1D RTL must
+follow the rules that they settled (see `Rules for the specification`_). The message model is
+``dv/model/l1_l2_msgs.m`` and the pipeline model is ``dv/model/l1d_pipe.m``.
+Both are checked exhaustively by rumur at the smallest size at which requests
+collide.
+
+Running the models
+------------------
+
+You run both models with::
+
+   make model
+
+The target needs the Debian package ``rumur``. It generates the checker of
+each model with ``rumur --threads 1 --pack-state off``, compiles it with
+``cc -O2 -mcx16``, runs it on one thread and keeps its log in
+``build/murphi/<model>.log``. While a model runs you see its state count every
+200,000 states. At the end of each model you see every cover with its hit
+count, the state count and the verdict. The target fails when rumur is
+missing, when a model reports a failed assertion or invariant, a deadlock or a
+violated liveness property, or when a cover is never hit. The target is not
+part of CI.
+
+Message model
+-------------
+
+The message model holds the messages between the L1D, the L1I and the L2 on
+the AXI4 read and write channels and on the back-invalidate channels. Every
+message that a state does not expect is an assertion. The model has these
+parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size in the model
+     - State
+   * - Lines
+     - 2 (symmetric)
+     - L1D state (invalid, clean, dirty) and data age, L1I valid bit
+   * - MSHRs
+     - 2
+     - line, demand waiter or prefetch only, not-to-install flag, answer
+   * - L1I misses
+     - 1 per hart, 2 in all
+     - line, not-to-install flag, answer
+   * - ARIDs
+     - 2
+     - ARID *s* carries MSHR *s* and the L1I miss of hart *s*, with their order
+   * - Write-back buffer
+     - 2 entries (symmetric)
+     - line, data age, held or sent
+   * - Back-invalidate
+     - 1 outstanding per line
+     - lookup or waiting in the core, response in flight to the L2
+   * - L2
+     - per line
+     - owned, given to the core, back-invalidate out, read answered while out
+
+A store hits a valid line and makes it dirty. A load or a runahead prefetch
+that misses allocates an MSHR, and a demand load can join a prefetch MSHR. A
+clean (the FENCE.I write-back) copies a dirty line into the write-back buffer
+and keeps it valid and clean, and it may happen to any dirty line at any time.
+FENCE.I completes when no line is dirty. Evictions happen at any time. The L2
+acquires and gives up lines, and while it does not own a line another agent
+may write it. It answers a read only while it owns the line. It may return
+SLVERR or DECERR on a read of a line that it could not get, which keeps error
+responses from hiding a deadlock.
+
+Data is kept as an age per copy instead of a counter. Every copy of a line
+(L1D, write-back buffer entry, fill answer, L2 or memory) is the newest
+value, an older value, or older than the value at the last FENCE.I. A store or
+a write by another agent makes its own copy the newest and ages every other
+copy. This is exact for the checks below and lets stores repeat without a
+bound.
+
+The model checks these properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Property
+   * - Ownership
+     - The L1D and the L1I hold only lines that the L2 owns and has given to
+       the core. A store writes only such a line. A write-back arrives only
+       for such a line. At the back-invalidate response the line is invalid in
+       both L1s.
+   * - Data
+     - A valid L1D copy is the newest value. A demand load served by a fill
+       reads the newest value, so no load reads a value older than one that
+       was seen before. After the last B of a line the L2 holds the newest
+       value, and a line with no dirty copy and no write-back is newest in the
+       L2 or memory. A fetch issued after FENCE.I reads no value older than the
+       one current at FENCE.I.
+   * - Order
+     - Reads that share an ARID return in AR order. A fill lands in an invalid
+       line. The L2 has one back-invalidate out per line and receives a
+       response only for one that is out.
+   * - Progress
+     - From every state the core can reach a state with no miss, write-back or
+       back-invalidate in flight (liveness), and rumur finds no deadlock.
+
+Pipeline model
+--------------
+
+The pipeline model steps the L1D and the load and store queues one clock
+cycle at a time. A cycle is one rule that takes the loads issued, the drain
+started and the fill taken in that cycle, reads every table as it stood at the
+start of the cycle and writes the new state at its end. The write-back
+acknowledge from the L2, the arrival and the response of a back-invalidate and
+the end of the reservation's protection happen between cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size in the model
+     - State
+   * - Set
+     - 1 set of 2 ways
+     - tag (invalid, the tracked line, another line), dirty, data
+   * - MSHR
+     - 1, for the tracked line
+     - held behind a write-back or sent, not-to-install flag
+   * - Write-back buffer
+     - 1 entry
+     - busy, data
+   * - Back-invalidate
+     - 1
+     - pending, tag cycle, invalidate cycle, waiting for the response
+   * - Load pipes
+     - 2 loads issued a cycle
+     - TG, DA and LW held in the load queue entry
+   * - Load queue
+     - 2 entries per hart
+     - stage, way, value, executed and marked bits
+   * - Drain
+     - 1 operation started a cycle
+     - read cycle, then merge and write of one word (stores, LR and SC)
+   * - Reservation
+     - 1 per hart
+     - valid, protected from replacement
+   * - Harts
+     - 2
+     - program and ROB head
+
+Each hart runs one of three programs, chosen at reset: two loads of the
+tracked line, one store to it, or an LR and SC that repeats until the SC
+succeeds. Data is a set of bits, one for each hart's store, one for a write by
+another agent (allowed once, at a back-invalidate response) and one that
+marks another line's data. A drain merges its bit into the word it read.
+
+The model checks these properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Property
+   * - Order
+     - Two loads of one hart to the line never commit new then old. A load
+       never returns another line's data.
+   * - Data
+     - The newest copy of the line (the cache, the write-back buffer or the
+       L2) always holds every store that has completed, so no store is lost.
+       A drain writes only its own line.
+   * - Atomicity
+     - An SC succeeds only when no other write reached the line since its LR.
+       An SC that holds a reservation finds its line in the cache.
+   * - Ownership
+     - A back-invalidate removes only its own line, and the line is invalid
+       at the response. The line is in one way at most, and only the tracked
+       line is dirty.
+   * - Progress
+     - From every state every hart can finish its program (liveness), and
+       rumur finds no deadlock.
+
+What the models leave out
+-------------------------
+
+The message model leaves out I/O reads and writes, R and W beats, channel
+backpressure and reset. A write-back is one message, and the L2 writes it and
+returns its B in one step. A held write-back or read is sent in the step of
+the B that frees it. The L2 grants every read exclusively, including L1I
+reads. A back-invalidate is accepted in the step in which it is sent. An error
+response reaches the core in the step in which the L2 gives it, and only for
+a line that the L2 does not own. Write-backs never fail, so the error
+interrupt is not modelled. A store that misses takes the same MSHR path as a
+load and writes only after the fill, so an error on a committed store's fill
+is not modelled. The first version kept a data counter of three values per
+line and did not finish in five minutes (more than 19 million states when it
+was stopped). The data ages above replaced it.
+
+The pipeline model tracks one line and treats every other line as one clean
+line that is never accessed. Loads and stores of one hart never meet, so
+store-to-load forwarding and the ordering checks between a hart's own stores
+and loads are left out. I/O, AMOs, traps, ECC and runahead are left out.
+Traps therefore never clear a reservation. The write-back buffer has one
+entry and only the tracked line is dirty, so a back-invalidate never waits for
+the buffer. Bank conflicts between two reads are not modelled. The 64-cycle
+protection of a reserved line ends at any cycle. A fill arrives in any cycle
+after its read was sent.
+
+Results
+-------
+
+``make model`` measured these figures on one thread of a machine that was
+shared with other jobs (load average between 6 and 9 on eight cores). The
+whole target took 2 minutes 15 seconds, including generation and compilation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Check time
+     - Result
+   * - ``l1_l2_msgs.m``
+     - 1,032,631
+     - 8,090,146
+     - 83 s
+     - no error, every cover hit, liveness proved
+   * - ``l1d_pipe.m``
+     - 250,286
+     - 1,191,587
+     - 31 s
+     - no error, every cover hit, liveness proved
+
+The covers show that the collisions are reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message model cover
+     - Hits
+   * - store dirties a line whose write-back waits for B
+     - 256,328
+   * - second write-back of a line waits for the first B
+     - 40,250
+   * - miss allocated during a back-invalidate
+     - 370,144
+   * - read waits for a write-back B
+     - 444,496
+   * - fetch read waits for a write-back B
+     - 237,058
+   * - back-invalidate lookup finds its dirty line gone
+     - 465,346
+   * - back-invalidate meets an MSHR in flight
+     - 339,060
+   * - back-invalidate meets an L1I miss in flight
+     - 380,756
+   * - read answered while the back-invalidate was out
+     - 476,249
+   * - FENCE.I drops an L1I fill in flight
+     - 1,442,510
+   * - L2 answers a fill while a back-invalidate is out
+     - 263,648
+   * - error on a demand fill faults the load
+     - 10,528
+   * - error on a prefetch fill is dropped
+     - 10,528
+   * - error on a fetch fill faults
+     - 24,082
+   * - ARID shared by an L1I and an L1D read
+     - 147,460
+   * - uninstalled fill serves a demand load
+     - 45,178
+   * - back-invalidate response waits for a write-back B
+     - 188,260
+   * - two write-backs of one line in the buffer
+     - 408,986
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pipeline model cover
+     - Hits
+   * - marked load replays at the ROB head
+     - 279,912
+   * - SC succeeds
+     - 7,648
+   * - load in DA loses its bank to a write
+     - 84,816
+   * - load in TG replays after a set change
+     - 255,136
+   * - load misses in the cycle its fill lands
+     - 24,096
+   * - drain write dropped after a set change
+     - 17,792
+   * - SC loses its reservation between read and write
+     - 96
+   * - store of the other hart marks loads
+     - 6,048
+   * - drain read retried after a set change
+     - 56,216
+   * - SC fails without a reservation
+     - 10,360
+   * - drain read takes the write stage word
+     - 576
+   * - drain misses in the cycle its fill lands
+     - 2,336
+   * - uninstalled fill serves a younger load
+     - 11,040
+   * - LR served by an uninstalled fill
+     - 3,520
+   * - eviction of the tracked line
+     - 110,248
+   * - back-invalidate meets the MSHR
+     - 8,892
+   * - back-invalidate meets a drain in flight
+     - 3,120
+
+Rules for the specification
+---------------------------
+
+The models hold these rules. Each one must appear in the specification, and
+the RTL must implement it as written. Rules B1 to B11 concern the bus and the
+L2, and rules P1 to P13 the L1D pipeline.
+
+B1. No read of a line, by the L1D or the L1I, is issued while the write-back
+buffer holds a write-back of that line, sent or not. The read is issued when
+the B of the last such write-back arrives.
+
+B2. A write-back of a line whose earlier write-back waits for its B stays in
+the buffer and is sent when that B arrives. A dirty line is not evicted,
+cleaned or written back for a back-invalidate while the buffer holds an
+unsent write-back of the same line, so the buffer holds at most one unsent
+write-back per line.
+
+B3. The core matches every R burst to its requester through a FIFO per ARID
+in AR order. An L1D fill and an L1I fill may share an ARID.
+
+B4. When the core accepts a back-invalidate, it marks every MSHR and L1I miss
+of the line not to install its fill. An MSHR or L1I miss that is allocated
+for the line while the back-invalidate is pending is marked in the same way
+when it is allocated. The miss itself is not stalled.
+
+B5. A fill that is marked not to install serves the loads and the LR that
+wait on it and is then dropped.
+
+B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
+copy is copied into the write-back buffer first, and the lookup waits while
+no buffer entry is free or the buffer holds an unsent write-back of the line.
+A lookup that waits reads the line again when it retries, because an eviction
+or a clean may have taken the dirty data meanwhile. It then invalidates the
+clean copy or finds the line gone.
+
+B7. The core sends the back-invalidate response when its lookup has finished
+and no MSHR, L1I miss or write-back of the line remains. This includes a
+write-back that an eviction or a clean started before the request arrived.
+
+B8. The L2 answers reads and write-backs without waiting for a back-invalidate
+response.
+
+B9. When the L2 answers a read of a line while its back-invalidate of that
+line is outstanding, it must still count the line as held by the core after
+the response arrives, because the core may have sent the response before it
+issued that read. Only a later back-invalidate releases the line.
+
+B10. FENCE.I completes once every dirty L1D line has been copied into the
+write-back buffer, the L1I has been invalidated and its fills in flight have
+been marked not to install. It need not wait for the B responses, because an
+L1I miss to a line waits for the write-back of that line under B1.
+
+B11. SLVERR or DECERR on a fill frees the MSHR or L1I miss without installing
+the line. Every waiting demand load or LR takes an access fault, and an MSHR
+with no demand waiter (a runahead prefetch) drops the error.
+
+P1. The fill and back-invalidate tag port serves one request a cycle. A
+back-invalidate holds it for its tag cycle and its invalidate cycle, so no
+fill writes the set between the two. A fill that arrives in those cycles
+waits, and a back-invalidate that is ready to start yields to a fill that
+arrives in the same cycle.
+
+P2. A fill that is installed writes all banks in its cycle, and a drain
+write takes the bank of its word. A load in DA in a cycle with such a fill or
+a drain write is replayed.
+
+P3. A load in TG is replayed when a fill, an eviction or a back-invalidate
+writes the tags of its set in the same cycle.
+
+P4. The drain's write is dropped and retried when a fill, an eviction or a
+back-invalidate writes the tags of its set in its read cycle or its write
+cycle. A drain in its read cycle when that happens is retried.
+
+P5. A drain read in the cycle in which the drain ahead of it writes the same
+word takes the written word by bypass, not the array word.
+
+P6. A load or a drain that misses in the cycle in which the MSHR of its line
+delivers its fill does not join that MSHR and is replayed.
+
+P7. When a line leaves the L1D (eviction or back-invalidate) or the other
+hart's store or SC writes it, every uncommitted load of the line that has read
+its data is marked. This includes loads in LW and loads whose DA read is in
+that same cycle, not only executed loads.
+
+P8. A load served by a fill that is not installed is marked unless it is at
+the ROB head. A marked load replays through a hart flush when it reaches the
+ROB head.
+
+P9. A hart flush removes the hart's loads from TG, DA and LW and from their
+MSHR waits in the cycle of the flush.
+
+P10. LR and SC use the drain's read and write cycles. LR reads the word with
+the bypass of P5 and sets the reservation in its read cycle. An SC without a
+reservation fails in its read cycle. An SC with one decides in its write cycle
+against the reservation as it stands at the start of that cycle, and fails if
+the reservation was cleared after its read.
+
+P11. The reservation is cleared by the SC's write, by the eviction or the
+back-invalidate of the line and by a store or SC write of the other hart to
+the line in its write cycle. An LR served by a fill that is not installed sets
+no reservation.
+
+P12. While a reservation is protected (64 cycles after the LR), no fill picks
+the reserved line as its victim.
+
+P13. A fill whose victim is dirty waits for a free write-back buffer entry.
+
+Counterexamples and directed tests
+----------------------------------
+
+Eight counterexamples came up while the models were written. Each one changed
+a rule above and becomes a directed test. The traces below are the model's
+steps, shortened. The same traces can be produced again from the planted
+faults M16, M17 and P1 to P6 (see `Planted faults`_). Two more traces came
+from mistakes in the model itself (a response that passed an older read of
+its ARID in the model's queue, and flushed loads that stayed in the model's
+pipe) and were fixed in the model. They give no test.
+
+``bi_response_races_read`` (rule B9, fault M16)::
+
+   L2 sends a back-invalidate for line 1; the core holds nothing and responds
+   hart load of line 1 misses and its read is sent
+   L2 answers the read before it takes the response
+   L2 takes the response and counts line 1 as taken back
+   fill installs line 1 in a line that the L2 no longer counts as given
+
+The L2 model sends a back-invalidate of line A, which the core does not hold,
+and keeps ``bi_rsp_ready_i`` low. Hart 0 loads A, and the L2 model answers the
+read before it takes the response. Hart 0 then stores to A, and the L2 model
+back-invalidates A again. You expect the load to return the memory value, the
+second response to follow a write-back that carries the store, and the L2
+model's ownership check to pass throughout.
+
+``bi_meets_dirty_eviction`` (rule B6, fault M17)::
+
+   a store makes line 1 dirty
+   L2 sends a back-invalidate of line 1, whose lookup must copy the dirty line
+   the eviction of line 1 takes a write-back buffer entry first
+   the lookup handles only a dirty line and never finishes
+   no response, the L2 and the core wait forever
+
+Fill the write-back buffer with dirty evictions whose B responses the L2
+model holds back, so that one entry is left or freed at a chosen cycle. Make
+line A dirty, back-invalidate A, and evict A (or run FENCE.I) so that the
+eviction and the lookup compete for that entry. You expect one write-back of
+A, the response after its B, A invalid, and no cycle watchdog timeout.
+
+``drain_meets_eviction`` (rule P4, fault P1)::
+
+   cycle 1  hart 0 load misses, hart 1 store commits
+   cycle 2  fill installs line A in way 0
+   cycle 3  hart 1 drain reads line A in way 0
+   cycle 4  another line's fill evicts way 0 while the drain writes way 0
+   the store is lost
+
+Hart 1 stores to resident line A while the L2 model returns fills of other
+lines of A's set with delays swept over a window of cycles, so that A is the
+victim between the drain's read and write. You expect every store in memory at
+the end and a later load of A to return it.
+
+``sc_meets_store_write`` (rule P10, fault P2)::
+
+   cycle 1  hart 1 LR misses, hart 0 store commits
+   cycle 2  fill installs line A and serves the LR, which reserves A
+   cycle 3  hart 0 drain reads A
+   cycle 4  hart 1 SC reads A and sees the reservation while hart 0 writes A
+   cycle 5  hart 1 SC writes although another write came after its LR
+
+Hart 1 runs an LR and SC increment loop on A, and hart 0 stores to A with its
+timing swept so that its drain write lands in the cycle of the SC read. You
+expect the SC to fail whenever the store came after the LR, and the final value
+to hold every successful increment and the store.
+
+``load_meets_replacing_fill`` (rule P3, fault P3)::
+
+   cycle 1  hart 1 load misses
+   cycle 2  fill installs line A in way 0
+   cycle 3  hart 1 load hits way 0 in TG while another line's fill replaces way 0
+   cycle 4  DA reads the other line's data, which the load later returns
+
+Hart 1 loads A repeatedly while fills of other lines of A's set arrive with
+swept delays and pick A as the victim. You expect every load to return A's
+data.
+
+``back_to_back_drain_same_word`` (rule P5, fault P4)::
+
+   cycle 3  fill installs line A
+   cycle 4  hart 0 drain reads the word
+   cycle 5  hart 1 drain reads the old word while hart 0 writes it
+   cycle 6  hart 1 writes its merge of the old word and hart 0's store is lost
+
+Both harts store to different bytes of one 8-byte word so that the drains run
+in consecutive cycles, with the offset between them swept. You expect both
+bytes in memory.
+
+``bi_meets_load_in_da`` (rule P7, fault P5)::
+
+   hart 1 misses, the fill installs line A, a back-invalidate arrives
+   hart 0 younger load hits in TG while the back-invalidate reads the tags
+   the back-invalidate removes A while that load reads it in DA
+   the load executes unmarked, and another agent writes A at the response
+   hart 0 older load misses and reads the new value
+   the pair commits new then old
+
+Hart 0 runs two loads of A, the older one delayed behind a divide, while the
+L2 model back-invalidates A and changes memory, timed so that the invalidation
+lands in the DA cycle of the younger load. You expect the younger load to
+replay and the pair never to commit new then old.
+
+``load_miss_in_fill_cycle`` (rule P6, fault P6)::
+
+   a back-invalidate is pending, so the MSHR of line A will not install
+   the fill arrives in the cycle in which hart 1 load misses in TG
+   the load joins the MSHR, which is freed at the end of that cycle
+   the load waits forever and hart 1 never finishes
+
+Hart 1 loads A while a back-invalidate of A is pending, with the fill timed
+into the cycle of the load's tag compare. You expect the load to complete and
+no cycle watchdog timeout.
+
+Planted faults
+--------------
+
+The faults below are deliberate test bugs. Each one was applied to a copy of a
+model under ``build/murphi/faults/``, never to ``dv/model/``, and the copy was
+checked with its covers turned into trivial assertions, so that a cover that
+the fault makes unreachable does not stop the liveness proof. Steps is the
+length of the counterexample trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Deliberate test bug
+     - Found
+     - Check that failed
+     - Steps
+   * - M1
+     - second write-back of a line sent while the first waits for its B
+     - yes
+     - L2 holds the newest store after the last B
+     - 11
+   * - M2
+     - fill read sent while a write-back of the line waits for its B
+     - yes
+     - load reads the newest value
+     - 10
+   * - M3
+     - fetch read sent while a write-back of the line waits for its B
+     - yes
+     - fetch after FENCE.I reads no older value
+     - 10
+   * - M4
+     - response sent before the write-back B
+     - yes
+     - write-back of a line the L2 gave
+     - 11
+   * - M5
+     - response sent before the MSHR fill
+     - yes
+     - load reads the newest value
+     - 10
+   * - M6
+     - response sent before the L1I fill
+     - no
+     - none (see below)
+     - 0
+   * - M7
+     - lookup leaves the L1I line valid
+     - yes
+     - line invalid in both L1s at the response
+     - 7
+   * - M8
+     - MSHR in flight installs its fill after a back-invalidate
+     - yes
+     - line invalid in both L1s at the response
+     - 7
+   * - M9
+     - miss allocated during a back-invalidate installs its fill
+     - yes
+     - line invalid in both L1s at the response
+     - 7
+   * - M10
+     - L2 answers a fill for a line it does not own
+     - yes
+     - L1D holds only lines the L2 gave it
+     - 4
+   * - M11
+     - L2 gives up a given line without a back-invalidate
+     - yes
+     - L1D holds only lines the L2 gave it
+     - 6
+   * - M12
+     - L2 holds fills back until the back-invalidate response
+     - yes
+     - deadlock
+     - 9
+   * - M13
+     - L2 sends a second back-invalidate for a line
+     - yes
+     - one back-invalidate per line
+     - 4
+   * - M14
+     - L2 answers same-ID reads out of order
+     - yes
+     - same-ID reads return in order
+     - 6
+   * - M15
+     - error response installs the line
+     - yes
+     - L1D holds only lines the L2 gave it
+     - 3
+   * - M16
+     - L2 forgets a read answered while its back-invalidate was out
+     - yes
+     - L1D holds only lines the L2 gave it
+     - 8
+   * - M17
+     - lookup never retries after the dirty line left
+     - yes
+     - liveness (the core can always go quiet)
+     - 23
+   * - P1
+     - drain write kept after a set change
+     - yes
+     - no store is lost
+     - 5
+   * - P2
+     - SC decides success in its read cycle
+     - yes
+     - SC succeeds only when no other write intervened
+     - 6
+   * - P3
+     - load in TG kept after a set change
+     - yes
+     - load returns its own line
+     - 7
+   * - P4
+     - no bypass from the drain write to the drain read
+     - yes
+     - no store is lost
+     - 7
+   * - P5
+     - marking covers executed loads only
+     - yes
+     - no load pair sees new then old
+     - 12
+   * - P6
+     - load joins the MSHR in its fill cycle
+     - yes
+     - liveness (every hart finishes its program)
+     - 16
+   * - P7
+     - store of the other hart marks no loads
+     - yes
+     - no load pair sees new then old
+     - 9
+   * - P8
+     - eviction marks no loads
+     - yes
+     - no load pair sees new then old
+     - 13
+   * - P9
+     - back-invalidate marks no loads
+     - yes
+     - no load pair sees new then old
+     - 12
+   * - P10
+     - fill that is not installed marks no younger load
+     - yes
+     - no load pair sees new then old
+     - 11
+   * - P11
+     - LR served by a fill that is not installed reserves the line
+     - yes
+     - SC with a reservation finds its line
+     - 6
+   * - P12
+     - eviction keeps the reservation
+     - yes
+     - SC with a reservation finds its line
+     - 6
+   * - P13
+     - back-invalidate keeps the reservation
+     - yes
+     - SC with a reservation finds its line
+     - 8
+   * - P14
+     - store of the other hart keeps the reservation
+     - yes
+     - SC succeeds only when no other write intervened
+     - 6
+   * - P15
+     - replacement ignores the reservation's protection
+     - no
+     - none (see below)
+     - 0
+   * - P16
+     - dirty eviction is not written back
+     - yes
+     - no store is lost
+     - 6
+   * - P17
+     - fill lands between the back-invalidate's tag and invalidate cycles
+     - yes
+     - back-invalidate removes its own line
+     - 7
+   * - P18
+     - MSHR read sent while the write-back of the line waits
+     - yes
+     - no store is lost
+     - 8
+
+Two faults were not found. M6 leaves no failure because a fill that is marked
+not to install leaves no copy, and the model checks L1I data only against
+FENCE.I, so the part of rule B7 that waits for the L1I fill is not needed for
+ownership or data in this model. The rule stays in the contract. P15 is not
+found because a liveness property in rumur asks only that the goal can be
+reached, and an LR and SC loop can still succeed on some path when
+replacements ignore the reservation. The protection of rule P12 is there for
+forward progress under repeated replacement, which this kind of check cannot
+show.

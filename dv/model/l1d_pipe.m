@@ -1,0 +1,614 @@
+-- L1D and load/store queue pipeline model
+
+const
+  NUM_HARTS: 2;
+  NUM_WAYS: 2;
+  NUM_LOADS: 2;
+  BIT_REMOTE: 4;
+  BIT_JUNK: 8;
+
+type
+  hart_t: 0..NUM_HARTS-1;
+  way_t: 0..NUM_WAYS-1;
+  lq_t: 0..NUM_LOADS-1;
+  head_t: 0..2;
+  -- Store bits of hart 0, hart 1 and a remote agent, and another line's data
+  val_t: 0..15;
+
+  tag_t: enum { T_INV, T_A, T_X };
+  prog_t: enum { P_LOADS, P_STORE, P_LRSC };
+  load_st_t: enum { L_IDLE, L_READY, L_DA, L_LW, L_WAIT, L_DONE };
+  op_t: enum { O_NONE, O_ST, O_LR, O_SC };
+  op_st_t: enum { S_IDLE, S_WAIT, S_D2, S_MISS, S_DONE };
+  mshr_st_t: enum { M_FREE, M_HOLD, M_SENT };
+  bi_st_t: enum { B_NONE, B_PEND, B_TAG, B_INV, B_WAIT };
+
+  way_r: record
+    tag: tag_t;
+    dirty: boolean;
+    data: val_t;
+  end;
+
+  load_r: record
+    st: load_st_t;
+    way: way_t;
+    val: val_t;
+    marked: boolean;
+  end;
+
+  dop_r: record
+    kind: op_t;
+    st: op_st_t;
+    way: way_t;
+    word: val_t;
+    ok: boolean;
+  end;
+
+  mshr_r: record
+    st: mshr_st_t;
+    no_install: boolean;
+  end;
+
+  wbb_r: record
+    busy: boolean;
+    data: val_t;
+  end;
+
+  resv_r: record
+    valid: boolean;
+    protect: boolean;
+  end;
+
+  bi_r: record
+    st: bi_st_t;
+    found: boolean;
+    way: way_t;
+  end;
+
+var
+  way: array[way_t] of way_r;
+  mshr: mshr_r;
+  wbb: wbb_r;
+  bi: bi_r;
+  prog: array[hart_t] of prog_t;
+  head: array[hart_t] of head_t;
+  lq: array[hart_t] of array[lq_t] of load_r;
+  dop: array[hart_t] of dop_r;
+  resv: array[hart_t] of resv_r;
+  l2_data: val_t;
+  remote_done: boolean;
+  performed: val_t;
+  last_seen: array[hart_t] of val_t;
+  lr_val: array[hart_t] of val_t;
+
+-- Value bits
+
+function has(a: val_t; b: val_t): boolean;
+begin
+  return ((a / b) % 2) = 1;
+end;
+
+function join(a: val_t; b: val_t): val_t;
+begin
+  if has(a, b) then
+    return a;
+  end;
+  return a + b;
+end;
+
+function covers(a: val_t; b: val_t): boolean;
+begin
+  return forall k: 0..3 do has(b, 1 << k) -> has(a, 1 << k) end;
+end;
+
+function bit_of(h: hart_t): val_t;
+begin
+  return 1 << h;
+end;
+
+-- Program progress
+
+function prog_len(p: prog_t): head_t;
+begin
+  if p = P_STORE then
+    return 1;
+  end;
+  return 2;
+end;
+
+function done(h: hart_t): boolean;
+begin
+  return head[h] = prog_len(prog[h]) & (dop[h].kind = O_NONE | dop[h].st = S_DONE);
+end;
+
+-- Newest copy of the tracked line
+
+function line_present(): boolean;
+begin
+  return exists w: way_t do way[w].tag = T_A end;
+end;
+
+function authority(): val_t;
+begin
+  for w: way_t do
+    if way[w].tag = T_A then
+      return way[w].data;
+    end;
+  end;
+  if wbb.busy then
+    return wbb.data;
+  end;
+  return l2_data;
+end;
+
+procedure clear_load(h: hart_t; i: lq_t; st: load_st_t);
+begin
+  lq[h][i].st := st;
+  undefine lq[h][i].way;
+  undefine lq[h][i].val;
+  lq[h][i].marked := false;
+end;
+
+procedure set_op(h: hart_t; k: op_t; st: op_st_t);
+begin
+  dop[h].kind := k;
+  dop[h].st := st;
+  undefine dop[h].way;
+  undefine dop[h].word;
+  undefine dop[h].ok;
+end;
+
+procedure clear_resv(h: hart_t);
+begin
+  resv[h].valid := false;
+  resv[h].protect := false;
+  undefine lr_val[h];
+end;
+
+-- Mark loads that have read the line, this cycle included
+procedure mark_loads(h: hart_t);
+begin
+  for i: lq_t do
+    if lq[h][i].st = L_LW | lq[h][i].st = L_DONE then
+      lq[h][i].marked := true;
+    end;
+  end;
+end;
+
+procedure line_leaves();
+begin
+  for h: hart_t do
+    mark_loads(h);
+    clear_resv(h);
+  end;
+end;
+
+-- Allocate or join the MSHR of the line
+procedure miss();
+begin
+  if mshr.st = M_FREE then
+    mshr.no_install := bi.st != B_NONE;
+    if wbb.busy then
+      mshr.st := M_HOLD;
+    else
+      mshr.st := M_SENT;
+    end;
+  end;
+end;
+
+ruleset p0: prog_t; p1: prog_t do
+  startstate "reset"
+  begin
+    prog[0] := p0;
+    prog[1] := p1;
+    for w: way_t do
+      way[w].tag := T_INV;
+      way[w].dirty := false;
+      undefine way[w].data;
+    end;
+    mshr.st := M_FREE;
+    undefine mshr.no_install;
+    wbb.busy := false;
+    undefine wbb.data;
+    bi.st := B_NONE;
+    undefine bi.found;
+    undefine bi.way;
+    for h: hart_t do
+      head[h] := 0;
+      for i: lq_t do
+        if prog[h] = P_LOADS then
+          clear_load(h, i, L_READY);
+        else
+          clear_load(h, i, L_IDLE);
+        end;
+      end;
+      if prog[h] = P_STORE then
+        set_op(h, O_ST, S_IDLE);
+      elsif prog[h] = P_LRSC then
+        set_op(h, O_LR, S_WAIT);
+      else
+        set_op(h, O_NONE, S_IDLE);
+      end;
+      clear_resv(h);
+      last_seen[h] := 0;
+    end;
+    l2_data := 0;
+    remote_done := false;
+    performed := 0;
+  end;
+end;
+
+-- One clock cycle, with the loads issued, the drain started and the fill taken
+
+ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0..4 do
+
+  rule "clock"
+    (!i00 | lq[0][0].st = L_READY)
+    & (!i01 | lq[0][1].st = L_READY)
+    & (!i10 | lq[1][0].st = L_READY)
+    & (!i11 | lq[1][1].st = L_READY)
+    & ((i00 ? 1 : 0) + (i01 ? 1 : 0) + (i10 ? 1 : 0) + (i11 ? 1 : 0) <= 2)
+    & (ds = 0 | dop[ds - 1].st = S_WAIT)
+    -- The back-invalidate holds the fill tag port for its two cycles
+    & (fe = 0 | !(bi.st = B_TAG | bi.st = B_INV))
+    & (fe = 0
+       | (fe <= 2 & mshr.st = M_SENT & way[fe - 1].tag != T_A)
+       | (fe >= 3 & !(way[fe - 3].tag = T_A
+                      & (resv[0].protect | resv[1].protect | (way[fe - 3].dirty & wbb.busy)))))
+  ==>
+  var
+    cur_way: array[way_t] of way_r;
+    cur_lq: array[hart_t] of array[lq_t] of load_r;
+    cur_dop: array[hart_t] of dop_r;
+    cur_resv: array[hart_t] of resv_r;
+    cur_mshr: mshr_r;
+    cur_bi: bi_r;
+    cur_wbb_busy: boolean;
+    issued: array[hart_t] of array[lq_t] of boolean;
+    killed: array[hart_t] of boolean;
+    fill_a: boolean;
+    fill_x: boolean;
+    fw: way_t;
+    fill_data: val_t;
+    bank_write: boolean;
+    set_write: boolean;
+    bi_inv: boolean;
+    d2_write: boolean;
+    d2_word: val_t;
+    hit: boolean;
+    hw: way_t;
+    g: hart_t;
+  begin
+    cur_way := way;
+    cur_lq := lq;
+    cur_dop := dop;
+    cur_resv := resv;
+    cur_mshr := mshr;
+    cur_bi := bi;
+    cur_wbb_busy := wbb.busy;
+    issued[0][0] := i00;
+    issued[0][1] := i01;
+    issued[1][0] := i10;
+    issued[1][1] := i11;
+    fill_a := fe = 1 | fe = 2;
+    fill_x := fe = 3 | fe = 4;
+    if fill_a then
+      fw := fe - 1;
+    elsif fill_x then
+      fw := fe - 3;
+    end;
+
+    -- Tag and bank writes of this cycle
+    bi_inv := cur_bi.st = B_INV & cur_bi.found
+              & !(cur_way[cur_bi.way].dirty & cur_wbb_busy);
+    set_write := fill_x | (fill_a & !cur_mshr.no_install) | bi_inv;
+    d2_write := false;
+    for h: hart_t do
+      if cur_dop[h].st = S_D2 & !set_write & (cur_dop[h].kind != O_SC | cur_resv[h].valid) then
+        d2_write := true;
+        d2_word := cur_dop[h].word;
+      end;
+    end;
+    bank_write := set_write & !bi_inv | d2_write;
+    hit := exists w: way_t do cur_way[w].tag = T_A end;
+    for w: way_t do
+      if cur_way[w].tag = T_A then
+        hw := w;
+      end;
+    end;
+
+    -- Commit at each ROB head
+    for h: hart_t do
+      killed[h] := false;
+      if head[h] < prog_len(prog[h]) then
+        if prog[h] = P_LOADS then
+          if cur_lq[h][head[h]].st = L_DONE then
+            if cur_lq[h][head[h]].marked then
+              -- Replay the marked load through a hart flush
+              cover "marked load replays at the ROB head" true;
+              killed[h] := true;
+              for i: lq_t do
+                if i >= head[h] then
+                  clear_load(h, i, L_READY);
+                end;
+              end;
+            else
+              assert "load returns its own line" !has(cur_lq[h][head[h]].val, BIT_JUNK);
+              assert "no load pair sees new then old" covers(cur_lq[h][head[h]].val, last_seen[h]);
+              last_seen[h] := cur_lq[h][head[h]].val;
+              clear_load(h, head[h], L_IDLE);
+              head[h] := head[h] + 1;
+            end;
+          end;
+        elsif prog[h] = P_STORE then
+          set_op(h, O_ST, S_WAIT);
+          head[h] := 1;
+        elsif cur_dop[h].st = S_DONE then
+          if cur_dop[h].kind = O_LR then
+            set_op(h, O_SC, S_WAIT);
+            head[h] := 1;
+          elsif cur_dop[h].ok then
+            cover "SC succeeds" true;
+            head[h] := 2;
+          else
+            -- Retry the LR and SC after a failed SC
+            set_op(h, O_LR, S_WAIT);
+            head[h] := 0;
+          end;
+        end;
+      end;
+    end;
+
+    -- Load pipes
+    for h: hart_t do
+      for i: lq_t do
+        if killed[h] then
+          -- Flushed loads leave the pipe
+        elsif cur_lq[h][i].st = L_LW then
+          lq[h][i].st := L_DONE;
+        elsif cur_lq[h][i].st = L_DA then
+          if bank_write then
+            cover "load in DA loses its bank to a write" true;
+            clear_load(h, i, L_READY);
+          else
+            lq[h][i].val := cur_way[cur_lq[h][i].way].data;
+            lq[h][i].st := L_LW;
+          end;
+        elsif issued[h][i] then
+          if set_write then
+            cover "load in TG replays after a set change" true;
+            clear_load(h, i, L_READY);
+          elsif hit then
+            lq[h][i].way := hw;
+            lq[h][i].st := L_DA;
+          elsif fill_a then
+            cover "load misses in the cycle its fill lands" true;
+            clear_load(h, i, L_READY);
+          else
+            miss();
+            lq[h][i].st := L_WAIT;
+          end;
+        end;
+      end;
+    end;
+
+    -- Drain write stage
+    for h: hart_t do
+      if cur_dop[h].st = S_D2 then
+        if set_write then
+          cover "drain write dropped after a set change" true;
+          set_op(h, cur_dop[h].kind, S_WAIT);
+        elsif cur_dop[h].kind = O_SC & !cur_resv[h].valid then
+          cover "SC loses its reservation between read and write" true;
+          dop[h].st := S_DONE;
+          dop[h].ok := false;
+        else
+          g := 1 - h;
+          assert "drain writes its own line" cur_way[cur_dop[h].way].tag = T_A;
+          if cur_dop[h].kind = O_SC then
+            assert "SC succeeds only when no other write intervened"
+              !isundefined(lr_val[h]) & cur_way[cur_dop[h].way].data = lr_val[h];
+            clear_resv(h);
+            dop[h].ok := true;
+          end;
+          if lq[g][0].st = L_DONE | lq[g][1].st = L_DONE | lq[g][0].st = L_LW | lq[g][1].st = L_LW then
+            cover "store of the other hart marks loads" true;
+          end;
+          way[cur_dop[h].way].data := cur_dop[h].word;
+          way[cur_dop[h].way].dirty := true;
+          performed := join(performed, bit_of(h));
+          dop[h].st := S_DONE;
+          mark_loads(g);
+          clear_resv(g);
+        end;
+      end;
+    end;
+
+    -- Drain read stage
+    if ds != 0 then
+      g := ds - 1;
+      if set_write then
+        cover "drain read retried after a set change" true;
+      elsif cur_dop[g].kind = O_SC & !cur_resv[g].valid then
+        cover "SC fails without a reservation" true;
+        dop[g].st := S_DONE;
+        dop[g].ok := false;
+      elsif hit then
+        -- Bypass the word that the write stage stores this cycle
+        if d2_write then
+          cover "drain read takes the write stage word" true;
+          dop[g].word := d2_word;
+        else
+          dop[g].word := cur_way[hw].data;
+        end;
+        if cur_dop[g].kind = O_LR then
+          resv[g].valid := true;
+          resv[g].protect := true;
+          lr_val[g] := dop[g].word;
+          set_op(g, O_LR, S_DONE);
+        else
+          dop[g].word := join(dop[g].word, bit_of(g));
+          dop[g].way := hw;
+          dop[g].st := S_D2;
+        end;
+      elsif fill_a then
+        cover "drain misses in the cycle its fill lands" true;
+      else
+        assert "SC with a reservation finds its line" cur_dop[g].kind != O_SC;
+        miss();
+        dop[g].st := S_MISS;
+      end;
+    end;
+
+    -- Fill of the tracked line
+    if fill_a then
+      fill_data := l2_data;
+      for h: hart_t do
+        for i: lq_t do
+          if cur_lq[h][i].st = L_WAIT & lq[h][i].st = L_WAIT then
+            lq[h][i].val := fill_data;
+            lq[h][i].st := L_DONE;
+            if cur_mshr.no_install & head[h] != i then
+              cover "uninstalled fill serves a younger load" true;
+              lq[h][i].marked := true;
+            end;
+          end;
+        end;
+        if cur_dop[h].st = S_MISS then
+          if cur_dop[h].kind = O_LR then
+            set_op(h, O_LR, S_DONE);
+            if cur_mshr.no_install then
+              cover "LR served by an uninstalled fill" true;
+            else
+              resv[h].valid := true;
+              resv[h].protect := true;
+              lr_val[h] := fill_data;
+            end;
+          else
+            set_op(h, cur_dop[h].kind, S_WAIT);
+          end;
+        end;
+      end;
+      if !cur_mshr.no_install then
+        way[fw].tag := T_A;
+        way[fw].dirty := false;
+        way[fw].data := fill_data;
+      end;
+      mshr.st := M_FREE;
+      undefine mshr.no_install;
+    end;
+
+    -- Fill of another line, evicting the tracked one
+    if fill_x then
+      if cur_way[fw].tag = T_A then
+        cover "eviction of the tracked line" true;
+        if cur_way[fw].dirty then
+          wbb.busy := true;
+          wbb.data := cur_way[fw].data;
+        end;
+        line_leaves();
+      end;
+      way[fw].tag := T_X;
+      way[fw].dirty := false;
+      way[fw].data := BIT_JUNK;
+    end;
+
+    -- Back-invalidate lookup and invalidation
+    if cur_bi.st = B_PEND & !(fill_a | fill_x) then
+      bi.st := B_TAG;
+    elsif cur_bi.st = B_TAG then
+      bi.found := hit;
+      if hit then
+        bi.way := hw;
+      end;
+      bi.st := B_INV;
+    elsif cur_bi.st = B_INV then
+      if bi_inv then
+        assert "back-invalidate removes its own line" cur_way[cur_bi.way].tag = T_A;
+        if cur_way[cur_bi.way].dirty then
+          wbb.busy := true;
+          wbb.data := cur_way[cur_bi.way].data;
+        end;
+        way[cur_bi.way].tag := T_INV;
+        way[cur_bi.way].dirty := false;
+        undefine way[cur_bi.way].data;
+        line_leaves();
+        bi.st := B_WAIT;
+        undefine bi.found;
+        undefine bi.way;
+      elsif !cur_bi.found then
+        bi.st := B_WAIT;
+        undefine bi.found;
+      end;
+    end;
+
+    -- Read issue after the write-back
+    if cur_mshr.st = M_HOLD & !cur_wbb_busy then
+      mshr.st := M_SENT;
+    end;
+  end;
+
+end;
+
+-- Events outside the clock
+
+rule "L2 takes write-back"
+  wbb.busy
+==>
+begin
+  l2_data := wbb.data;
+  wbb.busy := false;
+  undefine wbb.data;
+end;
+
+rule "back-invalidate arrives"
+  bi.st = B_NONE
+==>
+begin
+  bi.st := B_PEND;
+  if mshr.st != M_FREE then
+    cover "back-invalidate meets the MSHR" true;
+    mshr.no_install := true;
+  end;
+  if exists h: hart_t do dop[h].st = S_D2 end then
+    cover "back-invalidate meets a drain in flight" true;
+  end;
+end;
+
+ruleset remote: boolean do
+  rule "back-invalidate response"
+    bi.st = B_WAIT & mshr.st = M_FREE & !wbb.busy & (!remote | !remote_done)
+  ==>
+  begin
+    assert "line invalid at the response" !line_present();
+    bi.st := B_NONE;
+    if remote then
+      l2_data := join(l2_data, BIT_REMOTE);
+      performed := join(performed, BIT_REMOTE);
+      remote_done := true;
+    end;
+  end;
+end;
+
+rule "reservation protection expires"
+  exists h: hart_t do resv[h].protect end
+==>
+begin
+  for h: hart_t do
+    resv[h].protect := false;
+  end;
+end;
+
+-- Ownership and data
+
+invariant "no store is lost"
+  authority() = performed;
+
+invariant "line in at most one way"
+  !(way[0].tag = T_A & way[1].tag = T_A);
+
+invariant "only the tracked line is dirty"
+  forall w: way_t do way[w].dirty -> way[w].tag = T_A end;
+
+liveness "every hart finishes its program"
+  forall h: hart_t do done(h) end;
