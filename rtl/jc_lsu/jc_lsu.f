@@ -1,0 +1,14 @@
+-F ../common/common.f
++incdir+.
+jc_lsu_kill.v
+jc_lsu_age.v
+jc_lsu_offer.v
+jc_lsu_lq.v
+jc_lsu_sq.v
+jc_lsu_pipe.v
+jc_lsu_ssp.v
+jc_lsu_rac.v
+jc_lsu_head.v
+jc_lsu_out.v
+jc_lsu_drain.v
+jc_lsu.v

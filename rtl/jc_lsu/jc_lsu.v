@@ -1,0 +1,1479 @@
+// Load/store unit
+
+module jc_lsu #(
+    parameter NUM_HARTS = 2
+) (
+    clk_i,
+    rst_ni,
+    brk_valid_i,
+    brk_mispredict_i,
+    brk_tag_i,
+    flush_valid_i,
+    flush_hart_i,
+    ra_active_i,
+    ra_enter_i,
+    ra_exit_i,
+    ds_valid_i,
+    ds_hart_i,
+    ds_rob_row_i,
+    ds_uop_i,
+    ds_mask_i,
+    ds_pdst_we_i,
+    ds_pdst_i,
+    ds_lq_i,
+    ds_lq_idx_i,
+    ds_sq_i,
+    ds_sq_idx_i,
+    lq_free_cnt_o,
+    lq_free_idx_o,
+    sq_free_cnt_o,
+    sq_free_idx_o,
+    lq_used_o,
+    sq_used_o,
+    p4_valid_i,
+    p4_hart_i,
+    p4_rob_id_i,
+    p4_br_mask_i,
+    p4_lq_idx_i,
+    p4_rs1_i,
+    p4_imm_i,
+    p5_valid_i,
+    p5_kind_i,
+    p5_hart_i,
+    p5_rob_id_i,
+    p5_br_mask_i,
+    p5_lq_idx_i,
+    p5_sq_idx_i,
+    p5_rs1_i,
+    p5_imm_i,
+    p5_rs2_i,
+    slot_req_o,
+    ld_cancel_o,
+    ld_cancel_why_o,
+    wb_valid_o,
+    wb_fp_o,
+    wb_prd_o,
+    wb_data_o,
+    wb_inv_o,
+    dtlb_valid_o,
+    dtlb_hart_o,
+    dtlb_vpage_o,
+    dtlb_addr_o,
+    dtlb_size_o,
+    dtlb_store_o,
+    dtlb_rob_id_o,
+    dtlb_br_mask_o,
+    dtlb_status_i,
+    dtlb_cause_i,
+    dtlb_paddr_i,
+    dans_valid_i,
+    dans_hart_i,
+    dans_rob_id_i,
+    dans_kind_i,
+    dans_cause_i,
+    dc_tg_valid_o,
+    dc_tg_hart_o,
+    dc_tg_rob_id_o,
+    dc_tg_br_mask_o,
+    dc_tg_lq_idx_o,
+    dc_tg_paddr_o,
+    dc_tg_size_o,
+    dc_tg_unsigned_o,
+    dc_tg_ra_o,
+    dc_da_fwd_mask_o,
+    dc_da_fwd_data_o,
+    dc_da_fwd_stall_o,
+    dc_res_valid_i,
+    dc_res_status_i,
+    dc_res_data_i,
+    fl_valid_i,
+    fl_ready_o,
+    fl_lq_idx_i,
+    fl_data_i,
+    fl_err_i,
+    fl_poison_i,
+    fl_noinst_i,
+    lev_valid_i,
+    lev_kind_i,
+    lev_hart_i,
+    lev_line_i,
+    dr_valid_o,
+    dr_ready_i,
+    dr_hart_o,
+    dr_sq_idx_o,
+    dr_paddr_o,
+    dr_mask_o,
+    dr_data_o,
+    dr_done_valid_i,
+    dr_done_sq_idx_i,
+    io_rd_req_valid_o,
+    io_rd_req_ready_i,
+    io_rd_req_hart_o,
+    io_rd_req_addr_o,
+    io_rd_req_size_o,
+    io_rd_rsp_valid_i,
+    io_rd_rsp_data_i,
+    io_rd_rsp_err_i,
+    io_wr_req_valid_o,
+    io_wr_req_ready_i,
+    io_wr_req_hart_o,
+    io_wr_req_addr_o,
+    io_wr_req_size_o,
+    io_wr_req_data_o,
+    io_wr_req_strb_o,
+    io_wr_rsp_valid_i,
+    io_wr_rsp_hart_i,
+    lk_req_valid_o,
+    lk_req_ready_i,
+    lk_req_hart_o,
+    lk_req_kind_o,
+    lk_req_paddr_o,
+    lk_req_size_o,
+    lk_rsp_valid_i,
+    lk_rsp_data_i,
+    lk_rsp_err_i,
+    lk_rsp_poison_i,
+    lk_rsp_resv_i,
+    lk_wr_valid_o,
+    lk_wr_data_o,
+    lk_wr_mask_o,
+    head_valid_i,
+    head_id_i,
+    cm_valid_i,
+    cm_hart_i,
+    cm_ra_i,
+    cm_lq_i,
+    cm_lq_idx_i,
+    cm_sq_i,
+    cm_sq_idx_i,
+    mem_cmp_valid_o,
+    mem_cmp_hart_o,
+    mem_cmp_rob_id_o,
+    mem_cmp_exc_o,
+    mem_cmp_cause_o,
+    mem_cmp_tval_o,
+    mem_cmp_inv_o,
+    mem_cmp_replay_o,
+    sq_lk_valid_i,
+    sq_lk_idx_i,
+    sq_lk_store_o,
+    sq_lk_addr_o,
+    sq_lk_mask_o,
+    sq_lk_data_o,
+    lsu_hold_req_o,
+    hold_ack_i,
+    drain_done_o
+);
+
+  `include "jc_params.vh"
+  `include "jc_isa.vh"
+  `include "jc_uop.vh"
+  `include "jc_lsu_defs.vh"
+
+  localparam NH = NUM_HARTS;
+  localparam L = LSU_LANES;
+  localparam P = LSU_PIPES;
+  localparam CW = COMMIT_W;
+  localparam USED_W = 6;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Kill bus
+  input wire brk_valid_i;
+  input wire brk_mispredict_i;
+  input wire [BR_TAG_W-1:0] brk_tag_i;
+  input wire flush_valid_i;
+  input wire [HART_W-1:0] flush_hart_i;
+
+  // Runahead mode of each hart, from jc_ra
+  input wire [NH-1:0] ra_active_i;
+  input wire [NH-1:0] ra_enter_i;
+  input wire [NH-1:0] ra_exit_i;
+
+  // Dispatch from jc_ren
+  input wire [L-1:0] ds_valid_i;
+  input wire [HART_W-1:0] ds_hart_i;
+  input wire [ROB_ROW_W-1:0] ds_rob_row_i;
+  input wire [L*DU_W-1:0] ds_uop_i;
+  input wire [L*BR_MASK_W-1:0] ds_mask_i;
+  input wire [L-1:0] ds_pdst_we_i;
+  input wire [L*PREG_W-1:0] ds_pdst_i;
+  input wire [L-1:0] ds_lq_i;
+  input wire [L*LQ_IDX_W-1:0] ds_lq_idx_i;
+  input wire [L-1:0] ds_sq_i;
+  input wire [L*SQ_IDX_W-1:0] ds_sq_idx_i;
+
+  // Offers and use, registered
+  output wire [LSU_OFFER_CNT_W-1:0] lq_free_cnt_o;
+  output wire [LSU_OFFERS*LQ_IDX_W-1:0] lq_free_idx_o;
+  output wire [LSU_OFFER_CNT_W-1:0] sq_free_cnt_o;
+  output wire [LSU_OFFERS*SQ_IDX_W-1:0] sq_free_idx_o;
+  output reg [NH*USED_W-1:0] lq_used_o;
+  output reg [NH*USED_W-1:0] sq_used_o;
+
+  // Issue of P4 (loads) and P5 (loads, store addresses, store data) in EX
+  input wire p4_valid_i;
+  input wire [HART_W-1:0] p4_hart_i;
+  input wire [ROB_ID_W-1:0] p4_rob_id_i;
+  input wire [BR_MASK_W-1:0] p4_br_mask_i;
+  input wire [LQ_IDX_W-1:0] p4_lq_idx_i;
+  input wire [XLEN-1:0] p4_rs1_i;
+  input wire [DU_IMM_W-1:0] p4_imm_i;
+  input wire p5_valid_i;
+  input wire [LSU_KIND_W-1:0] p5_kind_i;
+  input wire [HART_W-1:0] p5_hart_i;
+  input wire [ROB_ID_W-1:0] p5_rob_id_i;
+  input wire [BR_MASK_W-1:0] p5_br_mask_i;
+  input wire [LQ_IDX_W-1:0] p5_lq_idx_i;
+  input wire [SQ_IDX_W-1:0] p5_sq_idx_i;
+  input wire [XLEN-1:0] p5_rs1_i;
+  input wire [DU_IMM_W-1:0] p5_imm_i;
+  input wire [XLEN-1:0] p5_rs2_i;
+
+  // Issue slots taken for replays, load cancels and register writes
+  output reg [P-1:0] slot_req_o;
+  output wire [P-1:0] ld_cancel_o;
+  output wire [P*RR_W-1:0] ld_cancel_why_o;
+  output wire [P-1:0] wb_valid_o;
+  output wire [P-1:0] wb_fp_o;
+  output wire [P*PREG_W-1:0] wb_prd_o;
+  output wire [P*XLEN-1:0] wb_data_o;
+  output wire [P-1:0] wb_inv_o;
+
+  // DTLB ports of jc_mmu and walk answers
+  output wire [P-1:0] dtlb_valid_o;
+  output wire [P*HART_W-1:0] dtlb_hart_o;
+  output wire [P*VPAGE_W-1:0] dtlb_vpage_o;
+  output wire [P*PC_W-1:0] dtlb_addr_o;
+  output wire [P*SIZE_W-1:0] dtlb_size_o;
+  output wire [P-1:0] dtlb_store_o;
+  output wire [P*ROB_ID_W-1:0] dtlb_rob_id_o;
+  output wire [P*BR_MASK_W-1:0] dtlb_br_mask_o;
+  input wire [P*DST_W-1:0] dtlb_status_i;
+  input wire [P*CAUSE_W-1:0] dtlb_cause_i;
+  input wire [P*PADDR_W-1:0] dtlb_paddr_i;
+  input wire dans_valid_i;
+  input wire [HART_W-1:0] dans_hart_i;
+  input wire [ROB_ID_W-1:0] dans_rob_id_i;
+  input wire [ANS_W-1:0] dans_kind_i;
+  input wire [CAUSE_W-1:0] dans_cause_i;
+
+  // Load pipes of jc_dc
+  output wire [P-1:0] dc_tg_valid_o;
+  output wire [P*HART_W-1:0] dc_tg_hart_o;
+  output wire [P*ROB_ID_W-1:0] dc_tg_rob_id_o;
+  output wire [P*BR_MASK_W-1:0] dc_tg_br_mask_o;
+  output wire [P*LQ_IDX_W-1:0] dc_tg_lq_idx_o;
+  output wire [P*PADDR_W-1:0] dc_tg_paddr_o;
+  output wire [P*SIZE_W-1:0] dc_tg_size_o;
+  output wire [P-1:0] dc_tg_unsigned_o;
+  output wire [P-1:0] dc_tg_ra_o;
+  output wire [P*BYTES_W-1:0] dc_da_fwd_mask_o;
+  output wire [P*XLEN-1:0] dc_da_fwd_data_o;
+  output wire [P-1:0] dc_da_fwd_stall_o;
+  input wire [P-1:0] dc_res_valid_i;
+  input wire [P*DCS_W-1:0] dc_res_status_i;
+  input wire [P*XLEN-1:0] dc_res_data_i;
+
+  // Loads served by fills
+  input wire fl_valid_i;
+  output wire fl_ready_o;
+  input wire [LQ_IDX_W-1:0] fl_lq_idx_i;
+  input wire [XLEN-1:0] fl_data_i;
+  input wire fl_err_i;
+  input wire fl_poison_i;
+  input wire fl_noinst_i;
+
+  // Line events of jc_dc
+  input wire [LEV_N-1:0] lev_valid_i;
+  input wire [LEV_N-1:0] lev_kind_i;
+  input wire [LEV_N*HART_W-1:0] lev_hart_i;
+  input wire [LEV_N*LINE_ADDR_W-1:0] lev_line_i;
+
+  // Store drain port of jc_dc
+  output wire dr_valid_o;
+  input wire dr_ready_i;
+  output wire [HART_W-1:0] dr_hart_o;
+  output wire [SQ_IDX_W-1:0] dr_sq_idx_o;
+  output wire [PADDR_W-1:0] dr_paddr_o;
+  output wire [BYTES_W-1:0] dr_mask_o;
+  output wire [XLEN-1:0] dr_data_o;
+  input wire dr_done_valid_i;
+  input wire [SQ_IDX_W-1:0] dr_done_sq_idx_i;
+
+  // I/O read and write channels
+  output wire io_rd_req_valid_o;
+  input wire io_rd_req_ready_i;
+  output wire [HART_W-1:0] io_rd_req_hart_o;
+  output wire [PADDR_W-1:0] io_rd_req_addr_o;
+  output wire [SIZE_W-1:0] io_rd_req_size_o;
+  input wire io_rd_rsp_valid_i;
+  input wire [XLEN-1:0] io_rd_rsp_data_i;
+  input wire io_rd_rsp_err_i;
+  output wire io_wr_req_valid_o;
+  input wire io_wr_req_ready_i;
+  output wire [HART_W-1:0] io_wr_req_hart_o;
+  output wire [PADDR_W-1:0] io_wr_req_addr_o;
+  output wire [SIZE_W-1:0] io_wr_req_size_o;
+  output wire [XLEN-1:0] io_wr_req_data_o;
+  output wire [BYTES_W-1:0] io_wr_req_strb_o;
+  input wire io_wr_rsp_valid_i;
+  input wire [HART_W-1:0] io_wr_rsp_hart_i;
+
+  // Locked read-modify-write path of jc_dc
+  output wire lk_req_valid_o;
+  input wire lk_req_ready_i;
+  output wire [HART_W-1:0] lk_req_hart_o;
+  output wire [LKK_W-1:0] lk_req_kind_o;
+  output wire [PADDR_W-1:0] lk_req_paddr_o;
+  output wire [SIZE_W-1:0] lk_req_size_o;
+  input wire lk_rsp_valid_i;
+  input wire [XLEN-1:0] lk_rsp_data_i;
+  input wire lk_rsp_err_i;
+  input wire lk_rsp_poison_i;
+  input wire lk_rsp_resv_i;
+  output wire lk_wr_valid_o;
+  output wire [XLEN-1:0] lk_wr_data_o;
+  output wire [BYTES_W-1:0] lk_wr_mask_o;
+
+  // jc_rob: heads, commit, completion, trace lookup, interrupt hold and drain
+  input wire [NH-1:0] head_valid_i;
+  input wire [NH*ROB_ID_W-1:0] head_id_i;
+  input wire [CW-1:0] cm_valid_i;
+  input wire [CW*HART_W-1:0] cm_hart_i;
+  input wire [CW-1:0] cm_ra_i;
+  input wire [CW-1:0] cm_lq_i;
+  input wire [CW*LQ_IDX_W-1:0] cm_lq_idx_i;
+  input wire [CW-1:0] cm_sq_i;
+  input wire [CW*SQ_IDX_W-1:0] cm_sq_idx_i;
+  output wire [CMP_PORTS-1:0] mem_cmp_valid_o;
+  output wire [CMP_PORTS*HART_W-1:0] mem_cmp_hart_o;
+  output wire [CMP_PORTS*ROB_ID_W-1:0] mem_cmp_rob_id_o;
+  output wire [CMP_PORTS-1:0] mem_cmp_exc_o;
+  output wire [CMP_PORTS*CAUSE_W-1:0] mem_cmp_cause_o;
+  output wire [CMP_PORTS*XLEN-1:0] mem_cmp_tval_o;
+  output wire [CMP_PORTS-1:0] mem_cmp_inv_o;
+  output wire [CMP_PORTS-1:0] mem_cmp_replay_o;
+  input wire [CW-1:0] sq_lk_valid_i;
+  input wire [CW*SQ_IDX_W-1:0] sq_lk_idx_i;
+  output wire [CW-1:0] sq_lk_store_o;
+  output wire [CW*XLEN-1:0] sq_lk_addr_o;
+  output wire [CW*BYTES_W-1:0] sq_lk_mask_o;
+  output wire [CW*XLEN-1:0] sq_lk_data_o;
+  output wire [NH-1:0] lsu_hold_req_o;
+  input wire [NH-1:0] hold_ack_i;
+  output wire [NH-1:0] drain_done_o;
+
+  // Per-hart inputs padded to the largest hart count, so that a hart selects in range
+  wire [MAX_HARTS*(1)-1:0] ra_active_i_all = {{(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, ra_active_i};
+
+  integer k;
+  integer e;
+  integer h;
+
+  // ---------------------------------------------------------------- dispatch
+  wire [BR_MASK_W-1:0] brk_bit = {{(BR_MASK_W - 1) {1'b0}}, 1'b1} << brk_tag_i;
+  wire ds_flushed = flush_valid_i && (flush_hart_i == ds_hart_i);
+  wire ds_ra = ra_active_i_all[ds_hart_i];
+
+  reg [L-1:0] ds_live;
+  reg [L-1:0] lq_al;
+  reg [L-1:0] sq_al;
+  reg [L-1:0] ds_load;
+  reg [L-1:0] ds_store;
+  reg [L*ROB_ID_W-1:0] ds_rob;
+  reg [L*SIZE_W-1:0] ds_size;
+  reg [L-1:0] ds_uns;
+  reg [L-1:0] ds_box;
+  reg [L-1:0] ds_amo;
+  reg [L-1:0] ds_word;
+  reg [L*OP_W-1:0] ds_op;
+  reg [L*SK_W-1:0] ds_skind;
+  reg [L*SSIT_W-1:0] ds_ssidx;
+  reg [L*SQ_N-1:0] ds_osq;
+  reg [SQ_N-1:0] sq_prior;
+  reg [SQ_N-1:0] sq_alloc_vec;
+  reg [FU_W-1:0] fu;
+  reg [OP_W-1:0] op;
+  reg [DU_W-1:0] uop;
+  wire [LQ_N-1:0] lq_v;
+  wire [LQ_N*HART_W-1:0] lq_hart;
+  wire [SQ_N-1:0] sq_v;
+  wire [SQ_N*HART_W-1:0] sq_hart;
+
+  always @* begin
+    sq_prior = {SQ_N{1'b0}};
+    sq_alloc_vec = {SQ_N{1'b0}};
+    for (e = 0; e < SQ_N; e = e + 1) begin
+      sq_prior[e] = sq_v[e] && (sq_hart[e*HART_W+:HART_W] == ds_hart_i);
+    end
+    for (k = 0; k < L; k = k + 1) begin
+      uop = ds_uop_i[k*DU_W+:DU_W];
+      fu = uop[DU_FU_LSB+:DU_FU_W];
+      op = uop[DU_OP_LSB+:DU_OP_W];
+      ds_live[k] = ds_valid_i[k] && !ds_flushed &&
+          !(brk_valid_i && brk_mispredict_i && ((ds_mask_i[k*BR_MASK_W+:BR_MASK_W] & brk_bit) != 0));
+      lq_al[k] = ds_live[k] && ds_lq_i[k];
+      sq_al[k] = ds_live[k] && ds_sq_i[k];
+      ds_amo[k] = (fu == FU_AMO);
+      ds_load[k] = lq_al[k] && !ds_amo[k];
+      ds_store[k] = sq_al[k] && !ds_amo[k];
+      ds_rob[k*ROB_ID_W+:ROB_ID_W] = {ds_rob_row_i, k[ROB_SLOT_W-1:0]};
+      ds_word[k] = uop[DU_WORD_BIT];
+      ds_op[k*OP_W+:OP_W] = op;
+      ds_size[k*SIZE_W+:SIZE_W] = ds_amo[k] ? (uop[DU_WORD_BIT] ? MEM_SIZE_W : MEM_SIZE_D) : op[1:0];
+      ds_uns[k] = op[OP_MEM_UNSIGNED_BIT] || (uop[DU_RD_FP_BIT] && !ds_amo[k]);
+      ds_box[k] = uop[DU_RD_FP_BIT] && !ds_amo[k] && (op[1:0] == MEM_SIZE_W);
+      ds_skind[k*SK_W+:SK_W] = !ds_amo[k] ? SK_STORE :
+          ((op == OP_AMO_LR) ? SK_LR : ((op == OP_AMO_SC) ? SK_SC : SK_AMO));
+      ds_ssidx[k*SSIT_W+:SSIT_W] = uop[DU_PC_LSB+1+:SSIT_W];
+      ds_osq[k*SQ_N+:SQ_N] = sq_prior;
+      if (sq_al[k]) begin
+        sq_prior[ds_sq_idx_i[k*SQ_IDX_W+:SQ_IDX_W]] = 1'b1;
+        sq_alloc_vec[ds_sq_idx_i[k*SQ_IDX_W+:SQ_IDX_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Offers: rename takes them as a prefix, one per lane that needs an entry
+  reg [LSU_OFFER_CNT_W-1:0] lq_take;
+  reg [LSU_OFFER_CNT_W-1:0] sq_take;
+  always @* begin
+    lq_take = {LSU_OFFER_CNT_W{1'b0}};
+    sq_take = {LSU_OFFER_CNT_W{1'b0}};
+    for (k = 0; k < L; k = k + 1) begin
+      lq_take = lq_take + {{(LSU_OFFER_CNT_W - 1) {1'b0}}, lq_al[k]};
+      sq_take = sq_take + {{(LSU_OFFER_CNT_W - 1) {1'b0}}, sq_al[k]};
+    end
+  end
+
+  jc_lsu_offer #(
+      .N    (LQ_N),
+      .IDX_W(LQ_IDX_W)
+  ) u_lq_offer (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .free_i(~lq_v),
+      .take_i(lq_take),
+      .cnt_o (lq_free_cnt_o),
+      .idx_o (lq_free_idx_o)
+  );
+
+  jc_lsu_offer #(
+      .N    (SQ_N),
+      .IDX_W(SQ_IDX_W)
+  ) u_sq_offer (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .free_i(~sq_v),
+      .take_i(sq_take),
+      .cnt_o (sq_free_cnt_o),
+      .idx_o (sq_free_idx_o)
+  );
+
+  // Entries held per hart, counting this cycle's allocations
+  reg [NH*USED_W-1:0] lq_cnt;
+  reg [NH*USED_W-1:0] sq_cnt;
+  always @* begin
+    lq_cnt = {NH * USED_W{1'b0}};
+    sq_cnt = {NH * USED_W{1'b0}};
+    for (h = 0; h < NH; h = h + 1) begin
+      for (e = 0; e < LQ_N; e = e + 1) begin
+        if (lq_v[e] && (lq_hart[e*HART_W+:HART_W] == h[HART_W-1:0])) begin
+          lq_cnt[h*USED_W+:USED_W] = lq_cnt[h*USED_W+:USED_W] + 1'b1;
+        end
+      end
+      for (e = 0; e < SQ_N; e = e + 1) begin
+        if (sq_v[e] && (sq_hart[e*HART_W+:HART_W] == h[HART_W-1:0])) begin
+          sq_cnt[h*USED_W+:USED_W] = sq_cnt[h*USED_W+:USED_W] + 1'b1;
+        end
+      end
+      if (ds_hart_i == h[HART_W-1:0]) begin
+        lq_cnt[h*USED_W+:USED_W] = lq_cnt[h*USED_W+:USED_W] +
+            {{(USED_W - LSU_OFFER_CNT_W) {1'b0}}, lq_take};
+        sq_cnt[h*USED_W+:USED_W] = sq_cnt[h*USED_W+:USED_W] +
+            {{(USED_W - LSU_OFFER_CNT_W) {1'b0}}, sq_take};
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_used_o <= {NH * USED_W{1'b0}};
+      sq_used_o <= {NH * USED_W{1'b0}};
+    end else begin
+      lq_used_o <= lq_cnt;
+      sq_used_o <= sq_cnt;
+    end
+  end
+
+  // Store-set lookup one cycle after dispatch
+  reg [L-1:0] d1_valid_q;
+  reg [L-1:0] d1_load_q;
+  reg [L-1:0] d1_store_q;
+  reg [HART_W-1:0] d1_hart_q;
+  reg [L*SSIT_W-1:0] d1_ssidx_q;
+  reg [L*LQ_IDX_W-1:0] d1_lq_q;
+  reg [L*SQ_IDX_W-1:0] d1_sq_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= {L{1'b0}};
+    end else begin
+      d1_valid_q <= (ds_load | ds_store) & {L{!ds_ra}};
+    end
+  end
+
+  always @(posedge clk_i) begin
+    d1_load_q <= ds_load;
+    d1_store_q <= ds_store;
+    d1_hart_q <= ds_hart_i;
+    d1_ssidx_q <= ds_ssidx;
+    d1_lq_q <= ds_lq_idx_i;
+    d1_sq_q <= ds_sq_idx_i;
+  end
+
+  wire [L-1:0] ssd_valid;
+  wire [L*LQ_IDX_W-1:0] ssd_lq;
+  wire [L*SQ_IDX_W-1:0] ssd_sq;
+  wire tr_valid;
+  wire [SSIT_W-1:0] tr_load;
+  wire [SQ_N*SSIT_W-1:0] sq_ssidx;
+
+  // Pipe outputs used across the unit
+  wire [P-1:0] tgw_valid;
+  wire [P*LQ_IDX_W-1:0] tgw_idx;
+  wire [P*TO_W-1:0] tgw_out;
+  wire [P*CAUSE_W-1:0] tgw_cause;
+  wire [P*XLEN-1:0] tgw_va;
+  wire [P*GRAN_W-1:0] tgw_pa;
+  wire [P*BYTES_W-1:0] tgw_bm;
+  wire [P-1:0] tgw_fwd;
+  wire [P*SQ_IDX_W-1:0] tgw_fsq;
+  wire [P*WK_W-1:0] tgw_wk;
+  wire [P*SQ_IDX_W-1:0] tgw_widx;
+  wire [P-1:0] tgw_mark;
+  wire [P-1:0] staw_valid;
+  wire [P*SQ_IDX_W-1:0] staw_idx;
+  wire [P*TO_W-1:0] staw_out;
+  wire [P*CAUSE_W-1:0] staw_cause;
+  wire [P-1:0] staw_twait;
+  wire [P*HART_W-1:0] staw_hart;
+  wire [P*XLEN-1:0] staw_va;
+  wire [P*GRAN_W-1:0] staw_pa;
+  wire [P*BYTES_W-1:0] staw_bm;
+  wire [P-1:0] staw_io;
+  wire [P-1:0] stdw_valid;
+  wire [P*SQ_IDX_W-1:0] stdw_idx;
+  wire [P*XLEN-1:0] stdw_data;
+  wire [P-1:0] stdw_aligned;
+  wire [P-1:0] resw_valid;
+  wire [P*LQ_IDX_W-1:0] resw_idx;
+  wire [P*RO_W-1:0] resw_out;
+  wire [P-1:0] pw_valid;
+  wire [P*PREG_W-1:0] pw_prd;
+  wire [P-1:0] pw_fp;
+  wire [P*XLEN-1:0] pw_data;
+  wire [P-1:0] pw_inv;
+
+  // Pipe 0 carries no store micro-ops
+  wire p0_store_unused = ^{staw_valid[0], staw_idx[0+:SQ_IDX_W], staw_out[0+:TO_W],
+                           staw_cause[0+:CAUSE_W], staw_twait[0], staw_hart[0+:HART_W],
+                           staw_va[0+:XLEN], staw_pa[0+:GRAN_W], staw_bm[0+:BYTES_W], staw_io[0],
+                           stdw_valid[0], stdw_idx[0+:SQ_IDX_W], stdw_data[0+:XLEN], stdw_aligned[0]};
+
+  // Store address of pipe 1 in TG
+  wire sta_any = staw_valid[1];
+  wire sta_ok = staw_valid[1] && (staw_out[TO_W+:TO_W] == TO_CACHE);
+  wire [HART_W-1:0] sta_hart = staw_hart[HART_W+:HART_W];
+  wire [SQ_IDX_W-1:0] sta_idx = staw_idx[SQ_IDX_W+:SQ_IDX_W];
+  wire [GRAN_W-1:0] sta_pa = staw_pa[GRAN_W+:GRAN_W];
+  wire [BYTES_W-1:0] sta_bm = staw_bm[BYTES_W+:BYTES_W];
+
+
+  // ---------------------------------------------------------------- queues
+  wire [LQ_N*ROB_ID_W-1:0] lq_rob;
+  wire [LQ_N*PREG_W-1:0] lq_prd;
+  wire [LQ_N-1:0] lq_we;
+  wire [LQ_N*GRAN_W-1:0] lq_pa;
+  wire [LQ_N*BR_MASK_W-1:0] lq_mask;
+  wire [LQ_N-1:0] lq_kill;
+  wire [LQ_N-1:0] lq_rdfp;
+  wire [LQ_N-1:0] lq_box;
+  wire [LQ_N*SIZE_W-1:0] lq_size;
+  wire [LQ_N-1:0] lq_uns;
+  wire [LQ_N*SQ_N-1:0] lq_osq;
+  wire [LQ_N-1:0] lq_ssdv;
+  wire [LQ_N*SQ_IDX_W-1:0] lq_ssd;
+  wire [LQ_N*XLEN-1:0] lq_va;
+  wire [LQ_N*LS_W-1:0] lq_st;
+  wire [LQ_N-1:0] lq_cpend;
+  wire [LQ_N-1:0] lq_cexc;
+  wire [LQ_N*CAUSE_W-1:0] lq_ccause;
+  wire [LQ_N-1:0] lq_cinv;
+  wire [LQ_N-1:0] lq_mark;
+  wire [LQ_N-1:0] lq_wpend;
+  wire [LQ_N-1:0] lq_rp_cand;
+  wire [LQ_N-1:0] lq_io_cand;
+  wire [NH-1:0] mk_valid;
+  wire [NH*LQ_IDX_W-1:0] mk_idx;
+  wire [SQ_N*ROB_ID_W-1:0] sq_rob;
+  wire [SQ_N*BR_MASK_W-1:0] sq_mask;
+  wire [SQ_N*SK_W-1:0] sq_kind;
+  wire [SQ_N*OP_W-1:0] sq_aop;
+  wire [SQ_N-1:0] sq_word;
+  wire [SQ_N*SIZE_W-1:0] sq_size;
+  wire [SQ_N*LQ_IDX_W-1:0] sq_lqi;
+  wire [SQ_N-1:0] sq_av;
+  wire [SQ_N-1:0] sq_dv;
+  wire [SQ_N*GRAN_W-1:0] sq_pa;
+  wire [SQ_N*BYTES_W-1:0] sq_bm;
+  wire [SQ_N-1:0] sq_io;
+  wire [SQ_N*XLEN-1:0] sq_va;
+  wire [SQ_N*XLEN-1:0] sq_data;
+  wire [SQ_N*SQ_N-1:0] sq_old;
+  wire [SQ_N-1:0] sq_atom;
+  wire [SQ_N-1:0] sq_cpend;
+  wire [SQ_N-1:0] sq_cexc;
+  wire [SQ_N*CAUSE_W-1:0] sq_ccause;
+  wire [SQ_N-1:0] sq_cinv;
+  wire [SQ_N-1:0] sq_rp_cand;
+  wire [SQ_N-1:0] sq_at_cand;
+  wire [NH*SQ_N-1:0] dr_cand;
+  wire [NH-1:0] io_free;
+  wire [NH-1:0] io_out;
+
+  // Picks and clears
+  reg [LQ_N-1:0] lq_rp_take;
+  reg [SQ_N-1:0] sq_rp_take;
+  wire [LQ_N-1:0] lq_cmp_clr;
+  wire [SQ_N-1:0] sq_cmp_clr;
+  wire [LQ_N-1:0] mk_clr;
+  wire [LQ_N-1:0] wp_clr;
+  reg [LQ_N-1:0] lq_cm_free;
+  reg [SQ_N-1:0] sq_cm_commit;
+  reg [SQ_N-1:0] sq_cm_free;
+  wire [SQ_N-1:0] dr_sent;
+  wire [SQ_N-1:0] dr_free;
+  wire fl_take;
+
+  // Reads by a store index see 32 entries; the eight past the SQ read as zero
+  wire [32*(1)-1:0] sq_v_pad = {{(8 * (1)) {1'b0}}, sq_v};
+  wire [32*(1)-1:0] sq_av_pad = {{(8 * (1)) {1'b0}}, sq_av};
+  wire [32*(1)-1:0] sq_dv_pad = {{(8 * (1)) {1'b0}}, sq_dv};
+  wire [32*(1)-1:0] sq_atom_pad = {{(8 * (1)) {1'b0}}, sq_atom};
+  wire [32*(1)-1:0] sq_io_pad = {{(8 * (1)) {1'b0}}, sq_io};
+  wire [32*(GRAN_W)-1:0] sq_pa_pad = {{(8 * (GRAN_W)) {1'b0}}, sq_pa};
+  wire [32*(BYTES_W)-1:0] sq_bm_pad = {{(8 * (BYTES_W)) {1'b0}}, sq_bm};
+  wire [32*(XLEN)-1:0] sq_data_pad = {{(8 * (XLEN)) {1'b0}}, sq_data};
+  wire [32*(HART_W)-1:0] sq_hart_pad = {{(8 * (HART_W)) {1'b0}}, sq_hart};
+  wire [32*(ROB_ID_W)-1:0] sq_rob_pad = {{(8 * (ROB_ID_W)) {1'b0}}, sq_rob};
+  wire [32*(BR_MASK_W)-1:0] sq_mask_pad = {{(8 * (BR_MASK_W)) {1'b0}}, sq_mask};
+  wire [32*(XLEN)-1:0] sq_va_pad = {{(8 * (XLEN)) {1'b0}}, sq_va};
+  wire [32*(SSIT_W)-1:0] sq_ssidx_pad = {{(8 * (SSIT_W)) {1'b0}}, sq_ssidx};
+
+  jc_lsu_ssp #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_ssp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ds_valid_i (d1_valid_q),
+      .ds_load_i  (d1_load_q),
+      .ds_store_i (d1_store_q),
+      .ds_hart_i  (d1_hart_q),
+      .ds_ssidx_i (d1_ssidx_q),
+      .ds_lq_i    (d1_lq_q),
+      .ds_sq_i    (d1_sq_q),
+      .tr_valid_i (tr_valid),
+      .tr_hart_i  (sta_hart),
+      .tr_load_i  (tr_load),
+      .tr_store_i (sq_ssidx_pad[sta_idx*SSIT_W+:SSIT_W]),
+      .ssd_valid_o(ssd_valid),
+      .ssd_lq_o   (ssd_lq),
+      .ssd_sq_o   (ssd_sq)
+  );
+
+  // Head engine results
+  wire hd_lq_done;
+  wire [LQ_IDX_W-1:0] hd_lq_idx;
+  wire hd_sq_done;
+  wire [SQ_IDX_W-1:0] hd_sq_idx;
+  wire hd_exc;
+  wire [CAUSE_W-1:0] hd_cause;
+  wire [XLEN-1:0] hd_data;
+  wire hd_scok;
+
+  jc_lsu_lq #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_lq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .brk_valid_i     (brk_valid_i),
+      .brk_mispredict_i(brk_mispredict_i),
+      .brk_tag_i       (brk_tag_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_hart_i    (flush_hart_i),
+      .ra_active_i     (ra_active_i),
+      .ra_enter_i      (ra_enter_i),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .al_valid_i      (lq_al),
+      .al_idx_i        (ds_lq_idx_i),
+      .al_hart_i       (ds_hart_i),
+      .al_rob_i        (ds_rob),
+      .al_mask_i       (ds_mask_i),
+      .al_prd_i        (ds_pdst_i),
+      .al_we_i         (ds_pdst_we_i),
+      .al_rdfp_i       (rdfp_of_lanes(ds_uop_i)),
+      .al_size_i       (ds_size),
+      .al_uns_i        (ds_uns),
+      .al_box_i        (ds_box),
+      .al_amo_i        (ds_amo),
+      .al_ssidx_i      (ds_ssidx),
+      .al_osq_i        (ds_osq),
+      .al_ra_i         (ds_ra),
+      .sq_alloc_i      (sq_alloc_vec),
+      .ssd_valid_i     (ssd_valid),
+      .ssd_lq_i        (ssd_lq),
+      .ssd_sq_i        (ssd_sq),
+      .tg_valid_i      (tgw_valid),
+      .tg_idx_i        (tgw_idx),
+      .tg_out_i        (tgw_out),
+      .tg_cause_i      (tgw_cause),
+      .tg_va_i         (tgw_va),
+      .tg_pa_i         (tgw_pa),
+      .tg_bm_i         (tgw_bm),
+      .tg_fwd_i        (tgw_fwd),
+      .tg_fsq_i        (tgw_fsq),
+      .tg_wk_i         (tgw_wk),
+      .tg_widx_i       (tgw_widx),
+      .tg_mark_i       (tgw_mark),
+      .res_valid_i     (resw_valid),
+      .res_idx_i       (resw_idx),
+      .res_out_i       (resw_out),
+      .sta_valid_i     (sta_ok),
+      .sta_sq_i        (sta_idx),
+      .sta_pa_i        (sta_pa),
+      .sta_bm_i        (sta_bm),
+      .sta_young_i     (sq_younger_than(sq_old, sta_idx)),
+      .lev_valid_i     (lev_valid_i),
+      .lev_kind_i      (lev_kind_i),
+      .lev_hart_i      (lev_hart_i),
+      .lev_line_i      (lev_line_i),
+      .dans_valid_i    (dans_valid_i),
+      .dans_hart_i     (dans_hart_i),
+      .dans_rob_i      (dans_rob_id_i),
+      .dans_kind_i     (dans_kind_i),
+      .dans_cause_i    (dans_cause_i),
+      .fl_take_i       (fl_take),
+      .fl_idx_i        (fl_lq_idx_i),
+      .fl_err_i        (fl_err_i),
+      .fl_poison_i     (fl_poison_i),
+      .fl_noinst_i     (fl_noinst_i),
+      .en_done_i       (hd_lq_done),
+      .en_idx_i        (hd_lq_idx),
+      .en_exc_i        (hd_exc),
+      .en_cause_i      (hd_cause),
+      .rp_take_i       (lq_rp_take),
+      .cmp_clr_i       (lq_cmp_clr),
+      .wp_clr_i        (wp_clr),
+      .mk_clr_i        (mk_clr),
+      .cm_free_i       (lq_cm_free),
+      .sq_v_i          (sq_v),
+      .sq_av_i         (sq_av),
+      .sq_dv_i         (sq_dv),
+      .sq_atom_i       (sq_atom),
+      .v_o             (lq_v),
+      .hart_o          (lq_hart),
+      .rob_o           (lq_rob),
+      .prd_o           (lq_prd),
+      .we_o            (lq_we),
+      .pa_o            (lq_pa),
+      .mask_o          (lq_mask),
+      .kill_o          (lq_kill),
+      .rdfp_o          (lq_rdfp),
+      .box_o           (lq_box),
+      .size_o          (lq_size),
+      .uns_o           (lq_uns),
+      .osq_o           (lq_osq),
+      .ssdv_o          (lq_ssdv),
+      .ssd_o           (lq_ssd),
+      .va_o            (lq_va),
+      .st_o            (lq_st),
+      .cpend_o         (lq_cpend),
+      .cexc_o          (lq_cexc),
+      .ccause_o        (lq_ccause),
+      .cinv_o          (lq_cinv),
+      .mark_o          (lq_mark),
+      .wpend_o         (lq_wpend),
+      .rp_cand_o       (lq_rp_cand),
+      .io_cand_o       (lq_io_cand),
+      .mk_valid_o      (mk_valid),
+      .mk_idx_o        (mk_idx),
+      .tr_valid_o      (tr_valid),
+      .tr_ssidx_o      (tr_load)
+  );
+
+  // FP destination of each lane
+  function [L-1:0] rdfp_of_lanes;
+    input [L*DU_W-1:0] uops;
+    integer n;
+    begin
+      for (n = 0; n < L; n = n + 1) begin
+        rdfp_of_lanes[n] = uops[n*DU_W+DU_RD_FP_BIT];
+      end
+    end
+  endfunction
+
+  // Stores younger than store s: column s of the age matrix
+  function [SQ_N-1:0] sq_younger_than;
+    input [SQ_N*SQ_N-1:0] old;
+    input [SQ_IDX_W-1:0] s;
+    integer n;
+    reg [31:0] row;
+    begin
+      for (n = 0; n < SQ_N; n = n + 1) begin
+        row = {8'd0, old[n*SQ_N+:SQ_N]};
+        sq_younger_than[n] = row[s];
+      end
+    end
+  endfunction
+
+  jc_lsu_sq #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_sq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .brk_valid_i     (brk_valid_i),
+      .brk_mispredict_i(brk_mispredict_i),
+      .brk_tag_i       (brk_tag_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_hart_i    (flush_hart_i),
+      .ra_active_i     (ra_active_i),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .al_valid_i      (sq_al),
+      .al_idx_i        (ds_sq_idx_i),
+      .al_hart_i       (ds_hart_i),
+      .al_rob_i        (ds_rob),
+      .al_mask_i       (ds_mask_i),
+      .al_kind_i       (ds_skind),
+      .al_aop_i        (ds_op),
+      .al_word_i       (ds_word),
+      .al_size_i       (ds_size),
+      .al_lqi_i        (ds_lq_idx_i),
+      .al_ssidx_i      (ds_ssidx),
+      .sta_valid_i     (staw_valid[1]),
+      .sta_idx_i       (sta_idx),
+      .sta_out_i       (staw_out[TO_W+:TO_W]),
+      .sta_cause_i     (staw_cause[CAUSE_W+:CAUSE_W]),
+      .sta_twait_i     (staw_twait[1]),
+      .sta_va_i        (staw_va[XLEN+:XLEN]),
+      .sta_pa_i        (sta_pa),
+      .sta_bm_i        (sta_bm),
+      .sta_io_i        (staw_io[1]),
+      .std_valid_i     (stdw_valid[1]),
+      .std_idx_i       (stdw_idx[SQ_IDX_W+:SQ_IDX_W]),
+      .std_data_i      (stdw_data[XLEN+:XLEN]),
+      .std_aligned_i   (stdw_aligned[1]),
+      .dans_valid_i    (dans_valid_i),
+      .dans_hart_i     (dans_hart_i),
+      .dans_rob_i      (dans_rob_id_i),
+      .dans_kind_i     (dans_kind_i),
+      .dans_cause_i    (dans_cause_i),
+      .en_done_i       (hd_sq_done),
+      .en_idx_i        (hd_sq_idx),
+      .en_exc_i        (hd_exc),
+      .en_cause_i      (hd_cause),
+      .en_data_i       (hd_data),
+      .en_scok_i       (hd_scok),
+      .rp_take_i       (sq_rp_take),
+      .cmp_clr_i       (sq_cmp_clr),
+      .cm_commit_i     (sq_cm_commit),
+      .cm_free_i       (sq_cm_free),
+      .dr_sent_i       (dr_sent),
+      .dr_free_i       (dr_free),
+      .io_out_i        (io_out),
+      .lk_valid_i      (sq_lk_valid_i),
+      .lk_idx_i        (sq_lk_idx_i),
+      .lk_store_o      (sq_lk_store_o),
+      .lk_addr_o       (sq_lk_addr_o),
+      .lk_mask_o       (sq_lk_mask_o),
+      .lk_data_o       (sq_lk_data_o),
+      .v_o             (sq_v),
+      .hart_o          (sq_hart),
+      .rob_o           (sq_rob),
+      .mask_o          (sq_mask),
+      .kind_o          (sq_kind),
+      .aop_o           (sq_aop),
+      .word_o          (sq_word),
+      .size_o          (sq_size),
+      .lqi_o           (sq_lqi),
+      .ssidx_o         (sq_ssidx),
+      .av_o            (sq_av),
+      .dv_o            (sq_dv),
+      .pa_o            (sq_pa),
+      .bm_o            (sq_bm),
+      .io_o            (sq_io),
+      .va_o            (sq_va),
+      .data_o          (sq_data),
+      .old_o           (sq_old),
+      .atom_o          (sq_atom),
+      .cpend_o         (sq_cpend),
+      .cexc_o          (sq_cexc),
+      .ccause_o        (sq_ccause),
+      .cinv_o          (sq_cinv),
+      .rp_cand_o       (sq_rp_cand),
+      .at_cand_o       (sq_at_cand),
+      .dr_cand_o       (dr_cand),
+      .io_free_o       (io_free),
+      .drain_done_o    (drain_done_o)
+  );
+
+  // ---------------------------------------------------------------- replays
+  // A replay picked in cycle c asks jc_iq in c+1 to leave the pipe's EX free in c+3
+  reg [P-1:0] s1_v_q;
+  reg [P-1:0] s1_sta_q;
+  reg [P*LQ_IDX_W-1:0] s1_lq_q;
+  reg [SQ_IDX_W-1:0] s1_sq_q;
+  reg [P-1:0] s2_v_q;
+  reg [P-1:0] s2_sta_q;
+  reg [P*LQ_IDX_W-1:0] s2_lq_q;
+  reg [SQ_IDX_W-1:0] s2_sq_q;
+  reg [P-1:0] s3_v_q;
+  reg [P-1:0] s3_sta_q;
+  reg [P*LQ_IDX_W-1:0] s3_lq_q;
+  reg [SQ_IDX_W-1:0] s3_sq_q;
+
+  reg a_found;
+  reg b_found;
+  reg s_found;
+  reg [LQ_IDX_W-1:0] a_idx;
+  reg [LQ_IDX_W-1:0] b_idx;
+  reg [SQ_IDX_W-1:0] s_idx;
+  always @* begin
+    a_found = 1'b0;
+    a_idx   = {LQ_IDX_W{1'b0}};
+    for (e = 0; e < LQ_N; e = e + 1) begin
+      if (lq_rp_cand[e] && !a_found) begin
+        a_found = 1'b1;
+        a_idx   = e[LQ_IDX_W-1:0];
+      end
+    end
+    b_found = 1'b0;
+    b_idx   = {LQ_IDX_W{1'b0}};
+    for (e = LQ_N - 1; e >= 0; e = e - 1) begin
+      if (lq_rp_cand[e] && !b_found && (e[LQ_IDX_W-1:0] != a_idx)) begin
+        b_found = 1'b1;
+        b_idx   = e[LQ_IDX_W-1:0];
+      end
+    end
+    s_found = 1'b0;
+    s_idx   = {SQ_IDX_W{1'b0}};
+    for (e = 0; e < SQ_N; e = e + 1) begin
+      if (sq_rp_cand[e] && !s_found) begin
+        s_found = 1'b1;
+        s_idx   = e[SQ_IDX_W-1:0];
+      end
+    end
+    lq_rp_take = {LQ_N{1'b0}};
+    sq_rp_take = {SQ_N{1'b0}};
+    if (a_found) begin
+      lq_rp_take[a_idx] = 1'b1;
+    end
+    if (s_found) begin
+      sq_rp_take[s_idx] = 1'b1;
+    end else if (b_found) begin
+      lq_rp_take[b_idx] = 1'b1;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_v_q <= {P{1'b0}};
+      s2_v_q <= {P{1'b0}};
+      s3_v_q <= {P{1'b0}};
+      slot_req_o <= {P{1'b0}};
+    end else begin
+      s1_v_q <= {s_found || b_found, a_found};
+      s2_v_q <= s1_v_q;
+      s3_v_q <= s2_v_q;
+      slot_req_o <= {s_found || b_found, a_found};
+    end
+  end
+
+  always @(posedge clk_i) begin
+    s1_sta_q <= {s_found, 1'b0};
+    s1_lq_q  <= {b_idx, a_idx};
+    s1_sq_q  <= s_idx;
+    s2_sta_q <= s1_sta_q;
+    s2_lq_q  <= s1_lq_q;
+    s2_sq_q  <= s1_sq_q;
+    s3_sta_q <= s2_sta_q;
+    s3_lq_q  <= s2_lq_q;
+    s3_sq_q  <= s2_sq_q;
+  end
+
+  // Injected operation of each pipe in EX, if its entry is still there
+  reg [P-1:0] in_valid;
+  reg [P*LSU_KIND_W-1:0] in_kind;
+  reg [P*HART_W-1:0] in_hart;
+  reg [P*ROB_ID_W-1:0] in_rob;
+  reg [P*BR_MASK_W-1:0] in_mask;
+  reg [P*XLEN-1:0] in_va;
+  reg [LQ_IDX_W-1:0] il;
+  integer p;
+  always @* begin
+    for (p = 0; p < P; p = p + 1) begin
+      il = s3_lq_q[p*LQ_IDX_W+:LQ_IDX_W];
+      if (s3_sta_q[p]) begin
+        in_valid[p] = s3_v_q[p] && sq_v_pad[s3_sq_q];
+        in_kind[p*LSU_KIND_W+:LSU_KIND_W] = LK_STA;
+        in_hart[p*HART_W+:HART_W] = sq_hart_pad[s3_sq_q*HART_W+:HART_W];
+        in_rob[p*ROB_ID_W+:ROB_ID_W] = sq_rob_pad[s3_sq_q*ROB_ID_W+:ROB_ID_W];
+        in_mask[p*BR_MASK_W+:BR_MASK_W] = sq_mask_pad[s3_sq_q*BR_MASK_W+:BR_MASK_W];
+        in_va[p*XLEN+:XLEN] = sq_va_pad[s3_sq_q*XLEN+:XLEN];
+      end else begin
+        in_valid[p] = s3_v_q[p] && lq_v[il];
+        in_kind[p*LSU_KIND_W+:LSU_KIND_W] = LK_LOAD;
+        in_hart[p*HART_W+:HART_W] = lq_hart[il*HART_W+:HART_W];
+        in_rob[p*ROB_ID_W+:ROB_ID_W] = lq_rob[il*ROB_ID_W+:ROB_ID_W];
+        in_mask[p*BR_MASK_W+:BR_MASK_W] = lq_mask[il*BR_MASK_W+:BR_MASK_W];
+        in_va[p*XLEN+:XLEN] = lq_va[il*XLEN+:XLEN];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- pipes
+  wire [P*RAC_IDX_W-1:0] rac_idx;
+  wire [P*NH-1:0] rac_hit;
+  wire [P*BYTES_W-1:0] rac_bv;
+  wire [P*BYTES_W-1:0] rac_binv;
+  wire [P*XLEN-1:0] rac_data;
+  wire [P*RAC_TAG_W-1:0] rac_tag;
+
+  wire [P-1:0] is_valid = {p5_valid_i, p4_valid_i};
+  wire [P*LSU_KIND_W-1:0] is_kind = {p5_kind_i, LK_LOAD};
+  wire [P*HART_W-1:0] is_hart = {p5_hart_i, p4_hart_i};
+  wire [P*ROB_ID_W-1:0] is_rob = {p5_rob_id_i, p4_rob_id_i};
+  wire [P*BR_MASK_W-1:0] is_mask = {p5_br_mask_i, p4_br_mask_i};
+  wire [P*LQ_IDX_W-1:0] is_lq = {p5_lq_idx_i, p4_lq_idx_i};
+  wire [P*SQ_IDX_W-1:0] is_sq = {p5_sq_idx_i, {SQ_IDX_W{1'b0}}};
+  wire [P*XLEN-1:0] is_rs1 = {p5_rs1_i, p4_rs1_i};
+  wire [P*DU_IMM_W-1:0] is_imm = {p5_imm_i, p4_imm_i};
+  wire [P*XLEN-1:0] is_rs2 = {p5_rs2_i, {XLEN{1'b0}}};
+
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_pipe
+      jc_lsu_pipe #(
+          .NUM_HARTS(NUM_HARTS),
+          .PIPE     (g)
+      ) u_pipe (
+          .clk_i            (clk_i),
+          .rst_ni           (rst_ni),
+          .brk_valid_i      (brk_valid_i),
+          .brk_mispredict_i (brk_mispredict_i),
+          .brk_tag_i        (brk_tag_i),
+          .flush_valid_i    (flush_valid_i),
+          .flush_hart_i     (flush_hart_i),
+          .ra_active_i      (ra_active_i),
+          .is_valid_i       (is_valid[g]),
+          .is_kind_i        (is_kind[g*LSU_KIND_W+:LSU_KIND_W]),
+          .is_hart_i        (is_hart[g*HART_W+:HART_W]),
+          .is_rob_i         (is_rob[g*ROB_ID_W+:ROB_ID_W]),
+          .is_mask_i        (is_mask[g*BR_MASK_W+:BR_MASK_W]),
+          .is_lq_i          (is_lq[g*LQ_IDX_W+:LQ_IDX_W]),
+          .is_sq_i          (is_sq[g*SQ_IDX_W+:SQ_IDX_W]),
+          .is_rs1_i         (is_rs1[g*XLEN+:XLEN]),
+          .is_imm_i         (is_imm[g*DU_IMM_W+:DU_IMM_W]),
+          .is_rs2_i         (is_rs2[g*XLEN+:XLEN]),
+          .in_valid_i       (in_valid[g]),
+          .in_kind_i        (in_kind[g*LSU_KIND_W+:LSU_KIND_W]),
+          .in_lq_i          (s3_lq_q[g*LQ_IDX_W+:LQ_IDX_W]),
+          .in_sq_i          (s3_sq_q),
+          .in_hart_i        (in_hart[g*HART_W+:HART_W]),
+          .in_rob_i         (in_rob[g*ROB_ID_W+:ROB_ID_W]),
+          .in_mask_i        (in_mask[g*BR_MASK_W+:BR_MASK_W]),
+          .in_va_i          (in_va[g*XLEN+:XLEN]),
+          .lq_size_i        (lq_size),
+          .lq_uns_i         (lq_uns),
+          .lq_osq_i         (lq_osq),
+          .lq_ssdv_i        (lq_ssdv),
+          .lq_ssd_i         (lq_ssd),
+          .lq_prd_i         (lq_prd),
+          .lq_rdfp_i        (lq_rdfp),
+          .lq_box_i         (lq_box & lq_we),
+          .sq_v_i           (sq_v),
+          .sq_av_i          (sq_av),
+          .sq_dv_i          (sq_dv),
+          .sq_pa_i          (sq_pa),
+          .sq_bm_i          (sq_bm),
+          .sq_data_i        (sq_data),
+          .sq_old_i         (sq_old),
+          .sq_atom_i        (sq_atom),
+          .sq_kind_i        (sq_kind),
+          .sq_size_i        (sq_size),
+          .sq_va_i          (sq_va),
+          .sta_any_i        (sta_any),
+          .sta_ok_i         (sta_ok),
+          .sta_hart_i       (sta_hart),
+          .sta_idx_i        (sta_idx),
+          .sta_pa_i         (sta_pa),
+          .sta_bm_i         (sta_bm),
+          .sta_off_i        (staw_va[XLEN+:3]),
+          .rac_idx_o        (rac_idx[g*RAC_IDX_W+:RAC_IDX_W]),
+          .rac_hit_i        (rac_hit[g*NH+:NH]),
+          .rac_bv_i         (rac_bv[g*BYTES_W+:BYTES_W]),
+          .rac_binv_i       (rac_binv[g*BYTES_W+:BYTES_W]),
+          .rac_data_i       (rac_data[g*XLEN+:XLEN]),
+          .rac_tag_i        (rac_tag[g*RAC_TAG_W+:RAC_TAG_W]),
+          .lev_valid_i      (lev_valid_i),
+          .lev_kind_i       (lev_kind_i),
+          .lev_hart_i       (lev_hart_i),
+          .lev_line_i       (lev_line_i),
+          .dtlb_valid_o     (dtlb_valid_o[g]),
+          .dtlb_hart_o      (dtlb_hart_o[g*HART_W+:HART_W]),
+          .dtlb_vpage_o     (dtlb_vpage_o[g*VPAGE_W+:VPAGE_W]),
+          .dtlb_addr_o      (dtlb_addr_o[g*PC_W+:PC_W]),
+          .dtlb_size_o      (dtlb_size_o[g*SIZE_W+:SIZE_W]),
+          .dtlb_store_o     (dtlb_store_o[g]),
+          .dtlb_rob_id_o    (dtlb_rob_id_o[g*ROB_ID_W+:ROB_ID_W]),
+          .dtlb_br_mask_o   (dtlb_br_mask_o[g*BR_MASK_W+:BR_MASK_W]),
+          .dtlb_status_i    (dtlb_status_i[g*DST_W+:DST_W]),
+          .dtlb_cause_i     (dtlb_cause_i[g*CAUSE_W+:CAUSE_W]),
+          .dtlb_paddr_i     (dtlb_paddr_i[g*PADDR_W+:PADDR_W]),
+          .dc_tg_valid_o    (dc_tg_valid_o[g]),
+          .dc_tg_hart_o     (dc_tg_hart_o[g*HART_W+:HART_W]),
+          .dc_tg_rob_id_o   (dc_tg_rob_id_o[g*ROB_ID_W+:ROB_ID_W]),
+          .dc_tg_br_mask_o  (dc_tg_br_mask_o[g*BR_MASK_W+:BR_MASK_W]),
+          .dc_tg_lq_idx_o   (dc_tg_lq_idx_o[g*LQ_IDX_W+:LQ_IDX_W]),
+          .dc_tg_paddr_o    (dc_tg_paddr_o[g*PADDR_W+:PADDR_W]),
+          .dc_tg_size_o     (dc_tg_size_o[g*SIZE_W+:SIZE_W]),
+          .dc_tg_unsigned_o (dc_tg_unsigned_o[g]),
+          .dc_tg_ra_o       (dc_tg_ra_o[g]),
+          .dc_da_fwd_mask_o (dc_da_fwd_mask_o[g*BYTES_W+:BYTES_W]),
+          .dc_da_fwd_data_o (dc_da_fwd_data_o[g*XLEN+:XLEN]),
+          .dc_da_fwd_stall_o(dc_da_fwd_stall_o[g]),
+          .dc_res_valid_i   (dc_res_valid_i[g]),
+          .dc_res_status_i  (dc_res_status_i[g*DCS_W+:DCS_W]),
+          .dc_res_data_i    (dc_res_data_i[g*XLEN+:XLEN]),
+          .tgw_valid_o      (tgw_valid[g]),
+          .tgw_idx_o        (tgw_idx[g*LQ_IDX_W+:LQ_IDX_W]),
+          .tgw_out_o        (tgw_out[g*TO_W+:TO_W]),
+          .tgw_cause_o      (tgw_cause[g*CAUSE_W+:CAUSE_W]),
+          .tgw_va_o         (tgw_va[g*XLEN+:XLEN]),
+          .tgw_pa_o         (tgw_pa[g*GRAN_W+:GRAN_W]),
+          .tgw_bm_o         (tgw_bm[g*BYTES_W+:BYTES_W]),
+          .tgw_fwd_o        (tgw_fwd[g]),
+          .tgw_fsq_o        (tgw_fsq[g*SQ_IDX_W+:SQ_IDX_W]),
+          .tgw_wk_o         (tgw_wk[g*WK_W+:WK_W]),
+          .tgw_widx_o       (tgw_widx[g*SQ_IDX_W+:SQ_IDX_W]),
+          .tgw_mark_o       (tgw_mark[g]),
+          .staw_valid_o     (staw_valid[g]),
+          .staw_idx_o       (staw_idx[g*SQ_IDX_W+:SQ_IDX_W]),
+          .staw_out_o       (staw_out[g*TO_W+:TO_W]),
+          .staw_cause_o     (staw_cause[g*CAUSE_W+:CAUSE_W]),
+          .staw_twait_o     (staw_twait[g]),
+          .staw_hart_o      (staw_hart[g*HART_W+:HART_W]),
+          .staw_va_o        (staw_va[g*XLEN+:XLEN]),
+          .staw_pa_o        (staw_pa[g*GRAN_W+:GRAN_W]),
+          .staw_bm_o        (staw_bm[g*BYTES_W+:BYTES_W]),
+          .staw_io_o        (staw_io[g]),
+          .stdw_valid_o     (stdw_valid[g]),
+          .stdw_idx_o       (stdw_idx[g*SQ_IDX_W+:SQ_IDX_W]),
+          .stdw_data_o      (stdw_data[g*XLEN+:XLEN]),
+          .stdw_aligned_o   (stdw_aligned[g]),
+          .resw_valid_o     (resw_valid[g]),
+          .resw_idx_o       (resw_idx[g*LQ_IDX_W+:LQ_IDX_W]),
+          .resw_out_o       (resw_out[g*RO_W+:RO_W]),
+          .wb_valid_o       (pw_valid[g]),
+          .wb_prd_o         (pw_prd[g*PREG_W+:PREG_W]),
+          .wb_fp_o          (pw_fp[g]),
+          .wb_data_o        (pw_data[g*XLEN+:XLEN]),
+          .wb_inv_o         (pw_inv[g]),
+          .cancel_o         (ld_cancel_o[g]),
+          .cancel_why_o     (ld_cancel_why_o[g*RR_W+:RR_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- commit
+  // Loads leave at commit; stores are marked committed, atomics and pseudo-retired stores leave
+  reg [CW-1:0] rw_valid;
+  reg [CW*HART_W-1:0] rw_hart;
+  reg [CW*GRAN_W-1:0] rw_pa;
+  reg [CW*BYTES_W-1:0] rw_bm;
+  reg [CW-1:0] rw_inv;
+  reg [CW*XLEN-1:0] rw_data;
+  reg [SQ_IDX_W-1:0] ci;
+  integer w;
+  always @* begin
+    lq_cm_free   = {LQ_N{1'b0}};
+    sq_cm_commit = {SQ_N{1'b0}};
+    sq_cm_free   = {SQ_N{1'b0}};
+    for (w = 0; w < CW; w = w + 1) begin
+      ci = cm_sq_idx_i[w*SQ_IDX_W+:SQ_IDX_W];
+      rw_valid[w] = cm_valid_i[w] && cm_sq_i[w] && cm_ra_i[w] && sq_v_pad[ci] && sq_av_pad[ci] &&
+          !sq_atom_pad[ci] && !sq_io_pad[ci];
+      rw_hart[w*HART_W+:HART_W] = cm_hart_i[w*HART_W+:HART_W];
+      rw_pa[w*GRAN_W+:GRAN_W] = sq_pa_pad[ci*GRAN_W+:GRAN_W];
+      rw_bm[w*BYTES_W+:BYTES_W] = sq_bm_pad[ci*BYTES_W+:BYTES_W];
+      rw_inv[w] = !sq_dv_pad[ci];
+      rw_data[w*XLEN+:XLEN] = sq_data_pad[ci*XLEN+:XLEN];
+      if (cm_valid_i[w] && cm_lq_i[w]) begin
+        lq_cm_free[cm_lq_idx_i[w*LQ_IDX_W+:LQ_IDX_W]] = 1'b1;
+      end
+      if (cm_valid_i[w] && cm_sq_i[w]) begin
+        if (cm_ra_i[w] || sq_atom_pad[ci]) begin
+          sq_cm_free[ci] = 1'b1;
+        end else begin
+          sq_cm_commit[ci] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pseudo-retired stores reach the runahead cache one cycle later
+  reg [CW-1:0] rw_valid_q;
+  reg [CW*HART_W-1:0] rw_hart_q;
+  reg [CW*GRAN_W-1:0] rw_pa_q;
+  reg [CW*BYTES_W-1:0] rw_bm_q;
+  reg [CW-1:0] rw_inv_q;
+  reg [CW*XLEN-1:0] rw_data_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rw_valid_q <= {CW{1'b0}};
+    end else begin
+      rw_valid_q <= rw_valid;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    rw_hart_q <= rw_hart;
+    rw_pa_q   <= rw_pa;
+    rw_bm_q   <= rw_bm;
+    rw_inv_q  <= rw_inv;
+    rw_data_q <= rw_data;
+  end
+
+  jc_lsu_rac #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_rac (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_idx_i  (rac_idx),
+      .rd_hit_o  (rac_hit),
+      .rd_bv_o   (rac_bv),
+      .rd_binv_o (rac_binv),
+      .rd_data_o (rac_data),
+      .rd_tag_o  (rac_tag),
+      .wr_valid_i(rw_valid_q),
+      .wr_hart_i (rw_hart_q),
+      .wr_pa_i   (rw_pa_q),
+      .wr_bm_i   (rw_bm_q),
+      .wr_inv_i  (rw_inv_q),
+      .wr_data_i (rw_data_q),
+      .clear_i   (ra_exit_i)
+  );
+
+  // ---------------------------------------------------------------- head, drain, completion
+  wire hq_valid;
+  wire [PREG_W-1:0] hq_prd;
+  wire hq_fp;
+  wire [XLEN-1:0] hq_data;
+  wire hq_take;
+
+  jc_lsu_head #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_head (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .brk_valid_i      (brk_valid_i),
+      .brk_mispredict_i (brk_mispredict_i),
+      .brk_tag_i        (brk_tag_i),
+      .flush_valid_i    (flush_valid_i),
+      .flush_hart_i     (flush_hart_i),
+      .io_cand_i        (lq_io_cand),
+      .at_cand_i        (sq_at_cand),
+      .io_free_i        (io_free),
+      .io_out_i         (io_out),
+      .drain_done_i     (drain_done_o),
+      .lq_hart_i        (lq_hart),
+      .lq_mask_i        (lq_mask),
+      .lq_va_i          (lq_va),
+      .lq_pa_i          (lq_pa),
+      .lq_size_i        (lq_size),
+      .lq_uns_i         (lq_uns),
+      .lq_box_i         (lq_box),
+      .lq_prd_i         (lq_prd),
+      .lq_rdfp_i        (lq_rdfp),
+      .lq_we_i          (lq_we),
+      .sq_hart_i        (sq_hart),
+      .sq_mask_i        (sq_mask),
+      .sq_kind_i        (sq_kind),
+      .sq_aop_i         (sq_aop),
+      .sq_word_i        (sq_word),
+      .sq_size_i        (sq_size),
+      .sq_va_i          (sq_va),
+      .sq_pa_i          (sq_pa),
+      .sq_bm_i          (sq_bm),
+      .sq_data_i        (sq_data),
+      .sq_lqi_i         (sq_lqi),
+      .hold_req_o       (lsu_hold_req_o),
+      .hold_ack_i       (hold_ack_i),
+      .io_rd_req_valid_o(io_rd_req_valid_o),
+      .io_rd_req_ready_i(io_rd_req_ready_i),
+      .io_rd_req_hart_o (io_rd_req_hart_o),
+      .io_rd_req_addr_o (io_rd_req_addr_o),
+      .io_rd_req_size_o (io_rd_req_size_o),
+      .io_rd_rsp_valid_i(io_rd_rsp_valid_i),
+      .io_rd_rsp_data_i (io_rd_rsp_data_i),
+      .io_rd_rsp_err_i  (io_rd_rsp_err_i),
+      .lk_req_valid_o   (lk_req_valid_o),
+      .lk_req_ready_i   (lk_req_ready_i),
+      .lk_req_hart_o    (lk_req_hart_o),
+      .lk_req_kind_o    (lk_req_kind_o),
+      .lk_req_paddr_o   (lk_req_paddr_o),
+      .lk_req_size_o    (lk_req_size_o),
+      .lk_rsp_valid_i   (lk_rsp_valid_i),
+      .lk_rsp_data_i    (lk_rsp_data_i),
+      .lk_rsp_err_i     (lk_rsp_err_i),
+      .lk_rsp_poison_i  (lk_rsp_poison_i),
+      .lk_rsp_resv_i    (lk_rsp_resv_i),
+      .lk_wr_valid_o    (lk_wr_valid_o),
+      .lk_wr_data_o     (lk_wr_data_o),
+      .lk_wr_mask_o     (lk_wr_mask_o),
+      .wbq_valid_o      (hq_valid),
+      .wbq_prd_o        (hq_prd),
+      .wbq_fp_o         (hq_fp),
+      .wbq_data_o       (hq_data),
+      .wbq_take_i       (hq_take),
+      .lqd_valid_o      (hd_lq_done),
+      .lqd_idx_o        (hd_lq_idx),
+      .sqd_valid_o      (hd_sq_done),
+      .sqd_idx_o        (hd_sq_idx),
+      .hd_exc_o         (hd_exc),
+      .hd_cause_o       (hd_cause),
+      .hd_data_o        (hd_data),
+      .hd_scok_o        (hd_scok)
+  );
+
+  jc_lsu_drain #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_drain (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dr_cand_i        (dr_cand),
+      .sq_io_i          (sq_io),
+      .sq_pa_i          (sq_pa),
+      .sq_bm_i          (sq_bm),
+      .sq_data_i        (sq_data),
+      .sq_va_i          (sq_va),
+      .sq_size_i        (sq_size),
+      .dr_valid_o       (dr_valid_o),
+      .dr_ready_i       (dr_ready_i),
+      .dr_hart_o        (dr_hart_o),
+      .dr_sq_idx_o      (dr_sq_idx_o),
+      .dr_paddr_o       (dr_paddr_o),
+      .dr_mask_o        (dr_mask_o),
+      .dr_data_o        (dr_data_o),
+      .dr_done_valid_i  (dr_done_valid_i),
+      .dr_done_sq_idx_i (dr_done_sq_idx_i),
+      .io_wr_req_valid_o(io_wr_req_valid_o),
+      .io_wr_req_ready_i(io_wr_req_ready_i),
+      .io_wr_req_hart_o (io_wr_req_hart_o),
+      .io_wr_req_addr_o (io_wr_req_addr_o),
+      .io_wr_req_size_o (io_wr_req_size_o),
+      .io_wr_req_data_o (io_wr_req_data_o),
+      .io_wr_req_strb_o (io_wr_req_strb_o),
+      .io_wr_rsp_valid_i(io_wr_rsp_valid_i),
+      .io_wr_rsp_hart_i (io_wr_rsp_hart_i),
+      .dr_sent_o        (dr_sent),
+      .dr_free_o        (dr_free),
+      .io_out_o         (io_out)
+  );
+
+  jc_lsu_out #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lq_v_i          (lq_v),
+      .lq_kill_i       (lq_kill),
+      .lq_hart_i       (lq_hart),
+      .lq_rob_i        (lq_rob),
+      .lq_cpend_i      (lq_cpend),
+      .lq_cexc_i       (lq_cexc),
+      .lq_ccause_i     (lq_ccause),
+      .lq_cinv_i       (lq_cinv),
+      .lq_mark_i       (lq_mark),
+      .lq_va_i         (lq_va),
+      .lq_wpend_i      (lq_wpend),
+      .lq_prd_i        (lq_prd),
+      .lq_rdfp_i       (lq_rdfp),
+      .lq_we_i         (lq_we),
+      .lq_box_i        (lq_box),
+      .lq_st_i         (lq_st),
+      .sq_v_i          (sq_v),
+      .sq_hart_i       (sq_hart),
+      .sq_rob_i        (sq_rob),
+      .sq_cpend_i      (sq_cpend),
+      .sq_cexc_i       (sq_cexc),
+      .sq_ccause_i     (sq_ccause),
+      .sq_cinv_i       (sq_cinv),
+      .sq_va_i         (sq_va),
+      .mk_valid_i      (mk_valid),
+      .mk_idx_i        (mk_idx),
+      .pw_valid_i      (pw_valid & pw_we(resw_idx, lq_we)),
+      .pw_prd_i        (pw_prd),
+      .pw_fp_i         (pw_fp),
+      .pw_data_i       (pw_data),
+      .pw_inv_i        (pw_inv),
+      .hq_valid_i      (hq_valid),
+      .hq_prd_i        (hq_prd),
+      .hq_fp_i         (hq_fp),
+      .hq_data_i       (hq_data),
+      .hq_take_o       (hq_take),
+      .fl_valid_i      (fl_valid_i),
+      .fl_ready_o      (fl_ready_o),
+      .fl_lq_idx_i     (fl_lq_idx_i),
+      .fl_data_i       (fl_data_i),
+      .fl_err_i        (fl_err_i),
+      .fl_poison_i     (fl_poison_i),
+      .lq_cmp_clr_o    (lq_cmp_clr),
+      .sq_cmp_clr_o    (sq_cmp_clr),
+      .mk_clr_o        (mk_clr),
+      .wp_clr_o        (wp_clr),
+      .mem_cmp_valid_o (mem_cmp_valid_o),
+      .mem_cmp_hart_o  (mem_cmp_hart_o),
+      .mem_cmp_rob_id_o(mem_cmp_rob_id_o),
+      .mem_cmp_exc_o   (mem_cmp_exc_o),
+      .mem_cmp_cause_o (mem_cmp_cause_o),
+      .mem_cmp_tval_o  (mem_cmp_tval_o),
+      .mem_cmp_inv_o   (mem_cmp_inv_o),
+      .mem_cmp_replay_o(mem_cmp_replay_o),
+      .wb_valid_o      (wb_valid_o),
+      .wb_prd_o        (wb_prd_o),
+      .wb_fp_o         (wb_fp_o),
+      .wb_data_o       (wb_data_o),
+      .wb_inv_o        (wb_inv_o)
+  );
+
+  assign fl_take = fl_valid_i && fl_ready_o;
+
+  // Register write of a pipe only for a load with a destination
+  function [P-1:0] pw_we;
+    input [P*LQ_IDX_W-1:0] idx;
+    input [LQ_N-1:0] we;
+    integer n;
+    begin
+      for (n = 0; n < P; n = n + 1) begin
+        pw_we[n] = we[idx[n*LQ_IDX_W+:LQ_IDX_W]];
+      end
+    end
+  endfunction
+
+endmodule
