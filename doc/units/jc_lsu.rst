@@ -132,86 +132,237 @@ Ports
 H is ``NUM_HARTS``. Per-hart fields hold hart h in slice h, per-lane and per-pipe fields slice k.
 Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i``.
 
-=========================================  ====  ===========  ==========================================
-port                                       dir   width        meaning and timing
-=========================================  ====  ===========  ==========================================
-clk_i, rst_ni                              in    1 each       clock, active-low asynchronous reset
-brk_valid_i, brk_mispredict_i, brk_tag_i   in    1, 1, 4      branch resolution, kill bus
-flush_valid_i, flush_hart_i                in    1, 1         hart flush, kill bus
-ra_active_i, ra_enter_i, ra_exit_i         in    H each       runahead level, entry and exit pulses
-ds_valid_i, ds_hart_i, ds_rob_row_i        in    4, 1, 5      dispatched lanes of jc_ren
-ds_uop_i, ds_mask_i                        in    4*DU_W, 4*16 decoded micro-ops and branch masks
-ds_pdst_we_i, ds_pdst_i                    in    4, 4*8       destination of loads and atomics
-ds_lq_i, ds_lq_idx_i, ds_sq_i, ds_sq_idx_i in    4, 20, 4, 20 entries taken by the lanes
-lq_free_cnt_o, lq_free_idx_o               out   3, 4*5       LQ offers, registered
-sq_free_cnt_o, sq_free_idx_o               out   3, 4*5       SQ offers, registered
-lq_used_o, sq_used_o                       out   H*6 each     entries held per hart, registered
-p4_valid_i, p4_hart_i, p4_rob_id_i         in    1, 1, 7      load issued on P4, in EX
-p4_br_mask_i, p4_lq_idx_i                  in    16, 5        its mask and LQ entry
-p4_rs1_i, p4_imm_i                         in    64, 32       base register and immediate
-p5_valid_i, p5_kind_i                      in    1, 2         P5 operation in EX: 0 load, 1 store
-                                                              address, 2 store data
-p5_hart_i, p5_rob_id_i, p5_br_mask_i       in    1, 7, 16     its hart, ROB ID and mask
-p5_lq_idx_i, p5_sq_idx_i                   in    5, 5         its LQ and SQ entries
-p5_rs1_i, p5_imm_i, p5_rs2_i               in    64, 32, 64   base, immediate, store data
-slot_req_o                                 out   2            no grant to the pipe this cycle,
-                                                              registered
-ld_cancel_o, ld_cancel_why_o               out   2, 2*3       in RES (E+4): a load issued by jc_iq
-                                                              does not write now, and why
-wb_valid_o, wb_fp_o, wb_prd_o              out   2, 2, 2*8    register write ports of the pipes
-wb_data_o, wb_inv_o                        out   2*64, 2      value (FLW NaN-boxed), INV flag
-dtlb_valid_o .. dtlb_br_mask_o             out   per port     DTLB request in EX (hart, base page,
-                                                              address, size, store, ROB ID, mask)
-dtlb_status_i, dtlb_cause_i, dtlb_paddr_i  in    2*2, 2*6,    DTLB result in TG
-                                                 2*40
-dans_valid_i, dans_hart_i, dans_rob_id_i   in    1, 1, 7      walk answer to a waiting requester
-dans_kind_i, dans_cause_i                  in    2, 6         retry, fault or INV, and cause
-dc_tg_valid_o .. dc_tg_ra_o                out   per pipe     load request to jc_dc in TG (hart, ROB
-                                                              ID, mask, LQ entry, paddr, size,
-                                                              unsigned, runahead)
-dc_da_fwd_mask_o, dc_da_fwd_data_o         out   2*8, 2*64    forwarded bytes in DA
-dc_da_fwd_stall_o                          out   2            the load must not use the cache in DA
-dc_res_valid_i, dc_res_status_i            in    2, 2*3       jc_dc result the cycle after LW
-dc_res_data_i                              in    2*64         aligned and extended value
-fl_valid_i, fl_ready_o, fl_lq_idx_i        in/out  1, 1, 5    load served by a fill; ready is
-                                                              combinational
-fl_data_i, fl_err_i, fl_poison_i,          in    64, 1, 1, 1  value, bus error, poison, not installed
-fl_noinst_i
-lev_valid_i, lev_kind_i, lev_hart_i,       in    2, 2, 2,     line events: eviction or store of a hart
-lev_line_i                                       2*34
-dr_valid_o, dr_ready_i, dr_hart_o          out/in 1, 1, 1     committed store to jc_dc's drain port
-dr_sq_idx_o, dr_paddr_o, dr_mask_o,        out   5, 40, 8,    its entry, word address, bytes, data
-dr_data_o                                        64
-dr_done_valid_i, dr_done_sq_idx_i          in    1, 5         the store is written to the L1D
-io_rd_req_valid_o .. io_rd_req_size_o      out   1, 1, 40, 2  I/O read, payload of jc_biu's
-                                                              dc_io_rd_req port
-io_rd_req_ready_i                          in    1            accepted
-io_rd_rsp_valid_i, io_rd_rsp_data_i,       in    1, 64, 1     response, taken at once
-io_rd_rsp_err_i
-io_wr_req_valid_o .. io_wr_req_strb_o      out   1, 1, 40,    I/O write, payload of jc_biu's
-                                                 2, 64, 8     dc_io_wr_req port
-io_wr_req_ready_i                          in    1            accepted
-io_wr_rsp_valid_i, io_wr_rsp_hart_i        in    1, 1         write response, taken at once
-lk_req_valid_o, lk_req_ready_i             out/in 1, 1        locked read-modify-write request
-lk_req_hart_o, lk_req_kind_o,              out   1, 2, 40, 2  hart, kind (0 LR, 1 SC, 2 AMO),
-lk_req_paddr_o, lk_req_size_o                                 address, size
-lk_rsp_valid_i, lk_rsp_data_i              in    1, 64        old aligned word
-lk_rsp_err_i, lk_rsp_poison_i,             in    1, 1, 1      bus error, poison, SC reservation valid
-lk_rsp_resv_i
-lk_wr_valid_o, lk_wr_data_o, lk_wr_mask_o  out   1, 64, 8     write and unlock, the cycle after the
-                                                              response of an SC or AMO
-head_valid_i, head_id_i                    in    H, H*7       ROB head of each hart
-cm_valid_i, cm_hart_i, cm_ra_i             in    4, 4, 4      commit or pseudo-retirement lanes
-cm_lq_i, cm_lq_idx_i, cm_sq_i, cm_sq_idx_i in    4, 20, 4, 20 entries of the lanes
-mem_cmp_valid_o .. mem_cmp_replay_o        out   2 ports      completion to jc_rob (hart, ROB ID,
-                                                              exception, cause, tval, INV, replay),
-                                                              registered
-sq_lk_valid_i, sq_lk_idx_i                 in    4, 20        trace lookup at commit
-sq_lk_store_o, sq_lk_addr_o,               out   4, 4*64,     store performed, virtual address,
-sq_lk_mask_o, sq_lk_data_o                       4*8, 4*64    mask and data, the next cycle
-lsu_hold_req_o, hold_ack_i                 out/in H, H        interrupt hold request and grant
-drain_done_o                               out   H            no committed store left
-=========================================  ====  ===========  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning and timing
+   * - clk_i, rst_ni
+     - in
+     - 1 each
+     - clock, active-low asynchronous reset
+   * - brk_valid_i, brk_mispredict_i, brk_tag_i
+     - in
+     - 1, 1, 4
+     - branch resolution, kill bus
+   * - flush_valid_i, flush_hart_i
+     - in
+     - 1, 1
+     - hart flush, kill bus
+   * - ra_active_i, ra_enter_i, ra_exit_i
+     - in
+     - H each
+     - runahead level, entry and exit pulses
+   * - ds_valid_i, ds_hart_i, ds_rob_row_i
+     - in
+     - 4, 1, 5
+     - dispatched lanes of jc_ren
+   * - ds_uop_i, ds_mask_i
+     - in
+     - 4*DU_W, 4*16
+     - decoded micro-ops and branch masks
+   * - ds_pdst_we_i, ds_pdst_i
+     - in
+     - 4, 4*8
+     - destination of loads and atomics
+   * - ds_lq_i, ds_lq_idx_i, ds_sq_i, ds_sq_idx_i
+     - in
+     - 4, 20, 4, 20
+     - entries taken by the lanes
+   * - lq_free_cnt_o, lq_free_idx_o
+     - out
+     - 3, 4*5
+     - LQ offers, registered
+   * - sq_free_cnt_o, sq_free_idx_o
+     - out
+     - 3, 4*5
+     - SQ offers, registered
+   * - lq_used_o, sq_used_o
+     - out
+     - H*6 each
+     - entries held per hart, registered
+   * - p4_valid_i, p4_hart_i, p4_rob_id_i
+     - in
+     - 1, 1, 7
+     - load issued on P4, in EX
+   * - p4_br_mask_i, p4_lq_idx_i
+     - in
+     - 16, 5
+     - its mask and LQ entry
+   * - p4_rs1_i, p4_imm_i
+     - in
+     - 64, 32
+     - base register and immediate
+   * - p5_valid_i, p5_kind_i
+     - in
+     - 1, 2
+     - P5 operation in EX: 0 load, 1 store address, 2 store data
+   * - p5_hart_i, p5_rob_id_i, p5_br_mask_i
+     - in
+     - 1, 7, 16
+     - its hart, ROB ID and mask
+   * - p5_lq_idx_i, p5_sq_idx_i
+     - in
+     - 5, 5
+     - its LQ and SQ entries
+   * - p5_rs1_i, p5_imm_i, p5_rs2_i
+     - in
+     - 64, 32, 64
+     - base, immediate, store data
+   * - slot_req_o
+     - out
+     - 2
+     - no grant to the pipe this cycle, registered
+   * - ld_cancel_o, ld_cancel_why_o
+     - out
+     - 2, 2*3
+     - in RES (E+4): a load issued by jc_iq does not write now, and why
+   * - wb_valid_o, wb_fp_o, wb_prd_o
+     - out
+     - 2, 2, 2*8
+     - register write ports of the pipes
+   * - wb_data_o, wb_inv_o
+     - out
+     - 2*64, 2
+     - value (FLW NaN-boxed), INV flag
+   * - dtlb_valid_o .. dtlb_br_mask_o
+     - out
+     - per port
+     - DTLB request in EX (hart, base page, address, size, store, ROB ID, mask)
+   * - dtlb_status_i, dtlb_cause_i, dtlb_paddr_i
+     - in
+     - 2*2, 2*6, 2*40
+     - DTLB result in TG
+   * - dans_valid_i, dans_hart_i, dans_rob_id_i
+     - in
+     - 1, 1, 7
+     - walk answer to a waiting requester
+   * - dans_kind_i, dans_cause_i
+     - in
+     - 2, 6
+     - retry, fault or INV, and cause
+   * - dc_tg_valid_o .. dc_tg_ra_o
+     - out
+     - per pipe
+     - load request to jc_dc in TG (hart, ROB ID, mask, LQ entry, paddr, size, unsigned, runahead)
+   * - dc_da_fwd_mask_o, dc_da_fwd_data_o
+     - out
+     - 2*8, 2*64
+     - forwarded bytes in DA
+   * - dc_da_fwd_stall_o
+     - out
+     - 2
+     - the load must not use the cache in DA
+   * - dc_res_valid_i, dc_res_status_i
+     - in
+     - 2, 2*3
+     - jc_dc result the cycle after LW
+   * - dc_res_data_i
+     - in
+     - 2*64
+     - aligned and extended value
+   * - fl_valid_i, fl_ready_o, fl_lq_idx_i
+     - in/out
+     - 1, 1, 5
+     - load served by a fill; ready is combinational
+   * - fl_data_i, fl_err_i, fl_poison_i, fl_noinst_i
+     - in
+     - 64, 1, 1, 1
+     - value, bus error, poison, not installed
+   * - lev_valid_i, lev_kind_i, lev_hart_i, lev_line_i
+     - in
+     - 2, 2, 2, 2*34
+     - line events: eviction or store of a hart
+   * - dr_valid_o, dr_ready_i, dr_hart_o
+     - out/in
+     - 1, 1, 1
+     - committed store to jc_dc's drain port
+   * - dr_sq_idx_o, dr_paddr_o, dr_mask_o, dr_data_o
+     - out
+     - 5, 40, 8, 64
+     - its entry, word address, bytes, data
+   * - dr_done_valid_i, dr_done_sq_idx_i
+     - in
+     - 1, 5
+     - the store is written to the L1D
+   * - io_rd_req_valid_o .. io_rd_req_size_o
+     - out
+     - 1, 1, 40, 2
+     - I/O read, payload of jc_biu's dc_io_rd_req port
+   * - io_rd_req_ready_i
+     - in
+     - 1
+     - accepted
+   * - io_rd_rsp_valid_i, io_rd_rsp_data_i, io_rd_rsp_err_i
+     - in
+     - 1, 64, 1
+     - response, taken at once
+   * - io_wr_req_valid_o .. io_wr_req_strb_o
+     - out
+     - 1, 1, 40, 2, 64, 8
+     - I/O write, payload of jc_biu's dc_io_wr_req port
+   * - io_wr_req_ready_i
+     - in
+     - 1
+     - accepted
+   * - io_wr_rsp_valid_i, io_wr_rsp_hart_i
+     - in
+     - 1, 1
+     - write response, taken at once
+   * - lk_req_valid_o, lk_req_ready_i
+     - out/in
+     - 1, 1
+     - locked read-modify-write request
+   * - lk_req_hart_o, lk_req_kind_o, lk_req_paddr_o, lk_req_size_o
+     - out
+     - 1, 2, 40, 2
+     - hart, kind (0 LR, 1 SC, 2 AMO), address, size
+   * - lk_rsp_valid_i, lk_rsp_data_i
+     - in
+     - 1, 64
+     - old aligned word
+   * - lk_rsp_err_i, lk_rsp_poison_i, lk_rsp_resv_i
+     - in
+     - 1, 1, 1
+     - bus error, poison, SC reservation valid
+   * - lk_wr_valid_o, lk_wr_data_o, lk_wr_mask_o
+     - out
+     - 1, 64, 8
+     - write and unlock, the cycle after the response of an SC or AMO
+   * - head_valid_i, head_id_i
+     - in
+     - H, H*7
+     - ROB head of each hart
+   * - cm_valid_i, cm_hart_i, cm_ra_i
+     - in
+     - 4, 4, 4
+     - commit or pseudo-retirement lanes
+   * - cm_lq_i, cm_lq_idx_i, cm_sq_i, cm_sq_idx_i
+     - in
+     - 4, 20, 4, 20
+     - entries of the lanes
+   * - mem_cmp_valid_o .. mem_cmp_replay_o
+     - out
+     - 2 ports
+     - completion to jc_rob (hart, ROB ID, exception, cause, tval, INV, replay), registered
+   * - sq_lk_valid_i, sq_lk_idx_i
+     - in
+     - 4, 20
+     - trace lookup at commit
+   * - sq_lk_store_o, sq_lk_addr_o, sq_lk_mask_o, sq_lk_data_o
+     - out
+     - 4, 4*64, 4*8, 4*64
+     - store performed, virtual address, mask and data, the next cycle
+   * - lsu_hold_req_o, hold_ack_i
+     - out/in
+     - H, H
+     - interrupt hold request and grant
+   * - drain_done_o
+     - out
+     - H
+     - no committed store left
 
 Where requests meet
 -------------------
