@@ -9,7 +9,8 @@ showed with a failing case, followed by what the design does about it. The first
 rows come from the first review and the last six from the second. The specification
 (the jc_core interface and the architecture documents) already contains every fix.
 
-No test of the full core exists yet. Each test named below is planned in the
+The core is not integrated yet, so no test of the full core exists. Where a unit test
+covers a row, the last column names it. Every other test named below is planned in the
 verification plan, and the last column says what it waits for.
 
 .. list-table::
@@ -40,9 +41,9 @@ verification plan, and the last column says what it waits for.
      - High
      - A recovery frees only the recorded registers that the hart still owns, as its
        ownership vector shows.
-     - jc_ren unit test of nested recoveries with the other hart allocating between them,
-       and the free-list proof of make formal. Waits for the jc_ren testbench and the
-       formal setup.
+     - make test-jc_ren runs nested recoveries in which the other hart reallocates a
+       freed register in between, and fails unless that case occurs. make formal proves
+       conservation and ownership at small sizes. Both pass.
    * - 3
      - A hart in runahead reaches an AMO or SC, performs it as a locked read-modify-write
        and so writes memory, then performs it again after the exit. It also clears the
@@ -120,8 +121,8 @@ verification plan, and the last column says what it waits for.
      - Medium
      - A mutant rebuilds a unit harness, or only the mutated unit's part of a prebuilt
        model.
-     - Run time of make mutants in CI. Waits for the mutant table and the unit
-       harnesses.
+     - make mutants applies each fault to a copy of the tree and rebuilds only the
+       mutated unit's test. It runs in CI.
    * - 12
      - The useless filter lowered a PC's counter when a period found every MSHR busy, for
        example with both harts in runahead. A low counter blocked every later period, so
@@ -138,7 +139,9 @@ verification plan, and the last column says what it waits for.
      - Once an I/O load is sent, or jc_dc accepts an LR, SC or AMO, the hart's
        interrupts are held off until the instruction commits or takes its own
        exception.
-     - irq_once. Waits for jc_rob, jc_lsu and the top-level testbench.
+     - make test-jc_rob covers the hold-off handshake at the ROB, including a hold
+       request that races a rising interrupt. The end-to-end case irq_once waits for
+       the integrated core.
    * - 14
      - FENCE.I writes a dirty line back and leaves it valid. A store dirties it again and
        it is evicted while the first write-back still waits for its B response. The two
@@ -147,15 +150,17 @@ verification plan, and the last column says what it waits for.
      - High
      - No write-back of a line is issued while an earlier write-back of that line waits
        for its B response.
-     - wb_after_wb, with an L2 model that completes writes of different IDs out of
-       order. Waits for jc_rob, jc_lsu and the top-level testbench.
+     - make test-jc_biu fails if a second write-back of a line is issued before the
+       first one's B response. The end-to-end case wb_after_wb, with an L2 model that
+       performs writes of different IDs out of order, waits for the integrated core.
    * - 15
      - Several back-invalidates are in progress and complete out of order, but a
        response carries no address, so the L2 cannot tell which request it ends.
      - High
      - Each response carries its line address in bi_rsp_addr_o, and responses may
        return in any order.
-     - bi_order. Waits for the top-level testbench.
+     - make test-jc_biu checks that every response names a line with an open request.
+       The end-to-end case bi_order waits for the integrated core.
    * - 16
      - A back-invalidate meets an MSHR, so the fill is not installed but still serves
        the loads waiting on it. A younger load keeps that old value, while an older load
