@@ -31,37 +31,44 @@ def flist_files(path):
 
 
 def prove_equivalent(tree, path, unit, timeout):
-    """Prove the mutated design equal to the original with eqy; True only on a full pass."""
+    """Prove the mutated design equal to the original with eqy, at every hart count; True only on full passes."""
     flist = Path("rtl", unit, f"{unit}.f")
     if not flist.exists():
         return False
     sources, includes = flist_files(flist)
+    sources += sorted(Path("dv", "macros").resolve().glob("*.v"))
     original = Path(path).resolve()
     mutated = (tree / path).resolve()
-    top = re.search(r"^\s*module\s+(\w+)", original.read_text(), re.M).group(1)
+    text = original.read_text()
+    top = re.search(r"^\s*module\s+(\w+)", text, re.M).group(1)
+    hart_counts = [1, 2] if re.search(r"parameter\s+NUM_HARTS\b", text) else [None]
     incs = " ".join(f"-I{inc}" for inc in includes)
     gold = " ".join(str(src) for src in sources)
     gate = " ".join(str(mutated if src == original else src) for src in sources)
-    job = tree / "equiv.eqy"
-    job.write_text(f"""[gold]
+    for harts in hart_counts:
+        setparam = f"chparam -set NUM_HARTS {harts} {top}\n" if harts else ""
+        name = f"equiv{harts or ''}"
+        (tree / f"{name}.eqy").write_text(f"""[gold]
 read_verilog -sv {incs} {gold}
-prep -top {top}
+{setparam}prep -top {top}
 
 [gate]
 read_verilog -sv {incs} {gate}
-prep -top {top}
+{setparam}prep -top {top}
 
 [strategy sat]
 use sat
 depth 5
 """)
-    try:
-        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=tree, capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False
-    (tree / "equiv.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0 and "DONE (PASS" in result.stdout
+        try:
+            result = subprocess.run(["eqy", "-f", f"{name}.eqy"], cwd=tree, capture_output=True, text=True,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False
+        (tree / f"{name}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+            return False
+    return True
 
 
 def run_one(row, build, timeout):
@@ -95,6 +102,8 @@ def run_one(row, build, timeout):
     log = (result.stdout + result.stderr)
     (build / f"{ident}.log").write_text(log)
     if result.returncode == 0:
+        if waiver:
+            return ident, "survived", waiver
         if prove_equivalent(tree, path, unit, timeout):
             return ident, "equivalent", "proved equal to the original by eqy"
         return ident, "survived", waiver
