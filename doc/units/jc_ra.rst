@@ -1,1 +1,566 @@
-The port table of jc_ra is not written yet.
+jc_ra runahead controller
+=========================
+
+jc_ra decides when a hart runs ahead of a load that waits on DRAM, starts and ends each
+runahead period, and reports what it decided to the APB counters. It holds one controller
+per hart and three small structures that the harts share: a miss mark per load queue
+entry, the age of every MSHR, and the window that paces the fetch and rename yield. The
+top module ``jc_ra`` has ``parameter NUM_HARTS = 2`` (1 for st1).
+
+jc_ra issues no operation of its own. It drives the hart's mode and the entry and exit
+strobes, and every other unit does the work of a period: jc_rob pseudo-retires, jc_ren
+keeps and restores the checkpoint, jc_bp keeps and restores the history and return stack,
+jc_dc detaches the waiting loads and turns misses into prefetches, and jc_lsu writes and
+clears the runahead cache. The mechanism follows the reference documents, "Efficient
+Runahead Execution: Power-Efficient Memory Latency Tolerance", section "Background on
+runahead execution", and "Runahead Threads", section "The approach: Runahead Threads".
+
+Pipeline
+--------
+
+A decision takes two stages. The head stage samples the hart's ROB head and looks up its
+miss mark. The decision stage counts how long the load has waited, applies the filters and
+registers the outcome, so every strobe that a decision causes leaves jc_ra from a flop.
+
+=======  ================================================================================
+stage    work
+=======  ================================================================================
+H        sample ``ra_head_*_i`` of each hart, read the miss mark of the head's LQ entry
+         (32 to 1), drop a sample whose MSHR fills or whose hart is flushed in this cycle
+D        count the waiting cycles, compare with RA_ENTRY, read the MSHR age (16 to 1) and
+         the useless table (64 to 1), apply the filters in order, update the blocked count
+E        the outcome leaves on ``ra_enter_o``, ``ra_dst_*_o`` and the ``evt_ra_*_o`` pulses,
+         and the hart is in runahead from this cycle
+=======  ================================================================================
+
+If the head stage samples a load in cycle t, cycle t+1 is its decision stage, and a period
+that the decision starts begins in cycle t+2.
+
+Miss marks and MSHR ages
+------------------------
+
+jc_ra finds out by itself that the head load waits on an L1D miss, because only jc_dc
+knows which MSHR serves a load and only jc_rob knows which load is at the head. Each of
+the 32 LQ entries has a mark with a waiting bit, the hart, the MSHR and a decided bit.
+
+* A dispatch into the entry (``ds_valid_i``, ``ds_lq_i`` and ``ds_lq_idx_i`` of a lane)
+  clears the waiting and decided bits. The entry now holds a new load.
+* A load result for the entry sets the waiting bit when it is a miss on an MSHR that is
+  outstanding or allocated in the same cycle and that does not fill in the same cycle, and
+  clears it otherwise. It also records the hart and the MSHR.
+* A fill of the entry's MSHR clears the waiting bit.
+* An entry decision on the entry sets the decided bit.
+
+A dispatch goes ahead of a result, and a result goes ahead of a fill of the entry's old
+MSHR. The decided bit therefore belongs to one dynamic load and is never cleared by a
+fill or a replay, so the decision is taken once per blocking load. LR, SC, AMOs and I/O
+loads never produce a miss result from the load pipes, so they never wait in this sense
+and never start a period.
+
+An MSHR is outstanding from the cycle after its ``mshr_alloc_i`` pulse up to and including
+its ``fill_valid_i`` pulse. Its age in cycle t is t minus the cycle of its latest
+allocation pulse, and it saturates at 65,535.
+
+Entry decision
+--------------
+
+In the head stage of cycle t, the head of hart h counts as sampled when
+``ra_head_valid_i[h]`` is high, the mark of ``ra_head_lq_i[h]`` is waiting for hart h, its
+MSHR does not fill in cycle t, and hart h is not flushed in cycle t. The load counts as
+waiting in cycle t+1 when it was sampled in cycle t, hart h is not in runahead, no
+interrupt is pending for it (``irq_pending_i[h]``) and it is not flushed. The waited count
+of a cycle is the number of directly preceding cycles in which the same LQ entry counted
+as waiting, saturated at 65,535. The interrupt rule lets jc_rob take the interrupt before
+any period starts.
+
+The decision is taken in the first cycle in which the load counts as waiting, its waited
+count is RA_ENTRY.THRESHOLD or more, and its decided bit is clear. A decision in cycle t
+counts as taken for a head sample of the same entry in cycle t as well. The outcome is the
+first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Condition in the decision cycle
+     - Outcome
+   * - RA_CTRL.EN clear
+     - Nothing, no counter.
+   * - ``fill_valid_i`` names the load's MSHR
+     - Nothing, no counter.
+   * - Short enabled, MSHR age above RA_SHORT.LIMIT
+     - Blocked, ``evt_ra_flt_short_o``.
+   * - Overlap enabled, commits below the distance
+     - Blocked, ``evt_ra_flt_overlap_o``.
+   * - Useless enabled, counter below 2, blocked count not 7
+     - Blocked, ``evt_ra_flt_useless_o``.
+   * - Otherwise
+     - Entry, ``evt_ra_entered_o`` and ``ra_enter_o``.
+
+Only the first filter that blocks is counted, and a later filter is not evaluated. A
+decision with EN clear is still taken, so the same load gets no second decision when EN is
+set again. RA_ENTRY, RA_SHORT and the enables are read in the decision cycle, so a value
+that you write takes effect from the next decision.
+
+Overlap filter
+~~~~~~~~~~~~~~
+
+When a period ends, jc_ra keeps as the overlap distance the number of instructions that
+the hart had pseudo-retired up to and including the cycle in which the period's last
+prefetch was reported on ``pf_issued_i``. A period without a prefetch keeps a distance of
+0, which blocks nothing. From the exit on, jc_ra counts the hart's commit lanes
+(``cm_valid_i`` without ``cm_ra_i``), and the filter blocks while that count is below the
+distance. Both counts saturate at 65,535, and both are 0 after reset.
+
+Useless filter
+~~~~~~~~~~~~~~
+
+Each hart has a table of 64 entries indexed by bits 6:1 of the load's PC. An entry holds a
+2-bit counter, reset to 2, and a 3-bit blocked count, reset to 0. A decision that reaches
+the useless filter (not stopped by EN, the fill, short or overlap) with the filter enabled
+and the counter below 2 updates the blocked count. If the count is below 7 the decision is
+blocked and the count rises by one. If it is 7, the decision enters, which is the eighth
+blocked decision of the entry, and the count returns to 0.
+
+The entry that started a period is trained at its exit. The counter rises (up to 3) when a
+prefetch was reported in any cycle of the period. Otherwise it falls (down to 0) when, in at
+least one cycle from the entry cycle up to the cycle in which the exit cause was seen, an
+MSHR was free (``mshr_busy_i`` below 16) and ``pf_busy_i`` was below PF_CAP. A period that
+never had such a cycle leaves the counter unchanged. Training happens whether or not the
+filter is enabled, so the table keeps learning while software has the filter off.
+
+Period
+------
+
+In the entry cycle E, ``ra_enter_o`` pulses and ``ra_active_o`` rises. jc_ren copies the
+committed map into the checkpoint and marks ``ra_dst_preg_o`` INV when ``ra_dst_valid_o``
+is high, jc_bp saves the committed history and return stack (``ra_checkpoint_i``), and
+jc_dc and jc_lsu detach every waiting load of the hart. jc_ra keeps the blocking MSHR and
+the load's PC, and ``ra_exit_pc_o`` holds the PC until the exit. ``ra_active_o`` is the
+hart's runahead mode for jc_rob (``ra_mode_i``), jc_dc, jc_lsu, jc_mmu and jc_biu.
+
+The hart leaves runahead for the first of these causes seen in a cycle of the period:
+
+* ``fill_valid_i`` names the blocking MSHR, whether the fill was installed or not and
+  whether it had an error response,
+* ``irq_pending_i`` of the hart is high,
+* ``ra_en_i`` of the hart is low.
+
+From the next cycle ``ra_exit_req_o`` is high and holds until jc_rob puts the exit flush on
+the kill bus (``flush_valid_i`` for the hart with ``flush_ra_exit_i``). In that cycle X
+``ra_exit_o`` is high, combinationally from the kill bus, and jc_ren restores the
+checkpoint, jc_bp restores (``ra_restore_i``) and jc_lsu clears the hart's runahead cache
+words. ``ra_active_o`` is high through X and low from X+1. jc_rob refetches from
+``ra_exit_pc_o``. The other hart is not touched. A fill in cycle E ends the period at once,
+with ``ra_exit_req_o`` from E+1.
+
+If you clear RA_CTRL.EN during a period, the exit request follows in the next cycle. The
+interface specification bounds the exit at 16 cycles, so jc_rob must put the exit flush on
+the kill bus within 15 cycles of the request.
+
+Fetch stop and yield
+--------------------
+
+``fetch_stop_o`` of a hart in runahead is high in a cycle when ``pf_busy_i`` was at or
+above ``smt_pf_cap_i`` in the cycle before. A hart that is not in runahead never stops.
+
+A window counter runs from 0 to RA_YIELD-1 and wraps, with RA_YIELD read every cycle and 0
+taken as 1. ``hart_yield_o`` of a hart in runahead is high in every cycle in which the
+counter is not 0, so the hart yields in all but one cycle of each window. When both harts
+yield, fetch and rename choose by ICOUNT as if neither did.
+
+Counters
+--------
+
+jc_ra drives the increment inputs of jc_biu. ``evt_ra_entered_o`` and the three filter
+pulses come in cycle E of their decision, at most one of them per hart and cycle.
+``ra_active_o`` is what RA_CTRL.ACTIVE reads and RA_CYCLES counts. ``evt_pf_issued_o`` and
+``evt_pf_dropped_o`` are ``pf_issued_i`` and ``pf_dropped_i`` one cycle later. With jc_dc's
+registered report and jc_biu's two edges, a prefetch reaches PF_ISSUED four cycles after
+its MSHR is allocated, within the 8 cycles that the interface specification allows.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in one cycle
+     - Outcome
+   * - The decision and the fill of the load's MSHR
+     - No entry and no counter.
+   * - A fill of the blocking MSHR in the entry cycle
+     - The period starts and the exit is requested from the next cycle.
+   * - A miss result and the fill of its MSHR
+     - The entry is not waiting.
+   * - A dispatch and a result for one entry
+     - The dispatch.
+   * - Two exit causes
+     - One exit request.
+   * - An exit cause while the exit is requested
+     - Nothing more.
+   * - The exit flush and a flush of the other hart
+     - The kill bus carries one flush a cycle, so they come one after the other.
+   * - An interrupt and a decision
+     - No decision, and the interrupt is taken first.
+   * - A head sample and a decision of the same entry
+     - The sample counts as decided.
+   * - An MSHR allocation and a fill of it
+     - The allocation.
+
+Interfaces
+----------
+
+jc_ra relies on these rules of its neighbours. The checker in ``dv/sva/jc_ra_checker.sv``
+asserts those that its ports show.
+
+* jc_rob shows on ``ra_head_*`` the oldest instruction of the hart when it is a load that
+  has not completed, with its LQ entry, PC and destination. It flushes a hart in runahead
+  only for the exit, only while ``ra_exit_req_o`` is high, and then with
+  ``flush_ra_exit_i``. While the hart is in runahead its commit lanes carry ``cm_ra_i``.
+  It takes no trap and writes no CSR for a hart in runahead.
+* jc_dc pulses ``mshr_alloc_i`` for an MSHR no later than the first miss result that names
+  it, and ``fill_valid_i`` once per allocation, after the last beat, installed or not.
+  ``ld_res_miss_i`` is high for a load result that waits on the named MSHR. Its locked
+  read-modify-write path accepts nothing from a hart in runahead.
+* jc_ren's dispatch lanes name every LQ entry that a new load takes.
+* jc_bp copies its committed history and return stack at ``ra_enter_o``. jc_rob's head
+  ports are registered, so cycle E comes at least four cycles after the last older branch
+  was chosen for commit, which covers the two cycles that jc_bp's commit stage takes. A
+  change that shortens this distance must keep it.
+
+Most connections are straight. The table lists those that need a port or a decode that
+the neighbour did not have when this unit was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - jc_ra port
+     - Source
+   * - ra_head_dst_we_i, ra_head_dst_fp_i, ra_head_dst_preg_i
+     - New jc_rob outputs beside ``ra_head_pc_o``: the destination of the head load, read
+       from the same ROB slot.
+   * - ld_res_miss_i
+     - jc_dc ``ld_res_status_o`` equal to its miss code, per pipe. A jc_dc output or a
+       decode in jc_core.
+   * - mshr_alloc_i
+     - New jc_dc output: the MSHRs allocated in this cycle, one bit each.
+   * - pf_busy_i
+     - New jc_dc output: the count of MSHRs that hold runahead prefetches, which jc_dc
+       already keeps for PF_CAP.
+   * - pf_issued_i, pf_dropped_i
+     - jc_dc ``evt_pf_issued_o`` and ``evt_pf_dropped_o``. jc_biu then takes its prefetch
+       increments from jc_ra, not from jc_dc.
+   * - flush_ra_exit_i
+     - jc_rob ``flush_ra_exit_o``.
+   * - fetch_stop_o
+     - A new jc_fe input that stops fetch for the hart.
+
+Ports
+-----
+
+H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synchronous to
+``clk_i``. Every output is a flop except ``ra_exit_o``.
+
+.. list-table:: Clock, reset, controls and kill bus
+   :header-rows: 1
+   :widths: 26 6 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning and timing
+   * - clk_i
+     - in
+     - 1
+     - Core clock.
+   * - rst_ni
+     - in
+     - 1
+     - Synchronized active-low reset, asserted asynchronously. Every flop resets, and
+       every output is low in reset.
+   * - ra_en_i, ra_short_en_i, ra_overlap_en_i, ra_useless_en_i
+     - in
+     - H each
+     - RA_CTRL enables from jc_biu.
+   * - ra_threshold_i, ra_short_limit_i
+     - in
+     - H*16 each
+     - RA_ENTRY.THRESHOLD and RA_SHORT.LIMIT from jc_biu.
+   * - smt_ra_yield_i
+     - in
+     - 4
+     - SMT_CTRL.RA_YIELD, 1 to 15 (0 acts as 1).
+   * - smt_pf_cap_i
+     - in
+     - 5
+     - SMT_CTRL.PF_CAP, 0 to 16.
+   * - flush_valid_i, flush_hart_i
+     - in
+     - 1, 1
+     - Hart flush of the kill bus.
+   * - flush_ra_exit_i
+     - in
+     - 1
+     - The flush is a runahead exit (jc_rob ``flush_ra_exit_o``).
+
+.. list-table:: From jc_rob and jc_ren
+   :header-rows: 1
+   :widths: 26 6 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning and timing
+   * - ra_head_valid_i
+     - in
+     - H
+     - The hart's ROB head is a load that has not completed.
+   * - ra_head_lq_i
+     - in
+     - H*5
+     - Its LQ entry.
+   * - ra_head_pc_i
+     - in
+     - H*41
+     - Its PC.
+   * - ra_head_dst_we_i, ra_head_dst_fp_i
+     - in
+     - H each
+     - It renamed a destination, and the destination is an FP register.
+   * - ra_head_dst_preg_i
+     - in
+     - H*8
+     - Its destination physical register.
+   * - irq_pending_i
+     - in
+     - H
+     - An enabled interrupt is pending for the hart (jc_rob ``irq_pending_o``).
+   * - cm_valid_i, cm_hart_i, cm_ra_i
+     - in
+     - 4, 4, 4
+     - Commit lanes of jc_rob. A lane with ``cm_ra_i`` is a pseudo-retirement.
+   * - ds_valid_i, ds_lq_i
+     - in
+     - 4 each
+     - Dispatch lanes of jc_ren and the lanes that take an LQ entry.
+   * - ds_lq_idx_i
+     - in
+     - 4*5
+     - LQ entry of each lane.
+
+.. list-table:: From jc_dc
+   :header-rows: 1
+   :widths: 26 6 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning and timing
+   * - ld_res_valid_i
+     - in
+     - 2
+     - Load result of pipe P4 (slice 0) and P5 (slice 1).
+   * - ld_res_miss_i
+     - in
+     - 2
+     - The load missed and waits on the MSHR named with it.
+   * - ld_res_hart_i, ld_res_lq_idx_i, ld_res_mshr_i
+     - in
+     - 2, 2*5, 2*4
+     - Hart, LQ entry and MSHR of the result.
+   * - mshr_alloc_i
+     - in
+     - 16
+     - MSHRs allocated in this cycle, one bit per MSHR.
+   * - fill_valid_i, fill_mshr_i
+     - in
+     - 1, 4
+     - The fill of an MSHR has ended, installed or not.
+   * - mshr_busy_i
+     - in
+     - 5
+     - MSHRs in use, 0 to 16.
+   * - pf_busy_i
+     - in
+     - 5
+     - MSHRs held by runahead prefetches of both harts, 0 to 16.
+   * - pf_issued_i
+     - in
+     - H*2
+     - MSHRs allocated by runahead loads of the hart in this cycle.
+   * - pf_dropped_i
+     - in
+     - H*2
+     - Runahead loads dropped and prefetch fills failed in this cycle.
+
+.. list-table:: Outputs
+   :header-rows: 1
+   :widths: 26 6 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning and timing
+   * - ra_enter_o
+     - out
+     - H
+     - Entry strobe in cycle E, to jc_ren ``ra_enter_i``, jc_bp ``ra_checkpoint_i``, jc_dc and
+       jc_lsu ``ra_enter_i``.
+   * - ra_active_o
+     - out
+     - H
+     - The hart is in runahead, from E through the exit flush cycle. To jc_rob
+       ``ra_mode_i`` and ``ra_active_i`` of jc_dc, jc_lsu, jc_mmu and jc_biu.
+   * - ra_exit_o
+     - out
+     - H
+     - Exit strobe in the cycle of the exit flush, combinational from the kill bus. To
+       jc_ren ``ra_exit_i``, jc_bp ``ra_restore_i`` and jc_lsu ``ra_exit_i``.
+   * - ra_dst_valid_o
+     - out
+     - H
+     - With ``ra_enter_o``, the blocking load has a destination to mark INV.
+   * - ra_dst_fp_o, ra_dst_preg_o
+     - out
+     - H, H*8
+     - That destination, valid with ``ra_dst_valid_o``. To jc_ren.
+   * - ra_exit_req_o
+     - out
+     - H
+     - Exit request to jc_rob, from the cycle after the cause through the exit flush.
+   * - ra_exit_pc_o
+     - out
+     - H*41
+     - PC of the blocking load, valid while ``ra_active_o`` is high. jc_rob refetches from it.
+   * - fetch_stop_o
+     - out
+     - H
+     - To jc_fe, the hart in runahead stops fetching because the prefetch cap is reached.
+   * - hart_yield_o
+     - out
+     - H
+     - To jc_fe and jc_ren ``hart_yield_i``, the hart in runahead yields in this cycle.
+   * - evt_ra_entered_o, evt_ra_flt_short_o, evt_ra_flt_overlap_o, evt_ra_flt_useless_o
+     - out
+     - H each
+     - Counter increments to jc_biu, one decision outcome in cycle E.
+   * - evt_pf_issued_o, evt_pf_dropped_o
+     - out
+     - H*2 each
+     - ``pf_issued_i`` and ``pf_dropped_i`` one cycle later, to jc_biu.
+
+Timing
+------
+
+The head stage reads the miss mark through a 32-to-1 multiplexer from ports that jc_rob
+drives from its own head registers. The decision stage reads registered indices, so its
+path is a 16-to-1 multiplexer of 16-bit ages and a 16-bit compare, beside a 64-to-1
+multiplexer of the useless table, and then the filter priority into the output flops. The
+ages are 16 saturating 16-bit counters. ``ra_exit_o`` is an AND of the kill bus and a state
+flop. The synthesis timing of the unit has not been run yet.
+
+Verification
+------------
+
+``make test-jc_ra`` (about 45 s) builds one testbench, ``dv/units/jc_ra/tb_jc_ra.sv``,
+that runs an smt2 and an st1 instance side by side, each in its own harness
+(``dv/units/jc_ra/jc_ra_harness.sv``), on Verilator and on the simulator with seed 1 and
+from random register contents. The harness plays jc_rob (head loads with their PC and LQ
+entry, commits, pseudo-retirements, exit and trap flushes after a random delay), jc_dc
+(MSHR allocations, merged and fresh misses, fills with random and directed latency, free
+MSHR and prefetch counts, prefetches), jc_ren's dispatch lanes, interrupts and the APB
+controls. Background loads keep taking LQ entries, missing and leaving stale marks behind.
+
+A reference model in the harness, written from this page, compares every output of both
+harts in every cycle. The directed part runs entries and exits by fill, interrupt and EN
+clear, the fill in the decision cycle and in the entry cycle, decisions with EN clear and at
+threshold 0, head loads with no miss and new loads in stale entries, a useless sequence
+that lowers a counter, blocks seven decisions, runs the eighth, raises the counter again
+and keeps it through a period with every MSHR taken, the short and overlap filters counted
+ahead of a blocking useless filter, and both harts in runahead with all 16 MSHRs taken.
+A random part with changing controls, interrupts and a reset in traffic follows. Both parts
+also aim at the edges of the rules: the short limit set to the MSHR's age or one below it
+in the decision cycle, exactly as many commits as the overlap distance or one fewer, an
+interrupt raised in the decision cycle, and a miss result in the cycle of its own fill. The
+run fails if any of 32 scenarios never occurred.
+
+The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
+into each hart's controller) assert the period rules and the guarantees. The guarantees
+take the other units' events as inputs, so the same checker can be bound at the top level.
+``make test-jc_ra`` also runs the Verilator model six times with a planted violation of one
+guarantee each, and each run must end with its assertion.
+
+.. list-table:: Guarantee assertions
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - A hart in runahead never
+   * - a_no_commit
+     - commits (a commit lane without ``cm_ra_i``, CM_LAG cycles into the period)
+   * - a_no_trace
+     - shows a slot on the commit trace (TRC_LAG cycles into the period)
+   * - a_no_csr
+     - writes a CSR
+   * - a_no_trap
+     - is flushed other than by its exit, so it takes no trap or interrupt
+   * - a_no_drain
+     - drains a store that was not committed (drains never exceed committed stores)
+   * - a_no_locked
+     - has a request accepted by the locked read-modify-write path
+
+.. list-table:: Results of make test-jc_ra
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measure
+     - Verilator
+     - Simulator
+   * - Checks passed, both instances
+     - 1,574,721
+     - 1,574,721
+   * - Checks failed
+     - 0
+     - 0
+   * - Entry decisions, smt2 and st1
+     - 320 and 160
+     - 320 and 160
+   * - Periods entered, smt2 and st1
+     - 123 and 48
+     - 123 and 48
+   * - Decisions blocked by short, overlap and useless, smt2
+     - 64, 54 and 55
+     - 64, 54 and 55
+   * - Eighth blocked decisions that ran, smt2 and st1
+     - 4 and 2
+     - 4 and 2
+   * - Periods without a free MSHR, counter kept, smt2 and st1
+     - 22 and 2
+     - 22 and 2
+   * - Cycles with both harts in runahead and 16 MSHRs in use
+     - 404
+     - 404
+   * - Planted violations caught
+     - 6 of 6
+     - not run
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Issue
+     - Reason
+   * - The synthesis timing of the unit has not been measured.
+     - The flow has not been run on the unit yet.
+   * - The interfaces of jc_rob, jc_dc and jc_lsu are taken from their RTL and may still
+       change.
+     - Their documents were not written when this unit was built. The new ports that jc_ra
+       needs from them are listed under Interfaces.
+   * - The planted violations run on Verilator only.
+     - One model is enough to show that each assertion can fail.
