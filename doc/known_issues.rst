@@ -14,13 +14,16 @@ Features not built yet
 * No core-level target is measured: the st1 IPC of at least 2.0, the runahead gain of at
   least 25% with under 2% cost, the smt2 compute kernel keeping 75% of its single-hart IPC,
   and recovery of injected errors identical to Spike. They wait for the integrated core.
-* jc_dc, jc_iq and jc_ra are not in the tree yet, so the L1D, the issue queues and register
-  files, and the runahead controller are missing.
+* jc_dc and jc_iq are not in the tree yet, so the L1D and the issue queues, register files
+  and bypass network are missing. Their unit documents hold no port table yet, and the
+  interfaces that jc_lsu, jc_rob and jc_biu expect of them are written only in those units'
+  documents.
 * The reference model does not implement F and D, S and U modes, Sv39, SFENCE.VMA, satp,
   PMP, menvcfg or mcountinhibit. It reports such an instruction as unimplemented, and the
   sgemm kernel is built but not run in make test.
-* Only 20 of the 30 mutant rows are drawn. The shares of jc_dc, jc_iq, jc_lsu and jc_ra are
-  drawn when their unit tests first pass.
+* Only 21 of the 30 mutant rows are drawn. The shares of jc_dc, jc_iq and jc_lsu are drawn
+  when their unit tests first pass. Row M19 is waived as equivalent by reading, because its
+  eqy proof did not finish.
 * Verilator line and branch coverage is not measured, because make coverage needs the
   integrated core.
 
@@ -35,6 +38,8 @@ Failing tests
 Weaknesses found
 ================
 
+* jc_lsu misses the 2,780 ps clock by 712 ps in make synth (layout estimate), so make synth
+  fails. Its paths have not been analysed yet.
 * Timing is known only from the synthesis tool's layout estimate (make synth). The margins
   of jc_fe (4 ps), jc_ren (7 ps), jc_ex (8 ps) and jc_bp (21 ps) are thin, and no unit has
   been placed and routed.
@@ -53,7 +58,7 @@ Weaknesses found
 * jc_mmu gives no forward-progress guarantee when a retried access misses again after its
   entry was evicted, and reports only one of two DTLB parity errors found in one cycle.
 * jc_biu stalls all read data, or all B responses, while one requester holds its ready low.
-* The unit tests of jc_ex, jc_bp, jc_ren, jc_rob, jc_mmu, jc_biu and jc_fe's fetch part
+* The unit tests of jc_ex, jc_bp, jc_ren, jc_rob, jc_mmu, jc_ra, jc_biu and jc_fe's fetch part
   were written by the unit's own designer, from the specification; no second engineer has
   checked those units. The decoder (GNU assembler), jc_fp (SoftFloat) and the reference
   model (Spike) are checked against independent implementations.

@@ -39,21 +39,28 @@ listed as built below has its own testbench. `doc/known_issues.rst` lists what i
 | unit | built | checked by |
 |---|---|---|
 | shared definitions | widths, micro-op layout, causes, CSR addresses, APB map (`rtl/include`), RAM wrappers mapping to ASAP7 macros, reset synchronizer, FIFO (`rtl/common`) | `make test-common` |
-| jc_fe (decode) | RVC expander for all of C, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe_dec`, vectors from the GNU assembler and disassembler |
+| jc_fe | fetch with ICOUNT hart choice, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`; `make test-jc_fe_dec` with vectors from the GNU assembler and disassembler |
 | jc_bp | TAGE with bimodal base and four tagged tables (8K entries), 1,024-entry BTB, per-hart histories and 16-entry return stacks with repair | `make test-jc_bp` |
 | jc_ren | 4-wide rename, bit-vector free lists with per-hart ownership, 16 shared snapshots, runahead checkpoint | `make test-jc_ren`, `make formal` |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider, both kills | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp`, vectors from SoftFloat |
+| jc_lsu | LQ and SQ, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, runahead cache | lint and elab only; its unit test fails (known issues) |
+| jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA | `make test-jc_mmu` |
+| jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M-mode CSRs, interrupts with the hold-off rule, commit trace | `make test-jc_rob` |
+| jc_ra | per-hart runahead entry with short, overlap and useless filters, checkpoint, exit and counters | `make test-jc_ra` |
 | jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, back-invalidate port with line-address responses, APB register map | `make test-jc_biu` |
 | testbench | AXI4 L2 and memory model, back-invalidate source, interrupt and timer source, APB driver, protocol checkers, commit-trace monitor | `make test-tb` (self-test) |
 | reference model | per-hart RV64IMAC M-mode commit model with DPI-C checking, programs and kernels, random program generator | `make test-refmodel`, compared with Spike |
+| protocol models | Murphi models of the L1/L2 messages and of the L1D pipeline | `make model` (outside CI) |
+
+jc_dc and jc_iq are not in the tree yet.
 
 ## Measured results
 
 | figure | value | measured by |
 |---|---|---|
 | reference model against Spike | 45 programs, 758,778 instructions, 0 differences | `make test-refmodel` |
-| unit synthesis at the slow corner, 2,780 ps clock | jc_ex +8 ps, jc_ren +7 ps, jc_fp +34 ps, jc_biu +65 ps, jc_bp +21 ps by the synthesis tool's layout estimate | `make synth` |
+| unit synthesis at the slow corner, 2,780 ps clock, slack by the synthesis tool's layout estimate | jc_fe +4 ps, jc_fe_decode +281 ps, jc_bp +21 ps, jc_ren +7 ps, jc_ex +8 ps, jc_fp +34 ps, jc_mmu +55 ps, jc_rob +50 ps, jc_ra +139 ps, jc_biu +65 ps; jc_lsu misses by 712 ps | `make synth` |
 | branch predictor, period-7 loop after warm-up | 100.0% (bimodal alone 85.7%) | `make test-jc_bp` |
 | mutants | see `dv/mutants/mutants.tsv` | `make mutants` |
 
