@@ -4,37 +4,36 @@ jc_ra runahead controller
 jc_ra decides when a hart runs ahead of a load that waits on DRAM, starts and ends each
 runahead period, and reports what it decided to the APB counters. It holds one controller
 per hart and three small structures that the harts share: a miss mark per load queue
-entry, the age of every MSHR, and the window that paces the fetch and rename yield. The
+entry, the age of every MSHR, and the window that paces the rename yield. The
 top module ``jc_ra`` has ``parameter NUM_HARTS = 2`` (1 for st1).
 
 jc_ra issues no operation of its own. It drives the hart's mode and the entry and exit
 strobes, and every other unit does the work of a period: jc_rob pseudo-retires, jc_ren
 keeps and restores the checkpoint, jc_bp keeps and restores the history and return stack,
 jc_dc detaches the waiting loads and turns misses into prefetches, and jc_lsu writes and
-clears the runahead cache. The mechanism follows the reference documents, "Efficient
-Runahead Execution: Power-Efficient Memory Latency Tolerance", section "Background on
-runahead execution", and "Runahead Threads", section "The approach: Runahead Threads".
+clears the runahead cache. The mechanism follows "Efficient Runahead Execution:
+Power-Efficient Memory Latency Tolerance", section "Background on runahead execution", and
+"Runahead Threads", section "The approach: Runahead Threads".
 
 Pipeline
 --------
 
-A decision takes two stages. The head stage samples the hart's ROB head and looks up its
-miss mark. The decision stage counts how long the load has waited, applies the filters and
-registers the outcome, so every strobe that a decision causes leaves jc_ra from a flop.
+A decision takes one cycle, the cycle D in which jc_rob shows the load at the hart's head
+(``ra_head_*_i``). In D jc_ra reads the miss mark of the head's LQ entry, counts how long
+the load has waited, and applies the filters. It registers the outcome, so every strobe
+that the decision causes leaves jc_ra from a flop in the next cycle E, and the hart is in
+runahead from E. jc_rob requires that its runahead mode rise no later than the cycle after
+the one in which it shows the head, and E is that cycle.
 
 =======  ================================================================================
-stage    work
+cycle    work
 =======  ================================================================================
-H        sample ``ra_head_*_i`` of each hart, read the miss mark of the head's LQ entry
-         (32 to 1), drop a sample whose MSHR fills or whose hart is flushed in this cycle
-D        count the waiting cycles, compare with RA_ENTRY, read the MSHR age (16 to 1) and
-         the useless table (64 to 1), apply the filters in order, update the blocked count
+D        read the head's miss mark (32 to 1), the selected MSHR's age compare (16 to 1) and
+         the useless table (64 to 1), count the waiting cycles, compare with RA_ENTRY,
+         apply the filters in order, update the decided bit and the blocked count
 E        the outcome leaves on ``ra_enter_o``, ``ra_dst_*_o`` and the ``evt_ra_*_o`` pulses,
-         and the hart is in runahead from this cycle
+         and ``ra_active_o`` rises
 =======  ================================================================================
-
-If the head stage samples a load in cycle t, cycle t+1 is its decision stage, and a period
-that the decision starts begins in cycle t+2.
 
 Miss marks and MSHR ages
 ------------------------
@@ -64,19 +63,19 @@ allocation pulse, and it saturates at 65,535.
 Entry decision
 --------------
 
-In the head stage of cycle t, the head of hart h counts as sampled when
-``ra_head_valid_i[h]`` is high, the mark of ``ra_head_lq_i[h]`` is waiting for hart h, its
-MSHR does not fill in cycle t, and hart h is not flushed in cycle t. The load counts as
-waiting in cycle t+1 when it was sampled in cycle t, hart h is not in runahead, no
-interrupt is pending for it (``irq_pending_i[h]``) and it is not flushed. The waited count
-of a cycle is the number of directly preceding cycles in which the same LQ entry counted
-as waiting, saturated at 65,535. The interrupt rule lets jc_rob take the interrupt before
-any period starts.
+The head of hart h counts as waiting in a cycle when ``ra_head_valid_i[h]`` is high, the
+mark of ``ra_head_lq_i[h]`` is waiting for hart h, hart h is not in runahead, no interrupt
+is pending for it (``irq_pending_i[h]``) and it is not flushed in that cycle. The waited
+count of a cycle is the number of directly preceding cycles in which the head counted as
+waiting, saturated at 65,535. A waiting load leaves the head only through a cycle in which
+it does not wait (its fill clears the mark first, and a flush is such a cycle), so the count
+always belongs to one load. The interrupt rule lets jc_rob take the interrupt before any
+period starts. jc_rob already hides a head whose hart has an interrupt pending.
 
-The decision is taken in the first cycle in which the load counts as waiting, its waited
-count is RA_ENTRY.THRESHOLD or more, and its decided bit is clear. A decision in cycle t
-counts as taken for a head sample of the same entry in cycle t as well. The outcome is the
-first that applies:
+The decision is taken in the first cycle in which the head counts as waiting, its waited
+count is RA_ENTRY.THRESHOLD or more, and the decided bit of its mark is clear. With a
+threshold of 0 the decision comes in the first waiting cycle. The outcome is the first
+that applies:
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +136,7 @@ committed map into the checkpoint and marks ``ra_dst_preg_o`` INV when ``ra_dst_
 is high, jc_bp saves the committed history and return stack (``ra_checkpoint_i``), and
 jc_dc and jc_lsu detach every waiting load of the hart. jc_ra keeps the blocking MSHR and
 the load's PC, and ``ra_exit_pc_o`` holds the PC until the exit. ``ra_active_o`` is the
-hart's runahead mode for jc_rob (``ra_mode_i``), jc_dc, jc_lsu, jc_mmu and jc_biu.
+hart's runahead mode for jc_rob (``ra_mode_i``), jc_fe, jc_dc, jc_lsu, jc_mmu and jc_biu.
 
 The hart leaves runahead for the first of these causes seen in a cycle of the period:
 
@@ -148,7 +147,7 @@ The hart leaves runahead for the first of these causes seen in a cycle of the pe
 
 From the next cycle ``ra_exit_req_o`` is high and holds until jc_rob puts the exit flush on
 the kill bus (``flush_valid_i`` for the hart with ``flush_ra_exit_i``). In that cycle X
-``ra_exit_o`` is high, combinationally from the kill bus, and jc_ren restores the
+``ra_exit_o`` is high, decoded from the kill bus, and jc_ren restores the
 checkpoint, jc_bp restores (``ra_restore_i``) and jc_lsu clears the hart's runahead cache
 words. ``ra_active_o`` is high through X and low from X+1. jc_rob refetches from
 ``ra_exit_pc_o``. The other hart is not touched. A fill in cycle E ends the period at once,
@@ -167,7 +166,8 @@ above ``smt_pf_cap_i`` in the cycle before. A hart that is not in runahead never
 A window counter runs from 0 to RA_YIELD-1 and wraps, with RA_YIELD read every cycle and 0
 taken as 1. ``hart_yield_o`` of a hart in runahead is high in every cycle in which the
 counter is not 0, so the hart yields in all but one cycle of each window. When both harts
-yield, fetch and rename choose by ICOUNT as if neither did.
+yield, rename chooses by ICOUNT as if neither did. jc_fe paces fetch with a window of its
+own.
 
 Counters
 --------
@@ -204,8 +204,6 @@ Where requests meet
      - The kill bus carries one flush a cycle, so they come one after the other.
    * - An interrupt and a decision
      - No decision, and the interrupt is taken first.
-   * - A head sample and a decision of the same entry
-     - The sample counts as decided.
    * - An MSHR allocation and a fill of it
      - The allocation.
 
@@ -225,38 +223,44 @@ asserts those that its ports show.
   ``ld_res_miss_i`` is high for a load result that waits on the named MSHR. Its locked
   read-modify-write path accepts nothing from a hart in runahead.
 * jc_ren's dispatch lanes name every LQ entry that a new load takes.
-* jc_bp copies its committed history and return stack at ``ra_enter_o``. jc_rob's head
-  ports are registered, so cycle E comes at least four cycles after the last older branch
-  was chosen for commit, which covers the two cycles that jc_bp's commit stage takes. A
-  change that shortens this distance must keep it.
+* jc_bp copies its committed history and return stack at ``ra_enter_o``, including every
+  branch that reached its commit port before that cycle. jc_rob's commit lanes come two
+  cycles after a commit is chosen and its head ports one cycle after the head moves, so
+  the last branch older than the blocking load reaches jc_bp at least one cycle before E.
+  A change that shortens this distance must keep it.
 
-Most connections are straight. The table lists those that need a port or a decode that
-the neighbour did not have when this unit was written.
-
-.. list-table::
+.. list-table:: Connections
    :header-rows: 1
    :widths: 30 70
 
-   * - jc_ra port
-     - Source
-   * - ra_head_dst_we_i, ra_head_dst_fp_i, ra_head_dst_preg_i
-     - New jc_rob outputs beside ``ra_head_pc_o``: the destination of the head load, read
-       from the same ROB slot.
-   * - ld_res_miss_i
-     - jc_dc ``ld_res_status_o`` equal to its miss code, per pipe. A jc_dc output or a
-       decode in jc_core.
-   * - mshr_alloc_i
-     - New jc_dc output: the MSHRs allocated in this cycle, one bit each.
-   * - pf_busy_i
-     - New jc_dc output: the count of MSHRs that hold runahead prefetches, which jc_dc
-       already keeps for PF_CAP.
+   * - jc_ra ports
+     - Connected to
+   * - ra_head_*_i, irq_pending_i, cm_valid_i, cm_hart_i, cm_ra_i, flush_ra_exit_i
+     - jc_rob outputs of the same names (``ra_head_*_o``, ``irq_pending_o``, ``cm_*_o``,
+       ``flush_ra_exit_o``).
+   * - ra_active_o, ra_exit_req_o, ra_exit_pc_o
+     - jc_rob ``ra_mode_i``, ``ra_exit_req_i``, ``ra_exit_pc_i``.
+   * - ds_valid_i, ds_lq_i, ds_lq_idx_i
+     - jc_ren ``ds_valid_o``, ``ds_lq_o``, ``ds_lq_idx_o``.
+   * - ra_enter_o, ra_exit_o, ra_dst_*_o, hart_yield_o
+     - jc_ren ``ra_enter_i``, ``ra_exit_i``, ``ra_dst_*_i``, ``hart_yield_i``. jc_fe keeps its
+       own yield window from ``ra_active_o`` and RA_YIELD, so the two windows need not be
+       in step.
+   * - ra_enter_o, ra_exit_o
+     - jc_bp ``ra_checkpoint_i``, ``ra_restore_i``, and jc_lsu ``ra_enter_i``, ``ra_exit_i``.
+   * - ld_res_*_i, mshr_alloc_i, fill_valid_i, fill_mshr_i, mshr_busy_i, pf_busy_i
+     - jc_dc ``ld_res_valid_o``, ``ld_res_miss_o``, ``ld_res_hart_o``, ``ld_res_lq_idx_o``,
+       ``ld_res_mshr_o``, ``mshr_alloc_o``, ``fill_valid_o``, ``fill_mshr_o``,
+       ``mshr_busy_o``, ``pf_busy_o``. jc_dc's allocation bits come one cycle after the
+       allocation, so the ages that jc_ra keeps are one cycle short of the MSHR's true age.
    * - pf_issued_i, pf_dropped_i
-     - jc_dc ``evt_pf_issued_o`` and ``evt_pf_dropped_o``. jc_biu then takes its prefetch
+     - jc_dc ``evt_pf_issued_o`` and ``evt_pf_dropped_o``. jc_biu takes its prefetch
        increments from jc_ra, not from jc_dc.
-   * - flush_ra_exit_i
-     - jc_rob ``flush_ra_exit_o``.
    * - fetch_stop_o
-     - A new jc_fe input that stops fetch for the hart.
+     - jc_fe ``ra_fetch_stop_i``.
+   * - controls, ra_active_o, evt_*_o
+     - jc_biu control outputs of the same names, ``ra_active_i`` and the ``evt_*_i``
+       increments. jc_dc takes ``pf_cap_i`` from jc_biu directly.
 
 Ports
 -----
@@ -413,7 +417,7 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - out
      - H
      - The hart is in runahead, from E through the exit flush cycle. To jc_rob
-       ``ra_mode_i`` and ``ra_active_i`` of jc_dc, jc_lsu, jc_mmu and jc_biu.
+       ``ra_mode_i`` and ``ra_active_i`` of jc_fe, jc_dc, jc_lsu, jc_mmu and jc_biu.
    * - ra_exit_o
      - out
      - H
@@ -438,11 +442,12 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
    * - fetch_stop_o
      - out
      - H
-     - To jc_fe, the hart in runahead stops fetching because the prefetch cap is reached.
+     - To jc_fe ``ra_fetch_stop_i``, the hart in runahead stops fetching because the
+       prefetch cap is reached.
    * - hart_yield_o
      - out
      - H
-     - To jc_fe and jc_ren ``hart_yield_i``, the hart in runahead yields in this cycle.
+     - To jc_ren ``hart_yield_i``, the hart in runahead yields in this cycle.
    * - evt_ra_entered_o, evt_ra_flt_short_o, evt_ra_flt_overlap_o, evt_ra_flt_useless_o
      - out
      - H each
@@ -455,12 +460,13 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
 Timing
 ------
 
-The head stage reads the miss mark through a 32-to-1 multiplexer from ports that jc_rob
-drives from its own head registers. The decision stage reads registered indices, so its
-path is a 16-to-1 multiplexer of 16-bit ages and a 16-bit compare, beside a 64-to-1
-multiplexer of the useless table, and then the filter priority into the output flops. The
-ages are 16 saturating 16-bit counters. ``ra_exit_o`` is an AND of the kill bus and a state
-flop. The synthesis timing of the unit has not been run yet.
+The decision path starts at jc_rob's head ports, which come from its head registers and
+payload. It reads the miss mark through a 32-to-1 multiplexer, selects one of 16 age
+compares that run beside it (each a 16-bit compare of a registered age with RA_SHORT), and
+in parallel reads the useless table through a 64-to-1 multiplexer from the PC bits. The
+filter priority then feeds the output flops. The waited count is a registered count and a
+16-bit compare with RA_ENTRY. ``ra_exit_o`` is a decode of the kill bus. The synthesis
+timing of the unit has not been run yet.
 
 Verification
 ------------
@@ -512,7 +518,7 @@ guarantee each, and each run must end with its assertion.
    * - a_no_locked
      - has a request accepted by the locked read-modify-write path
 
-.. list-table:: Results of make test-jc_ra
+.. list-table:: Results of make test-jc_ra (seed 1)
    :header-rows: 1
    :widths: 50 25 25
 
@@ -520,29 +526,35 @@ guarantee each, and each run must end with its assertion.
      - Verilator
      - Simulator
    * - Checks passed, both instances
-     - 1,574,721
-     - 1,574,721
+     - 1,587,272
+     - 1,587,272
    * - Checks failed
      - 0
      - 0
    * - Entry decisions, smt2 and st1
-     - 320 and 160
-     - 320 and 160
+     - 329 and 157
+     - 329 and 157
    * - Periods entered, smt2 and st1
-     - 123 and 48
-     - 123 and 48
+     - 127 and 46
+     - 127 and 46
    * - Decisions blocked by short, overlap and useless, smt2
-     - 64, 54 and 55
-     - 64, 54 and 55
+     - 49, 71 and 44
+     - 49, 71 and 44
    * - Eighth blocked decisions that ran, smt2 and st1
      - 4 and 2
      - 4 and 2
+   * - Blocking fills in the decision cycle and in the entry cycle, smt2
+     - 26 and 10
+     - 26 and 10
+   * - Exits on the fill, an interrupt and EN cleared, smt2
+     - 96, 15 and 16
+     - 96, 15 and 16
    * - Periods without a free MSHR, counter kept, smt2 and st1
-     - 22 and 2
-     - 22 and 2
+     - 20 and 3
+     - 20 and 3
    * - Cycles with both harts in runahead and 16 MSHRs in use
-     - 404
-     - 404
+     - 499
+     - 499
    * - Planted violations caught
      - 6 of 6
      - not run
@@ -558,9 +570,9 @@ Known issues
      - Reason
    * - The synthesis timing of the unit has not been measured.
      - The flow has not been run on the unit yet.
-   * - The interfaces of jc_rob, jc_dc and jc_lsu are taken from their RTL and may still
-       change.
-     - Their documents were not written when this unit was built. The new ports that jc_ra
-       needs from them are listed under Interfaces.
+   * - A miss result that joins an MSHR which jc_dc reads again for a store, after its
+       first fill, counts as waiting, although jc_dc serves the load from its buffer.
+     - The new read gives the MSHR a new allocation bit. The worst outcome is one short
+       period that ends on the second fill, and only at a threshold of a few cycles.
    * - The planted violations run on Verilator only.
      - One model is enough to show that each assertion can fail.

@@ -62,7 +62,7 @@ jc_dc and jc_iq are not in the tree yet.
 | reference model against Spike | 45 programs, 758,778 instructions, 0 differences | `make test-refmodel` |
 | unit synthesis at the slow corner, 2,780 ps clock, slack by the synthesis tool's layout estimate | jc_fe +4 ps, jc_fe_decode +281 ps, jc_bp +21 ps, jc_ren +7 ps, jc_ex +8 ps, jc_fp +34 ps, jc_mmu +55 ps, jc_rob +50 ps, jc_ra +139 ps, jc_biu +65 ps; jc_lsu misses by 712 ps | `make synth` |
 | branch predictor, period-7 loop after warm-up | 100.0% (bimodal alone 85.7%) | `make test-jc_bp` |
-| mutants | see `dv/mutants/mutants.tsv` | `make mutants` |
+| mutants | 21 of 30 rows drawn: 18 killed, 2 proved equivalent by eqy, 1 waived as equivalent with its reason in `dv/mutants/mutants.tsv` | `make mutants` |
 
 The core-level targets (st1 IPC of at least 2.0, runahead gain of at least 25%, SMT keeping 75% of
 single-hart IPC, error recovery identical to Spike) are not measured, because the core is not
