@@ -3,7 +3,7 @@
 UNITS += jc_lsu
 HARTED_UNITS += jc_lsu
 
-# test-jc_lsu runs by hand until its open failures are resolved (jc_lsu unit document, Known issues)
+TESTS += test-jc_lsu
 
 LSU_BUILD := $(BUILD)/lsu
 LSU_LIST := rtl/jc_lsu/jc_lsu.f

@@ -19,8 +19,8 @@ EX     address add (rs1 plus the immediate), fold of the 64-bit address to 41 bi
 TG     DTLB result, page-crossing check, PMA I/O check, full SQ match and youngest older
        store, outcome of the load or store address, LQ or SQ address write, request to jc_dc
 DA     forwarding mask, data and stall to jc_dc
-LW     nothing in jc_lsu (jc_dc checks and aligns)
-RES    result of jc_dc, register write, cancel to jc_iq, LQ state update
+LW     early outcome of jc_dc (``dc_lw_ok_i``), cancel to jc_iq
+RES    result of jc_dc, register write, LQ state update
 =====  ======================================================================================
 
 A load on P4 or P5 reaches jc_dc in TG only when translation passed, the address stays in the
@@ -34,6 +34,32 @@ A load or store address whose address falls in another page than its base regist
 replay is made by jc_lsu itself from the address kept in its queue entry, so the replayed access
 uses the computed page and cannot cross again. jc_iq frees a memory micro-op once it has issued.
 
+Cancel and register write
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load writes its register in RES (E+4) on its own pipe's write port exactly when it went to
+jc_dc without a forwarding stall and jc_dc raised ``dc_lw_ok_i`` for it in LW (E+3). For a load
+that jc_iq issued, ``ld_cancel_o`` of the pipe is high in LW in every other case, so the dependents
+that jc_iq woke in E+2 are dropped before their EX in E+4. A load of a hart in runahead is
+cancelled as well, because its value can be INV and a wakeup carries no INV, so a load that is not
+cancelled writes a valid value in E+4. When jc_dc finds a data error in LW after promising the
+outcome, the load still writes in E+4 and completes with ``mem_cmp_replay_o`` (REPLAY) or with
+cause 24 (POISON), so the hart flush at the ROB head removes every dependent. A cancelled load
+writes in E+4 or later, in the later case through a write port that no pipe claims in that cycle
+(a fill, an INV completion or the head engine).
+
+The pipes claim their write ports from flops, and a kill of the RES cycle only drops the write.
+Fills, INV writes and the head engine take the ports that no pipe claims, in that order.
+
+Loads with an INV source
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+jc_iq issues a micro-op whose source is INV with ``p4_src_inv_i`` or ``p5_src_inv_i`` high, and it
+makes no access. A load completes INV through an INV register write. A store address part
+completes the store INV without an address, so pseudo-retirement does not write the runahead
+cache. A store data part marks the data INV, so a load that finds the store returns INV and the
+runahead cache takes the bytes as INV.
+
 Replays and issue slots
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -43,7 +69,9 @@ youngest older overlapping store (full cover), that store leaving the SQ (partia
 of the store its store set predicts, the walk answer (DTLB miss) or the commit of an older atomic.
 The unit picks up to two ready entries a cycle, raises ``slot_req_o`` of the pipe in the next cycle
 and injects the entry into EX two cycles after that. jc_iq must not grant an operation to a pipe in
-a cycle in which its ``slot_req_o`` bit is high.
+a cycle in which its ``slot_req_o`` bit is high. The picks are made from flops, and a pick whose
+entry is killed in the pick cycle is dropped, because the entry could be allocated again before
+the injection.
 
 Queues
 ------
@@ -75,8 +103,8 @@ it covers every byte, data not present         the load waits for the data and r
 it covers only some bytes                      the load waits until the store leaves the SQ
 store of the other hart                        never searched; the load sees it once written
 store address meets a younger executed load    the load is marked unless it took its data from
-of its hart on an overlapping byte             this store or a younger one; the store-set
-                                               predictor is trained
+of its hart on an overlapping byte             this store or a younger one still in the SQ;
+                                               the store-set predictor is trained
 line leaves the L1D (``lev_kind_i`` 0) or the  every executed uncommitted load of the line is
 other hart's store writes it (1)               marked, both harts for an eviction
 load served by a fill that is not installed    marked unless it is at its hart's ROB head
@@ -85,10 +113,17 @@ AMO of its hart
 =============================================  ================================================
 
 A load counts as executed from the end of its TG cycle until it is sent back for replay. A load that
-is in TG in the cycle of a line event is marked as well. A mark is reported on ``mem_cmp`` with
-``mem_cmp_replay_o`` high. Port h carries the oldest unreported mark of hart h and a mark goes ahead
-of every completion, so a mark never reaches jc_rob after the completion of an older load that could
-commit first. jc_dc must report line events no later than the cycle after the line changes.
+is in TG in the cycle of a line event is marked as well. A store address is checked against the
+executed loads one cycle after its TG, which is in time because a load beside it in TG replays, and
+the store completes no earlier than that check. A store that has left the SQ was committed, so it is
+older than any store whose address is still to come, and a load that took its data from it loses the
+exemption. A mark is reported on ``mem_cmp`` with ``mem_cmp_replay_o`` high once the load has its
+result. Port h carries the oldest unreported mark of hart h and a mark goes ahead of every
+completion, so a mark never reaches jc_rob after the completion of an older load that could commit
+first. A mark of a load that is still in the pipe, waiting to replay or owing its INV write stays
+unreported, because jc_rob counts a mark as a completion and could pseudo-retire the load and free
+its entry while the load is in flight. A load that replays before its mark is reported loses the
+mark. jc_dc must report line events no later than the cycle after the line changes.
 
 The store-set predictor has a 128-entry SSIT per hart indexed by PC bits 7:1 and a 32-entry LFST per
 hart holding the SQ entry of the last dispatched store of each set. A load that finds a set waits for
@@ -99,11 +134,14 @@ Head operations and drain
 -------------------------
 
 Committed stores drain oldest first per hart, one store a cycle into jc_dc, alternating between the
-harts. I/O stores go to the I/O write channel in the same per-hart order. ``drain_done_o`` of a hart is
-high while it holds no committed store and no I/O write waits for its response; FENCE, SFENCE.VMA,
-satp writes and FENCE.I use it.
+harts. I/O stores go to the I/O write channel in the same per-hart order. Each channel has an output
+register that holds a store and its payload until it is accepted, and a hart whose staged store is
+not accepted stages no other, so the two channels keep the hart's order. At most eight I/O writes
+of a hart wait for their responses. ``drain_done_o`` of a hart is high while it holds no committed
+store and no I/O write waits for its response. FENCE, SFENCE.VMA, satp writes and FENCE.I use it.
 
-One engine performs I/O loads, LR, SC and AMOs. It starts an operation at the hart's ROB head: an
+One engine performs I/O loads, LR, SC and AMOs. It starts an operation at the hart's ROB head, from
+flops, and does not start one whose entry is killed in that cycle: an
 atomic once the hart's stores have drained, an I/O load once the hart has no I/O store left and every
 I/O write has its response. It raises ``lsu_hold_req_o`` and sends the request only after
 ``hold_ack_i``, so interrupts are held before the request is accepted. SC and AMO send the locked
@@ -115,8 +153,10 @@ Runahead
 --------
 
 While ``ra_active_i`` of a hart is high its loads go to jc_dc with ``dc_tg_ra_o`` set, and loads that
-would wait on a store, hit INV bytes or fault complete INV. At ``ra_enter_i`` the hart's loads that
-wait on an MSHR complete INV; jc_dc must drop them from its MSHRs in the same cycle. LR, SC and AMOs
+would wait on a store, hit INV bytes or fault complete INV. So does a load whose youngest older
+overlapping store is an LR, SC or AMO, which writes nothing in runahead. At ``ra_enter_i`` the hart's loads that
+wait on an MSHR complete INV, and so does a load whose MISS result arrives in that cycle. jc_dc
+must drop them from its MSHRs in the same cycle. LR, SC and AMOs
 and I/O loads of the hart complete INV and never reach the locked path or the bus. A completion with
 INV is sent only after the INV register write.
 
@@ -186,7 +226,11 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - p4_valid_i, p4_hart_i, p4_rob_id_i
      - in
      - 1, 1, 7
-     - load issued on P4, in EX
+     - load issued on P4, in EX (jc_iq ``p4_*_o``)
+   * - p4_src_inv_i
+     - in
+     - 1
+     - its base register is INV: complete it INV without an access
    * - p4_br_mask_i, p4_lq_idx_i
      - in
      - 16, 5
@@ -198,7 +242,12 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - p5_valid_i, p5_kind_i
      - in
      - 1, 2
-     - P5 operation in EX: 0 load, 1 store address, 2 store data
+     - P5 operation in EX (jc_iq ``p5_*_o``): 0 load, 1 store or AMO address, 2 store or AMO
+       data
+   * - p5_src_inv_i
+     - in
+     - 1
+     - its source is INV: complete it INV without an access
    * - p5_hart_i, p5_rob_id_i, p5_br_mask_i
      - in
      - 1, 7, 16
@@ -214,15 +263,16 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - slot_req_o
      - out
      - 2
-     - no grant to the pipe this cycle, registered
-   * - ld_cancel_o, ld_cancel_why_o
+     - no grant to the pipe this cycle (jc_iq ``lsu_slot_req_i``), registered
+   * - ld_cancel_o
      - out
-     - 2, 2*3
-     - in RES (E+4): a load issued by jc_iq does not write now, and why
+     - 2
+     - in LW (E+3): the load of the pipe that jc_iq issued will not write in E+4 (jc_iq
+       ``ld_cancel_i``)
    * - wb_valid_o, wb_fp_o, wb_prd_o
      - out
      - 2, 2, 2*8
-     - register write ports of the pipes
+     - register write ports of the pipes (jc_iq ``ld4_wb_*``, ``ld5_wb_*``)
    * - wb_data_o, wb_inv_o
      - out
      - 2*64, 2
@@ -246,7 +296,8 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - dc_tg_valid_o .. dc_tg_ra_o
      - out
      - per pipe
-     - load request to jc_dc in TG (hart, ROB ID, mask, LQ entry, paddr, size, unsigned, runahead)
+     - load request to jc_dc in TG (hart, ROB ID, mask, LQ entry, paddr, size, unsigned,
+       runahead); jc_dc takes no ROB ID
    * - dc_da_fwd_mask_o, dc_da_fwd_data_o
      - out
      - 2*8, 2*64
@@ -255,10 +306,15 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - out
      - 2
      - the load must not use the cache in DA
+   * - dc_lw_ok_i
+     - in
+     - 2
+     - in LW: jc_dc will end the load HIT or INV unless LW finds a data error (jc_dc
+       ``ld_lw_ok_o``)
    * - dc_res_valid_i, dc_res_status_i
      - in
      - 2, 2*3
-     - jc_dc result the cycle after LW
+     - jc_dc result the cycle after LW (jc_dc ``ld_res_*``)
    * - dc_res_data_i
      - in
      - 2*64
@@ -278,11 +334,11 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - dr_valid_o, dr_ready_i, dr_hart_o
      - out/in
      - 1, 1, 1
-     - committed store to jc_dc's drain port
+     - committed store to jc_dc's drain port, from flops, held until ready
    * - dr_sq_idx_o, dr_paddr_o, dr_mask_o, dr_data_o
      - out
-     - 5, 40, 8, 64
-     - its entry, word address, bytes, data
+     - 5, 37, 8, 64
+     - its entry, word address (physical address bits 39:3), bytes, data
    * - dr_done_valid_i, dr_done_sq_idx_i
      - in
      - 1, 5
@@ -302,7 +358,7 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - io_wr_req_valid_o .. io_wr_req_strb_o
      - out
      - 1, 1, 40, 2, 64, 8
-     - I/O write, payload of jc_biu's dc_io_wr_req port
+     - I/O write, payload of jc_biu's dc_io_wr_req port, from flops, held until ready
    * - io_wr_req_ready_i
      - in
      - 1
@@ -318,7 +374,7 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - lk_req_hart_o, lk_req_kind_o, lk_req_paddr_o, lk_req_size_o
      - out
      - 1, 2, 40, 2
-     - hart, kind (0 LR, 1 SC, 2 AMO), address, size
+     - hart, kind (0 LR, 1 SC, 2 AMO), address, size; jc_dc takes no size
    * - lk_rsp_valid_i, lk_rsp_data_i
      - in
      - 1, 64
@@ -376,27 +432,45 @@ store address in TG and a load in EX           the load's page-offset match incl
 store data in EX and its address in TG         the data is aligned with that address
 commit and flush of a store                    the store stays, committed
 fill and runahead entry for one load           the load completes INV
-mark and replay outcome of one load            the mark is dropped unless already reported
+MISS result and runahead entry for one load    the load completes INV
+mark and replay outcome of one load            the mark is dropped (a mark is reported only
+                                               after the load's result)
 two marks of one hart                          the older is reported first
+replay pick, completion or head-engine start   the pick is dropped, the completion is not
+and a kill of its entry                        reported, the operation does not start
+register write of RES and a kill of the load   the write port stays claimed and writes nothing
+two committed stores of a hart, one I/O        the second is staged only after the first is
+                                               accepted
 =============================================  ================================================
 
 Verification
 ------------
 
-``make test-jc_lsu`` runs ``dv/units/jc_lsu/tb_jc_lsu.sv`` on Verilator and on the simulator with one
-and with two harts, seed 1, 4,000 cycles of traffic in two halves with a reset in mid-traffic and
-traffic from the first cycle after it. The testbench plays jc_ren, jc_iq (random issue timing, slot
-requests honoured), jc_mmu (identity translation by the base page, walks, faults, retries), jc_dc
-(hits, misses, replays, poison, fills with errors and not installed, drains, evictions, line events,
-the locked path with a reservation), jc_biu's I/O channels and jc_rob (in-order commit, traps,
-replays by flush, random flushes and branch kills, hold grants, pseudo-retirement). Its reference
-follows each hart in program order from memory, the hart's committed stores and, for words the
-other hart writes, the values the word held since the load read it. It checks every committed load
-value, every trap cause and tval, every drain and I/O write against the oldest committed store,
-every trace lookup, the locked writes against the AMO arithmetic of the ISA, SC results, I/O read
-ordering, cancels, use counts, that every mark has a cause, and that all entries are free after the
-traffic. ``dv/sva/jc_lsu_checker.sv`` is bound into the unit (offers, allocation, drain order,
-handshakes, the locked path and I/O reads only under a granted hold and never in runahead).
+``make test-jc_lsu`` runs ``dv/units/jc_lsu/tb_jc_lsu.sv`` on Verilator and on the simulator with
+one and with two harts, seed 1, 4,000 cycles of traffic in two halves with a reset in mid-traffic
+and traffic from the first cycle after it. The testbench was written by the unit's designer, so it
+is not an independent check of the unit. It plays jc_ren, jc_iq (random issue timing, slot requests
+honoured, INV sources in runahead), jc_mmu (identity translation by the base page, walks, faults,
+retries), jc_dc (hits, misses, replays, the early outcome in LW, data errors after it, poison, fills
+with errors and not installed, drains, evictions, line events, the locked path with a reservation of
+the whole address), jc_biu's I/O channels and jc_rob (in-order commit with one hart flush a cycle,
+traps, replays by flush, random flushes and branch kills, hold grants, pseudo-retirement). An LR is
+often followed by an SC to its address or to the next word, so SC succeeds and fails in every run.
+Its reference follows each hart in program order from memory, the hart's committed stores and, for
+words the other hart writes, the values the word held since the load read it. It checks every
+committed load value, every trap cause and tval, every drain and I/O write against the oldest
+committed store, every trace lookup, the locked writes against the AMO arithmetic of the ISA, SC
+results, I/O read ordering, that a load not cancelled in E+3 writes in E+4 and that no load is
+cancelled after jc_dc promised its outcome, use counts, that every mark has a cause, that every
+scenario occurred (SC success and failure among them) and that all entries are free after the
+traffic. A runahead load's value is checked against the memory view with the hart's older stores
+over it: a store whose address was known at the load's TG while it was in the SQ must be seen, any
+other may be missed, and memory may stand as it did at the load's read. ``dv/sva/jc_lsu_checker.sv``
+is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
+path and I/O reads only under a granted hold and never in runahead).
+
+``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 163 ps to spare by
+the layout estimate (NUM_HARTS=2). The unit has not been placed and routed.
 
 Known issues
 ------------
@@ -404,14 +478,16 @@ Known issues
 ================================================  ================================================
 issue                                             state
 ================================================  ================================================
-test-jc_lsu fails: after some thousand cycles     not yet analysed; the target is not in the test
-the testbench sees a load in TG with a ROB ID it  list until it passes
-does not hold, and one wrong load value follows
-a runahead load can return a value that neither   seen once in some runs; counted, not failed,
-memory nor an older store holds                   because runahead values never commit
+the unit test is written by the unit's designer   no second engineer has checked the unit
+a runahead load can return a value that neither   counted in the run summary, not failed, because
+memory nor an older store holds                   runahead values never commit; cause not found
 one engine serves I/O loads and atomics of both   atomics of one hart wait for those of the other
 harts
 a load replayed for a full MSHR file retries at   it can take P4 slots while the MSHRs stay full
 once
-synthesis timing of the unit not measured         the flow has not been run on the unit yet
+the runahead cache is 7,232 bits of flops, over   it has two read and four write ports, which no
+the 4,096-bit limit for flop arrays               SRAM macro of the PDK offers
+``dtlb_addr_o`` is computed from the issue        the unit constraints leave 1,320 ps for a path
+inputs in EX                                      from an input to an output; jc_mmu registers
+                                                  the address at once
 ================================================  ================================================

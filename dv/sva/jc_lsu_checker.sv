@@ -109,7 +109,8 @@ module jc_lsu_checker #(
       dr_sq_idx_o, sq_v, sq_sent, sq_old
   ));
   a_drain_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_valid_o && !dr_ready_i |=> dr_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_valid_o && !dr_ready_i |=> dr_valid_o && $stable(dr_sq_idx_o) && $stable(dr_hart_o));
   a_iow_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     io_wr_req_valid_o && !io_wr_req_ready_i |=> io_wr_req_valid_o);

@@ -31,6 +31,7 @@ module jc_lsu #(
     lq_used_o,
     sq_used_o,
     p4_valid_i,
+    p4_src_inv_i,
     p4_hart_i,
     p4_rob_id_i,
     p4_br_mask_i,
@@ -38,6 +39,7 @@ module jc_lsu #(
     p4_rs1_i,
     p4_imm_i,
     p5_valid_i,
+    p5_src_inv_i,
     p5_kind_i,
     p5_hart_i,
     p5_rob_id_i,
@@ -49,7 +51,6 @@ module jc_lsu #(
     p5_rs2_i,
     slot_req_o,
     ld_cancel_o,
-    ld_cancel_why_o,
     wb_valid_o,
     wb_fp_o,
     wb_prd_o,
@@ -83,6 +84,7 @@ module jc_lsu #(
     dc_da_fwd_mask_o,
     dc_da_fwd_data_o,
     dc_da_fwd_stall_o,
+    dc_lw_ok_i,
     dc_res_valid_i,
     dc_res_status_i,
     dc_res_data_i,
@@ -209,11 +211,12 @@ module jc_lsu #(
   output wire [LSU_OFFERS*LQ_IDX_W-1:0] lq_free_idx_o;
   output wire [LSU_OFFER_CNT_W-1:0] sq_free_cnt_o;
   output wire [LSU_OFFERS*SQ_IDX_W-1:0] sq_free_idx_o;
-  output reg [NH*USED_W-1:0] lq_used_o;
-  output reg [NH*USED_W-1:0] sq_used_o;
+  output wire [NH*USED_W-1:0] lq_used_o;
+  output wire [NH*USED_W-1:0] sq_used_o;
 
-  // Issue of P4 (loads) and P5 (loads, store addresses, store data) in EX
+  // Issue of P4 (loads) and P5 (loads, store addresses, store data) in EX, INV source flags
   input wire p4_valid_i;
+  input wire p4_src_inv_i;
   input wire [HART_W-1:0] p4_hart_i;
   input wire [ROB_ID_W-1:0] p4_rob_id_i;
   input wire [BR_MASK_W-1:0] p4_br_mask_i;
@@ -221,6 +224,7 @@ module jc_lsu #(
   input wire [XLEN-1:0] p4_rs1_i;
   input wire [DU_IMM_W-1:0] p4_imm_i;
   input wire p5_valid_i;
+  input wire p5_src_inv_i;
   input wire [LSU_KIND_W-1:0] p5_kind_i;
   input wire [HART_W-1:0] p5_hart_i;
   input wire [ROB_ID_W-1:0] p5_rob_id_i;
@@ -231,10 +235,9 @@ module jc_lsu #(
   input wire [DU_IMM_W-1:0] p5_imm_i;
   input wire [XLEN-1:0] p5_rs2_i;
 
-  // Issue slots taken for replays, load cancels and register writes
-  output reg [P-1:0] slot_req_o;
+  // Issue slots taken for replays, load cancels in LW and register writes
+  output wire [P-1:0] slot_req_o;
   output wire [P-1:0] ld_cancel_o;
-  output wire [P*RR_W-1:0] ld_cancel_why_o;
   output wire [P-1:0] wb_valid_o;
   output wire [P-1:0] wb_fp_o;
   output wire [P*PREG_W-1:0] wb_prd_o;
@@ -259,7 +262,7 @@ module jc_lsu #(
   input wire [ANS_W-1:0] dans_kind_i;
   input wire [CAUSE_W-1:0] dans_cause_i;
 
-  // Load pipes of jc_dc
+  // Load pipes of jc_dc: request in TG, forwarding in DA, early outcome in LW, result in RES
   output wire [P-1:0] dc_tg_valid_o;
   output wire [P*HART_W-1:0] dc_tg_hart_o;
   output wire [P*ROB_ID_W-1:0] dc_tg_rob_id_o;
@@ -272,6 +275,7 @@ module jc_lsu #(
   output wire [P*BYTES_W-1:0] dc_da_fwd_mask_o;
   output wire [P*XLEN-1:0] dc_da_fwd_data_o;
   output wire [P-1:0] dc_da_fwd_stall_o;
+  input wire [P-1:0] dc_lw_ok_i;
   input wire [P-1:0] dc_res_valid_i;
   input wire [P*DCS_W-1:0] dc_res_status_i;
   input wire [P*XLEN-1:0] dc_res_data_i;
@@ -296,7 +300,7 @@ module jc_lsu #(
   input wire dr_ready_i;
   output wire [HART_W-1:0] dr_hart_o;
   output wire [SQ_IDX_W-1:0] dr_sq_idx_o;
-  output wire [PADDR_W-1:0] dr_paddr_o;
+  output wire [GRAN_W-1:0] dr_paddr_o;
   output wire [BYTES_W-1:0] dr_mask_o;
   output wire [XLEN-1:0] dr_data_o;
   input wire dr_done_valid_i;
@@ -365,88 +369,87 @@ module jc_lsu #(
   input wire [NH-1:0] hold_ack_i;
   output wire [NH-1:0] drain_done_o;
 
-  // Per-hart inputs padded to the largest hart count, so that a hart selects in range
-  wire [MAX_HARTS*(1)-1:0] ra_active_i_all = {{(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, ra_active_i};
-
-  integer k;
-  integer e;
-  integer h;
-
   // ---------------------------------------------------------------- dispatch
-  wire [BR_MASK_W-1:0] brk_bit = {{(BR_MASK_W - 1) {1'b0}}, 1'b1} << brk_tag_i;
-  wire ds_flushed = flush_valid_i && (flush_hart_i == ds_hart_i);
-  wire ds_ra = ra_active_i_all[ds_hart_i];
-
-  reg [L-1:0] ds_live;
-  reg [L-1:0] lq_al;
-  reg [L-1:0] sq_al;
-  reg [L-1:0] ds_load;
-  reg [L-1:0] ds_store;
-  reg [L*ROB_ID_W-1:0] ds_rob;
-  reg [L*SIZE_W-1:0] ds_size;
-  reg [L-1:0] ds_uns;
-  reg [L-1:0] ds_box;
-  reg [L-1:0] ds_amo;
-  reg [L-1:0] ds_word;
-  reg [L*OP_W-1:0] ds_op;
-  reg [L*SK_W-1:0] ds_skind;
-  reg [L*SSIT_W-1:0] ds_ssidx;
-  reg [L*SQ_N-1:0] ds_osq;
-  reg [SQ_N-1:0] sq_prior;
-  reg [SQ_N-1:0] sq_alloc_vec;
-  reg [FU_W-1:0] fu;
-  reg [OP_W-1:0] op;
-  reg [DU_W-1:0] uop;
+  wire [L-1:0] lq_al;
+  wire [L-1:0] sq_al;
+  wire ds_ra;
+  wire [L-1:0] ds_amo;
+  wire [L*ROB_ID_W-1:0] ds_rob;
+  wire [L*SIZE_W-1:0] ds_size;
+  wire [L-1:0] ds_uns;
+  wire [L-1:0] ds_box;
+  wire [L-1:0] ds_rdfp;
+  wire [L-1:0] ds_word;
+  wire [L*OP_W-1:0] ds_op;
+  wire [L*SK_W-1:0] ds_skind;
+  wire [L*SSIT_W-1:0] ds_ssidx;
+  wire [L*SQ_N-1:0] ds_osq;
+  wire [SQ_N-1:0] sq_alloc_vec;
+  wire [LSU_OFFER_CNT_W-1:0] lq_take;
+  wire [LSU_OFFER_CNT_W-1:0] sq_take;
+  wire [L-1:0] d1_valid;
+  wire [L-1:0] d1_load;
+  wire [L-1:0] d1_store;
+  wire [HART_W-1:0] d1_hart;
+  wire [L*SSIT_W-1:0] d1_ssidx;
+  wire [L*LQ_IDX_W-1:0] d1_lq;
+  wire [L*SQ_IDX_W-1:0] d1_sq;
   wire [LQ_N-1:0] lq_v;
   wire [LQ_N*HART_W-1:0] lq_hart;
   wire [SQ_N-1:0] sq_v;
   wire [SQ_N*HART_W-1:0] sq_hart;
 
-  always @* begin
-    sq_prior = {SQ_N{1'b0}};
-    sq_alloc_vec = {SQ_N{1'b0}};
-    for (e = 0; e < SQ_N; e = e + 1) begin
-      sq_prior[e] = sq_v[e] && (sq_hart[e*HART_W+:HART_W] == ds_hart_i);
-    end
-    for (k = 0; k < L; k = k + 1) begin
-      uop = ds_uop_i[k*DU_W+:DU_W];
-      fu = uop[DU_FU_LSB+:DU_FU_W];
-      op = uop[DU_OP_LSB+:DU_OP_W];
-      ds_live[k] = ds_valid_i[k] && !ds_flushed &&
-          !(brk_valid_i && brk_mispredict_i && ((ds_mask_i[k*BR_MASK_W+:BR_MASK_W] & brk_bit) != 0));
-      lq_al[k] = ds_live[k] && ds_lq_i[k];
-      sq_al[k] = ds_live[k] && ds_sq_i[k];
-      ds_amo[k] = (fu == FU_AMO);
-      ds_load[k] = lq_al[k] && !ds_amo[k];
-      ds_store[k] = sq_al[k] && !ds_amo[k];
-      ds_rob[k*ROB_ID_W+:ROB_ID_W] = {ds_rob_row_i, k[ROB_SLOT_W-1:0]};
-      ds_word[k] = uop[DU_WORD_BIT];
-      ds_op[k*OP_W+:OP_W] = op;
-      ds_size[k*SIZE_W+:SIZE_W] = ds_amo[k] ? (uop[DU_WORD_BIT] ? MEM_SIZE_W : MEM_SIZE_D) : op[1:0];
-      ds_uns[k] = op[OP_MEM_UNSIGNED_BIT] || (uop[DU_RD_FP_BIT] && !ds_amo[k]);
-      ds_box[k] = uop[DU_RD_FP_BIT] && !ds_amo[k] && (op[1:0] == MEM_SIZE_W);
-      ds_skind[k*SK_W+:SK_W] = !ds_amo[k] ? SK_STORE :
-          ((op == OP_AMO_LR) ? SK_LR : ((op == OP_AMO_SC) ? SK_SC : SK_AMO));
-      ds_ssidx[k*SSIT_W+:SSIT_W] = uop[DU_PC_LSB+1+:SSIT_W];
-      ds_osq[k*SQ_N+:SQ_N] = sq_prior;
-      if (sq_al[k]) begin
-        sq_prior[ds_sq_idx_i[k*SQ_IDX_W+:SQ_IDX_W]] = 1'b1;
-        sq_alloc_vec[ds_sq_idx_i[k*SQ_IDX_W+:SQ_IDX_W]] = 1'b1;
-      end
-    end
-  end
-
-  // Offers: rename takes them as a prefix, one per lane that needs an entry
-  reg [LSU_OFFER_CNT_W-1:0] lq_take;
-  reg [LSU_OFFER_CNT_W-1:0] sq_take;
-  always @* begin
-    lq_take = {LSU_OFFER_CNT_W{1'b0}};
-    sq_take = {LSU_OFFER_CNT_W{1'b0}};
-    for (k = 0; k < L; k = k + 1) begin
-      lq_take = lq_take + {{(LSU_OFFER_CNT_W - 1) {1'b0}}, lq_al[k]};
-      sq_take = sq_take + {{(LSU_OFFER_CNT_W - 1) {1'b0}}, sq_al[k]};
-    end
-  end
+  jc_lsu_disp #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_disp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .brk_valid_i     (brk_valid_i),
+      .brk_mispredict_i(brk_mispredict_i),
+      .brk_tag_i       (brk_tag_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_hart_i    (flush_hart_i),
+      .ra_active_i     (ra_active_i),
+      .ds_valid_i      (ds_valid_i),
+      .ds_hart_i       (ds_hart_i),
+      .ds_rob_row_i    (ds_rob_row_i),
+      .ds_uop_i        (ds_uop_i),
+      .ds_mask_i       (ds_mask_i),
+      .ds_lq_i         (ds_lq_i),
+      .ds_lq_idx_i     (ds_lq_idx_i),
+      .ds_sq_i         (ds_sq_i),
+      .ds_sq_idx_i     (ds_sq_idx_i),
+      .lq_v_i          (lq_v),
+      .lq_hart_i       (lq_hart),
+      .sq_v_i          (sq_v),
+      .sq_hart_i       (sq_hart),
+      .lq_al_o         (lq_al),
+      .sq_al_o         (sq_al),
+      .ds_ra_o         (ds_ra),
+      .ds_amo_o        (ds_amo),
+      .ds_rob_o        (ds_rob),
+      .ds_size_o       (ds_size),
+      .ds_uns_o        (ds_uns),
+      .ds_box_o        (ds_box),
+      .ds_rdfp_o       (ds_rdfp),
+      .ds_word_o       (ds_word),
+      .ds_op_o         (ds_op),
+      .ds_skind_o      (ds_skind),
+      .ds_ssidx_o      (ds_ssidx),
+      .ds_osq_o        (ds_osq),
+      .sq_alloc_o      (sq_alloc_vec),
+      .lq_take_o       (lq_take),
+      .sq_take_o       (sq_take),
+      .lq_used_o       (lq_used_o),
+      .sq_used_o       (sq_used_o),
+      .d1_valid_o      (d1_valid),
+      .d1_load_o       (d1_load),
+      .d1_store_o      (d1_store),
+      .d1_hart_o       (d1_hart),
+      .d1_ssidx_o      (d1_ssidx),
+      .d1_lq_o         (d1_lq),
+      .d1_sq_o         (d1_sq)
+  );
 
   jc_lsu_offer #(
       .N    (LQ_N),
@@ -472,76 +475,7 @@ module jc_lsu #(
       .idx_o (sq_free_idx_o)
   );
 
-  // Entries held per hart, counting this cycle's allocations
-  reg [NH*USED_W-1:0] lq_cnt;
-  reg [NH*USED_W-1:0] sq_cnt;
-  always @* begin
-    lq_cnt = {NH * USED_W{1'b0}};
-    sq_cnt = {NH * USED_W{1'b0}};
-    for (h = 0; h < NH; h = h + 1) begin
-      for (e = 0; e < LQ_N; e = e + 1) begin
-        if (lq_v[e] && (lq_hart[e*HART_W+:HART_W] == h[HART_W-1:0])) begin
-          lq_cnt[h*USED_W+:USED_W] = lq_cnt[h*USED_W+:USED_W] + 1'b1;
-        end
-      end
-      for (e = 0; e < SQ_N; e = e + 1) begin
-        if (sq_v[e] && (sq_hart[e*HART_W+:HART_W] == h[HART_W-1:0])) begin
-          sq_cnt[h*USED_W+:USED_W] = sq_cnt[h*USED_W+:USED_W] + 1'b1;
-        end
-      end
-      if (ds_hart_i == h[HART_W-1:0]) begin
-        lq_cnt[h*USED_W+:USED_W] = lq_cnt[h*USED_W+:USED_W] +
-            {{(USED_W - LSU_OFFER_CNT_W) {1'b0}}, lq_take};
-        sq_cnt[h*USED_W+:USED_W] = sq_cnt[h*USED_W+:USED_W] +
-            {{(USED_W - LSU_OFFER_CNT_W) {1'b0}}, sq_take};
-      end
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lq_used_o <= {NH * USED_W{1'b0}};
-      sq_used_o <= {NH * USED_W{1'b0}};
-    end else begin
-      lq_used_o <= lq_cnt;
-      sq_used_o <= sq_cnt;
-    end
-  end
-
-  // Store-set lookup one cycle after dispatch
-  reg [L-1:0] d1_valid_q;
-  reg [L-1:0] d1_load_q;
-  reg [L-1:0] d1_store_q;
-  reg [HART_W-1:0] d1_hart_q;
-  reg [L*SSIT_W-1:0] d1_ssidx_q;
-  reg [L*LQ_IDX_W-1:0] d1_lq_q;
-  reg [L*SQ_IDX_W-1:0] d1_sq_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d1_valid_q <= {L{1'b0}};
-    end else begin
-      d1_valid_q <= (ds_load | ds_store) & {L{!ds_ra}};
-    end
-  end
-
-  always @(posedge clk_i) begin
-    d1_load_q <= ds_load;
-    d1_store_q <= ds_store;
-    d1_hart_q <= ds_hart_i;
-    d1_ssidx_q <= ds_ssidx;
-    d1_lq_q <= ds_lq_idx_i;
-    d1_sq_q <= ds_sq_idx_i;
-  end
-
-  wire [L-1:0] ssd_valid;
-  wire [L*LQ_IDX_W-1:0] ssd_lq;
-  wire [L*SQ_IDX_W-1:0] ssd_sq;
-  wire tr_valid;
-  wire [SSIT_W-1:0] tr_load;
-  wire [SQ_N*SSIT_W-1:0] sq_ssidx;
-
-  // Pipe outputs used across the unit
+  // ---------------------------------------------------------------- pipe results used across the unit
   wire [P-1:0] tgw_valid;
   wire [P*LQ_IDX_W-1:0] tgw_idx;
   wire [P*TO_W-1:0] tgw_out;
@@ -565,12 +499,14 @@ module jc_lsu #(
   wire [P*BYTES_W-1:0] staw_bm;
   wire [P-1:0] staw_io;
   wire [P-1:0] stdw_valid;
+  wire [P-1:0] stdw_inv;
   wire [P*SQ_IDX_W-1:0] stdw_idx;
   wire [P*XLEN-1:0] stdw_data;
   wire [P-1:0] stdw_aligned;
   wire [P-1:0] resw_valid;
   wire [P*LQ_IDX_W-1:0] resw_idx;
   wire [P*RO_W-1:0] resw_out;
+  wire [P-1:0] pw_claim;
   wire [P-1:0] pw_valid;
   wire [P*PREG_W-1:0] pw_prd;
   wire [P-1:0] pw_fp;
@@ -581,7 +517,8 @@ module jc_lsu #(
   wire p0_store_unused = ^{staw_valid[0], staw_idx[0+:SQ_IDX_W], staw_out[0+:TO_W],
                            staw_cause[0+:CAUSE_W], staw_twait[0], staw_hart[0+:HART_W],
                            staw_va[0+:XLEN], staw_pa[0+:GRAN_W], staw_bm[0+:BYTES_W], staw_io[0],
-                           stdw_valid[0], stdw_idx[0+:SQ_IDX_W], stdw_data[0+:XLEN], stdw_aligned[0]};
+                           stdw_valid[0], stdw_inv[0], stdw_idx[0+:SQ_IDX_W], stdw_data[0+:XLEN],
+                           stdw_aligned[0]};
 
   // Store address of pipe 1 in TG
   wire sta_any = staw_valid[1];
@@ -590,7 +527,6 @@ module jc_lsu #(
   wire [SQ_IDX_W-1:0] sta_idx = staw_idx[SQ_IDX_W+:SQ_IDX_W];
   wire [GRAN_W-1:0] sta_pa = staw_pa[GRAN_W+:GRAN_W];
   wire [BYTES_W-1:0] sta_bm = staw_bm[BYTES_W+:BYTES_W];
-
 
   // ---------------------------------------------------------------- queues
   wire [LQ_N*ROB_ID_W-1:0] lq_rob;
@@ -618,6 +554,9 @@ module jc_lsu #(
   wire [LQ_N-1:0] lq_io_cand;
   wire [NH-1:0] mk_valid;
   wire [NH*LQ_IDX_W-1:0] mk_idx;
+  wire tr_valid;
+  wire [SSIT_W-1:0] tr_load;
+  wire [SQ_IDX_W-1:0] tr_sq;
   wire [SQ_N*ROB_ID_W-1:0] sq_rob;
   wire [SQ_N*BR_MASK_W-1:0] sq_mask;
   wire [SQ_N*SK_W-1:0] sq_kind;
@@ -625,6 +564,7 @@ module jc_lsu #(
   wire [SQ_N-1:0] sq_word;
   wire [SQ_N*SIZE_W-1:0] sq_size;
   wire [SQ_N*LQ_IDX_W-1:0] sq_lqi;
+  wire [SQ_N*SSIT_W-1:0] sq_ssidx;
   wire [SQ_N-1:0] sq_av;
   wire [SQ_N-1:0] sq_dv;
   wire [SQ_N*GRAN_W-1:0] sq_pa;
@@ -638,6 +578,7 @@ module jc_lsu #(
   wire [SQ_N-1:0] sq_cexc;
   wire [SQ_N*CAUSE_W-1:0] sq_ccause;
   wire [SQ_N-1:0] sq_cinv;
+  wire [SQ_N-1:0] sq_kill;
   wire [SQ_N-1:0] sq_rp_cand;
   wire [SQ_N-1:0] sq_at_cand;
   wire [NH*SQ_N-1:0] dr_cand;
@@ -645,54 +586,19 @@ module jc_lsu #(
   wire [NH-1:0] io_out;
 
   // Picks and clears
-  reg [LQ_N-1:0] lq_rp_take;
-  reg [SQ_N-1:0] sq_rp_take;
+  wire [LQ_N-1:0] lq_rp_take;
+  wire [SQ_N-1:0] sq_rp_take;
   wire [LQ_N-1:0] lq_cmp_clr;
   wire [SQ_N-1:0] sq_cmp_clr;
   wire [LQ_N-1:0] mk_clr;
   wire [LQ_N-1:0] wp_clr;
-  reg [LQ_N-1:0] lq_cm_free;
-  reg [SQ_N-1:0] sq_cm_commit;
-  reg [SQ_N-1:0] sq_cm_free;
+  wire [LQ_N-1:0] lq_cm_free;
+  wire [SQ_N-1:0] sq_cm_commit;
+  wire [SQ_N-1:0] sq_cm_free;
+  wire [SQ_N-1:0] dr_stage;
   wire [SQ_N-1:0] dr_sent;
   wire [SQ_N-1:0] dr_free;
-  wire fl_take;
-
-  // Reads by a store index see 32 entries; the eight past the SQ read as zero
-  wire [32*(1)-1:0] sq_v_pad = {{(8 * (1)) {1'b0}}, sq_v};
-  wire [32*(1)-1:0] sq_av_pad = {{(8 * (1)) {1'b0}}, sq_av};
-  wire [32*(1)-1:0] sq_dv_pad = {{(8 * (1)) {1'b0}}, sq_dv};
-  wire [32*(1)-1:0] sq_atom_pad = {{(8 * (1)) {1'b0}}, sq_atom};
-  wire [32*(1)-1:0] sq_io_pad = {{(8 * (1)) {1'b0}}, sq_io};
-  wire [32*(GRAN_W)-1:0] sq_pa_pad = {{(8 * (GRAN_W)) {1'b0}}, sq_pa};
-  wire [32*(BYTES_W)-1:0] sq_bm_pad = {{(8 * (BYTES_W)) {1'b0}}, sq_bm};
-  wire [32*(XLEN)-1:0] sq_data_pad = {{(8 * (XLEN)) {1'b0}}, sq_data};
-  wire [32*(HART_W)-1:0] sq_hart_pad = {{(8 * (HART_W)) {1'b0}}, sq_hart};
-  wire [32*(ROB_ID_W)-1:0] sq_rob_pad = {{(8 * (ROB_ID_W)) {1'b0}}, sq_rob};
-  wire [32*(BR_MASK_W)-1:0] sq_mask_pad = {{(8 * (BR_MASK_W)) {1'b0}}, sq_mask};
-  wire [32*(XLEN)-1:0] sq_va_pad = {{(8 * (XLEN)) {1'b0}}, sq_va};
-  wire [32*(SSIT_W)-1:0] sq_ssidx_pad = {{(8 * (SSIT_W)) {1'b0}}, sq_ssidx};
-
-  jc_lsu_ssp #(
-      .NUM_HARTS(NUM_HARTS)
-  ) u_ssp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ds_valid_i (d1_valid_q),
-      .ds_load_i  (d1_load_q),
-      .ds_store_i (d1_store_q),
-      .ds_hart_i  (d1_hart_q),
-      .ds_ssidx_i (d1_ssidx_q),
-      .ds_lq_i    (d1_lq_q),
-      .ds_sq_i    (d1_sq_q),
-      .tr_valid_i (tr_valid),
-      .tr_hart_i  (sta_hart),
-      .tr_load_i  (tr_load),
-      .tr_store_i (sq_ssidx_pad[sta_idx*SSIT_W+:SSIT_W]),
-      .ssd_valid_o(ssd_valid),
-      .ssd_lq_o   (ssd_lq),
-      .ssd_sq_o   (ssd_sq)
-  );
+  wire fl_take = fl_valid_i && fl_ready_o;
 
   // Head engine results
   wire hd_lq_done;
@@ -703,6 +609,35 @@ module jc_lsu #(
   wire [CAUSE_W-1:0] hd_cause;
   wire [XLEN-1:0] hd_data;
   wire hd_scok;
+
+  wire [L-1:0] ssd_valid;
+  wire [L*LQ_IDX_W-1:0] ssd_lq;
+  wire [L*SQ_IDX_W-1:0] ssd_sq;
+
+  // Train the store-set predictor with the store of the checked store address
+  wire [32*(HART_W)-1:0] sq_hart_pad = {{(8 * (HART_W)) {1'b0}}, sq_hart};
+  wire [32*(SSIT_W)-1:0] sq_ssidx_pad = {{(8 * (SSIT_W)) {1'b0}}, sq_ssidx};
+
+  jc_lsu_ssp #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_ssp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ds_valid_i (d1_valid),
+      .ds_load_i  (d1_load),
+      .ds_store_i (d1_store),
+      .ds_hart_i  (d1_hart),
+      .ds_ssidx_i (d1_ssidx),
+      .ds_lq_i    (d1_lq),
+      .ds_sq_i    (d1_sq),
+      .tr_valid_i (tr_valid),
+      .tr_hart_i  (sq_hart_pad[tr_sq*HART_W+:HART_W]),
+      .tr_load_i  (tr_load),
+      .tr_store_i (sq_ssidx_pad[tr_sq*SSIT_W+:SSIT_W]),
+      .ssd_valid_o(ssd_valid),
+      .ssd_lq_o   (ssd_lq),
+      .ssd_sq_o   (ssd_sq)
+  );
 
   jc_lsu_lq #(
       .NUM_HARTS(NUM_HARTS)
@@ -725,7 +660,7 @@ module jc_lsu #(
       .al_mask_i       (ds_mask_i),
       .al_prd_i        (ds_pdst_i),
       .al_we_i         (ds_pdst_we_i),
-      .al_rdfp_i       (rdfp_of_lanes(ds_uop_i)),
+      .al_rdfp_i       (ds_rdfp),
       .al_size_i       (ds_size),
       .al_uns_i        (ds_uns),
       .al_box_i        (ds_box),
@@ -756,7 +691,7 @@ module jc_lsu #(
       .sta_sq_i        (sta_idx),
       .sta_pa_i        (sta_pa),
       .sta_bm_i        (sta_bm),
-      .sta_young_i     (sq_younger_than(sq_old, sta_idx)),
+      .sq_old_i        (sq_old),
       .lev_valid_i     (lev_valid_i),
       .lev_kind_i      (lev_kind_i),
       .lev_hart_i      (lev_hart_i),
@@ -812,33 +747,9 @@ module jc_lsu #(
       .mk_valid_o      (mk_valid),
       .mk_idx_o        (mk_idx),
       .tr_valid_o      (tr_valid),
-      .tr_ssidx_o      (tr_load)
+      .tr_ssidx_o      (tr_load),
+      .tr_sq_o         (tr_sq)
   );
-
-  // FP destination of each lane
-  function [L-1:0] rdfp_of_lanes;
-    input [L*DU_W-1:0] uops;
-    integer n;
-    begin
-      for (n = 0; n < L; n = n + 1) begin
-        rdfp_of_lanes[n] = uops[n*DU_W+DU_RD_FP_BIT];
-      end
-    end
-  endfunction
-
-  // Stores younger than store s: column s of the age matrix
-  function [SQ_N-1:0] sq_younger_than;
-    input [SQ_N*SQ_N-1:0] old;
-    input [SQ_IDX_W-1:0] s;
-    integer n;
-    reg [31:0] row;
-    begin
-      for (n = 0; n < SQ_N; n = n + 1) begin
-        row = {8'd0, old[n*SQ_N+:SQ_N]};
-        sq_younger_than[n] = row[s];
-      end
-    end
-  endfunction
 
   jc_lsu_sq #(
       .NUM_HARTS(NUM_HARTS)
@@ -874,6 +785,7 @@ module jc_lsu #(
       .sta_bm_i        (sta_bm),
       .sta_io_i        (staw_io[1]),
       .std_valid_i     (stdw_valid[1]),
+      .std_inv_i       (stdw_inv[1]),
       .std_idx_i       (stdw_idx[SQ_IDX_W+:SQ_IDX_W]),
       .std_data_i      (stdw_data[XLEN+:XLEN]),
       .std_aligned_i   (stdw_aligned[1]),
@@ -892,6 +804,7 @@ module jc_lsu #(
       .cmp_clr_i       (sq_cmp_clr),
       .cm_commit_i     (sq_cm_commit),
       .cm_free_i       (sq_cm_free),
+      .dr_stage_i      (dr_stage),
       .dr_sent_i       (dr_sent),
       .dr_free_i       (dr_free),
       .io_out_i        (io_out),
@@ -928,122 +841,55 @@ module jc_lsu #(
       .at_cand_o       (sq_at_cand),
       .dr_cand_o       (dr_cand),
       .io_free_o       (io_free),
-      .drain_done_o    (drain_done_o)
+      .drain_done_o    (drain_done_o),
+      .kill_o          (sq_kill)
   );
 
   // ---------------------------------------------------------------- replays
-  // A replay picked in cycle c asks jc_iq in c+1 to leave the pipe's EX free in c+3
-  reg [P-1:0] s1_v_q;
-  reg [P-1:0] s1_sta_q;
-  reg [P*LQ_IDX_W-1:0] s1_lq_q;
-  reg [SQ_IDX_W-1:0] s1_sq_q;
-  reg [P-1:0] s2_v_q;
-  reg [P-1:0] s2_sta_q;
-  reg [P*LQ_IDX_W-1:0] s2_lq_q;
-  reg [SQ_IDX_W-1:0] s2_sq_q;
-  reg [P-1:0] s3_v_q;
-  reg [P-1:0] s3_sta_q;
-  reg [P*LQ_IDX_W-1:0] s3_lq_q;
-  reg [SQ_IDX_W-1:0] s3_sq_q;
+  // An entry leaves by a kill or by commit; a pick made in that cycle is dropped
+  wire [LQ_N-1:0] lq_gone = lq_kill | lq_cm_free;
+  wire [SQ_N-1:0] sq_gone = sq_kill | sq_cm_free;
 
-  reg a_found;
-  reg b_found;
-  reg s_found;
-  reg [LQ_IDX_W-1:0] a_idx;
-  reg [LQ_IDX_W-1:0] b_idx;
-  reg [SQ_IDX_W-1:0] s_idx;
-  always @* begin
-    a_found = 1'b0;
-    a_idx   = {LQ_IDX_W{1'b0}};
-    for (e = 0; e < LQ_N; e = e + 1) begin
-      if (lq_rp_cand[e] && !a_found) begin
-        a_found = 1'b1;
-        a_idx   = e[LQ_IDX_W-1:0];
-      end
-    end
-    b_found = 1'b0;
-    b_idx   = {LQ_IDX_W{1'b0}};
-    for (e = LQ_N - 1; e >= 0; e = e - 1) begin
-      if (lq_rp_cand[e] && !b_found && (e[LQ_IDX_W-1:0] != a_idx)) begin
-        b_found = 1'b1;
-        b_idx   = e[LQ_IDX_W-1:0];
-      end
-    end
-    s_found = 1'b0;
-    s_idx   = {SQ_IDX_W{1'b0}};
-    for (e = 0; e < SQ_N; e = e + 1) begin
-      if (sq_rp_cand[e] && !s_found) begin
-        s_found = 1'b1;
-        s_idx   = e[SQ_IDX_W-1:0];
-      end
-    end
-    lq_rp_take = {LQ_N{1'b0}};
-    sq_rp_take = {SQ_N{1'b0}};
-    if (a_found) begin
-      lq_rp_take[a_idx] = 1'b1;
-    end
-    if (s_found) begin
-      sq_rp_take[s_idx] = 1'b1;
-    end else if (b_found) begin
-      lq_rp_take[b_idx] = 1'b1;
-    end
-  end
+  wire [P-1:0] in_valid;
+  wire [P*LSU_KIND_W-1:0] in_kind;
+  wire [P*HART_W-1:0] in_hart;
+  wire [P*ROB_ID_W-1:0] in_rob;
+  wire [P*BR_MASK_W-1:0] in_mask;
+  wire [P*XLEN-1:0] in_va;
+  wire [P*LQ_IDX_W-1:0] in_lq;
+  wire [SQ_IDX_W-1:0] in_sq;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_v_q <= {P{1'b0}};
-      s2_v_q <= {P{1'b0}};
-      s3_v_q <= {P{1'b0}};
-      slot_req_o <= {P{1'b0}};
-    end else begin
-      s1_v_q <= {s_found || b_found, a_found};
-      s2_v_q <= s1_v_q;
-      s3_v_q <= s2_v_q;
-      slot_req_o <= {s_found || b_found, a_found};
-    end
-  end
-
-  always @(posedge clk_i) begin
-    s1_sta_q <= {s_found, 1'b0};
-    s1_lq_q  <= {b_idx, a_idx};
-    s1_sq_q  <= s_idx;
-    s2_sta_q <= s1_sta_q;
-    s2_lq_q  <= s1_lq_q;
-    s2_sq_q  <= s1_sq_q;
-    s3_sta_q <= s2_sta_q;
-    s3_lq_q  <= s2_lq_q;
-    s3_sq_q  <= s2_sq_q;
-  end
-
-  // Injected operation of each pipe in EX, if its entry is still there
-  reg [P-1:0] in_valid;
-  reg [P*LSU_KIND_W-1:0] in_kind;
-  reg [P*HART_W-1:0] in_hart;
-  reg [P*ROB_ID_W-1:0] in_rob;
-  reg [P*BR_MASK_W-1:0] in_mask;
-  reg [P*XLEN-1:0] in_va;
-  reg [LQ_IDX_W-1:0] il;
-  integer p;
-  always @* begin
-    for (p = 0; p < P; p = p + 1) begin
-      il = s3_lq_q[p*LQ_IDX_W+:LQ_IDX_W];
-      if (s3_sta_q[p]) begin
-        in_valid[p] = s3_v_q[p] && sq_v_pad[s3_sq_q];
-        in_kind[p*LSU_KIND_W+:LSU_KIND_W] = LK_STA;
-        in_hart[p*HART_W+:HART_W] = sq_hart_pad[s3_sq_q*HART_W+:HART_W];
-        in_rob[p*ROB_ID_W+:ROB_ID_W] = sq_rob_pad[s3_sq_q*ROB_ID_W+:ROB_ID_W];
-        in_mask[p*BR_MASK_W+:BR_MASK_W] = sq_mask_pad[s3_sq_q*BR_MASK_W+:BR_MASK_W];
-        in_va[p*XLEN+:XLEN] = sq_va_pad[s3_sq_q*XLEN+:XLEN];
-      end else begin
-        in_valid[p] = s3_v_q[p] && lq_v[il];
-        in_kind[p*LSU_KIND_W+:LSU_KIND_W] = LK_LOAD;
-        in_hart[p*HART_W+:HART_W] = lq_hart[il*HART_W+:HART_W];
-        in_rob[p*ROB_ID_W+:ROB_ID_W] = lq_rob[il*ROB_ID_W+:ROB_ID_W];
-        in_mask[p*BR_MASK_W+:BR_MASK_W] = lq_mask[il*BR_MASK_W+:BR_MASK_W];
-        in_va[p*XLEN+:XLEN] = lq_va[il*XLEN+:XLEN];
-      end
-    end
-  end
+  jc_lsu_rpl #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_rpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lq_rp_cand_i(lq_rp_cand),
+      .sq_rp_cand_i(sq_rp_cand),
+      .lq_kill_i   (lq_gone),
+      .sq_kill_i   (sq_gone),
+      .lq_v_i      (lq_v),
+      .lq_hart_i   (lq_hart),
+      .lq_rob_i    (lq_rob),
+      .lq_mask_i   (lq_mask),
+      .lq_va_i     (lq_va),
+      .sq_v_i      (sq_v),
+      .sq_hart_i   (sq_hart),
+      .sq_rob_i    (sq_rob),
+      .sq_mask_i   (sq_mask),
+      .sq_va_i     (sq_va),
+      .lq_rp_take_o(lq_rp_take),
+      .sq_rp_take_o(sq_rp_take),
+      .slot_req_o  (slot_req_o),
+      .in_valid_o  (in_valid),
+      .in_kind_o   (in_kind),
+      .in_hart_o   (in_hart),
+      .in_rob_o    (in_rob),
+      .in_mask_o   (in_mask),
+      .in_va_o     (in_va),
+      .in_lq_o     (in_lq),
+      .in_sq_o     (in_sq)
+  );
 
   // ---------------------------------------------------------------- pipes
   wire [P*RAC_IDX_W-1:0] rac_idx;
@@ -1054,6 +900,7 @@ module jc_lsu #(
   wire [P*RAC_TAG_W-1:0] rac_tag;
 
   wire [P-1:0] is_valid = {p5_valid_i, p4_valid_i};
+  wire [P-1:0] is_inv = {p5_src_inv_i, p4_src_inv_i};
   wire [P*LSU_KIND_W-1:0] is_kind = {p5_kind_i, LK_LOAD};
   wire [P*HART_W-1:0] is_hart = {p5_hart_i, p4_hart_i};
   wire [P*ROB_ID_W-1:0] is_rob = {p5_rob_id_i, p4_rob_id_i};
@@ -1080,6 +927,7 @@ module jc_lsu #(
           .flush_hart_i     (flush_hart_i),
           .ra_active_i      (ra_active_i),
           .is_valid_i       (is_valid[g]),
+          .is_inv_i         (is_inv[g]),
           .is_kind_i        (is_kind[g*LSU_KIND_W+:LSU_KIND_W]),
           .is_hart_i        (is_hart[g*HART_W+:HART_W]),
           .is_rob_i         (is_rob[g*ROB_ID_W+:ROB_ID_W]),
@@ -1091,8 +939,8 @@ module jc_lsu #(
           .is_rs2_i         (is_rs2[g*XLEN+:XLEN]),
           .in_valid_i       (in_valid[g]),
           .in_kind_i        (in_kind[g*LSU_KIND_W+:LSU_KIND_W]),
-          .in_lq_i          (s3_lq_q[g*LQ_IDX_W+:LQ_IDX_W]),
-          .in_sq_i          (s3_sq_q),
+          .in_lq_i          (in_lq[g*LQ_IDX_W+:LQ_IDX_W]),
+          .in_sq_i          (in_sq),
           .in_hart_i        (in_hart[g*HART_W+:HART_W]),
           .in_rob_i         (in_rob[g*ROB_ID_W+:ROB_ID_W]),
           .in_mask_i        (in_mask[g*BR_MASK_W+:BR_MASK_W]),
@@ -1156,6 +1004,7 @@ module jc_lsu #(
           .dc_da_fwd_mask_o (dc_da_fwd_mask_o[g*BYTES_W+:BYTES_W]),
           .dc_da_fwd_data_o (dc_da_fwd_data_o[g*XLEN+:XLEN]),
           .dc_da_fwd_stall_o(dc_da_fwd_stall_o[g]),
+          .dc_lw_ok_i       (dc_lw_ok_i[g]),
           .dc_res_valid_i   (dc_res_valid_i[g]),
           .dc_res_status_i  (dc_res_status_i[g*DCS_W+:DCS_W]),
           .dc_res_data_i    (dc_res_data_i[g*XLEN+:XLEN]),
@@ -1182,82 +1031,62 @@ module jc_lsu #(
           .staw_bm_o        (staw_bm[g*BYTES_W+:BYTES_W]),
           .staw_io_o        (staw_io[g]),
           .stdw_valid_o     (stdw_valid[g]),
+          .stdw_inv_o       (stdw_inv[g]),
           .stdw_idx_o       (stdw_idx[g*SQ_IDX_W+:SQ_IDX_W]),
           .stdw_data_o      (stdw_data[g*XLEN+:XLEN]),
           .stdw_aligned_o   (stdw_aligned[g]),
           .resw_valid_o     (resw_valid[g]),
           .resw_idx_o       (resw_idx[g*LQ_IDX_W+:LQ_IDX_W]),
           .resw_out_o       (resw_out[g*RO_W+:RO_W]),
+          .wb_claim_o       (pw_claim[g]),
           .wb_valid_o       (pw_valid[g]),
           .wb_prd_o         (pw_prd[g*PREG_W+:PREG_W]),
           .wb_fp_o          (pw_fp[g]),
           .wb_data_o        (pw_data[g*XLEN+:XLEN]),
           .wb_inv_o         (pw_inv[g]),
-          .cancel_o         (ld_cancel_o[g]),
-          .cancel_why_o     (ld_cancel_why_o[g*RR_W+:RR_W])
+          .cancel_o         (ld_cancel_o[g])
       );
     end
   endgenerate
 
-  // ---------------------------------------------------------------- commit
-  // Loads leave at commit; stores are marked committed, atomics and pseudo-retired stores leave
-  reg [CW-1:0] rw_valid;
-  reg [CW*HART_W-1:0] rw_hart;
-  reg [CW*GRAN_W-1:0] rw_pa;
-  reg [CW*BYTES_W-1:0] rw_bm;
-  reg [CW-1:0] rw_inv;
-  reg [CW*XLEN-1:0] rw_data;
-  reg [SQ_IDX_W-1:0] ci;
-  integer w;
-  always @* begin
-    lq_cm_free   = {LQ_N{1'b0}};
-    sq_cm_commit = {SQ_N{1'b0}};
-    sq_cm_free   = {SQ_N{1'b0}};
-    for (w = 0; w < CW; w = w + 1) begin
-      ci = cm_sq_idx_i[w*SQ_IDX_W+:SQ_IDX_W];
-      rw_valid[w] = cm_valid_i[w] && cm_sq_i[w] && cm_ra_i[w] && sq_v_pad[ci] && sq_av_pad[ci] &&
-          !sq_atom_pad[ci] && !sq_io_pad[ci];
-      rw_hart[w*HART_W+:HART_W] = cm_hart_i[w*HART_W+:HART_W];
-      rw_pa[w*GRAN_W+:GRAN_W] = sq_pa_pad[ci*GRAN_W+:GRAN_W];
-      rw_bm[w*BYTES_W+:BYTES_W] = sq_bm_pad[ci*BYTES_W+:BYTES_W];
-      rw_inv[w] = !sq_dv_pad[ci];
-      rw_data[w*XLEN+:XLEN] = sq_data_pad[ci*XLEN+:XLEN];
-      if (cm_valid_i[w] && cm_lq_i[w]) begin
-        lq_cm_free[cm_lq_idx_i[w*LQ_IDX_W+:LQ_IDX_W]] = 1'b1;
-      end
-      if (cm_valid_i[w] && cm_sq_i[w]) begin
-        if (cm_ra_i[w] || sq_atom_pad[ci]) begin
-          sq_cm_free[ci] = 1'b1;
-        end else begin
-          sq_cm_commit[ci] = 1'b1;
-        end
-      end
-    end
-  end
+  // ---------------------------------------------------------------- commit and runahead cache
+  wire [CW-1:0] rw_valid;
+  wire [CW*HART_W-1:0] rw_hart;
+  wire [CW*GRAN_W-1:0] rw_pa;
+  wire [CW*BYTES_W-1:0] rw_bm;
+  wire [CW-1:0] rw_inv;
+  wire [CW*XLEN-1:0] rw_data;
 
-  // Pseudo-retired stores reach the runahead cache one cycle later
-  reg [CW-1:0] rw_valid_q;
-  reg [CW*HART_W-1:0] rw_hart_q;
-  reg [CW*GRAN_W-1:0] rw_pa_q;
-  reg [CW*BYTES_W-1:0] rw_bm_q;
-  reg [CW-1:0] rw_inv_q;
-  reg [CW*XLEN-1:0] rw_data_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rw_valid_q <= {CW{1'b0}};
-    end else begin
-      rw_valid_q <= rw_valid;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    rw_hart_q <= rw_hart;
-    rw_pa_q   <= rw_pa;
-    rw_bm_q   <= rw_bm;
-    rw_inv_q  <= rw_inv;
-    rw_data_q <= rw_data;
-  end
+  jc_lsu_cm #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_cm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cm_valid_i (cm_valid_i),
+      .cm_hart_i  (cm_hart_i),
+      .cm_ra_i    (cm_ra_i),
+      .cm_lq_i    (cm_lq_i),
+      .cm_lq_idx_i(cm_lq_idx_i),
+      .cm_sq_i    (cm_sq_i),
+      .cm_sq_idx_i(cm_sq_idx_i),
+      .sq_v_i     (sq_v),
+      .sq_av_i    (sq_av),
+      .sq_dv_i    (sq_dv),
+      .sq_atom_i  (sq_atom),
+      .sq_io_i    (sq_io),
+      .sq_pa_i    (sq_pa),
+      .sq_bm_i    (sq_bm),
+      .sq_data_i  (sq_data),
+      .lq_free_o  (lq_cm_free),
+      .sq_commit_o(sq_cm_commit),
+      .sq_free_o  (sq_cm_free),
+      .rw_valid_o (rw_valid),
+      .rw_hart_o  (rw_hart),
+      .rw_pa_o    (rw_pa),
+      .rw_bm_o    (rw_bm),
+      .rw_inv_o   (rw_inv),
+      .rw_data_o  (rw_data)
+  );
 
   jc_lsu_rac #(
       .NUM_HARTS(NUM_HARTS)
@@ -1270,17 +1099,18 @@ module jc_lsu #(
       .rd_binv_o (rac_binv),
       .rd_data_o (rac_data),
       .rd_tag_o  (rac_tag),
-      .wr_valid_i(rw_valid_q),
-      .wr_hart_i (rw_hart_q),
-      .wr_pa_i   (rw_pa_q),
-      .wr_bm_i   (rw_bm_q),
-      .wr_inv_i  (rw_inv_q),
-      .wr_data_i (rw_data_q),
+      .wr_valid_i(rw_valid),
+      .wr_hart_i (rw_hart),
+      .wr_pa_i   (rw_pa),
+      .wr_bm_i   (rw_bm),
+      .wr_inv_i  (rw_inv),
+      .wr_data_i (rw_data),
       .clear_i   (ra_exit_i)
   );
 
   // ---------------------------------------------------------------- head, drain, completion
   wire hq_valid;
+  wire hq_kill;
   wire [PREG_W-1:0] hq_prd;
   wire hq_fp;
   wire [XLEN-1:0] hq_data;
@@ -1298,6 +1128,8 @@ module jc_lsu #(
       .flush_hart_i     (flush_hart_i),
       .io_cand_i        (lq_io_cand),
       .at_cand_i        (sq_at_cand),
+      .lq_kill_i        (lq_gone),
+      .sq_kill_i        (sq_gone),
       .io_free_i        (io_free),
       .io_out_i         (io_out),
       .drain_done_i     (drain_done_o),
@@ -1347,6 +1179,7 @@ module jc_lsu #(
       .lk_wr_data_o     (lk_wr_data_o),
       .lk_wr_mask_o     (lk_wr_mask_o),
       .wbq_valid_o      (hq_valid),
+      .wbq_kill_o       (hq_kill),
       .wbq_prd_o        (hq_prd),
       .wbq_fp_o         (hq_fp),
       .wbq_data_o       (hq_data),
@@ -1391,10 +1224,20 @@ module jc_lsu #(
       .io_wr_req_strb_o (io_wr_req_strb_o),
       .io_wr_rsp_valid_i(io_wr_rsp_valid_i),
       .io_wr_rsp_hart_i (io_wr_rsp_hart_i),
+      .dr_stage_o       (dr_stage),
       .dr_sent_o        (dr_sent),
       .dr_free_o        (dr_free),
       .io_out_o         (io_out)
   );
+
+  // Register write of a pipe only for a load with a destination
+  reg [P-1:0] pw_we;
+  integer n;
+  always @* begin
+    for (n = 0; n < P; n = n + 1) begin
+      pw_we[n] = lq_we[resw_idx[n*LQ_IDX_W+:LQ_IDX_W]];
+    end
+  end
 
   jc_lsu_out #(
       .NUM_HARTS(NUM_HARTS)
@@ -1418,6 +1261,7 @@ module jc_lsu #(
       .lq_box_i        (lq_box),
       .lq_st_i         (lq_st),
       .sq_v_i          (sq_v),
+      .sq_kill_i       (sq_kill),
       .sq_hart_i       (sq_hart),
       .sq_rob_i        (sq_rob),
       .sq_cpend_i      (sq_cpend),
@@ -1427,12 +1271,14 @@ module jc_lsu #(
       .sq_va_i         (sq_va),
       .mk_valid_i      (mk_valid),
       .mk_idx_i        (mk_idx),
-      .pw_valid_i      (pw_valid & pw_we(resw_idx, lq_we)),
+      .pw_claim_i      (pw_claim),
+      .pw_valid_i      (pw_valid & pw_we),
       .pw_prd_i        (pw_prd),
       .pw_fp_i         (pw_fp),
       .pw_data_i       (pw_data),
       .pw_inv_i        (pw_inv),
       .hq_valid_i      (hq_valid),
+      .hq_kill_i       (hq_kill),
       .hq_prd_i        (hq_prd),
       .hq_fp_i         (hq_fp),
       .hq_data_i       (hq_data),
@@ -1461,19 +1307,5 @@ module jc_lsu #(
       .wb_data_o       (wb_data_o),
       .wb_inv_o        (wb_inv_o)
   );
-
-  assign fl_take = fl_valid_i && fl_ready_o;
-
-  // Register write of a pipe only for a load with a destination
-  function [P-1:0] pw_we;
-    input [P*LQ_IDX_W-1:0] idx;
-    input [LQ_N-1:0] we;
-    integer n;
-    begin
-      for (n = 0; n < P; n = n + 1) begin
-        pw_we[n] = we[idx[n*LQ_IDX_W+:LQ_IDX_W]];
-      end
-    end
-  endfunction
 
 endmodule

@@ -40,17 +40,6 @@ localparam [WK_W-1:0] WK_ADDR = 3'd3;
 localparam [WK_W-1:0] WK_TLB = 3'd4;
 localparam [WK_W-1:0] WK_BAR = 3'd5;
 
-// Replay reasons reported with a cancel
-localparam RR_W = 3;
-localparam [RR_W-1:0] RR_NONE = 3'd0;
-localparam [RR_W-1:0] RR_STORE = 3'd1;
-localparam [RR_W-1:0] RR_SSET = 3'd2;
-localparam [RR_W-1:0] RR_TLB = 3'd3;
-localparam [RR_W-1:0] RR_PAGE = 3'd4;
-localparam [RR_W-1:0] RR_ORDER = 3'd5;
-localparam [RR_W-1:0] RR_CACHE = 3'd6;
-localparam [RR_W-1:0] RR_LATE = 3'd7;
-
 // Outcome of the TG stage of a load
 localparam TO_W = 3;
 localparam [TO_W-1:0] TO_CACHE = 3'd0;
@@ -66,6 +55,7 @@ localparam [RO_W-1:0] RO_MISS = 3'd1;
 localparam [RO_W-1:0] RO_RPL = 3'd2;
 localparam [RO_W-1:0] RO_INV = 3'd3;
 localparam [RO_W-1:0] RO_POISON = 3'd4;
+localparam [RO_W-1:0] RO_LATE = 3'd5;
 
 // jc_dc load status and replay reasons as jc_dc drives them
 localparam DCS_W = 3;

@@ -30,6 +30,7 @@ module jc_lsu_drain #(
     io_wr_req_strb_o,
     io_wr_rsp_valid_i,
     io_wr_rsp_hart_i,
+    dr_stage_o,
     dr_sent_o,
     dr_free_o,
     io_out_o
@@ -61,7 +62,7 @@ module jc_lsu_drain #(
   input wire dr_ready_i;
   output wire [HART_W-1:0] dr_hart_o;
   output wire [SQ_IDX_W-1:0] dr_sq_idx_o;
-  output wire [PADDR_W-1:0] dr_paddr_o;
+  output wire [GRAN_W-1:0] dr_paddr_o;
   output wire [BYTES_W-1:0] dr_mask_o;
   output wire [XLEN-1:0] dr_data_o;
   input wire dr_done_valid_i;
@@ -78,7 +79,8 @@ module jc_lsu_drain #(
   input wire io_wr_rsp_valid_i;
   input wire [HART_W-1:0] io_wr_rsp_hart_i;
 
-  // SQ updates and I/O writes in flight per hart
+  // Staged stores, SQ updates and I/O writes in flight per hart
+  output reg [N-1:0] dr_stage_o;
   output reg [N-1:0] dr_sent_o;
   output reg [N-1:0] dr_free_o;
   output wire [NH-1:0] io_out_o;
@@ -93,24 +95,56 @@ module jc_lsu_drain #(
   reg prio_q;
   reg [NH*IOC_W-1:0] ioc_q;
 
-  // Candidate of each hart for each channel
+  // Output stages of the two channels, held until accepted
+  reg dq_v_q;
+  reg [HART_W-1:0] dq_hart_q;
+  reg [SQ_IDX_W-1:0] dq_idx_q;
+  reg [GRAN_W-1:0] dq_pa_q;
+  reg [BYTES_W-1:0] dq_bm_q;
+  reg [XLEN-1:0] dq_data_q;
+  reg iq_v_q;
+  reg [HART_W-1:0] iq_hart_q;
+  reg [SQ_IDX_W-1:0] iq_idx_q;
+  reg [PADDR_W-1:0] iq_addr_q;
+  reg [SIZE_W-1:0] iq_size_q;
+  reg [BYTES_W-1:0] iq_bm_q;
+  reg [XLEN-1:0] iq_data_q;
+
+  wire d_go = dq_v_q && dr_ready_i;
+  wire i_go = iq_v_q && io_wr_req_ready_i;
+  wire d_free = !dq_v_q || dr_ready_i;
+  wire i_free = !iq_v_q || io_wr_req_ready_i;
+
+  // Index of a one-hot candidate vector
+  function [SQ_IDX_W-1:0] index_of;
+    input [N-1:0] v;
+    integer b;
+    begin
+      index_of = {SQ_IDX_W{1'b0}};
+      for (b = 0; b < N; b = b + 1) begin
+        if (v[b]) begin
+          index_of = index_of | b[SQ_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Candidate of each hart; a hart whose staged store stays staged waits, to keep its order
   reg [NH-1:0] c_found;
   reg [NH-1:0] c_io;
   reg [NH*SQ_IDX_W-1:0] c_idx;
+  reg [NH-1:0] busy;
+  reg [NH-1:0] io_room;
   integer h;
-  integer e;
   always @* begin
-    c_found = {NH{1'b0}};
-    c_io = {NH{1'b0}};
-    c_idx = {NH * SQ_IDX_W{1'b0}};
     for (h = 0; h < NH; h = h + 1) begin
-      for (e = 0; e < N; e = e + 1) begin
-        if (dr_cand_i[h*N+e]) begin
-          c_found[h] = 1'b1;
-          c_io[h] = sq_io_i[e];
-          c_idx[h*SQ_IDX_W+:SQ_IDX_W] = e[SQ_IDX_W-1:0];
-        end
-      end
+      c_found[h] = (dr_cand_i[h*N+:N] != {N{1'b0}});
+      c_io[h] = ((dr_cand_i[h*N+:N] & sq_io_i) != {N{1'b0}});
+      c_idx[h*SQ_IDX_W+:SQ_IDX_W] = index_of(dr_cand_i[h*N+:N]);
+      busy[h] = (dq_v_q && !dr_ready_i && (dq_hart_q == h[HART_W-1:0])) ||
+          (iq_v_q && !io_wr_req_ready_i && (iq_hart_q == h[HART_W-1:0]));
+      io_room[h] = ({1'b0, ioc_q[h*IOC_W+:IOC_W]} +
+                    ((iq_v_q && (iq_hart_q == h[HART_W-1:0])) ? 5'd1 : 5'd0)) < 5'd8;
     end
   end
 
@@ -127,12 +161,12 @@ module jc_lsu_drain #(
     i_hart  = {HART_W{1'b0}};
     for (pass = 0; pass < 2; pass = pass + 1) begin
       for (h = 0; h < NH; h = h + 1) begin
-        if (((h[0] == prio_q) == (pass == 0)) && c_found[h]) begin
-          if (!c_io[h] && !d_found) begin
+        if (((h[0] == prio_q) == (pass == 0)) && c_found[h] && !busy[h]) begin
+          if (!c_io[h] && !d_found && d_free) begin
             d_found = 1'b1;
             d_hart  = h[HART_W-1:0];
           end
-          if (c_io[h] && !i_found && (ioc_q[h*IOC_W+:IOC_W] != 4'd8)) begin
+          if (c_io[h] && !i_found && i_free && io_room[h]) begin
             i_found = 1'b1;
             i_hart  = h[HART_W-1:0];
           end
@@ -145,32 +179,69 @@ module jc_lsu_drain #(
   wire [SQ_IDX_W-1:0] d_idx = c_idx_all[d_hart*SQ_IDX_W+:SQ_IDX_W];
   wire [SQ_IDX_W-1:0] i_idx = c_idx_all[i_hart*SQ_IDX_W+:SQ_IDX_W];
 
-  assign dr_valid_o = d_found;
-  assign dr_hart_o = d_hart;
-  assign dr_sq_idx_o = d_idx;
-  assign dr_paddr_o = {sq_pa_i_pad[d_idx*GRAN_W+:GRAN_W], 3'b000};
-  assign dr_mask_o = sq_bm_i_pad[d_idx*BYTES_W+:BYTES_W];
-  assign dr_data_o = sq_data_i_pad[d_idx*XLEN+:XLEN];
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dq_v_q <= 1'b0;
+      iq_v_q <= 1'b0;
+    end else begin
+      if (d_free) begin
+        dq_v_q <= d_found;
+      end
+      if (i_free) begin
+        iq_v_q <= i_found;
+      end
+    end
+  end
 
-  assign io_wr_req_valid_o = i_found;
-  assign io_wr_req_hart_o = i_hart;
-  assign io_wr_req_addr_o = {sq_pa_i_pad[i_idx*GRAN_W+:GRAN_W], sq_va_i_pad[i_idx*XLEN+:3]};
-  assign io_wr_req_size_o = sq_size_i_pad[i_idx*SIZE_W+:SIZE_W];
-  assign io_wr_req_data_o = sq_data_i_pad[i_idx*XLEN+:XLEN];
-  assign io_wr_req_strb_o = sq_bm_i_pad[i_idx*BYTES_W+:BYTES_W];
+  always @(posedge clk_i) begin
+    if (d_free && d_found) begin
+      dq_hart_q <= d_hart;
+      dq_idx_q  <= d_idx;
+      dq_pa_q   <= sq_pa_i_pad[d_idx*GRAN_W+:GRAN_W];
+      dq_bm_q   <= sq_bm_i_pad[d_idx*BYTES_W+:BYTES_W];
+      dq_data_q <= sq_data_i_pad[d_idx*XLEN+:XLEN];
+    end
+    if (i_free && i_found) begin
+      iq_hart_q <= i_hart;
+      iq_idx_q  <= i_idx;
+      iq_addr_q <= {sq_pa_i_pad[i_idx*GRAN_W+:GRAN_W], sq_va_i_pad[i_idx*XLEN+:3]};
+      iq_size_q <= sq_size_i_pad[i_idx*SIZE_W+:SIZE_W];
+      iq_bm_q   <= sq_bm_i_pad[i_idx*BYTES_W+:BYTES_W];
+      iq_data_q <= sq_data_i_pad[i_idx*XLEN+:XLEN];
+    end
+  end
 
-  wire d_go = d_found && dr_ready_i;
-  wire i_go = i_found && io_wr_req_ready_i;
+  assign dr_valid_o = dq_v_q;
+  assign dr_hart_o = dq_hart_q;
+  assign dr_sq_idx_o = dq_idx_q;
+  assign dr_paddr_o = dq_pa_q;
+  assign dr_mask_o = dq_bm_q;
+  assign dr_data_o = dq_data_q;
 
+  assign io_wr_req_valid_o = iq_v_q;
+  assign io_wr_req_hart_o = iq_hart_q;
+  assign io_wr_req_addr_o = iq_addr_q;
+  assign io_wr_req_size_o = iq_size_q;
+  assign io_wr_req_data_o = iq_data_q;
+  assign io_wr_req_strb_o = iq_bm_q;
+
+  // Staged entries leave the candidate search; handed-over ones are sent
   always @* begin
+    dr_stage_o = {N{1'b0}};
     dr_sent_o = {N{1'b0}};
     dr_free_o = {N{1'b0}};
+    if (dq_v_q) begin
+      dr_stage_o[dq_idx_q] = 1'b1;
+    end
+    if (iq_v_q) begin
+      dr_stage_o[iq_idx_q] = 1'b1;
+    end
     if (d_go) begin
-      dr_sent_o[d_idx] = 1'b1;
+      dr_sent_o[dq_idx_q] = 1'b1;
     end
     if (i_go) begin
-      dr_sent_o[i_idx] = 1'b1;
-      dr_free_o[i_idx] = 1'b1;
+      dr_sent_o[iq_idx_q] = 1'b1;
+      dr_free_o[iq_idx_q] = 1'b1;
     end
     if (dr_done_valid_i) begin
       dr_free_o[dr_done_sq_idx_i] = 1'b1;
@@ -183,7 +254,7 @@ module jc_lsu_drain #(
   always @* begin
     ioc_nx = ioc_q;
     for (ch = 0; ch < NH; ch = ch + 1) begin
-      if (i_go && (i_hart == ch[HART_W-1:0])) begin
+      if (i_go && (iq_hart_q == ch[HART_W-1:0])) begin
         ioc_nx[ch*IOC_W+:IOC_W] = ioc_nx[ch*IOC_W+:IOC_W] + 1'b1;
       end
       if (io_wr_rsp_valid_i && (io_wr_rsp_hart_i == ch[HART_W-1:0])) begin

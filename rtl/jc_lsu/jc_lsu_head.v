@@ -12,6 +12,8 @@ module jc_lsu_head #(
     flush_hart_i,
     io_cand_i,
     at_cand_i,
+    lq_kill_i,
+    sq_kill_i,
     io_free_i,
     io_out_i,
     drain_done_i,
@@ -61,6 +63,7 @@ module jc_lsu_head #(
     lk_wr_data_o,
     lk_wr_mask_o,
     wbq_valid_o,
+    wbq_kill_o,
     wbq_prd_o,
     wbq_fp_o,
     wbq_data_o,
@@ -95,6 +98,8 @@ module jc_lsu_head #(
   // Candidates at the ROB heads and the conditions of each hart
   input wire [LQ_N-1:0] io_cand_i;
   input wire [SQ_N-1:0] at_cand_i;
+  input wire [LQ_N-1:0] lq_kill_i;
+  input wire [SQ_N-1:0] sq_kill_i;
   input wire [NH-1:0] io_free_i;
   input wire [NH-1:0] io_out_i;
   input wire [NH-1:0] drain_done_i;
@@ -154,6 +159,7 @@ module jc_lsu_head #(
 
   // Register write request
   output wire wbq_valid_o;
+  output wire wbq_kill_o;
   output wire [PREG_W-1:0] wbq_prd_o;
   output wire wbq_fp_o;
   output wire [XLEN-1:0] wbq_data_o;
@@ -269,20 +275,27 @@ module jc_lsu_head #(
     end
   end
 
+  // Start from flops only; an entry that leaves in the start cycle is not started
   wire start = (st_q == HE_IDLE) && (at_found || io_found);
   wire start_io = !at_found;
+  wire [31:0] sq_kill_pad = {8'd0, sq_kill_i};
+  wire start_dead = start_io ? lq_kill_i[io_idx] : sq_kill_pad[at_idx];
   wire [LQ_IDX_W-1:0] at_lq = sq_lqi_i_pad[at_idx*LQ_IDX_W+:LQ_IDX_W];
   wire [LQ_IDX_W-1:0] st_lq = start_io ? io_idx : at_lq;
   wire [SK_W-1:0] at_kind = sq_kind_i_pad[at_idx*SK_W+:SK_W];
 
+  // Atomic operand taken from its lanes; atomics are naturally aligned, at offset 0 or 4
+  wire [XLEN-1:0] at_data = sq_data_i_pad[at_idx*XLEN+:XLEN];
+  wire at_upper = sq_va_i_pad[at_idx*XLEN+2];
+  wire [XLEN-1:0] at_opnd = at_upper ? {32'd0, at_data[63:32]} : at_data;
+
   // AMO arithmetic on the word or doubleword at the address
   wire [5:0] sh = {paddr_q[2:0], 3'b000};
-  wire [XLEN-1:0] old_sh = lk_rsp_data_i >> sh;
-  wire [XLEN-1:0] op_sh = opnd_q >> sh;
+  wire [XLEN-1:0] old_sh = paddr_q[2] ? {32'd0, lk_rsp_data_i[63:32]} : lk_rsp_data_i;
   wire [XLEN-1:0] old_v = word_q ? {{32{old_sh[31]}}, old_sh[31:0]} : old_sh;
-  wire [XLEN-1:0] op_v = word_q ? {{32{op_sh[31]}}, op_sh[31:0]} : op_sh;
+  wire [XLEN-1:0] op_v = word_q ? {{32{opnd_q[31]}}, opnd_q[31:0]} : opnd_q;
   wire [XLEN-1:0] old_u = word_q ? {32'd0, old_sh[31:0]} : old_sh;
-  wire [XLEN-1:0] op_u = word_q ? {32'd0, op_sh[31:0]} : op_sh;
+  wire [XLEN-1:0] op_u = word_q ? {32'd0, opnd_q[31:0]} : opnd_q;
   wire lt_s = $signed(old_v) < $signed(op_v);
   wire lt_u = old_u < op_u;
   reg [XLEN-1:0] amo_v;
@@ -299,7 +312,16 @@ module jc_lsu_head #(
       default: amo_v = op_v;
     endcase
   end
-  wire [XLEN-1:0] amo_word = (word_q ? {32'd0, amo_v[31:0]} : amo_v) << sh;
+  reg [XLEN-1:0] amo_word;
+  always @* begin
+    if (!word_q) begin
+      amo_word = amo_v;
+    end else if (paddr_q[2]) begin
+      amo_word = {amo_v[31:0], 32'd0};
+    end else begin
+      amo_word = {32'd0, amo_v[31:0]};
+    end
+  end
 
   // I/O load value
   wire [XLEN-1:0] io_sh = io_rd_rsp_data_i >> sh;
@@ -334,7 +356,7 @@ module jc_lsu_head #(
       case (st_q)
         HE_IDLE: begin
           dead_q <= 1'b0;
-          if (start) begin
+          if (start && !start_dead) begin
             st_q   <= HE_HOLD;
             hold_q <= 1'b1;
           end
@@ -396,7 +418,7 @@ module jc_lsu_head #(
       word_q <= sq_word_i_pad[at_idx];
       aop_q <= sq_aop_i_pad[at_idx*OP_W+:OP_W];
       bm_q <= sq_bm_i_pad[at_idx*BYTES_W+:BYTES_W];
-      opnd_q <= sq_data_i_pad[at_idx*XLEN+:XLEN];
+      opnd_q <= at_opnd;
       prd_q <= lq_prd_i[st_lq*PREG_W+:PREG_W];
       fp_q <= lq_rdfp_i[st_lq];
       we_q <= lq_we_i[st_lq];
@@ -405,7 +427,7 @@ module jc_lsu_head #(
     end
     if (rsp) begin
       scok_q  <= !io_q && (kind_q == LKK_SC) && sc_ok;
-      store_q <= opnd_q;
+      store_q <= amo_word;
       wmask_q <= {BYTES_W{1'b0}};
       if (io_q) begin
         exc_q   <= io_rd_rsp_err_i;
@@ -422,7 +444,6 @@ module jc_lsu_head #(
           end
           LKK_AMO: begin
             res_q   <= old_v;
-            store_q <= amo_word;
             wmask_q <= (!lk_fail && !dead_q && !killed) ? bm_q : {BYTES_W{1'b0}};
           end
           default: res_q <= old_v;
@@ -456,8 +477,10 @@ module jc_lsu_head #(
   assign lk_wr_mask_o = (killed || dead_q) ? {BYTES_W{1'b0}} : wmask_q;
 
   // Result: a register write if the operation has one, and its completion
+  // Claim the write port from flops; a kill of this cycle only drops the write
   wire in_result = (st_q == HE_RESULT) && !killed && !dead_q;
-  assign wbq_valid_o = in_result && we_q && !exc_q;
+  assign wbq_valid_o = (st_q == HE_RESULT) && !dead_q && we_q && !exc_q;
+  assign wbq_kill_o = killed;
   assign wbq_prd_o = prd_q;
   assign wbq_fp_o = fp_q;
   assign wbq_data_o = res_q;

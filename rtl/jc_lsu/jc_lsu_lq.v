@@ -52,7 +52,7 @@ module jc_lsu_lq #(
     sta_sq_i,
     sta_pa_i,
     sta_bm_i,
-    sta_young_i,
+    sq_old_i,
     lev_valid_i,
     lev_kind_i,
     lev_hart_i,
@@ -108,7 +108,8 @@ module jc_lsu_lq #(
     mk_valid_o,
     mk_idx_o,
     tr_valid_o,
-    tr_ssidx_o
+    tr_ssidx_o,
+    tr_sq_o
 );
 
   `include "jc_params.vh"
@@ -185,7 +186,7 @@ module jc_lsu_lq #(
   input wire [SQ_IDX_W-1:0] sta_sq_i;
   input wire [GRAN_W-1:0] sta_pa_i;
   input wire [BYTES_W-1:0] sta_bm_i;
-  input wire [SQ_N-1:0] sta_young_i;
+  input wire [SQ_N*SQ_N-1:0] sq_old_i;
 
   // Lines that leave the L1D or take the other hart's store
   input wire [LEV_N-1:0] lev_valid_i;
@@ -250,32 +251,24 @@ module jc_lsu_lq #(
   output wire [N-1:0] cinv_o;
   output wire [N-1:0] mark_o;
   output wire [N-1:0] wpend_o;
-  output reg [N-1:0] rp_cand_o;
-  output reg [N-1:0] io_cand_o;
+  output wire [N-1:0] rp_cand_o;
+  output wire [N-1:0] io_cand_o;
 
   // Oldest marked load of each hart not yet reported
-  output reg [NH-1:0] mk_valid_o;
-  output reg [NH*W-1:0] mk_idx_o;
+  output wire [NH-1:0] mk_valid_o;
+  output wire [NH*W-1:0] mk_idx_o;
 
   // Store-set training by a store address
-  output reg tr_valid_o;
-  output reg [SSIT_W-1:0] tr_ssidx_o;
+  output wire tr_valid_o;
+  output wire [SSIT_W-1:0] tr_ssidx_o;
+  output wire [SQ_IDX_W-1:0] tr_sq_o;
 
   // Per-hart inputs padded to the largest hart count, so that a hart selects in range
-  wire [MAX_HARTS*(1)-1:0] head_valid_i_all = {
-    {(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, head_valid_i
-  };
-  wire [MAX_HARTS*(ROB_ID_W)-1:0] head_id_i_all = {
-    {(MAX_HARTS - NUM_HARTS) * (ROB_ID_W) {1'b0}}, head_id_i
-  };
   wire [MAX_HARTS*(1)-1:0] ra_active_i_all = {{(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, ra_active_i};
   wire [MAX_HARTS*(1)-1:0] ra_enter_i_all = {{(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, ra_enter_i};
 
   // Reads by a store index see 32 entries; the eight past the SQ read as zero
-  wire [32*(1)-1:0] sq_v_i_pad = {{(8 * (1)) {1'b0}}, sq_v_i};
-  wire [32*(1)-1:0] sq_av_i_pad = {{(8 * (1)) {1'b0}}, sq_av_i};
-  wire [32*(1)-1:0] sq_dv_i_pad = {{(8 * (1)) {1'b0}}, sq_dv_i};
-  wire [32*(1)-1:0] sta_young_i_pad = {{(8 * (1)) {1'b0}}, sta_young_i};
+  wire [31:0] sq_v_pad = {8'd0, sq_v_i};
 
   // Control state
   reg [N-1:0] lq_v_q;
@@ -356,144 +349,94 @@ module jc_lsu_lq #(
       .older_o(lq_old)
   );
 
-  // Kill of each entry, and the mask after this cycle's resolution
+  // Events of each entry
   wire [BR_MASK_W-1:0] brk_bit = {{(BR_MASK_W - 1) {1'b0}}, 1'b1} << brk_tag_i;
-  reg [N-1:0] kill;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      kill[e] = (brk_valid_i && brk_mispredict_i && ((lq_mask_q[e*BR_MASK_W+:BR_MASK_W] & brk_bit) != 0)) ||
-          (flush_valid_i && (flush_hart_i == lq_hart_q[e*HART_W+:HART_W]));
-    end
-  end
+  wire [N-1:0] kill;
+  wire [N-1:0] at_head;
+  wire [N-1:0] ord_hit;
+  wire [N-1:0] dans_hit;
 
-  // Entry at its hart's ROB head
-  reg [N-1:0] at_head;
-  reg [HART_W-1:0] hh;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      hh = lq_hart_q[e*HART_W+:HART_W];
-      at_head[e] = head_valid_i_all[hh] && (head_id_i_all[hh*ROB_ID_W+:ROB_ID_W] == lq_rob_q[e*ROB_ID_W+:ROB_ID_W]);
-    end
-  end
+  jc_lsu_lq_ev #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_ev (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .brk_valid_i     (brk_valid_i),
+      .brk_mispredict_i(brk_mispredict_i),
+      .brk_tag_i       (brk_tag_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_hart_i    (flush_hart_i),
+      .ra_active_i     (ra_active_i),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .sta_valid_i     (sta_valid_i),
+      .sta_sq_i        (sta_sq_i),
+      .sta_pa_i        (sta_pa_i),
+      .sta_bm_i        (sta_bm_i),
+      .sq_old_i        (sq_old_i),
+      .lev_valid_i     (lev_valid_i),
+      .lev_kind_i      (lev_kind_i),
+      .lev_hart_i      (lev_hart_i),
+      .lev_line_i      (lev_line_i),
+      .dans_valid_i    (dans_valid_i),
+      .dans_hart_i     (dans_hart_i),
+      .dans_rob_i      (dans_rob_i),
+      .sq_v_i          (sq_v_i),
+      .sq_av_i         (sq_av_i),
+      .sq_dv_i         (sq_dv_i),
+      .sq_atom_i       (sq_atom_i),
+      .lq_v_i          (lq_v_q),
+      .lq_hart_i       (lq_hart_q),
+      .lq_rob_i        (lq_rob_q),
+      .lq_st_i         (lq_st_q),
+      .lq_exe_i        (lq_exe_q),
+      .lq_twait_i      (lq_twait_q),
+      .lq_mark_i       (lq_mark_q),
+      .lq_msent_i      (lq_msent_q),
+      .lq_wpend_i      (lq_wpend_q),
+      .lq_mask_i       (lq_mask_q),
+      .lq_ra_i         (lq_ra_q),
+      .lq_amo_i        (lq_amo_q),
+      .lq_pa_i         (lq_pa_q),
+      .lq_bm_i         (lq_bm_q),
+      .lq_fwd_i        (lq_fwd_q),
+      .lq_fsq_i        (lq_fsq_q),
+      .lq_osq_i        (lq_osq_q),
+      .lq_wk_i         (lq_wk_q),
+      .lq_widx_i       (lq_widx_q),
+      .lq_ssidx_i      (lq_ssidx_q),
+      .lq_old_i        (lq_old),
+      .kill_o          (kill),
+      .at_head_o       (at_head),
+      .ord_hit_o       (ord_hit),
+      .tr_valid_o      (tr_valid_o),
+      .tr_ssidx_o      (tr_ssidx_o),
+      .tr_sq_o         (tr_sq_o),
+      .dans_hit_o      (dans_hit),
+      .rp_cand_o       (rp_cand_o),
+      .io_cand_o       (io_cand_o),
+      .mk_valid_o      (mk_valid_o),
+      .mk_idx_o        (mk_idx_o)
+  );
 
-  // Rule 2: a store address meets younger executed loads that did not take its data
-  reg [N-1:0] sta_hit;
-  reg [SQ_IDX_W-1:0] fsq;
-  reg [31:0] srow;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      fsq = lq_fsq_q[e*SQ_IDX_W+:SQ_IDX_W];
-      srow = {8'd0, lq_osq_q[e*SQ_N+:SQ_N]};
-      sta_hit[e] = sta_valid_i && lq_v_q[e] && !lq_ra_q[e] && lq_exe_q[e] &&
-          srow[sta_sq_i] && (lq_pa_q[e*GRAN_W+:GRAN_W] == sta_pa_i) &&
-          ((lq_bm_q[e*BYTES_W+:BYTES_W] & sta_bm_i) != {BYTES_W{1'b0}}) &&
-          !(lq_fwd_q[e] && ((fsq == sta_sq_i) || sta_young_i_pad[fsq]));
-    end
-  end
-
-  // Rule 3: the line left the L1D or took a store of the other hart
-  reg [N-1:0] lev_hit;
-  integer m;
-  always @* begin
-    lev_hit = {N{1'b0}};
-    for (e = 0; e < N; e = e + 1) begin
-      for (m = 0; m < LEV_N; m = m + 1) begin
-        if (lev_valid_i[m] && lq_v_q[e] && !lq_ra_q[e] && lq_exe_q[e] &&
-            (lq_pa_q[e*GRAN_W+3+:LINE_ADDR_W] == lev_line_i[m*LINE_ADDR_W+:LINE_ADDR_W]) &&
-            ((lev_kind_i[m] == LEV_EVICT) ||
-             (lev_hart_i[m*HART_W+:HART_W] != lq_hart_q[e*HART_W+:HART_W]))) begin
-          lev_hit[e] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Training pair of a store address: the lowest marked load
-  reg tr_found;
-  always @* begin
-    tr_found   = 1'b0;
-    tr_ssidx_o = {SSIT_W{1'b0}};
-    for (e = 0; e < N; e = e + 1) begin
-      if (sta_hit[e] && !tr_found) begin
-        tr_found   = 1'b1;
-        tr_ssidx_o = lq_ssidx_q[e*SSIT_W+:SSIT_W];
-      end
-    end
-    tr_valid_o = tr_found;
-  end
-
-  // Walk answers to loads
-  reg [N-1:0] dans_hit;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      dans_hit[e] = dans_valid_i && lq_v_q[e] && lq_twait_q[e] && !lq_amo_q[e] &&
-          (lq_hart_q[e*HART_W+:HART_W] == dans_hart_i) &&
-          (lq_rob_q[e*ROB_ID_W+:ROB_ID_W] == dans_rob_i);
-    end
-  end
-
-  // Conditions a replayed load waits for
-  reg [N-1:0] blocked;
-  reg [SQ_IDX_W-1:0] wi;
-  reg [31:0] wrow;
-  reg w_live;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      wi = lq_widx_q[e*SQ_IDX_W+:SQ_IDX_W];
-      wrow = {8'd0, lq_osq_q[e*SQ_N+:SQ_N]};
-      w_live = wrow[wi] && sq_v_i_pad[wi];
-      case (lq_wk_q[e*WK_W+:WK_W])
-        WK_DATA: blocked[e] = w_live && !sq_dv_i_pad[wi];
-        WK_GONE: blocked[e] = w_live;
-        WK_ADDR: blocked[e] = w_live && !sq_av_i_pad[wi];
-        WK_TLB:  blocked[e] = lq_twait_q[e];
-        WK_BAR:  blocked[e] = (lq_osq_q[e*SQ_N+:SQ_N] & sq_v_i & sq_atom_i) != {SQ_N{1'b0}};
-        default: blocked[e] = 1'b0;
-      endcase
-    end
-  end
-
-  reg [HART_W-1:0] ch;
-  always @* begin
-    for (e = 0; e < N; e = e + 1) begin
-      rp_cand_o[e] = lq_v_q[e] && !kill[e] && (lq_st_q[e*LS_W+:LS_W] == LS_RPL) && !blocked[e];
-      ch = lq_hart_q[e*HART_W+:HART_W];
-      io_cand_o[e] = lq_v_q[e] && !kill[e] && (lq_st_q[e*LS_W+:LS_W] == LS_IOW) && at_head[e] &&
-          !ra_active_i_all[ch];
-    end
-  end
-
-  // Oldest marked load of each hart that is not reported yet
-  reg [N-1:0] mk_cand;
-  reg mk_found;
-  integer h;
-  always @* begin
-    mk_valid_o = {NH{1'b0}};
-    mk_idx_o   = {NH * W{1'b0}};
-    for (h = 0; h < NH; h = h + 1) begin
-      for (e = 0; e < N; e = e + 1) begin
-        mk_cand[e] = lq_v_q[e] && lq_mark_q[e] && !lq_msent_q[e] && !kill[e] &&
-            (lq_hart_q[e*HART_W+:HART_W] == h[HART_W-1:0]);
-      end
-      mk_found = 1'b0;
-      for (e = 0; e < N; e = e + 1) begin
-        if (mk_cand[e] && ((lq_old[e*N+:N] & mk_cand) == {N{1'b0}}) && !mk_found) begin
-          mk_found = 1'b1;
-          mk_idx_o[h*W+:W] = e[W-1:0];
-        end
-      end
-      mk_valid_o[h] = mk_found;
-    end
-  end
-
-  // Loads that finish INV for runahead
+  // Loads that finish INV for runahead; a MISS result in the entry cycle belongs to a detached load
   reg [N-1:0] detach;
   reg [HART_W-1:0] dh;
+  reg res_miss;
+  integer r;
   always @* begin
     for (e = 0; e < N; e = e + 1) begin
       dh = lq_hart_q[e*HART_W+:HART_W];
-      detach[e] = lq_v_q[e] && ((ra_enter_i_all[dh] && (lq_st_q[e*LS_W+:LS_W] == LS_MISS)) ||
-                                (ra_active_i_all[dh] && (lq_st_q[e*LS_W+:LS_W] == LS_IOW)));
+      res_miss = 1'b0;
+      for (r = 0; r < P; r = r + 1) begin
+        if (res_valid_i[r] && (res_idx_i[r*W+:W] == e[W-1:0]) && (res_out_i[r*RO_W+:RO_W] == RO_MISS)) begin
+          res_miss = 1'b1;
+        end
+      end
+      detach[e] = lq_v_q[e] &&
+          ((ra_enter_i_all[dh] && (lq_st_q[e*LS_W+:LS_W] == LS_MISS)) ||
+           ((ra_enter_i_all[dh] || ra_active_i_all[dh]) &&
+            ((lq_st_q[e*LS_W+:LS_W] == LS_IOW) || res_miss)));
     end
   end
 
@@ -573,7 +516,7 @@ module jc_lsu_lq #(
       end
 
       // Marks
-      if (sta_hit[e] || lev_hit[e]) begin
+      if (ord_hit[e]) begin
         mark_nx[e] = 1'b1;
       end
 
@@ -616,6 +559,11 @@ module jc_lsu_lq #(
         if (res_hit[p*N+e]) begin
           case (res_out_i[p*RO_W+:RO_W])
             RO_MISS: st_nx[e*LS_W+:LS_W] = LS_MISS;
+            RO_LATE: begin
+              st_nx[e*LS_W+:LS_W] = LS_DONE;
+              cpend_nx[e] = 1'b1;
+              mark_nx[e] = 1'b1;
+            end
             RO_RPL: begin
               st_nx[e*LS_W+:LS_W] = LS_RPL;
               exe_nx[e] = 1'b0;
@@ -657,9 +605,9 @@ module jc_lsu_lq #(
       end
 
       // Runahead: detach from MSHRs at entry, finish I/O loads and atomics INV
-      if (lq_v_q[e] && ((ra_enter_i_all[nh] && (st == LS_MISS)) ||
-                        (ra_now && (st == LS_IOW)))) begin
+      if (detach[e]) begin
         st_nx[e*LS_W+:LS_W] = LS_DONE;
+        cpend_nx[e] = 1'b0;
         wpend_nx[e] = 1'b1;
       end
       if (lq_v_q[e] && lq_amo_q[e] && ra_now && (st == LS_IDLE)) begin
@@ -740,6 +688,14 @@ module jc_lsu_lq #(
           lq_cexc_q[e] <= 1'b0;
           lq_cinv_q[e] <= 1'b0;
         end
+      end
+    end
+
+    // A load that took data from a store that has left the SQ took it from a committed store,
+    // which is older than any store whose address is still to come, so it loses that exemption
+    for (e = 0; e < N; e = e + 1) begin
+      if (!sq_v_pad[lq_fsq_q[e*SQ_IDX_W+:SQ_IDX_W]]) begin
+        lq_fwd_q[e] <= 1'b0;
       end
     end
 

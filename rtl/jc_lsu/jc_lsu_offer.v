@@ -34,7 +34,7 @@ module jc_lsu_offer #(
   reg [KW-1:0] cnt_q;
   reg [K*IDX_W-1:0] idx_q;
 
-  // Offered entries are held out of the search until they leave the list
+  // Hold offered entries out of the search until they leave the list
   reg [N-1:0] listed;
   integer k;
   always @* begin
@@ -46,27 +46,50 @@ module jc_lsu_offer #(
     end
   end
 
-  // Find up to four fresh free entries, lowest first
-  reg [K*IDX_W-1:0] fresh_idx;
-  reg [KW-1:0] fresh_cnt;
-  reg [N-1:0] left;
-  reg found;
-  integer f;
-  integer e;
-  always @* begin
-    left = free_i & ~listed;
-    fresh_idx = {K * IDX_W{1'b0}};
-    fresh_cnt = {KW{1'b0}};
-    for (f = 0; f < K; f = f + 1) begin
-      found = 1'b0;
-      for (e = 0; e < N; e = e + 1) begin
-        if (left[e] && !found) begin
-          found = 1'b1;
-          fresh_idx[f*IDX_W+:IDX_W] = e[IDX_W-1:0];
+  // Lowest set bit of a vector, through a prefix OR of logarithmic depth
+  function [N-1:0] lowest;
+    input [N-1:0] v;
+    reg [N-1:0] below;
+    begin
+      below  = v << 1;
+      below  = below | (below << 1);
+      below  = below | (below << 2);
+      below  = below | (below << 4);
+      below  = below | (below << 8);
+      below  = below | (below << 16);
+      lowest = v & ~below;
+    end
+  endfunction
+
+  // Index of a one-hot vector
+  function [IDX_W-1:0] index_of;
+    input [N-1:0] v;
+    integer b;
+    begin
+      index_of = {IDX_W{1'b0}};
+      for (b = 0; b < N; b = b + 1) begin
+        if (v[b]) begin
+          index_of = index_of | b[IDX_W-1:0];
         end
       end
-      if (found) begin
-        left[fresh_idx[f*IDX_W+:IDX_W]] = 1'b0;
+    end
+  endfunction
+
+  // Find up to four fresh free entries, lowest first
+  wire [N-1:0] left = free_i & ~listed;
+  reg [K*N-1:0] pick;
+  reg [K*IDX_W-1:0] fresh_idx;
+  reg [KW-1:0] fresh_cnt;
+  reg [N-1:0] rest;
+  integer f;
+  always @* begin
+    rest = left;
+    fresh_cnt = {KW{1'b0}};
+    for (f = 0; f < K; f = f + 1) begin
+      pick[f*N+:N] = lowest(rest);
+      rest = rest & ~pick[f*N+:N];
+      fresh_idx[f*IDX_W+:IDX_W] = index_of(pick[f*N+:N]);
+      if (pick[f*N+:N] != {N{1'b0}}) begin
         fresh_cnt = fresh_cnt + 1'b1;
       end
     end

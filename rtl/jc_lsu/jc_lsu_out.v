@@ -22,6 +22,7 @@ module jc_lsu_out #(
     lq_box_i,
     lq_st_i,
     sq_v_i,
+    sq_kill_i,
     sq_hart_i,
     sq_rob_i,
     sq_cpend_i,
@@ -31,12 +32,14 @@ module jc_lsu_out #(
     sq_va_i,
     mk_valid_i,
     mk_idx_i,
+    pw_claim_i,
     pw_valid_i,
     pw_prd_i,
     pw_fp_i,
     pw_data_i,
     pw_inv_i,
     hq_valid_i,
+    hq_kill_i,
     hq_prd_i,
     hq_fp_i,
     hq_data_i,
@@ -96,6 +99,7 @@ module jc_lsu_out #(
   input wire [LQ_N-1:0] lq_box_i;
   input wire [LQ_N*LS_W-1:0] lq_st_i;
   input wire [SQ_N-1:0] sq_v_i;
+  input wire [SQ_N-1:0] sq_kill_i;
   input wire [SQ_N*HART_W-1:0] sq_hart_i;
   input wire [SQ_N*ROB_ID_W-1:0] sq_rob_i;
   input wire [SQ_N-1:0] sq_cpend_i;
@@ -109,6 +113,7 @@ module jc_lsu_out #(
   input wire [NH*LQ_IDX_W-1:0] mk_idx_i;
 
   // Register writes of the pipes in RES
+  input wire [P-1:0] pw_claim_i;
   input wire [P-1:0] pw_valid_i;
   input wire [P*PREG_W-1:0] pw_prd_i;
   input wire [P-1:0] pw_fp_i;
@@ -117,6 +122,7 @@ module jc_lsu_out #(
 
   // Register write of the head engine
   input wire hq_valid_i;
+  input wire hq_kill_i;
   input wire [PREG_W-1:0] hq_prd_i;
   input wire hq_fp_i;
   input wire [XLEN-1:0] hq_data_i;
@@ -161,53 +167,79 @@ module jc_lsu_out #(
   wire [32*(1)-1:0] sq_cinv_i_pad = {{(8 * (1)) {1'b0}}, sq_cinv_i};
   wire [32*(XLEN)-1:0] sq_va_i_pad = {{(8 * (XLEN)) {1'b0}}, sq_va_i};
 
+
+  // Lowest and highest set bit of a completion vector
+  function [CQ_N-1:0] lowest;
+    input [CQ_N-1:0] v;
+    reg [CQ_N-1:0] below;
+    begin
+      below  = v << 1;
+      below  = below | (below << 1);
+      below  = below | (below << 2);
+      below  = below | (below << 4);
+      below  = below | (below << 8);
+      below  = below | (below << 16);
+      below  = below | (below << 32);
+      lowest = v & ~below;
+    end
+  endfunction
+
+  function [CQ_N-1:0] highest;
+    input [CQ_N-1:0] v;
+    reg [CQ_N-1:0] above;
+    begin
+      above   = v >> 1;
+      above   = above | (above >> 1);
+      above   = above | (above >> 2);
+      above   = above | (above >> 4);
+      above   = above | (above >> 8);
+      above   = above | (above >> 16);
+      above   = above | (above >> 32);
+      highest = v & ~above;
+    end
+  endfunction
+
+  function [CQ_W-1:0] index_of;
+    input [CQ_N-1:0] v;
+    integer b;
+    begin
+      index_of = {CQ_W{1'b0}};
+      for (b = 0; b < CQ_N; b = b + 1) begin
+        if (v[b]) begin
+          index_of = index_of | b[CQ_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------- completions
-  // Pending completions: LQ entries in 0..31, SQ entries in 32..55, picked from a rotating start
-  wire [CQ_N-1:0] pend = {sq_cpend_i & sq_v_i, lq_cpend_i & lq_v_i & ~lq_kill_i};
+  // Pick from flops only; a pick killed in this cycle is dropped at the output register
+  wire [CQ_N-1:0] pend = {sq_cpend_i & sq_v_i, lq_cpend_i & lq_v_i};
+  wire [CQ_N-1:0] dead = {sq_kill_i, lq_kill_i};
   reg [CQ_W-1:0] ptr_q;
-  reg [CQ_N-1:0] above;
-  reg a_found;
-  reg b_found;
-  reg [CQ_W-1:0] a_idx;
-  reg [CQ_W-1:0] b_idx;
+  reg [CQ_N-1:0] from_ptr;
   integer i;
   always @* begin
     for (i = 0; i < CQ_N; i = i + 1) begin
-      above[i] = (i >= ptr_q);
-    end
-    a_found = 1'b0;
-    a_idx   = {CQ_W{1'b0}};
-    for (i = 0; i < CQ_N; i = i + 1) begin
-      if (pend[i] && above[i] && !a_found) begin
-        a_found = 1'b1;
-        a_idx   = i[CQ_W-1:0];
-      end
-    end
-    for (i = 0; i < CQ_N; i = i + 1) begin
-      if (pend[i] && !a_found) begin
-        a_found = 1'b1;
-        a_idx   = i[CQ_W-1:0];
-      end
-    end
-    b_found = 1'b0;
-    b_idx   = {CQ_W{1'b0}};
-    for (i = CQ_N - 1; i >= 0; i = i - 1) begin
-      if (pend[i] && !above[i] && !b_found && (i[CQ_W-1:0] != a_idx)) begin
-        b_found = 1'b1;
-        b_idx   = i[CQ_W-1:0];
-      end
-    end
-    for (i = CQ_N - 1; i >= 0; i = i - 1) begin
-      if (pend[i] && !b_found && (i[CQ_W-1:0] != a_idx)) begin
-        b_found = 1'b1;
-        b_idx   = i[CQ_W-1:0];
-      end
+      from_ptr[i] = (i >= ptr_q);
     end
   end
 
-  // A mark of hart h takes port h; pending completions take the ports left
+  // First pending from the pointer on, and the highest other one
+  wire [CQ_N-1:0] a_up = lowest(pend & from_ptr);
+  wire [CQ_N-1:0] a_hot = (a_up != {CQ_N{1'b0}}) ? a_up : lowest(pend);
+  wire [CQ_N-1:0] b_hot = highest(pend & ~a_hot);
+  wire a_found = (a_hot != {CQ_N{1'b0}});
+  wire b_found = (b_hot != {CQ_N{1'b0}});
+  wire [CQ_W-1:0] a_idx = index_of(a_hot);
+  wire [CQ_W-1:0] b_idx = index_of(b_hot);
+  wire a_dead = |(a_hot & dead);
+  wire b_dead = |(b_hot & dead);
+
+  // Give a mark of hart h port h; pending completions take the ports left
   reg [C-1:0] port_mark;
   reg [C-1:0] port_pick;
+  reg [C-1:0] port_dead;
   reg [C*CQ_W-1:0] port_idx;
   reg [C*LQ_IDX_W-1:0] port_mk;
   reg a_used;
@@ -216,6 +248,7 @@ module jc_lsu_out #(
   always @* begin
     port_mark = {C{1'b0}};
     port_pick = {C{1'b0}};
+    port_dead = {C{1'b0}};
     port_idx = {C * CQ_W{1'b0}};
     port_mk = {C * LQ_IDX_W{1'b0}};
     a_used = 1'b0;
@@ -224,19 +257,22 @@ module jc_lsu_out #(
       if ((c < NH) && mk_valid_i[c%NH]) begin
         port_mark[c] = 1'b1;
         port_mk[c*LQ_IDX_W+:LQ_IDX_W] = mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W];
+        port_dead[c] = lq_kill_i[mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W]];
       end else if (a_found && !a_used) begin
         port_pick[c] = 1'b1;
         port_idx[c*CQ_W+:CQ_W] = a_idx;
+        port_dead[c] = a_dead;
         a_used = 1'b1;
       end else if (b_found && !b_used) begin
         port_pick[c] = 1'b1;
         port_idx[c*CQ_W+:CQ_W] = b_idx;
+        port_dead[c] = b_dead;
         b_used = 1'b1;
       end
     end
   end
 
-  // SQ entry s sits at index 32+s, so its low five bits are s
+  // Clear what was picked; SQ entry s sits at index 32+s, so its low five bits are s
   reg [CQ_W-1:0] pi;
   always @* begin
     lq_cmp_clr_o = {LQ_N{1'b0}};
@@ -263,7 +299,7 @@ module jc_lsu_out #(
       mem_cmp_valid_o <= {C{1'b0}};
     end else begin
       ptr_q <= (ptr_q == CQ_N - 1) ? {CQ_W{1'b0}} : ptr_q + 1'b1;
-      mem_cmp_valid_o <= port_mark | port_pick;
+      mem_cmp_valid_o <= (port_mark | port_pick) & ~port_dead;
     end
   end
 
@@ -315,27 +351,38 @@ module jc_lsu_out #(
   end
 
   // ---------------------------------------------------------------- register writes
-  // A fill needs a port only for a load still waiting on it that writes a register
-  wire fl_live = lq_v_i[fl_lq_idx_i] && !lq_kill_i[fl_lq_idx_i] && (lq_st_i[fl_lq_idx_i*LS_W+:LS_W] == LS_MISS);
+  // Claim ports from flops; a kill of this cycle only drops the write
+  wire fl_live = lq_v_i[fl_lq_idx_i] && (lq_st_i[fl_lq_idx_i*LS_W+:LS_W] == LS_MISS);
   wire fl_need = fl_valid_i && fl_live && lq_we_i[fl_lq_idx_i] && !fl_err_i && !fl_poison_i;
+  wire fl_dead = lq_kill_i[fl_lq_idx_i];
 
   // Lowest pending INV write
+  wire [LQ_N-1:0] wp_vec = lq_v_i & lq_wpend_i;
   reg wp_found;
   reg [LQ_IDX_W-1:0] wp_idx;
+  reg [LQ_N-1:0] wp_hot;
+  reg [LQ_N-1:0] wp_below;
   integer w;
   always @* begin
-    wp_found = 1'b0;
-    wp_idx   = {LQ_IDX_W{1'b0}};
+    wp_below = wp_vec << 1;
+    wp_below = wp_below | (wp_below << 1);
+    wp_below = wp_below | (wp_below << 2);
+    wp_below = wp_below | (wp_below << 4);
+    wp_below = wp_below | (wp_below << 8);
+    wp_below = wp_below | (wp_below << 16);
+    wp_hot = wp_vec & ~wp_below;
+    wp_found = (wp_vec != {LQ_N{1'b0}});
+    wp_idx = {LQ_IDX_W{1'b0}};
     for (w = 0; w < LQ_N; w = w + 1) begin
-      if (lq_v_i[w] && !lq_kill_i[w] && lq_wpend_i[w] && !wp_found) begin
-        wp_found = 1'b1;
-        wp_idx   = w[LQ_IDX_W-1:0];
+      if (wp_hot[w]) begin
+        wp_idx = wp_idx | w[LQ_IDX_W-1:0];
       end
     end
   end
   wire wp_need = wp_found && lq_we_i[wp_idx];
+  wire wp_dead = lq_kill_i[wp_idx];
 
-  // The pipes have their ports in RES; the engine, fills and INV writes take free ports in order
+  // The pipes claim their ports in RES; the engine, fills and INV writes take free ports in order
   reg hq_got;
   reg fl_got;
   reg wp_got;
@@ -344,30 +391,30 @@ module jc_lsu_out #(
     hq_got = 1'b0;
     fl_got = 1'b0;
     wp_got = 1'b0;
-    wb_valid_o = pw_valid_i;
+    wb_valid_o = pw_valid_i & pw_claim_i;
     wb_prd_o = pw_prd_i;
     wb_fp_o = pw_fp_i;
     wb_data_o = pw_data_i;
     wb_inv_o = pw_inv_i;
     for (q = 0; q < P; q = q + 1) begin
-      if (!pw_valid_i[q]) begin
+      if (!pw_claim_i[q]) begin
         if (hq_valid_i && !hq_got) begin
           hq_got = 1'b1;
-          wb_valid_o[q] = 1'b1;
+          wb_valid_o[q] = !hq_kill_i;
           wb_prd_o[q*PREG_W+:PREG_W] = hq_prd_i;
           wb_fp_o[q] = hq_fp_i;
           wb_data_o[q*XLEN+:XLEN] = hq_data_i;
           wb_inv_o[q] = 1'b0;
         end else if (fl_need && !fl_got) begin
           fl_got = 1'b1;
-          wb_valid_o[q] = 1'b1;
+          wb_valid_o[q] = !fl_dead;
           wb_prd_o[q*PREG_W+:PREG_W] = lq_prd_i[fl_lq_idx_i*PREG_W+:PREG_W];
           wb_fp_o[q] = lq_rdfp_i[fl_lq_idx_i];
           wb_data_o[q*XLEN+:XLEN] = lq_box_i[fl_lq_idx_i] ? {32'hFFFF_FFFF, fl_data_i[31:0]} : fl_data_i;
           wb_inv_o[q] = 1'b0;
         end else if (wp_need && !wp_got) begin
           wp_got = 1'b1;
-          wb_valid_o[q] = 1'b1;
+          wb_valid_o[q] = !wp_dead;
           wb_prd_o[q*PREG_W+:PREG_W] = lq_prd_i[wp_idx*PREG_W+:PREG_W];
           wb_fp_o[q] = lq_rdfp_i[wp_idx];
           wb_data_o[q*XLEN+:XLEN] = {XLEN{1'b0}};

@@ -13,6 +13,7 @@ module jc_lsu_pipe #(
     flush_hart_i,
     ra_active_i,
     is_valid_i,
+    is_inv_i,
     is_kind_i,
     is_hart_i,
     is_rob_i,
@@ -89,6 +90,7 @@ module jc_lsu_pipe #(
     dc_da_fwd_mask_o,
     dc_da_fwd_data_o,
     dc_da_fwd_stall_o,
+    dc_lw_ok_i,
     dc_res_valid_i,
     dc_res_status_i,
     dc_res_data_i,
@@ -115,19 +117,20 @@ module jc_lsu_pipe #(
     staw_bm_o,
     staw_io_o,
     stdw_valid_o,
+    stdw_inv_o,
     stdw_idx_o,
     stdw_data_o,
     stdw_aligned_o,
     resw_valid_o,
     resw_idx_o,
     resw_out_o,
+    wb_claim_o,
     wb_valid_o,
     wb_prd_o,
     wb_fp_o,
     wb_data_o,
     wb_inv_o,
-    cancel_o,
-    cancel_why_o
+    cancel_o
 );
 
   `include "jc_params.vh"
@@ -151,6 +154,7 @@ module jc_lsu_pipe #(
 
   // Issue from jc_iq in EX
   input wire is_valid_i;
+  input wire is_inv_i;
   input wire [LSU_KIND_W-1:0] is_kind_i;
   input wire [HART_W-1:0] is_hart_i;
   input wire [ROB_ID_W-1:0] is_rob_i;
@@ -243,6 +247,7 @@ module jc_lsu_pipe #(
   output wire [BYTES_W-1:0] dc_da_fwd_mask_o;
   output wire [XLEN-1:0] dc_da_fwd_data_o;
   output wire dc_da_fwd_stall_o;
+  input wire dc_lw_ok_i;
   input wire dc_res_valid_i;
   input wire [DCS_W-1:0] dc_res_status_i;
   input wire [XLEN-1:0] dc_res_data_i;
@@ -256,7 +261,7 @@ module jc_lsu_pipe #(
   output wire [GRAN_W-1:0] tgw_pa_o;
   output wire [BYTES_W-1:0] tgw_bm_o;
   output reg tgw_fwd_o;
-  output reg [SQ_IDX_W-1:0] tgw_fsq_o;
+  output wire [SQ_IDX_W-1:0] tgw_fsq_o;
   output reg [WK_W-1:0] tgw_wk_o;
   output reg [SQ_IDX_W-1:0] tgw_widx_o;
   output wire tgw_mark_o;
@@ -275,6 +280,7 @@ module jc_lsu_pipe #(
 
   // SQ data write at the end of EX
   output wire stdw_valid_o;
+  output wire stdw_inv_o;
   output wire [SQ_IDX_W-1:0] stdw_idx_o;
   output wire [XLEN-1:0] stdw_data_o;
   output wire stdw_aligned_o;
@@ -282,26 +288,24 @@ module jc_lsu_pipe #(
   // LQ write at the end of RES
   output wire resw_valid_o;
   output wire [LQ_IDX_W-1:0] resw_idx_o;
-  output reg [RO_W-1:0] resw_out_o;
+  output wire [RO_W-1:0] resw_out_o;
 
-  // Register write in RES, and the cancel of a load that jc_iq issued and that does not write
+  // Register write in RES, and the cancel in LW of a load that jc_iq issued
+  output wire wb_claim_o;
   output wire wb_valid_o;
   output wire [PREG_W-1:0] wb_prd_o;
   output wire wb_fp_o;
   output wire [XLEN-1:0] wb_data_o;
   output wire wb_inv_o;
   output wire cancel_o;
-  output wire [RR_W-1:0] cancel_why_o;
 
   // Per-hart inputs padded to the largest hart count, so that a hart selects in range
   wire [MAX_HARTS*(1)-1:0] ra_active_i_all = {{(MAX_HARTS - NUM_HARTS) * (1) {1'b0}}, ra_active_i};
 
+
   // Reads by a store index see 32 entries; the eight past the SQ read as zero
   wire [32*(1)-1:0] sq_v_i_pad = {{(8 * (1)) {1'b0}}, sq_v_i};
   wire [32*(1)-1:0] sq_av_i_pad = {{(8 * (1)) {1'b0}}, sq_av_i};
-  wire [32*(1)-1:0] sq_dv_i_pad = {{(8 * (1)) {1'b0}}, sq_dv_i};
-  wire [32*(BYTES_W)-1:0] sq_bm_i_pad = {{(8 * (BYTES_W)) {1'b0}}, sq_bm_i};
-  wire [32*(XLEN)-1:0] sq_data_i_pad = {{(8 * (XLEN)) {1'b0}}, sq_data_i};
   wire [32*(SK_W)-1:0] sq_kind_i_pad = {{(8 * (SK_W)) {1'b0}}, sq_kind_i};
   wire [32*(SIZE_W)-1:0] sq_size_i_pad = {{(8 * (SIZE_W)) {1'b0}}, sq_size_i};
   wire [32*(XLEN)-1:0] sq_va_i_pad = {{(8 * (XLEN)) {1'b0}}, sq_va_i};
@@ -309,6 +313,7 @@ module jc_lsu_pipe #(
   // ---------------------------------------------------------------- EX
   wire ex_inj = in_valid_i;
   wire ex_v = is_valid_i || in_valid_i;
+  wire ex_inv = !ex_inj && is_inv_i;
   wire [LSU_KIND_W-1:0] ex_kind = ex_inj ? in_kind_i : ((PIPE == 0) ? LK_LOAD : is_kind_i);
   wire [HART_W-1:0] ex_hart = ex_inj ? in_hart_i : is_hart_i;
   wire [ROB_ID_W-1:0] ex_rob = ex_inj ? in_rob_i : is_rob_i;
@@ -336,7 +341,8 @@ module jc_lsu_pipe #(
 
   // Address add, or the address of a replayed entry
   wire [XLEN-1:0] ex_imm = {{(XLEN - DU_IMM_W) {is_imm_i[DU_IMM_W-1]}}, is_imm_i};
-  wire [XLEN-1:0] ex_va = ex_inj ? in_va_i : (is_rs1_i + ex_imm);
+  wire [XLEN-1:0] is_va = is_rs1_i + ex_imm;
+  wire [XLEN-1:0] ex_va = ex_inj ? in_va_i : is_va;
   wire [XLEN-1:0] ex_base = ex_inj ? in_va_i : is_rs1_i;
 
   // Fold a 64-bit address to 41 bits; one that does not fit faults in either mode
@@ -351,7 +357,19 @@ module jc_lsu_pipe #(
     end
   endfunction
 
-  wire [PC_W-1:0] ex_addr = fold(ex_va);
+  // Fold the issued address with carry select: the upper sum is ready for both carries
+  localparam HI_W = XLEN - PC_W;
+  wire [PC_W:0] lo_sum = {1'b0, is_rs1_i[PC_W-1:0]} + {1'b0, ex_imm[PC_W-1:0]};
+  wire [HI_W-1:0] hi_sum0 = is_rs1_i[XLEN-1:PC_W] + ex_imm[XLEN-1:PC_W];
+  wire [HI_W-1:0] hi_sum1 = is_rs1_i[XLEN-1:PC_W] + ex_imm[XLEN-1:PC_W] + 1'b1;
+  wire hi0_pos = (hi_sum0 == {HI_W{1'b0}});
+  wire hi0_neg = (hi_sum0 == {HI_W{1'b1}});
+  wire hi1_pos = (hi_sum1 == {HI_W{1'b0}});
+  wire hi1_neg = (hi_sum1 == {HI_W{1'b1}});
+  wire lo_top = lo_sum[PC_W-1];
+  wire is_fits = lo_sum[PC_W] ? (lo_top ? hi1_neg : hi1_pos) : (lo_top ? hi0_neg : hi0_pos);
+  wire [PC_W-1:0] is_addr = is_fits ? lo_sum[PC_W-1:0] : {2'b10, lo_sum[PC_W-3:0]};
+  wire [PC_W-1:0] ex_addr = ex_inj ? fold(in_va_i) : is_addr;
   wire [PC_W-1:0] ex_base_addr = fold(ex_base);
   wire base_off_unused = ^ex_base_addr[PAGE_OFF_W-1:0];
 
@@ -382,12 +400,12 @@ module jc_lsu_pipe #(
       end
     endcase
   end
-  wire [2:0] ex_low_mask = ex_size_bytes[3:1];
+  wire [2:0] ex_low_mask = {ex_size_bytes[7], ex_size_bytes[3], ex_size_bytes[1]};
   wire ex_misal = (ex_va[2:0] & ex_low_mask) != 3'b000;
   wire [BYTES_W-1:0] ex_bm = ex_size_bytes << ex_va[2:0];
 
-  // DTLB request with the base register's page
-  assign dtlb_valid_o = ex_alive && !ex_std && !ex_misal;
+  // DTLB request with the base register's page; an INV micro-op makes no access
+  assign dtlb_valid_o = ex_alive && !ex_std && !ex_misal && !ex_inv;
   assign dtlb_hart_o = ex_hart;
   assign dtlb_vpage_o = ex_base_addr[PC_W-1:PAGE_OFF_W];
   assign dtlb_addr_o = ex_addr;
@@ -403,33 +421,16 @@ module jc_lsu_pipe #(
   wire ex_barrier = !ex_ra && ((ex_osq & sq_v_i & sq_atom_i) != {QN{1'b0}});
   wire ex_sswait = !ex_ra && lq_ssdv_i[ex_lq] && ex_osq_pad[ex_ssd] && sq_v_i_pad[ex_ssd] && !sq_av_i_pad[ex_ssd];
 
-  // Page-offset match against older stores, with the store address now in TG
-  wire [31:0] sta_bit = 32'd1 << sta_idx_i;
-  wire sta_bit_unused = ^sta_bit[31:QN];
-  reg [QN-1:0] ex_offm;
-  integer j;
-  always @* begin
-    for (j = 0; j < QN; j = j + 1) begin
-      ex_offm[j] = ex_osq[j] && sq_v_i[j] && sq_av_i[j] &&
-          (sq_pa_i[j*GRAN_W+:PAGE_OFF_W-3] == ex_va[PAGE_OFF_W-1:3]) &&
-          ((sq_bm_i[j*BYTES_W+:BYTES_W] & ex_bm) != {BYTES_W{1'b0}});
-    end
-    if (sta_any_i && (sta_hart_i == ex_hart) && ex_osq_pad[sta_idx_i] &&
-        (sta_pa_i[PAGE_OFF_W-4:0] == ex_va[PAGE_OFF_W-1:3]) &&
-        ((sta_bm_i & ex_bm) != {BYTES_W{1'b0}})) begin
-      ex_offm = ex_offm | sta_bit[QN-1:0];
-    end
-  end
-
   // Runahead cache word of the load
   assign rac_idx_o = ex_va[RAC_IDX_W+2:3];
 
-  // Store data, aligned when the address offset is known
+  // Store data, aligned when the address offset is known; written whatever the kill
   wire ex_sta_now = sta_any_i && (sta_idx_i == ex_sq);
   wire ex_off_known = sq_av_i_pad[ex_sq] || ex_sta_now;
   wire [2:0] ex_off = ex_sta_now ? sta_off_i : sq_va_i_pad[ex_sq*XLEN+:3];
   wire [XLEN-1:0] ex_data = is_rs2_i & ex_size_mask;
-  assign stdw_valid_o = (PIPE == 1) && ex_alive && ex_std;
+  assign stdw_valid_o = (PIPE == 1) && ex_v && ex_std;
+  assign stdw_inv_o = ex_inv;
   assign stdw_idx_o = ex_sq;
   assign stdw_aligned_o = ex_off_known;
   assign stdw_data_o = ex_off_known ? (ex_data << {ex_off, 3'b000}) : ex_data;
@@ -438,6 +439,7 @@ module jc_lsu_pipe #(
   reg tg_v_q;
   reg [LSU_KIND_W-1:0] tg_kind_q;
   reg tg_inj_q;
+  reg tg_inv_q;
   reg [HART_W-1:0] tg_hart_q;
   reg [ROB_ID_W-1:0] tg_rob_q;
   reg [BR_MASK_W-1:0] tg_mask_q;
@@ -453,8 +455,6 @@ module jc_lsu_pipe #(
   reg tg_barrier_q;
   reg tg_sswait_q;
   reg [SQ_IDX_W-1:0] tg_ssd_q;
-  reg [QN-1:0] tg_offm_q;
-  reg [QN-1:0] tg_osq_q;
   reg [NH-1:0] tg_rac_hit_q;
   reg [BYTES_W-1:0] tg_rac_bv_q;
   reg [BYTES_W-1:0] tg_rac_binv_q;
@@ -473,6 +473,7 @@ module jc_lsu_pipe #(
     if (ex_v) begin
       tg_kind_q <= ex_kind;
       tg_inj_q <= ex_inj;
+      tg_inv_q <= ex_inv;
       tg_hart_q <= ex_hart;
       tg_rob_q <= ex_rob;
       tg_mask_q <= ex_mask;
@@ -488,8 +489,6 @@ module jc_lsu_pipe #(
       tg_barrier_q <= ex_barrier;
       tg_sswait_q <= ex_sswait;
       tg_ssd_q <= ex_ssd;
-      tg_offm_q <= ex_offm;
-      tg_osq_q <= ex_osq;
       tg_rac_hit_q <= rac_hit_i;
       tg_rac_bv_q <= rac_bv_i;
       tg_rac_binv_q <= rac_binv_i;
@@ -515,7 +514,6 @@ module jc_lsu_pipe #(
   );
 
   wire tg_load = (tg_kind_q == LK_LOAD);
-  wire [31:0] tg_osq_pad = {8'd0, tg_osq_q};
   wire tg_ra = ra_active_i_all[tg_hart_q];
   wire [PC_W-1:0] tg_addr = fold(tg_va_q);
   wire tg_cross = (tg_addr[PC_W-1:PAGE_OFF_W] != tg_base_q);
@@ -524,46 +522,50 @@ module jc_lsu_pipe #(
   wire tg_io = (dtlb_paddr_i < IO_LIMIT);
   wire tg_ok = !tg_misal_q && !tg_cross && (dtlb_status_i == DST_OK);
 
-  // Full match of older stores and the youngest of them
-  reg [QN-1:0] tg_match;
-  reg [QN-1:0] tg_young;
-  reg [SQ_IDX_W-1:0] tg_fsq;
-  reg tg_found;
-  integer s;
-  always @* begin
-    for (s = 0; s < QN; s = s + 1) begin
-      tg_match[s] = tg_offm_q[s] && sq_v_i[s] && sq_av_i[s] &&
-          (sq_pa_i[s*GRAN_W+PAGE_OFF_W-3+:GRAN_W-PAGE_OFF_W+3] == tg_pa[GRAN_W-1:PAGE_OFF_W-3]);
-    end
-    tg_found = 1'b0;
-    tg_fsq   = {SQ_IDX_W{1'b0}};
-    for (s = 0; s < QN; s = s + 1) begin
-      tg_young[s] = 1'b0;
-    end
-    for (s = 0; s < QN; s = s + 1) begin
-      if (tg_match[s] && !tg_found) begin
-        tg_young[s] = 1'b1;
-        for (j = 0; j < QN; j = j + 1) begin
-          if (tg_match[j] && sq_old_i[j*QN+s]) begin
-            tg_young[s] = 1'b0;
-          end
-        end
-        if (tg_young[s]) begin
-          tg_found = 1'b1;
-          tg_fsq   = s[SQ_IDX_W-1:0];
-        end
-      end
-    end
-  end
+  // Store queue search: page offset in EX, page and youngest match in TG
+  wire tg_found;
+  wire [BYTES_W-1:0] tg_st_bm;
+  wire tg_st_dv;
+  wire tg_st_atom;
+  wire [XLEN-1:0] tg_st_data;
+  wire tg_sta_now;
 
-  wire [BYTES_W-1:0] tg_st_bm = sq_bm_i_pad[tg_fsq*BYTES_W+:BYTES_W];
+  jc_lsu_fwd #(
+      .PIPE(PIPE)
+  ) u_fwd (
+      .clk_i       (clk_i),
+      .ex_valid_i  (ex_v),
+      .ex_hart_i   (ex_hart),
+      .ex_osq_i    (ex_osq),
+      .ex_off_i    (ex_va[PAGE_OFF_W-1:3]),
+      .ex_bm_i     (ex_bm),
+      .tg_hart_i   (tg_hart_q),
+      .tg_pa_i     (tg_pa),
+      .tg_bm_i     (tg_bm_q),
+      .sq_v_i      (sq_v_i),
+      .sq_av_i     (sq_av_i),
+      .sq_dv_i     (sq_dv_i),
+      .sq_atom_i   (sq_atom_i),
+      .sq_pa_i     (sq_pa_i),
+      .sq_bm_i     (sq_bm_i),
+      .sq_data_i   (sq_data_i),
+      .sq_old_i    (sq_old_i),
+      .sta_any_i   (sta_any_i),
+      .sta_ok_i    (sta_ok_i),
+      .sta_hart_i  (sta_hart_i),
+      .sta_idx_i   (sta_idx_i),
+      .sta_pa_i    (sta_pa_i),
+      .sta_bm_i    (sta_bm_i),
+      .tg_found_o  (tg_found),
+      .tg_fsq_o    (tgw_fsq_o),
+      .tg_st_bm_o  (tg_st_bm),
+      .tg_st_dv_o  (tg_st_dv),
+      .tg_st_atom_o(tg_st_atom),
+      .tg_st_data_o(tg_st_data),
+      .tg_sta_now_o(tg_sta_now)
+  );
+
   wire tg_cover = ((tg_st_bm & tg_bm_q) == tg_bm_q);
-  wire tg_st_dv = sq_dv_i_pad[tg_fsq];
-  wire [XLEN-1:0] tg_st_data = sq_data_i_pad[tg_fsq*XLEN+:XLEN];
-
-  // A store address of the same hart in TG of pipe 1 that this load cannot see yet
-  wire tg_sta_now = (PIPE == 0) && sta_ok_i && (sta_hart_i == tg_hart_q) && tg_osq_pad[sta_idx_i] &&
-      (sta_pa_i == tg_pa) && ((sta_bm_i & tg_bm_q) != {BYTES_W{1'b0}});
 
   // Runahead cache
   wire [MAX_HARTS-1:0] tg_rac_hit_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, tg_rac_hit_q};
@@ -588,57 +590,49 @@ module jc_lsu_pipe #(
   reg tg_own;
   reg [BYTES_W-1:0] tg_fwd_mask;
   reg [XLEN-1:0] tg_fwd_data;
-  reg [RR_W-1:0] tg_why;
   always @* begin
     tgw_out_o = TO_CACHE;
     tgw_cause_o = CAUSE_LOAD_MISALIGNED;
     tgw_fwd_o = 1'b0;
-    tgw_fsq_o = tg_fsq;
     tgw_wk_o = WK_NONE;
-    tgw_widx_o = tg_fsq;
+    tgw_widx_o = tgw_fsq_o;
     tg_own = 1'b0;
     tg_fwd_mask = {BYTES_W{1'b0}};
     tg_fwd_data = tg_st_data;
-    tg_why = RR_NONE;
-    if (tg_misal_q) begin
+    if (tg_inv_q) begin
+      tgw_out_o = TO_INV;
+    end else if (tg_misal_q) begin
       tgw_out_o = TO_EXC;
     end else if (tg_cross) begin
       tgw_out_o = TO_RPL;
-      tg_why = RR_PAGE;
     end else if (dtlb_status_i == DST_FAULT) begin
       tgw_out_o   = TO_EXC;
       tgw_cause_o = dtlb_cause_i;
     end else if (dtlb_status_i == DST_WAIT) begin
       tgw_out_o = TO_RPL;
-      tgw_wk_o = WK_TLB;
-      tg_why = RR_TLB;
+      tgw_wk_o  = WK_TLB;
     end else if (dtlb_status_i == DST_REPLAY) begin
       tgw_out_o = TO_RPL;
-      tg_why = RR_TLB;
     end else if (tg_io) begin
       tgw_out_o = tg_ra ? TO_INV : TO_IOW;
-      tg_why = RR_ORDER;
     end else if (tg_barrier_q) begin
       tgw_out_o = TO_RPL;
-      tgw_wk_o = WK_BAR;
-      tg_why = RR_ORDER;
+      tgw_wk_o  = WK_BAR;
     end else if (tg_sswait_q) begin
-      tgw_out_o = TO_RPL;
-      tgw_wk_o = WK_ADDR;
+      tgw_out_o  = TO_RPL;
+      tgw_wk_o   = WK_ADDR;
       tgw_widx_o = tg_ssd_q;
-      tg_why = RR_SSET;
     end else if (tg_sta_now) begin
       tgw_out_o = tg_ra ? TO_INV : TO_RPL;
-      tg_why = RR_STORE;
     end else if (tg_found) begin
-      if (tg_cover && tg_st_dv) begin
+      // An atomic in runahead writes nothing, so its operand is no value to forward
+      if (tg_cover && tg_st_dv && !tg_st_atom) begin
         tg_own = 1'b1;
         tgw_fwd_o = 1'b1;
         tg_fwd_mask = tg_st_bm;
       end else begin
         tgw_out_o = tg_ra ? TO_INV : TO_RPL;
-        tgw_wk_o = tg_cover ? WK_DATA : WK_GONE;
-        tg_why = RR_STORE;
+        tgw_wk_o  = (tg_cover && !tg_st_atom) ? WK_DATA : WK_GONE;
       end
     end else if (tg_ra && (tg_rac_have != {BYTES_W{1'b0}})) begin
       if (tg_rac_full) begin
@@ -657,7 +651,7 @@ module jc_lsu_pipe #(
   end
 
   // Loads reach jc_dc once translation passed; later TG findings stall them in DA
-  wire tg_to_dc = tg_alive && tg_load && tg_ok && !tg_io && !tg_barrier_q && !tg_sswait_q;
+  wire tg_to_dc = tg_alive && tg_load && !tg_inv_q && tg_ok && !tg_io && !tg_barrier_q && !tg_sswait_q;
 
   assign dc_tg_valid_o = tg_to_dc;
   assign dc_tg_hart_o = tg_hart_q;
@@ -682,7 +676,9 @@ module jc_lsu_pipe #(
   always @* begin
     staw_out_o   = TO_CACHE;
     staw_cause_o = tg_lr ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
-    if (tg_misal_q) begin
+    if (tg_inv_q) begin
+      staw_out_o = TO_INV;
+    end else if (tg_misal_q) begin
       staw_out_o = TO_EXC;
     end else if (tg_cross || (dtlb_status_i == DST_WAIT) || (dtlb_status_i == DST_REPLAY)) begin
       staw_out_o = TO_RPL;
@@ -702,7 +698,7 @@ module jc_lsu_pipe #(
 
   assign staw_valid_o = (PIPE == 1) && tg_alive && (tg_kind_q == LK_STA);
   assign staw_idx_o = tg_sq_q;
-  assign staw_twait_o = !tg_cross && (dtlb_status_i == DST_WAIT);
+  assign staw_twait_o = !tg_inv_q && !tg_misal_q && !tg_cross && (dtlb_status_i == DST_WAIT);
   assign staw_hart_o = tg_hart_q;
   assign staw_va_o = tg_va_q;
   assign staw_pa_o = tg_pa;
@@ -710,168 +706,46 @@ module jc_lsu_pipe #(
   assign staw_io_o = tg_io;
 
   // ---------------------------------------------------------------- DA, LW, RES
-  reg da_v_q;
-  reg da_own_q;
-  reg da_iss_q;
-  reg [HART_W-1:0] da_hart_q;
-  reg [BR_MASK_W-1:0] da_mask_q;
-  reg [LQ_IDX_W-1:0] da_lq_q;
-  reg [RR_W-1:0] da_why_q;
-  reg [BYTES_W-1:0] da_fwd_mask_q;
-  reg [XLEN-1:0] da_fwd_data_q;
-  reg da_stall_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      da_v_q <= 1'b0;
-    end else begin
-      da_v_q <= tg_alive && tg_load;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (tg_v_q) begin
-      da_own_q <= tg_to_dc && tg_own;
-      da_iss_q <= !tg_inj_q;
-      da_hart_q <= tg_hart_q;
-      da_mask_q <= tg_mask;
-      da_lq_q <= tg_lq_q;
-      da_why_q <= tg_why;
-      da_fwd_mask_q <= tg_fwd_mask;
-      da_fwd_data_q <= tg_fwd_data;
-      da_stall_q <= !tg_own;
-    end
-  end
-
-  assign dc_da_fwd_mask_o  = da_fwd_mask_q;
-  assign dc_da_fwd_data_o  = da_fwd_data_q;
-  assign dc_da_fwd_stall_o = da_stall_q;
-
-  wire da_alive;
-  wire [BR_MASK_W-1:0] da_mask;
-
-  jc_lsu_kill u_da_kill (
-      .valid_i         (da_v_q),
-      .mask_i          (da_mask_q),
-      .hart_i          (da_hart_q),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .alive_o         (da_alive),
-      .mask_o          (da_mask)
+  jc_lsu_res #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_res (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .brk_valid_i      (brk_valid_i),
+      .brk_mispredict_i (brk_mispredict_i),
+      .brk_tag_i        (brk_tag_i),
+      .flush_valid_i    (flush_valid_i),
+      .flush_hart_i     (flush_hart_i),
+      .ra_active_i      (ra_active_i),
+      .tg_valid_i       (tg_alive && tg_load),
+      .tg_any_i         (tg_v_q),
+      .tg_own_i         (tg_to_dc && tg_own),
+      .tg_iss_i         (!tg_inj_q),
+      .tg_hart_i        (tg_hart_q),
+      .tg_mask_i        (tg_mask),
+      .tg_lq_i          (tg_lq_q),
+      .tg_fwd_mask_i    (tg_fwd_mask),
+      .tg_fwd_data_i    (tg_fwd_data),
+      .lq_prd_i         (lq_prd_i),
+      .lq_rdfp_i        (lq_rdfp_i),
+      .lq_box_i         (lq_box_i),
+      .dc_da_fwd_mask_o (dc_da_fwd_mask_o),
+      .dc_da_fwd_data_o (dc_da_fwd_data_o),
+      .dc_da_fwd_stall_o(dc_da_fwd_stall_o),
+      .dc_lw_ok_i       (dc_lw_ok_i),
+      .dc_res_valid_i   (dc_res_valid_i),
+      .dc_res_status_i  (dc_res_status_i),
+      .dc_res_data_i    (dc_res_data_i),
+      .cancel_o         (cancel_o),
+      .resw_valid_o     (resw_valid_o),
+      .resw_idx_o       (resw_idx_o),
+      .resw_out_o       (resw_out_o),
+      .wb_claim_o       (wb_claim_o),
+      .wb_valid_o       (wb_valid_o),
+      .wb_prd_o         (wb_prd_o),
+      .wb_fp_o          (wb_fp_o),
+      .wb_data_o        (wb_data_o),
+      .wb_inv_o         (wb_inv_o)
   );
-
-  reg lw_v_q;
-  reg lw_own_q;
-  reg lw_iss_q;
-  reg [HART_W-1:0] lw_hart_q;
-  reg [BR_MASK_W-1:0] lw_mask_q;
-  reg [LQ_IDX_W-1:0] lw_lq_q;
-  reg [RR_W-1:0] lw_why_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lw_v_q <= 1'b0;
-    end else begin
-      lw_v_q <= da_alive;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (da_v_q) begin
-      lw_own_q  <= da_own_q;
-      lw_iss_q  <= da_iss_q;
-      lw_hart_q <= da_hart_q;
-      lw_mask_q <= da_mask;
-      lw_lq_q   <= da_lq_q;
-      lw_why_q  <= da_why_q;
-    end
-  end
-
-  wire lw_alive;
-  wire [BR_MASK_W-1:0] lw_mask;
-
-  jc_lsu_kill u_lw_kill (
-      .valid_i         (lw_v_q),
-      .mask_i          (lw_mask_q),
-      .hart_i          (lw_hart_q),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .alive_o         (lw_alive),
-      .mask_o          (lw_mask)
-  );
-
-  reg rs_v_q;
-  reg rs_own_q;
-  reg rs_iss_q;
-  reg [HART_W-1:0] rs_hart_q;
-  reg [BR_MASK_W-1:0] rs_mask_q;
-  reg [LQ_IDX_W-1:0] rs_lq_q;
-  reg [RR_W-1:0] rs_why_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rs_v_q <= 1'b0;
-    end else begin
-      rs_v_q <= lw_alive;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (lw_v_q) begin
-      rs_own_q  <= lw_own_q;
-      rs_iss_q  <= lw_iss_q;
-      rs_hart_q <= lw_hart_q;
-      rs_mask_q <= lw_mask;
-      rs_lq_q   <= lw_lq_q;
-      rs_why_q  <= lw_why_q;
-    end
-  end
-
-  wire rs_alive;
-  wire [BR_MASK_W-1:0] rs_mask_unused;
-
-  jc_lsu_kill u_rs_kill (
-      .valid_i         (rs_v_q),
-      .mask_i          (rs_mask_q),
-      .hart_i          (rs_hart_q),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .alive_o         (rs_alive),
-      .mask_o          (rs_mask_unused)
-  );
-
-  // Result of a load that went to jc_dc on its own account
-  wire rs_own = rs_alive && rs_own_q && dc_res_valid_i;
-  always @* begin
-    case (dc_res_status_i)
-      DCS_HIT: resw_out_o = RO_HIT;
-      DCS_MISS: resw_out_o = RO_MISS;
-      DCS_INV: resw_out_o = RO_INV;
-      DCS_POISON: resw_out_o = RO_POISON;
-      default: resw_out_o = RO_RPL;
-    endcase
-  end
-
-  assign resw_valid_o = rs_own;
-  assign resw_idx_o   = rs_lq_q;
-
-  wire rs_box = lq_box_i[rs_lq_q];
-  assign wb_valid_o = rs_own && ((dc_res_status_i == DCS_HIT) || (dc_res_status_i == DCS_INV));
-  assign wb_prd_o = lq_prd_i[rs_lq_q*PREG_W+:PREG_W];
-  assign wb_fp_o = lq_rdfp_i[rs_lq_q];
-  assign wb_inv_o = (dc_res_status_i == DCS_INV);
-  assign wb_data_o = rs_box ? {32'hFFFF_FFFF, dc_res_data_i[31:0]} : dc_res_data_i;
-
-  assign cancel_o = rs_alive && rs_iss_q && !wb_valid_o;
-  assign cancel_why_o = rs_own ? RR_CACHE : rs_why_q;
 
 endmodule

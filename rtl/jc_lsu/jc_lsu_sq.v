@@ -34,6 +34,7 @@ module jc_lsu_sq #(
     sta_bm_i,
     sta_io_i,
     std_valid_i,
+    std_inv_i,
     std_idx_i,
     std_data_i,
     std_aligned_i,
@@ -52,6 +53,7 @@ module jc_lsu_sq #(
     cmp_clr_i,
     cm_commit_i,
     cm_free_i,
+    dr_stage_i,
     dr_sent_i,
     dr_free_i,
     io_out_i,
@@ -88,7 +90,8 @@ module jc_lsu_sq #(
     at_cand_o,
     dr_cand_o,
     io_free_o,
-    drain_done_o
+    drain_done_o,
+    kill_o
 );
 
   `include "jc_params.vh"
@@ -142,6 +145,7 @@ module jc_lsu_sq #(
 
   // Store data in EX, aligned when its address is known
   input wire std_valid_i;
+  input wire std_inv_i;
   input wire [W-1:0] std_idx_i;
   input wire [XLEN-1:0] std_data_i;
   input wire std_aligned_i;
@@ -166,6 +170,7 @@ module jc_lsu_sq #(
   input wire [N-1:0] cmp_clr_i;
   input wire [N-1:0] cm_commit_i;
   input wire [N-1:0] cm_free_i;
+  input wire [N-1:0] dr_stage_i;
   input wire [N-1:0] dr_sent_i;
   input wire [N-1:0] dr_free_i;
   input wire [NH-1:0] io_out_i;
@@ -209,6 +214,7 @@ module jc_lsu_sq #(
   output reg [NH*N-1:0] dr_cand_o;
   output reg [NH-1:0] io_free_o;
   output reg [NH-1:0] drain_done_o;
+  output wire [N-1:0] kill_o;
 
   // Per-hart inputs padded to the largest hart count, so that a hart selects in range
   wire [MAX_HARTS*(1)-1:0] head_valid_i_all = {
@@ -224,6 +230,7 @@ module jc_lsu_sq #(
   reg [N-1:0] sq_av_q;
   reg [N-1:0] sq_dv_q;
   reg [N-1:0] sq_raw_q;
+  reg [N-1:0] sq_dinv_q;
   reg [N-1:0] sq_twait_q;
   reg [N-1:0] sq_rpl_q;
   reg [N-1:0] sq_cm_q;
@@ -319,7 +326,7 @@ module jc_lsu_sq #(
   integer dh;
   integer di;
   always @* begin
-    unsent = sq_v_q & ~sq_sent_q;
+    unsent = sq_v_q & ~sq_sent_q & ~dr_stage_i;
     dr_cand_o = {NH * N{1'b0}};
     io_free_o = {NH{1'b0}};
     drain_done_o = {NH{1'b0}};
@@ -328,7 +335,7 @@ module jc_lsu_sq #(
       drain_done_o[dh] = !io_out_i[dh];
       for (di = 0; di < N; di = di + 1) begin
         if (sq_v_q[di] && (sq_hart_q[di*HART_W+:HART_W] == dh[HART_W-1:0])) begin
-          if (sq_cm_q[di] && !atom[di] && !sq_sent_q[di] &&
+          if (sq_cm_q[di] && !atom[di] && !sq_sent_q[di] && !dr_stage_i[di] &&
               ((sq_old[di*N+:N] & unsent) == {N{1'b0}})) begin
             dr_cand_o[dh*N+di] = 1'b1;
           end
@@ -349,8 +356,8 @@ module jc_lsu_sq #(
   always @* begin
     for (ri = 0; ri < N; ri = ri + 1) begin
       rh = sq_hart_q[ri*HART_W+:HART_W];
-      rp_cand_o[ri] = sq_v_q[ri] && !kill[ri] && sq_rpl_q[ri] && !sq_twait_q[ri];
-      at_cand_o[ri] = sq_v_q[ri] && !kill[ri] && atom[ri] && sq_av_q[ri] && sq_dv_q[ri] &&
+      rp_cand_o[ri] = sq_v_q[ri] && sq_rpl_q[ri] && !sq_twait_q[ri];
+      at_cand_o[ri] = sq_v_q[ri] && atom[ri] && sq_av_q[ri] && sq_dv_q[ri] &&
           !sq_cdone_q[ri] && !sq_perf_q[ri] && at_head[ri] && !ra_active_i_all[rh];
     end
   end
@@ -371,6 +378,7 @@ module jc_lsu_sq #(
   reg [N-1:0] av_nx;
   reg [N-1:0] dv_nx;
   reg [N-1:0] raw_nx;
+  reg [N-1:0] dinv_nx;
   reg [N-1:0] twait_nx;
   reg [N-1:0] rpl_nx;
   reg [N-1:0] cm_nx;
@@ -389,6 +397,7 @@ module jc_lsu_sq #(
     av_nx = sq_av_q;
     dv_nx = sq_dv_q;
     raw_nx = sq_raw_q;
+    dinv_nx = sq_dinv_q;
     twait_nx = sq_twait_q;
     rpl_nx = sq_rpl_q & ~rp_take_i;
     cm_nx = sq_cm_q | cm_commit_i;
@@ -425,13 +434,15 @@ module jc_lsu_sq #(
 
       // Data
       if (std_e) begin
-        dv_nx[ni]  = 1'b1;
-        raw_nx[ni] = !std_aligned_i;
+        dv_nx[ni]   = 1'b1;
+        raw_nx[ni]  = !std_aligned_i;
+        dinv_nx[ni] = std_inv_i;
       end
 
-      // A store completes once both halves are in; an atomic completes at the head
-      if (!cdone_nx[ni] && sq_v_q[ni] && !atom[ni] && av_nx[ni] && dv_nx[ni] &&
-          !(sta_e && (sta_out_i != TO_CACHE))) begin
+      // A store completes once both halves are in, the cycle after its address at the earliest, so
+      // that the ordering check of that address marks younger loads before the store can commit;
+      // an atomic completes at the head
+      if (!cdone_nx[ni] && sq_v_q[ni] && !atom[ni] && sq_av_q[ni] && dv_nx[ni]) begin
         cpend_nx[ni] = 1'b1;
         cdone_nx[ni] = 1'b1;
       end
@@ -466,6 +477,7 @@ module jc_lsu_sq #(
         av_nx[ni] = 1'b0;
         dv_nx[ni] = 1'b0;
         raw_nx[ni] = 1'b0;
+        dinv_nx[ni] = 1'b0;
         twait_nx[ni] = 1'b0;
         rpl_nx[ni] = 1'b0;
         cm_nx[ni] = 1'b0;
@@ -491,6 +503,7 @@ module jc_lsu_sq #(
       sq_av_q <= {N{1'b0}};
       sq_dv_q <= {N{1'b0}};
       sq_raw_q <= {N{1'b0}};
+      sq_dinv_q <= {N{1'b0}};
       sq_twait_q <= {N{1'b0}};
       sq_rpl_q <= {N{1'b0}};
       sq_cm_q <= {N{1'b0}};
@@ -504,6 +517,7 @@ module jc_lsu_sq #(
       sq_av_q <= av_nx;
       sq_dv_q <= dv_nx;
       sq_raw_q <= raw_nx;
+      sq_dinv_q <= dinv_nx;
       sq_twait_q <= twait_nx;
       sq_rpl_q <= rpl_nx;
       sq_cm_q <= cm_nx;
@@ -621,7 +635,8 @@ module jc_lsu_sq #(
   assign lqi_o = sq_lqi_q;
   assign ssidx_o = sq_ssidx_q;
   assign av_o = sq_av_q;
-  assign dv_o = sq_dv_q & ~sq_raw_q;
+  assign dv_o = sq_dv_q & ~sq_raw_q & ~sq_dinv_q;
+  assign kill_o = kill;
   assign pa_o = sq_pa_q;
   assign bm_o = sq_bm_q;
   assign io_o = sq_io_q;

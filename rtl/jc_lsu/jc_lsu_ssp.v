@@ -95,9 +95,29 @@ module jc_lsu_ssp #(
   end
   assign ssd_lq_o = ds_lq_i;
 
+  // Register the training pair, which is not urgent
+  reg tr_v_q;
+  reg [HART_W-1:0] tr_h_q;
+  reg [SSIT_W-1:0] tr_load_q;
+  reg [SSIT_W-1:0] tr_store_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tr_v_q <= 1'b0;
+    end else begin
+      tr_v_q <= tr_valid_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    tr_h_q     <= tr_h;
+    tr_load_q  <= tr_load_i;
+    tr_store_q <= tr_store_i;
+  end
+
   // Training: join the load and the store in one set, the lower set number wins
-  wire [SSIT_W+HART_W-1:0] tl = {tr_h, tr_load_i};
-  wire [SSIT_W+HART_W-1:0] ts = {tr_h, tr_store_i};
+  wire [SSIT_W+HART_W-1:0] tl = {tr_h_q, tr_load_q};
+  wire [SSIT_W+HART_W-1:0] ts = {tr_h_q, tr_store_q};
   wire lv = ssit_v_q[tl];
   wire sv = ssit_v_q[ts];
   wire [SSID_W-1:0] lid = ssit_id_q[tl*SSID_W+:SSID_W];
@@ -111,7 +131,7 @@ module jc_lsu_ssp #(
     end else if (sv) begin
       joined = sidt;
     end else begin
-      joined = tr_load_i[SSID_W-1:0];
+      joined = tr_load_q[SSID_W-1:0];
     end
   end
 
@@ -129,7 +149,7 @@ module jc_lsu_ssp #(
       if (clear_now) begin
         ssit_v_q <= {TH * SSIT_N{1'b0}};
         lfst_v_q <= {TH * SSID_N{1'b0}};
-      end else if (tr_valid_i) begin
+      end else if (tr_v_q) begin
         ssit_v_q[tl] <= 1'b1;
         ssit_v_q[ts] <= 1'b1;
       end
@@ -138,7 +158,7 @@ module jc_lsu_ssp #(
 
   always @(posedge clk_i) begin
     lfst_sq_q <= lfst_sq_nx;
-    if (tr_valid_i) begin
+    if (tr_v_q) begin
       ssit_id_q[tl*SSID_W+:SSID_W] <= joined;
       ssit_id_q[ts*SSID_W+:SSID_W] <= joined;
     end

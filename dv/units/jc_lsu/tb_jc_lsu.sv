@@ -1,4 +1,4 @@
-// Unit testbench of the load/store unit
+// Load/store unit testbench, written by the unit's designer
 
 `timescale 1ns / 1ps
 
@@ -42,14 +42,14 @@ module tb_jc_lsu #(
   logic [2:0] lq_free_cnt_o, sq_free_cnt_o;
   logic [4*5-1:0] lq_free_idx_o, sq_free_idx_o;
   logic [NH*6-1:0] lq_used_o, sq_used_o;
-  logic p4_valid_i;
+  logic p4_valid_i, p4_src_inv_i;
   logic [0:0] p4_hart_i;
   logic [6:0] p4_rob_id_i;
   logic [15:0] p4_br_mask_i;
   logic [4:0] p4_lq_idx_i;
   logic [63:0] p4_rs1_i;
   logic [31:0] p4_imm_i;
-  logic p5_valid_i;
+  logic p5_valid_i, p5_src_inv_i;
   logic [1:0] p5_kind_i;
   logic [0:0] p5_hart_i;
   logic [6:0] p5_rob_id_i;
@@ -58,7 +58,6 @@ module tb_jc_lsu #(
   logic [63:0] p5_rs1_i, p5_rs2_i;
   logic [31:0] p5_imm_i;
   logic [1:0] slot_req_o, ld_cancel_o, wb_valid_o, wb_fp_o, wb_inv_o;
-  logic [ 2*3-1:0] ld_cancel_why_o;
   logic [ 2*8-1:0] wb_prd_o;
   logic [2*64-1:0] wb_data_o;
   logic [1:0] dtlb_valid_o, dtlb_store_o;
@@ -85,7 +84,7 @@ module tb_jc_lsu #(
   logic [2*2-1:0] dc_tg_size_o;
   logic [2*8-1:0] dc_da_fwd_mask_o;
   logic [2*64-1:0] dc_da_fwd_data_o;
-  logic [1:0] dc_res_valid_i;
+  logic [1:0] dc_res_valid_i, dc_lw_ok_i;
   logic [2*3-1:0] dc_res_status_i;
   logic [2*64-1:0] dc_res_data_i;
   logic fl_valid_i, fl_ready_o, fl_err_i, fl_poison_i, fl_noinst_i;
@@ -96,7 +95,7 @@ module tb_jc_lsu #(
   logic dr_valid_o, dr_ready_i, dr_done_valid_i;
   logic [0:0] dr_hart_o;
   logic [4:0] dr_sq_idx_o, dr_done_sq_idx_i;
-  logic [39:0] dr_paddr_o;
+  logic [36:0] dr_paddr_o;
   logic [ 7:0] dr_mask_o;
   logic [63:0] dr_data_o;
   logic io_rd_req_valid_o, io_rd_req_ready_i, io_rd_rsp_valid_i, io_rd_rsp_err_i;
@@ -173,9 +172,10 @@ module tb_jc_lsu #(
       n_pfault,
       n_twait,
       n_cancel,
+      n_late,
+      n_src_inv,
       n_fwd_size[4],
-      n_shared,
-      n_known_ra;
+      n_shared;
 
   // ---------------------------------------------------------------- memory
   longint unsigned mem  [longint unsigned];
@@ -271,6 +271,11 @@ module tb_jc_lsu #(
     bit std_iss;
     bit ld_iss;
     bit cross_seen;
+    bit src_inv;
+    bit dexc;
+    int dcause;
+    int lw_ok_t;
+    int sta_t;
     longint unsigned lk_old;
     bit lk_seen;
     bit lk_resv;
@@ -306,7 +311,7 @@ module tb_jc_lsu #(
   function automatic tpl_t gen(int h);
     tpl_t t;
     int   r = $urandom_range(0, 99);
-    t.kind = (r < 40) ? K_LD : (r < 70) ? K_ST : (r < 75) ? K_AMO : (r < 85) ? K_BR : K_NOP;
+    t.kind = (r < 40) ? K_LD : (r < 68) ? K_ST : (r < 76) ? K_AMO : (r < 86) ? K_BR : K_NOP;
     t.size = $urandom_range(0, 3);
     t.uns  = $urandom_range(0, 1);
     t.fp   = 0;
@@ -320,7 +325,7 @@ module tb_jc_lsu #(
       t.addr = t.addr & ~64'h3;
     end
     if (t.kind == K_AMO) begin
-      t.aop  = $urandom_range(0, 10);
+      t.aop  = ($urandom_range(0, 2) == 0) ? A_LR : $urandom_range(0, 10);
       t.size = $urandom_range(2, 3);
       t.addr = t.addr & ~64'h7 | (t.size == 2 ? ($urandom_range(0, 1) * 4) : 0);
       if (t.io && $urandom_range(0, 2) != 0) t.addr = pick_addr(h, 3, t.io, t.shared);
@@ -340,8 +345,33 @@ module tb_jc_lsu #(
     return t;
   endfunction
 
+  // An LR is often followed at once by an SC to its address, so that SC can succeed
   function automatic tpl_t fetch(int h, int idx);
-    while (prog[h].size() <= idx) prog[h].push_back(gen(h));
+    while (prog[h].size() <= idx) begin
+      tpl_t t = gen(h);
+      // Now and then read what a recent store wrote, with its size, so that forwarding is common
+      if (t.kind == K_LD && !t.fp && $urandom_range(0, 4) == 0) begin
+        for (int i = prog[h].size() - 1; i >= 0 && i >= prog[h].size() - 8; i--) begin
+          tpl_t st = prog[h][i];
+          if (st.kind == K_ST && !st.io && !st.shared && !misal(st)) begin
+            t.addr = st.addr;
+            t.size = st.size;
+            t.io = 0;
+            t.shared = 0;
+            break;
+          end
+        end
+      end
+      prog[h].push_back(t);
+      if (t.kind == K_AMO && t.aop == A_LR && !t.io && !misal(t) && $urandom_range(0, 3) != 0) begin
+        tpl_t sc = t;
+        sc.aop  = A_SC;
+        // Now and then to the next word of the line, where the reservation does not hold
+        if ($urandom_range(0, 2) == 0) sc.addr = (t.addr & ~64'h3F) | ((t.addr + 8) & 64'h38);
+        sc.data = {$urandom, $urandom};
+        prog[h].push_back(sc);
+      end
+    end
     return prog[h][idx];
   endfunction
 
@@ -431,7 +461,7 @@ module tb_jc_lsu #(
     foreach (inflight[h][i]) begin
       ins_t s = db[inflight[h][i]];
       if (inflight[h][i] == upto) break;
-      if (s.t.kind == K_ST && !s.t.io && !misal(s.t) && (s.t.addr >> 3) == w) begin
+      if (s.t.kind == K_ST && !s.t.io && !misal(s.t) && !s.src_inv && (s.t.addr >> 3) == w) begin
         logic [7:0] m = bytes_of(s.t.size, s.t.addr);
         longint unsigned d = s.t.data << (8 * s.t.addr[2:0]);
         for (int b = 0; b < 8; b++) if (m[b]) v[b*8+:8] = d[b*8+:8];
@@ -511,6 +541,7 @@ module tb_jc_lsu #(
     int uid;
     int pipe;
     int t;
+    bit cancel;
   } rec_t;
   rec_t issued [$];
   bit   slot_at[2] [int];
@@ -542,6 +573,8 @@ module tb_jc_lsu #(
     logic [7:0] fm;
     longint unsigned fd;
     bit stall;
+    int st;
+    bit ok;
   } dcr_t;
   dcr_t dcq[2][$];
   typedef struct {
@@ -551,6 +584,8 @@ module tb_jc_lsu #(
     longint unsigned pa;
     int size;
     bit uns;
+    bit err;
+    bit noinst;
   } msh_t;
   msh_t mshr[$];
   typedef struct {
@@ -591,6 +626,7 @@ module tb_jc_lsu #(
   lk_t lk;
   bit resv_v[NH];
   longint unsigned resv_line[NH];
+  longint unsigned resv_addr[NH];
   int hold_t[NH];
   bit hold_q[NH];
   bit ra[NH];
@@ -601,6 +637,7 @@ module tb_jc_lsu #(
     logic [7:0] m;
     longint unsigned d;
     int t;
+    int sta_t;
   } prs_t;
   prs_t ra_prs[NH][$];
   int lk_pend[$];
@@ -700,6 +737,9 @@ module tb_jc_lsu #(
     ds_pdst_we_i = 0;
     p4_valid_i = 0;
     p5_valid_i = 0;
+    p4_src_inv_i = 0;
+    p5_src_inv_i = 0;
+    dc_lw_ok_i = 0;
     dans_valid_i = 0;
     dc_res_valid_i = 0;
     fl_valid_i = 0;
@@ -746,6 +786,7 @@ module tb_jc_lsu #(
         flush_hart_i   = h;
         flushed_now[h] = 1;
         kill_hart(h, -1, db[u].pidx);
+        resv_v[h] = 0;
         n_flush++;
         return;
       end
@@ -833,6 +874,7 @@ module tb_jc_lsu #(
       x.lq = -1;
       x.sq = -1;
       x.read_t = -1;
+      x.sta_t = 32'h3FFF_FFFF;
       x.ra = ra[h];
       x.mask = live_mask[h];
       if (t.kind == K_BR) begin
@@ -913,7 +955,16 @@ module tb_jc_lsu #(
           p5_imm_i = x.t.imm;
           p5_rs2_i = x.t.data;
         end
-        if (iq[i].kind == 0) issued.push_back('{iq[i].uid, p, cyc});
+        // A source that turned INV in runahead: the micro-op completes without an access
+        if (ra[x.hart] && x.ra && $urandom_range(0, 7) == 0) begin
+          if (p == 0) p4_src_inv_i = 1;
+          else p5_src_inv_i = 1;
+          x.src_inv = 1;
+          if (iq[i].kind == 1) x.sta_iss = 1;
+          db[iq[i].uid] = x;
+          n_src_inv++;
+        end
+        if (iq[i].kind == 0) issued.push_back('{iq[i].uid, p, cyc, 1'b0});
         iq.delete(i);
         break;
       end
@@ -969,7 +1020,34 @@ module tb_jc_lsu #(
   endtask
 
   task automatic do_dc();
-    // Load results three cycles after TG
+    // Early outcome in LW, two cycles after TG: the outcome known by DA
+    for (int p = 0; p < 2; p++) begin
+      foreach (dcq[p][i]) begin
+        if (dcq[p][i].t == cyc - 2) begin
+          dcr_t r = dcq[p][i];
+          logic [7:0] lb = bytes_of(r.size, r.pa);
+          int st;
+          if (r.stall) st = 2;
+          else if ((r.fm & lb) == lb) st = 0;
+          else if ((r.fm & lb) != 0) st = 2;
+          else begin
+            int q = $urandom_range(0, 99);
+            st = (q < 70) ? 0 : (q < 85) ? 1 : 2;
+            if (st == 1 && r.ra) st = 3;
+          end
+          r.st = st;
+          r.ok = (st == 0 || st == 3);
+          dcq[p][i] = r;
+          dc_lw_ok_i[p] = r.ok;
+          if (r.ok && db[r.uid].alive) begin
+            ins_t x = db[r.uid];
+            x.lw_ok_t = cyc;
+            db[r.uid] = x;
+          end
+        end
+      end
+    end
+    // Load results three cycles after TG; LW can still find a data error after a promise
     for (int p = 0; p < 2; p++) begin
       while (dcq[p].size() != 0 && dcq[p][0].t < cyc - 3) void'(dcq[p].pop_front());
       if (dcq[p].size() != 0 && dcq[p][0].t == cyc - 3) begin
@@ -977,51 +1055,45 @@ module tb_jc_lsu #(
         ins_t x = db[r.uid];
         logic [7:0] lb = bytes_of(r.size, r.pa);
         longint unsigned w;
-        int st;
+        int st = r.st;
         if (!x.alive) continue;
         w = rd_word(r.pa >> 3);
         for (int b = 0; b < 8; b++) if (r.fm[b]) w[b*8+:8] = r.fd[b*8+:8];
-        if (r.stall) st = 2;
-        else if ((r.fm & lb) == lb) begin
-          st = 0;
+        if (st == 0 && (r.fm & lb) == lb) begin
           n_fwd_full++;
           if (r.fd != 0 || r.fm != 0) n_fwd_size[r.size]++;
-        end else if ((r.fm & lb) != 0) st = 2;
-        else begin
+        end else if (st == 0 && !r.ra) begin
           int q = $urandom_range(0, 99);
-          st = (q < 70) ? 0 : (q < 85) ? 1 : (q < 98) ? 2 : 4;
-          if (st == 1 && r.ra) st = 3;
-          if (st == 4 && r.ra) st = 3;
+          if (q < 2) st = 4;
+          else if (q < 4) st = 2;
         end
         dc_res_valid_i[p] = 1;
         dc_res_status_i[p*3+:3] = st;
         dc_res_data_i[p*64+:64] = extract(w, r.pa, r.size, r.uns, 0);
         if (st == 1)
-          mshr.push_back('{r.uid, r.lq, cyc + $urandom_range(5, 40), r.pa, r.size, r.uns});
+          mshr.push_back('{r.uid, r.lq, cyc + $urandom_range(5, 40), r.pa, r.size, r.uns,
+                           $urandom_range(0, 29) == 0, $urandom_range(0, 5) == 0});
         if (st == 4) begin
           x.exc = 1;
           x.cause = 24;
           db[r.uid] = x;
         end
+        if (st == 2 && r.ok) begin
+          can_mark[r.uid] = 1;
+          n_late++;
+        end
       end
     end
-    // Fills, one at a time
+    // Fills, one at a time, each with its payload held until it is taken
     for (int i = 0; i < mshr.size(); i++) begin
       if (!db[mshr[i].uid].alive) continue;
       if (mshr[i].t <= cyc) begin
-        ins_t x = db[mshr[i].uid];
         fl_valid_i = 1;
         fl_lq_idx_i = mshr[i].lq;
         fl_data_i = extract(rd_word(mshr[i].pa >> 3), mshr[i].pa, mshr[i].size, mshr[i].uns, 0);
-        fl_err_i = ($urandom_range(0, 29) == 0);
+        fl_err_i = mshr[i].err;
         fl_poison_i = 0;
-        fl_noinst_i = ($urandom_range(0, 9) == 0);
-        x.read_t = cyc;
-        if (fl_err_i) begin
-          x.exc   = 1;
-          x.cause = 5;
-        end
-        db[mshr[i].uid] = x;
+        fl_noinst_i = mshr[i].noinst;
         break;
       end
     end
@@ -1107,7 +1179,7 @@ module tb_jc_lsu #(
       lk_rsp_data_i = rd_word(lk.pa >> 3);
       lk_rsp_err_i = ($urandom_range(0, 29) == 0);
       lk_rsp_poison_i = 0;
-      lk_rsp_resv_i = resv_v[lk.h] && resv_line[lk.h] == (lk.pa >> 6);
+      lk_rsp_resv_i = resv_v[lk.h] && resv_addr[lk.h] == lk.pa;
       x.lk_old = lk_rsp_data_i;
       x.lk_err = lk_rsp_err_i;
       x.lk_resv = lk_rsp_resv_i;
@@ -1116,6 +1188,7 @@ module tb_jc_lsu #(
       if (lk.kind == 0 && !lk_rsp_err_i) begin
         resv_v[lk.h] = 1;
         resv_line[lk.h] = lk.pa >> 6;
+        resv_addr[lk.h] = lk.pa;
       end
       if (lk.kind == 1) resv_v[lk.h] = 0;
       lk.rsp = 1;
@@ -1151,6 +1224,64 @@ module tb_jc_lsu #(
     return cause != 0;
   endfunction
 
+  // Values a runahead load may return. An older store of the hart lies over the memory view when
+  // its address was known at the load's TG and the store was still in the SQ then. Any other older
+  // store may be missed: its address came later, or the runahead cache, which takes a store one
+  // cycle after its pseudo-retirement and can lose a word to another address, no longer holds it.
+  // A load that read memory before an older store's address came (it is then marked, which a hart
+  // in runahead ignores) may also see memory as it stood at its read, whatever drained since.
+  function automatic bit ra_ok(int h, int u, output longint unsigned want, output bit rac_word);
+    ins_t x = db[u];
+    longint unsigned w = x.t.addr >> 3;
+    longint unsigned v;
+    logic [7:0] sm[$];
+    longint unsigned sd[$];
+    bit must[$];
+    int opt[$];
+    bit ok = 0;
+    rac_word = 0;
+    foreach (ra_prs[h][i]) begin
+      if (ra_prs[h][i].w == w) begin
+        sm.push_back(ra_prs[h][i].m);
+        sd.push_back(ra_prs[h][i].d);
+        must.push_back(ra_prs[h][i].sta_t < x.read_t && ra_prs[h][i].t >= x.read_t);
+      end
+    end
+    foreach (inflight[h][i]) begin
+      ins_t s = db[inflight[h][i]];
+      if (inflight[h][i] == u) break;
+      if (s.t.kind == K_ST && !s.t.io && !misal(s.t) && !s.src_inv && (s.t.addr >> 3) == w) begin
+        sm.push_back(bytes_of(s.t.size, s.t.addr));
+        sd.push_back(s.t.data << (8 * s.t.addr[2:0]));
+        must.push_back(s.sta_t < x.read_t);
+      end
+    end
+    foreach (must[i]) if (!must[i]) opt.push_back(i);
+    if (opt.size() > 8) opt = opt[opt.size()-8:opt.size()-1];
+    for (int base = 0; base < 2; base++) begin
+      longint unsigned bv = view_word(h, w);
+      if (base == 1) begin
+        // Memory as it stood when the load read it in RES, three cycles after its TG
+        bv = init_word(w);
+        if (mem.exists(w) && !hist.exists(w)) bv = mem[w];
+        if (hist.exists(w)) foreach (hist[w][i]) if (hist[w][i].t <= x.read_t + 3) bv = hist[w][i].v;
+      end
+      for (int c = 0; c < (1 << opt.size()); c++) begin
+        bit sel[$];
+        foreach (must[i]) sel.push_back(1);
+        foreach (opt[j]) sel[opt[j]] = c[j];
+        v = bv;
+        foreach (sm[i]) if (sel[i]) for (int b = 0; b < 8; b++) if (sm[i][b]) v[b*8+:8] = sd[i][b*8+:8];
+        if (base == 0 && c == (1 << opt.size()) - 1) want = extract(v, x.t.addr, x.t.size, x.t.uns, x.t.fp);
+        if (x.wbval == extract(v, x.t.addr, x.t.size, x.t.uns, x.t.fp)) begin
+          ok = 1;
+          if (base == 1 || c != (1 << opt.size()) - 1) rac_word = 1;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
   task automatic do_commit();
     int lanes = 0;
     for (int n = 0; n < NH; n++) begin
@@ -1170,65 +1301,22 @@ module tb_jc_lsu #(
         int   cause;
         bit   ee;
         if (!x.completed) break;
-        if (x.t.kind == K_ST && !(x.sta_iss && x.std_iss) && !x.exc && !misal(x.t)) break;
+        if (x.t.kind == K_ST && !(x.sta_iss && x.std_iss) && !x.exc && !x.dexc && !misal(x.t)) break;
         if (ra[h]) begin
           // Pseudo-retirement
           if (x.t.kind == K_LD && !x.inv && !x.t.io && !x.t.shared && x.wb_seen && x.rdwe) begin
-            longint unsigned w = x.t.addr >> 3;
-            longint unsigned vn = ra_word(h, w, u);
-            longint unsigned vp = vn;
-            foreach (ra_prs[h][i]) begin
-              if (ra_prs[h][i].w == w) begin
-                for (int b = 0; b < 8; b++)
-                if (ra_prs[h][i].m[b]) vp[b*8+:8] = ra_prs[h][i].d[b*8+:8];
-              end
-            end
-            foreach (inflight[h][i]) begin
-              ins_t s = db[inflight[h][i]];
-              if (inflight[h][i] == u) break;
-              if (s.t.kind == K_ST && !s.t.io && !misal(s.t) && (s.t.addr >> 3) == w) begin
-                logic [7:0] m = bytes_of(s.t.size, s.t.addr);
-                longint unsigned d = s.t.data << (8 * s.t.addr[2:0]);
-                for (int b = 0; b < 8; b++) if (m[b]) vp[b*8+:8] = d[b*8+:8];
-              end
-            end
-            if (!(x.wbval == extract(
-                    vp, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                ) || x.wbval == extract(
-                    vn, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                )))
-              $display(
-                  "tb_jc_lsu: known issue: runahead load uid %0d at %h returned %h, allowed %h or %h",
-                  u,
-                  x.t.addr,
-                  x.wbval,
-                  extract(
-                      vp, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                  ),
-                  extract(
-                      vn, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                  )
-              );
-            // Known issue: counted and reported, not failed, because runahead values never commit
-            if (x.wbval == extract(
-                    vp, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                ) || x.wbval == extract(
-                    vn, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                ))
-              passed++;
-            else n_known_ra++;
-            if (vp != vn && x.wbval == extract(
-                    vp, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                ) && x.wbval != extract(
-                    vn, x.t.addr, x.t.size, x.t.uns, x.t.fp
-                ))
-              n_rac_hit++;
+            longint unsigned want;
+            bit rac_word;
+            check(ra_ok(h, u, want, rac_word), $sformatf(
+                  "runahead load uid %0d at %h returned %h, expected for example %h", u, x.t.addr,
+                  x.wbval, want));
+            if (rac_word) n_rac_hit++;
           end
           if (x.t.kind == K_AMO)
-            check(x.inv || x.exc || misal(x.t) || x.t.io, "atomic in runahead completes INV");
-          if (x.t.kind == K_ST && !x.t.io && !misal(x.t) && !x.exc)
+            check(x.inv || x.exc || x.dexc || misal(x.t) || x.t.io, "atomic in runahead completes INV");
+          if (x.t.kind == K_ST && !x.t.io && !misal(x.t) && !x.exc && !x.dexc && !x.src_inv)
             ra_prs[h].push_back('{x.t.addr >> 3, bytes_of(x.t.size, x.t.addr),
-                                x.t.data << (8 * x.t.addr[2:0]), cyc});
+                                x.t.data << (8 * x.t.addr[2:0]), cyc, x.sta_t});
           cm_valid_i[lanes] = 1;
           cm_hart_i[lanes] = h;
           cm_ra_i[lanes] = 1;
@@ -1243,7 +1331,9 @@ module tb_jc_lsu #(
           continue;
         end
         ee = exp_exc(x, cause);
-        if (x.replay && !x.exc) begin
+        // The kill bus carries one hart flush a cycle, so a second hart waits for the next cycle
+        if (flush_valid_i && ((x.replay && !x.dexc) || x.dexc || ee)) break;
+        if (x.replay && !x.dexc) begin
           n_mark++;
           check(can_mark.exists(u) || mark_cause(u), $sformatf(
                 "mark of load uid %0d without a cause: addr %h read %0d kind %0d lq %0d",
@@ -1257,16 +1347,17 @@ module tb_jc_lsu #(
           flush_hart_i = h;
           flushed_now[h] = 1;
           hold_q[h] = 0;
+          resv_v[h] = 0;
           kill_hart(h, -1, x.pidx);
           break;
         end
-        if (x.exc || ee) begin
-          check(x.exc && ee && x.cause == cause && x.tval == x.t.addr, $sformatf(
+        if (x.dexc || ee) begin
+          check(x.dexc && ee && x.dcause == cause && x.tval == x.t.addr, $sformatf(
                 "trap uid %0d kind %0d: got exc %0d cause %0d tval %h, expected %0d cause %0d addr %h",
                 u,
                 x.t.kind,
-                x.exc,
-                x.cause,
+                x.dexc,
+                x.dcause,
                 x.tval,
                 ee,
                 cause,
@@ -1297,6 +1388,7 @@ module tb_jc_lsu #(
                 longint unsigned w = x.t.addr >> 3;
                 e  = extract(rd_word(w), x.t.addr, x.t.size, x.t.uns, x.t.fp);
                 ok = (x.wbval == e);
+                if (!hist.exists(w)) hist[w] = {};
                 for (int i = hist[w].size() - 1; i >= 0 && !ok; i--) begin
                   if (extract(hist[w][i].v, x.t.addr, x.t.size, x.t.uns, x.t.fp) == x.wbval) ok = 1;
                   if (hist[w][i].t < x.read_t - 2) break;
@@ -1377,10 +1469,11 @@ module tb_jc_lsu #(
         if (u >= 0) begin
           ins_t x = db[u];
           x.completed = 1;
+          // The unit's report is kept apart from the exceptions the testbench itself caused
           if (mem_cmp_exc_o[k]) begin
-            if (!(x.exc && x.cause == 24) && !(x.exc && x.cause == 5)) x.exc = 1;
-            x.cause = mem_cmp_cause_o[k*6+:6];
-            x.tval  = mem_cmp_tval_o[k*64+:64];
+            x.dexc   = 1;
+            x.dcause = mem_cmp_cause_o[k*6+:6];
+            x.tval   = mem_cmp_tval_o[k*64+:64];
           end
           if (mem_cmp_inv_o[k]) x.inv = 1;
           if (mem_cmp_replay_o[k]) x.replay = 1;
@@ -1407,24 +1500,22 @@ module tb_jc_lsu #(
         end
       end
     end
-    // Cancels of loads issued four cycles ago
+    // Cancel in LW (E+3) of a load issued by the queue; without it the load writes in E+4
     for (int i = issued.size() - 1; i >= 0; i--) begin
-      if (issued[i].t == cyc - 4) begin
-        int u = issued[i].uid;
-        int p = issued[i].pipe;
+      int u = issued[i].uid;
+      int p = issued[i].pipe;
+      if (issued[i].t == cyc - 3) begin
+        issued[i].cancel = ld_cancel_o[p];
         if (db[u].alive) begin
-          bit wrote = wb_valid_o[p] && (wb_prd_o[p*8+:8] == db[u].prd) && db[u].rdwe;
           if (ld_cancel_o[p]) n_cancel++;
-          check(ld_cancel_o[p] || wrote || !db[u].rdwe, $sformatf(
-                "cancel of load uid %0d on pipe %0d: cancel %0d wb %0d prd %0d/%0d rdwe %0d",
-                u,
-                p,
-                ld_cancel_o[p],
-                wb_valid_o[p],
-                wb_prd_o[p*8+:8],
-                db[u].prd,
-                db[u].rdwe
-                ));
+          check(!(ld_cancel_o[p] && db[u].lw_ok_t == cyc && !ra[db[u].hart]), $sformatf(
+                "cancel of load uid %0d on pipe %0d after the cache promised its outcome", u, p));
+        end
+      end else if (issued[i].t == cyc - 4) begin
+        if (db[u].alive && db[u].rdwe && !issued[i].cancel) begin
+          check(wb_valid_o[p] && !wb_inv_o[p] && (wb_prd_o[p*8+:8] == db[u].prd), $sformatf(
+                "load uid %0d on pipe %0d not cancelled in E+3 and not written valid in E+4: wb %0d inv %0d prd %0d/%0d",
+                u, p, wb_valid_o[p], wb_inv_o[p], wb_prd_o[p*8+:8], db[u].prd));
         end
         issued.delete(i);
       end else if (issued[i].t < cyc - 4) issued.delete(i);
@@ -1467,7 +1558,7 @@ module tb_jc_lsu #(
           x.ld_iss = 1;
           db[u] = x;
           dcq[p].push_back('{u, x.lq, cyc, dc_tg_paddr_o[p*40+:40], x.t.size, dc_tg_unsigned_o[p],
-                           dc_tg_ra_o[p], 8'h00, 64'h0, 1'b0});
+                           dc_tg_ra_o[p], 8'h00, 64'h0, 1'b0, 0, 1'b0});
         end
       end
     end
@@ -1487,6 +1578,11 @@ module tb_jc_lsu #(
     if (dut.staw_valid[1] && dut.staw_out[5:3] == 0) begin
       int sh = dut.staw_hart[1];
       int su2 = find_uid(sh, dut.u_sq.sq_rob_q[dut.staw_idx[9:5]*7+:7]);
+      if (su2 >= 0) begin
+        ins_t y = db[su2];
+        y.sta_t = cyc;
+        db[su2] = y;
+      end
       if (su2 >= 0)
         evlog.push_back('{cyc, sh, 2, {dut.staw_pa[73:37], 3'd0}, dut.staw_bm[15:8], su2});
     end
@@ -1516,6 +1612,13 @@ module tb_jc_lsu #(
       for (int i = 0; i < mshr.size(); i++) begin
         if (mshr[i].lq == fl_lq_idx_i && db[mshr[i].uid].alive && mshr[i].t <= cyc) begin
           int u = mshr[i].uid;
+          ins_t x = db[u];
+          x.read_t = cyc;
+          if (fl_err_i) begin
+            x.exc   = 1;
+            x.cause = 5;
+          end
+          db[u] = x;
           if (fl_noinst_i) begin
             can_mark[u] = 1;
             n_noinst++;
@@ -1532,14 +1635,14 @@ module tb_jc_lsu #(
       int j = -1;
       foreach (cst[h][i]) if (!cst[h][i].sent && j < 0) j = i;
       check(
-          j >= 0 && !cst[h][j].io && (cst[h][j].addr >> 3) == (dr_paddr_o >> 3) && cst[h][j].m == dr_mask_o &&
+          j >= 0 && !cst[h][j].io && (cst[h][j].addr >> 3) == 64'(dr_paddr_o) && cst[h][j].m == dr_mask_o &&
             ((cst[h][j].d ^ dr_data_o) & {{8{dr_mask_o[7]}}, {8{dr_mask_o[6]}}, {8{dr_mask_o[5]}},
               {8{dr_mask_o[4]}}, {8{dr_mask_o[3]}}, {8{dr_mask_o[2]}}, {8{dr_mask_o[1]}},
               {8{dr_mask_o[0]}}}) == 0,
-          $sformatf("drain of hart %0d: address %h mask %h", h, dr_paddr_o, dr_mask_o));
+          $sformatf("drain of hart %0d: address %h mask %h", h, {dr_paddr_o, 3'b000}, dr_mask_o));
       if (j >= 0) begin
         cst[h][j].sent = 1;
-        drains.push_back('{cst[h][j].uid, dr_sq_idx_o, h, dr_paddr_o, dr_mask_o, dr_data_o,
+        drains.push_back('{cst[h][j].uid, dr_sq_idx_o, h, {dr_paddr_o, 3'b000}, dr_mask_o, dr_data_o,
                          cyc + $urandom_range(1, 8)});
       end
       n_drain++;
@@ -1650,17 +1753,6 @@ module tb_jc_lsu #(
     for (int h = 0; h < NH; h++) begin
       if (drain_done_o[h])
         check(cst_n[h] == 0 && iob_n[h] == 0, $sformatf("drain done of hart %0d", h));
-      if (!(lq_used_o[h*6+:6] >= cnt_lq[h] && sq_used_o[h*6+:6] >= cnt_sq[h]) && $test$plusargs(
-              "dbg"
-          ) && cyc == 1049) begin
-        foreach (inflight[h][i]) begin
-          ins_t x = db[inflight[h][i]];
-          $display(
-              "dbg uid %0d kind %0d aop %0d lq %0d sq %0d mask %h row %0d slot %0d cmp %0d ra %0d dut_lqv %0d dut_sqv %0d",
-              inflight[h][i], x.t.kind, x.t.aop, x.lq, x.sq, x.mask, x.row, x.slot, x.completed,
-              x.ra, x.lq >= 0 ? dut.lq_v[x.lq] : 1'bx, x.sq >= 0 ? dut.sq_v[x.sq] : 1'bx);
-        end
-      end
       check(lq_used_o[h*6+:6] >= cnt_lq[h] && sq_used_o[h*6+:6] >= cnt_sq[h], $sformatf(
             "use counts of hart %0d: %0d %0d held %0d %0d",
             h,
@@ -1829,6 +1921,7 @@ module tb_jc_lsu #(
         n_commit_ld > 0 && n_commit_st > 0 && n_fwd_full > 0 && n_fwd_wait > 0 && n_cross > 0 && n_misal > 0 &&
           n_kill_br > 0 && n_flush > 0 && n_amo > 0 && n_sc_fail > 0 && n_io_ld > 0 && n_io_st > 0 && n_drain > 0 &&
           n_fill > 0 && n_noinst > 0 && n_pfault > 0 && n_twait > 0 && n_cancel > 0 && n_ra > 0 && n_mark > 0 &&
+          n_sc_ok > 0 && n_late > 0 && n_src_inv > 0 &&
           n_fwd_size[0] > 0 && n_fwd_size[1] > 0 && n_fwd_size[2] > 0 && n_fwd_size[3] > 0 &&
           (NH == 1 || n_shared > 0),
         "every scenario occurred");
@@ -1843,8 +1936,9 @@ module tb_jc_lsu #(
         "tb_jc_lsu: I/O loads %0d I/O stores %0d drains %0d fills %0d not installed %0d faults %0d walks %0d cancels %0d",
         n_io_ld, n_io_st, n_drain, n_fill, n_noinst, n_pfault, n_twait, n_cancel);
     $display(
-        "tb_jc_lsu: runahead periods %0d, runahead-cache hits %0d, shared loads %0d, known-issue runahead values %0d",
-        n_ra, n_rac_hit, n_shared, n_known_ra);
+        "tb_jc_lsu: runahead periods %0d, runahead loads that missed an older store %0d, shared loads %0d",
+        n_ra, n_rac_hit, n_shared);
+    $display("tb_jc_lsu: data errors after a promised outcome %0d, INV-source micro-ops %0d", n_late, n_src_inv);
     $display("tb_jc_lsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jc_lsu: %0d checks failed", failed);
     $finish;
