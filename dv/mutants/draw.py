@@ -28,6 +28,9 @@ OPERATORS = [
     ("zero-to-one", r"1'b0", "1'b1"),
 ]
 
+# Operators that are left out of part selects and replication counts
+WIDTH_SAFE = ("plus-to-minus", "minus-to-plus")
+
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|kill|flush|stall|_en\b|_we\b|busy|full|empty|state")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|endmodule|\.|\)|genvar|integer)")
 
@@ -42,6 +45,23 @@ def candidates(path):
             yield number, text, "control" if CONTROL.search(code) else "data"
 
 
+def in_width(code, position):
+    """True inside [...] or inside the count of a replication {N{...}}."""
+    if code[:position].count("[") > code[:position].count("]"):
+        return True
+    opened = []
+    for index, char in enumerate(code[:position]):
+        if char == "{":
+            opened.append(index)
+        elif char == "}" and opened:
+            opened.pop()
+    if not opened or "," in code[opened[-1] + 1:position]:
+        return False
+    # A replication count is followed by a brace before any comma or closing brace
+    after = re.search(r"[{},]", code[position:])
+    return after is not None and after.group(0) == "{"
+
+
 def mutate(text, rng):
     """Apply one operator at one place, chosen at random; None if nothing applies."""
     code, sep, comment = text.partition("//")
@@ -51,6 +71,9 @@ def mutate(text, rng):
         spots = [m for m in re.finditer(pattern, code)]
         # A non-blocking assignment is not a comparison
         spots = [m for m in spots if not (m.group(0) == "<" and code[m.end():m.end() + 1] == "=")]
+        # Keep + and - out of widths, whose change the assignment often truncates away
+        if name in WIDTH_SAFE:
+            spots = [m for m in spots if not in_width(code, m.start())]
         if not spots:
             continue
         spot = rng.choice(spots)
@@ -65,6 +88,7 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("--test", required=True, help="make target that must catch the faults")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--control", type=int, help="rows in control logic, half of count rounded up by default")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
@@ -82,7 +106,8 @@ def main():
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
     next_id = len(rows)
-    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    control = (args.count + 1) // 2 if args.control is None else min(args.control, args.count)
+    want = {"control": control, "data": args.count - control}
     added = []
     for entry in lines:
         path, number, kind = entry.split("\t")
