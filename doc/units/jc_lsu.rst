@@ -469,8 +469,15 @@ other may be missed, and memory may stand as it did at the load's read. ``dv/sva
 is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
 path and I/O reads only under a granted hold and never in runahead).
 
-``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 163 ps to spare by
-the layout estimate (NUM_HARTS=2). The unit has not been placed and routed.
+Seeds 2 to 7 on Verilator, seeds 2 and 3 on the simulator, each with one and with two harts, and
+12,000 cycles of traffic on Verilator with two harts were run by hand outside ``make test`` and
+passed. A word access at offset 4 of its doubleword that the unit wrongly took as misaligned was
+found by a core-level test, not by this testbench, which then trusted the unit's exception report;
+it now checks every exception against the faults it caused itself.
+
+``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 102 ps to spare by
+the layout estimate (NUM_HARTS=2). Its latest path runs from ``p4_rs1_i`` through the address add
+to ``dtlb_addr_o``. The unit has not been placed and routed.
 
 Known issues
 ------------
@@ -479,8 +486,7 @@ Known issues
 issue                                             state
 ================================================  ================================================
 the unit test is written by the unit's designer   no second engineer has checked the unit
-a runahead load can return a value that neither   counted in the run summary, not failed, because
-memory nor an older store holds                   runahead values never commit; cause not found
+``make test-jc_lsu`` runs seed 1 only             other seeds and longer runs are made by hand
 one engine serves I/O loads and atomics of both   atomics of one hart wait for those of the other
 harts
 a load replayed for a full MSHR file retries at   it can take P4 slots while the MSHRs stay full

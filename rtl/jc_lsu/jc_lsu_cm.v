@@ -1,4 +1,4 @@
-// Commit and pseudo-retirement of queue entries, and runahead cache writes
+// Commit of queue entries
 
 module jc_lsu_cm #(
     parameter NUM_HARTS = 2

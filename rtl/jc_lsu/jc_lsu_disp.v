@@ -1,4 +1,4 @@
-// Dispatch decode, queue use counts and the store-set lookup stage
+// Dispatch decode and queue use counts
 
 module jc_lsu_disp #(
     parameter NUM_HARTS = 2

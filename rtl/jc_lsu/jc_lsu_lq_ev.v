@@ -1,4 +1,4 @@
-// Load queue events: kills, ordering checks, walk answers and candidates
+// Load queue events
 
 module jc_lsu_lq_ev #(
     parameter NUM_HARTS = 2
@@ -289,7 +289,7 @@ module jc_lsu_lq_ev #(
     end
   end
 
-  // Replay and I/O candidates; the picker drops one that is killed in the pick cycle
+  // Replay and I/O candidates; the picker drops one whose entry leaves in the pick cycle
   reg [HART_W-1:0] ch;
   always @* begin
     for (e = 0; e < N; e = e + 1) begin

@@ -1,4 +1,4 @@
-// One memory pipe: address generation in EX, SQ search and outcome in TG, result in RES
+// One memory pipe from EX to TG
 
 module jc_lsu_pipe #(
     parameter NUM_HARTS = 2,

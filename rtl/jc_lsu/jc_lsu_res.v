@@ -1,4 +1,4 @@
-// Load pipe after TG: forwarding in DA, cancel in LW, result and register write in RES
+// Load pipe from DA to RES
 
 module jc_lsu_res #(
     parameter NUM_HARTS = 2

@@ -1,4 +1,4 @@
-// Replay picks, issue slot requests and the injected operation of each pipe
+// Replay picks and injection
 
 module jc_lsu_rpl #(
     parameter NUM_HARTS = 2

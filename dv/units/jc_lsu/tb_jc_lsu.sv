@@ -276,6 +276,7 @@ module tb_jc_lsu #(
     int dcause;
     int lw_ok_t;
     int sta_t;
+    int tg_t;
     longint unsigned lk_old;
     bit lk_seen;
     bit lk_resv;
@@ -663,7 +664,7 @@ module tb_jc_lsu #(
     ins_t x = db[u];
     foreach (evlog[i]) begin
       evl_t e = evlog[i];
-      if (e.t < x.read_t) continue;
+      if (e.t < x.tg_t) continue;
       if (e.kind == 0 && (e.a >> 6) == (x.t.addr >> 6)) return 1;
       if (e.kind == 1 && e.h != x.hart && (e.a >> 6) == (x.t.addr >> 6)) return 1;
       if (e.kind == 2 && e.h == x.hart && e.su < u && (e.a >> 3) == (x.t.addr >> 3) &&
@@ -874,6 +875,7 @@ module tb_jc_lsu #(
       x.lq = -1;
       x.sq = -1;
       x.read_t = -1;
+      x.tg_t = -1;
       x.sta_t = 32'h3FFF_FFFF;
       x.ra = ra[h];
       x.mask = live_mask[h];
@@ -1228,6 +1230,7 @@ module tb_jc_lsu #(
   // its address was known at the load's TG and the store was still in the SQ then. Any other older
   // store may be missed: its address came later, or the runahead cache, which takes a store one
   // cycle after its pseudo-retirement and can lose a word to another address, no longer holds it.
+  // Visibility in the SQ is taken at the load's TG and memory at its read (RES or fill).
   // A load that read memory before an older store's address came (it is then marked, which a hart
   // in runahead ignores) may also see memory as it stood at its read, whatever drained since.
   function automatic bit ra_ok(int h, int u, output longint unsigned want, output bit rac_word);
@@ -1244,7 +1247,7 @@ module tb_jc_lsu #(
       if (ra_prs[h][i].w == w) begin
         sm.push_back(ra_prs[h][i].m);
         sd.push_back(ra_prs[h][i].d);
-        must.push_back(ra_prs[h][i].sta_t < x.read_t && ra_prs[h][i].t >= x.read_t);
+        must.push_back(ra_prs[h][i].sta_t < x.tg_t && ra_prs[h][i].t >= x.tg_t);
       end
     end
     foreach (inflight[h][i]) begin
@@ -1253,7 +1256,7 @@ module tb_jc_lsu #(
       if (s.t.kind == K_ST && !s.t.io && !misal(s.t) && !s.src_inv && (s.t.addr >> 3) == w) begin
         sm.push_back(bytes_of(s.t.size, s.t.addr));
         sd.push_back(s.t.data << (8 * s.t.addr[2:0]));
-        must.push_back(s.sta_t < x.read_t);
+        must.push_back(s.sta_t < x.tg_t);
       end
     end
     foreach (must[i]) if (!must[i]) opt.push_back(i);
@@ -1555,6 +1558,7 @@ module tb_jc_lsu #(
                 dc_tg_size_o[p*2+:2] == x.t.size,
               $sformatf("load uid %0d at TG: address %h", u, dc_tg_paddr_o[p*40+:40]));
           x.read_t = cyc;
+          x.tg_t = cyc;
           x.ld_iss = 1;
           db[u] = x;
           dcq[p].push_back('{u, x.lq, cyc, dc_tg_paddr_o[p*40+:40], x.t.size, dc_tg_unsigned_o[p],
