@@ -80,8 +80,15 @@ Pipeline
 An ALU result wakes its dependents for back-to-back issue. A load wakes its dependents
 speculatively so that they are selected four cycles after it, which gives the load-to-use
 latency of four cycles from the load's EX to the dependent's EX. A miss, a bank conflict,
-a forwarding stall or an ECC error cancels the dependents issued in the load's shadow.
-They keep their queue entries until the load's outcome is known and then issue again.
+a forwarding stall or any other outcome known by DA cancels the dependents issued in the
+load's shadow. The cancel comes in the load's LW cycle, before their EX. They keep their
+queue entries until the load's outcome is known and then issue again.
+
+A data error that jc_dc finds by its SECDED check in LW comes after that point. The load
+still writes its register and completes with a replay mark, or with cause 24 for a
+poisoned word, and the hart flush at the ROB head removes its dependents. The check is
+kept in LW because moving its syndrome into the cancel path would put a 72-bit decode in
+front of the select loop.
 
 The DTLB is looked up in EX with the base register's page number, in parallel with the
 address add, so TG holds only the tag and SQ compares. A load or store whose address

@@ -781,6 +781,9 @@ Requirements on the L2
 * The L2 never makes ARREADY wait for a back-invalidate handshake, because the core does
   not accept a back-invalidate while the AR channel holds an unaccepted read of the same
   line.
+* The L2 never makes ARREADY wait for a write of the same line, because the core holds a
+  write-back whose line has a read waiting in its AR register until that read is
+  accepted.
 * A write-back carries the newest data of its line.
 * The L2 is reset with the core.
 
