@@ -39,8 +39,8 @@ outstanding, so while no ID is idle at most three IDs hold two reads and an ID w
 read always exists. Reads that share an ID return in order on AXI, so the head of the ID's
 queue names the source of every R beat. R beats of different IDs may interleave. They pass
 a two-entry skid buffer, whose free space drives RREADY from a flop, and are routed to the
-fill or response register of their source. A beat can be on the fill channel from the
-clock edge after its R handshake.
+buffer of their requester: four beats (one line) for jc_dc and for jc_fe, one response for
+I/O reads. A beat can be on the fill channel from the clock edge after its R handshake.
 
 The error flag of a beat is set when this beat or an earlier beat of the same read ended
 with SLVERR or DECERR, so the flag of the last beat gives the outcome of the read. A line
@@ -62,10 +62,11 @@ beat, and the byte lanes of its 8-byte word in the upper or lower half of the bu
 address bit 3 selects. At most eight I/O writes are outstanding.
 
 A write-back is not taken while its entry or another write-back of its line waits for its
-B response. jc_dc is expected to hold such an entry itself, and the check in jc_biu keeps
+B response, or while the AR register holds a read of its line, which was ordered first. jc_dc is expected to hold such an entry itself, and the check in jc_biu keeps
 the AXI rule even if it does not. B responses pass a two-entry skid buffer and are routed
-by AWID. A write-back is released from the hold tables, and may be read again, when its B
-response moves into the completion register.
+by AWID into a completion buffer of eight entries for write-backs and one of eight for I/O
+writes, as many as can be outstanding. A write-back is released from the hold tables, and
+may be read again, when its B response moves into the completion buffer.
 
 Back-invalidates
 ----------------
@@ -150,10 +151,15 @@ Where requests meet
      - The back-invalidate is accepted after the AR handshake and waits for that read.
    * - Two write-backs of one line
      - The second is taken after the B response of the first.
+   * - A write-back and a read of its line in the AR register
+     - The write-back is taken after the AR handshake. The L2 must not make ARREADY wait for a
+       write.
    * - A write-back request and an I/O write request
      - Round-robin. The AW and W order follows the order in which they were taken.
-   * - An R beat and a full fill register
+   * - An R beat and a full line buffer of its requester
      - The beat waits in the skid buffer and RREADY falls. Every read waits.
+   * - A B response and a completion buffer whose ready is held low
+     - Never stalls. The buffer holds every write of its requester that can be outstanding.
    * - An APB write and an increment of the same counter
      - The written value wins and that increment is lost.
    * - An event and a clearing write of its ERR_STATUS bit or of ERR_LOG.VALID
@@ -178,14 +184,22 @@ jc_dc and jc_fe follow these rules, which the unit checker asserts:
 * jc_dc answers a back-invalidate once the line is invalid in the L1D, every write-back of
   the line that it holds has been taken on ``dc_wb_req``, any MSHR of the line will not
   install its fill, and a locked AMO on the line has written its result. It does not wait
-  for fills, which jc_biu waits for.
+  for fills or for MSHRs. jc_biu waits for the reads that were on the bus at the acceptance,
+  and holds every other read of the line until the response handshake, so a completion that
+  waited for such an MSHR would never come.
 * jc_fe answers once the line is invalid in the L1I and any L1I miss of the line will not
   install its fill.
 * ``bi_inv_valid_o``, the completions, and the event inputs have no ready. The receivers take
   one every cycle.
 
-Holding a fill ready low stalls all read data, and holding a completion ready low stalls
-all B responses, so the caches should take them at once. ``dc_wb_req_ready_o`` and
+A requester that holds its fill ready low stalls the read data of the others only once its
+line buffer is full, so with one line of L1D data waiting, L1I fills still complete. More
+L1D data than that stalls all read data. Holding a write completion ready low never stalls
+the other requester's B responses, because each completion buffer holds every write that
+can be outstanding. In the core no such stall arises, and no cycle of waits can form:
+jc_dc, jc_fe and jc_lsu hold their fill, completion and response readies high from the
+first cycle after reset, and none of them waits for jc_biu to take anything before it
+takes a fill or a response. ``dc_wb_req_ready_o`` and
 ``dc_io_wr_req_ready_o`` depend on the request in the same cycle. A requester must not
 make its valid depend on them.
 
@@ -577,6 +591,13 @@ Inputs are sampled at the rising edge of ``clk_i``. Per-hart vectors hold hart *
      - 2 per hart
      - Runahead loads dropped this cycle plus prefetch fills that failed, 0 to 3.
 
+Synthesis
+---------
+
+``make synth UNITS=jc_biu HARTED_UNITS=jc_biu`` maps jc_biu with two harts to 25,968 cells and meets
+the 2,780 ps clock at the slow corner with 103 ps to spare, by the synthesis estimate of the layout.
+No place-and-route run has timed it.
+
 Verification
 ------------
 
@@ -598,6 +619,27 @@ behaviour, the injection register, counter snapshot, staging and increments, PSL
 unmapped addresses, and resets in mid-traffic with an APB transfer open through reset and
 a back-invalidate and an APB transfer in the first cycle after reset.
 
+Three directed cases end the run.
+
+.. list-table:: Directed cases of make test-jc_biu
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What you expect
+   * - ``fill_ready_held``
+     - One L1D line waits with the L1D fill ready low for 400 cycles. At least four L1I
+       fills complete meanwhile, the L1D fill is not taken, and it completes after the
+       release.
+   * - ``done_ready_held``
+     - Eight write-backs wait with the completion ready low for 400 cycles. At least four
+       I/O writes complete meanwhile, no completion is taken, and all complete after the
+       release.
+   * - ``bi_read_held_until_response``
+     - An L1D read of a line is requested while the line's back-invalidate waits with the
+       response ready low. The response becomes valid without that read, no AR of the line
+       appears before the handshake, and the read completes after it.
+
 .. list-table:: Results of make test-jc_biu
    :header-rows: 1
    :widths: 50 25 25
@@ -612,8 +654,14 @@ a back-invalidate and an APB transfer in the first cycle after reset.
      - 18
      - 18
    * - Checks passed, both instances together
-     - 290,598
-     - 296,824
+     - 320,963
+     - 309,402
    * - Checks failed and assertion failures
      - 0
      - 0
+
+Known issues
+------------
+
+* A requester that holds its fill ready low with more than one line of its data arriving
+  stalls the read data of the others. jc_dc and jc_fe never hold it low.

@@ -491,6 +491,8 @@ module jc_biu #(
       .wb_req_idx_i     (dc_wb_req_idx_i),
       .wb_req_line_i    (dc_wb_req_line_i),
       .wb_req_data_i    (dc_wb_req_data_i),
+      .ar_valid_i       (axi_arvalid_o),
+      .ar_line_i        (axi_araddr_o[AXI_ADDR_W-1:LINE_OFF_W]),
       .wb_done_valid_o  (dc_wb_done_valid_o),
       .wb_done_ready_i  (dc_wb_done_ready_i),
       .wb_done_idx_o    (dc_wb_done_idx_o),

@@ -161,11 +161,19 @@ module jc_biu_rd_return (
   // The L1I sources start at a multiple of MAX_HARTS, so the low bits give the hart
   wire [HART_W-1:0] fe_index = src[HART_W-1:0];
 
-  reg dc_valid_q;
-  reg fe_valid_q;
-  reg io_valid_q;
-  wire dc_free = !dc_valid_q || dc_fill_ready_i;
-  wire fe_free = !fe_valid_q || fe_fill_ready_i;
+  // Each line requester has a buffer of one line, so a held ready stalls the others only
+  // once that buffer is full
+  localparam DCF_W = MSHR_IDX_W + BIU_BEAT_W + 1 + AXI_DATA_W + 1;
+  localparam FEF_W = HART_W + BIU_BEAT_W + 1 + AXI_DATA_W + 1;
+  localparam FILL_N = 4;
+
+  wire dc_full;
+  wire dc_empty;
+  wire fe_full;
+  wire fe_empty;
+  reg  io_valid_q;
+  wire dc_free = !dc_full;
+  wire fe_free = !fe_full;
   wire io_free = !io_valid_q || io_rd_rsp_ready_i;
   wire dest_free = (to_dc && dc_free) || (to_fe && fe_free) || (to_io && io_free);
 
@@ -191,60 +199,67 @@ module jc_biu_rd_return (
 
   assign rid_pop_o = deliver && head_last;
 
-  // Output registers
-  reg [MSHR_IDX_W-1:0] dc_mshr_q;
-  reg [BIU_BEAT_W-1:0] dc_beat_q;
-  reg dc_last_q;
-  reg [AXI_DATA_W-1:0] dc_data_q;
-  reg dc_err_q;
-  reg [HART_W-1:0] fe_hart_q;
-  reg [BIU_BEAT_W-1:0] fe_beat_q;
-  reg fe_last_q;
-  reg [AXI_DATA_W-1:0] fe_data_q;
-  reg fe_err_q;
+  // Line buffers of the L1D and the L1I
+  wire [DCF_W-1:0] dc_head_raw;
+  wire [FEF_W-1:0] fe_head_raw;
+  wire [$clog2(FILL_N+1)-1:0] unused_dc_count;
+  wire [$clog2(FILL_N+1)-1:0] unused_fe_count;
+  wire dc_take = !dc_empty && dc_fill_ready_i;
+  wire fe_take = !fe_empty && fe_fill_ready_i;
+
+  jc_fifo #(
+      .DEPTH(FILL_N),
+      .WIDTH(DCF_W)
+  ) u_dc_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (deliver && to_dc),
+      .push_data_i({src[MSHR_IDX_W-1:0], head_beat, head_last, head_data, head_err}),
+      .full_o     (dc_full),
+      .pop_i      (dc_take),
+      .pop_data_o (dc_head_raw),
+      .empty_o    (dc_empty),
+      .count_o    (unused_dc_count)
+  );
+
+  jc_fifo #(
+      .DEPTH(FILL_N),
+      .WIDTH(FEF_W)
+  ) u_fe_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (deliver && to_fe),
+      .push_data_i({fe_index, head_beat, head_last, head_data, head_err}),
+      .full_o     (fe_full),
+      .pop_i      (fe_take),
+      .pop_data_o (fe_head_raw),
+      .empty_o    (fe_empty),
+      .count_o    (unused_fe_count)
+  );
+
+  // An empty buffer shows zeros, not the unwritten entry
+  wire [DCF_W-1:0] dc_head = dc_empty ? {DCF_W{1'b0}} : dc_head_raw;
+  wire [FEF_W-1:0] fe_head = fe_empty ? {FEF_W{1'b0}} : fe_head_raw;
+
+  wire [MSHR_IDX_W-1:0] dc_mshr_q = dc_head[DCF_W-1-:MSHR_IDX_W];
+  wire [BIU_BEAT_W-1:0] dc_beat_q = dc_head[AXI_DATA_W+2+:BIU_BEAT_W];
+  wire dc_last_q = dc_head[AXI_DATA_W+1];
+  wire [AXI_DATA_W-1:0] dc_data_q = dc_head[1+:AXI_DATA_W];
+  wire dc_err_q = dc_head[0];
+  wire dc_valid_q = !dc_empty;
+  wire [HART_W-1:0] fe_hart_q = fe_head[FEF_W-1-:HART_W];
+  wire [BIU_BEAT_W-1:0] fe_beat_q = fe_head[AXI_DATA_W+2+:BIU_BEAT_W];
+  wire fe_last_q = fe_head[AXI_DATA_W+1];
+  wire [AXI_DATA_W-1:0] fe_data_q = fe_head[1+:AXI_DATA_W];
+  wire fe_err_q = fe_head[0];
+  wire fe_valid_q = !fe_empty;
+
+  // I/O response register
   reg [HART_W-1:0] io_hart_q;
   reg [BIU_IO_DATA_W-1:0] io_data_q;
   reg io_err_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_valid_q <= 1'b0;
-      dc_mshr_q  <= {MSHR_IDX_W{1'b0}};
-      dc_beat_q  <= {BIU_BEAT_W{1'b0}};
-      dc_last_q  <= 1'b0;
-      dc_data_q  <= {AXI_DATA_W{1'b0}};
-      dc_err_q   <= 1'b0;
-    end else if (deliver && to_dc) begin
-      dc_valid_q <= 1'b1;
-      dc_mshr_q  <= src[MSHR_IDX_W-1:0];
-      dc_beat_q  <= head_beat;
-      dc_last_q  <= head_last;
-      dc_data_q  <= head_data;
-      dc_err_q   <= head_err;
-    end else if (dc_fill_ready_i) begin
-      dc_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fe_valid_q <= 1'b0;
-      fe_hart_q  <= {HART_W{1'b0}};
-      fe_beat_q  <= {BIU_BEAT_W{1'b0}};
-      fe_last_q  <= 1'b0;
-      fe_data_q  <= {AXI_DATA_W{1'b0}};
-      fe_err_q   <= 1'b0;
-    end else if (deliver && to_fe) begin
-      fe_valid_q <= 1'b1;
-      fe_hart_q  <= fe_index;
-      fe_beat_q  <= head_beat;
-      fe_last_q  <= head_last;
-      fe_data_q  <= head_data;
-      fe_err_q   <= head_err;
-    end else if (fe_fill_ready_i) begin
-      fe_valid_q <= 1'b0;
-    end
-  end
 
   // Return the aligned 8 bytes that hold the I/O address
   always @(posedge clk_i or negedge rst_ni) begin

@@ -8,6 +8,8 @@ module jc_biu_wr (
     wb_req_idx_i,
     wb_req_line_i,
     wb_req_data_i,
+    ar_valid_i,
+    ar_line_i,
     wb_done_valid_o,
     wb_done_ready_i,
     wb_done_idx_o,
@@ -68,6 +70,10 @@ module jc_biu_wr (
   input wire [WBB_IDX_W-1:0] wb_req_idx_i;
   input wire [LINE_ADDR_W-1:0] wb_req_line_i;
   input wire [BIU_LINE_DATA_W-1:0] wb_req_data_i;
+
+  // Read presented on AR
+  input wire ar_valid_i;
+  input wire [LINE_ADDR_W-1:0] ar_line_i;
   output wire wb_done_valid_o;
   input wire wb_done_ready_i;
   output wire [WBB_IDX_W-1:0] wb_done_idx_o;
@@ -150,15 +156,18 @@ module jc_biu_wr (
     end
   end
 
-  wire             ioq_full;
-  wire             ioq_empty;
+  wire ioq_full;
+  wire ioq_empty;
   wire [IOQ_W-1:0] ioq_head;
-  wire             wb_ok = wb_req_valid_i && !wb_busy_q[wb_req_idx_i] && !wb_line_hit;
-  wire             io_ok = io_wr_req_valid_i && !ioq_full;
-  wire             aw_free = !aw_valid_q || axi_awready_i;
-  wire             w_free = !w_valid_q || (axi_wready_i && w_last_q);
-  reg              run_q;
-  wire             wr_free = run_q && aw_free && w_free;
+  // A read of the line in the AR register goes first, because it was ordered before the
+  // write-back and AXI does not order the two channels
+  wire ar_line_hit = ar_valid_i && (ar_line_i == wb_req_line_i);
+  wire wb_ok = wb_req_valid_i && !wb_busy_q[wb_req_idx_i] && !wb_line_hit && !ar_line_hit;
+  wire io_ok = io_wr_req_valid_i && !ioq_full;
+  wire aw_free = !aw_valid_q || axi_awready_i;
+  wire w_free = !w_valid_q || (axi_wready_i && w_last_q);
+  reg run_q;
+  wire wr_free = run_q && aw_free && w_free;
 
   // Take no write in reset
   always @(posedge clk_i or negedge rst_ni) begin
@@ -333,49 +342,68 @@ module jc_biu_wr (
   wire head_io = (head_id == BIU_IO_AWID) && !ioq_empty;
   wire [WBB_IDX_W-1:0] head_idx = head_id[WBB_IDX_W-1:0];
 
-  reg done_valid_q;
-  reg [WBB_IDX_W-1:0] done_idx_q;
-  reg done_err_q;
-  reg iorsp_valid_q;
-  reg [HART_W-1:0] iorsp_hart_q;
-  reg iorsp_err_q;
+  // Each requester has a buffer for all of its writes in flight, so a held ready never
+  // stalls the other requester's responses
+  localparam DONE_W = WBB_IDX_W + 1;
+  localparam IORSP_W = HART_W + 1;
 
-  wire done_free = !done_valid_q || wb_done_ready_i;
-  wire iorsp_free = !iorsp_valid_q || io_wr_rsp_ready_i;
-  wire route_wb = head_valid && head_wb && done_free;
-  wire route_io = head_valid && head_io && iorsp_free;
+  wire done_full;
+  wire done_empty;
+  wire iorsp_full;
+  wire iorsp_empty;
+  wire [DONE_W-1:0] done_head_raw;
+  wire [IORSP_W-1:0] iorsp_head_raw;
+  wire [$clog2(WBB_N+1)-1:0] unused_done_count;
+  wire [$clog2(BIU_IOW_MAX+1)-1:0] unused_iorsp_count;
+
+  wire route_wb = head_valid && head_wb && !done_full;
+  wire route_io = head_valid && head_io && !iorsp_full;
 
   // A response with an ID that has no write in flight is dropped
   assign skid_pop = route_wb || route_io || (head_valid && !head_wb && !head_io);
   assign ioq_pop  = route_io;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_idx_q   <= {WBB_IDX_W{1'b0}};
-      done_err_q   <= 1'b0;
-    end else if (route_wb) begin
-      done_valid_q <= 1'b1;
-      done_idx_q   <= head_idx;
-      done_err_q   <= head_err;
-    end else if (wb_done_ready_i) begin
-      done_valid_q <= 1'b0;
-    end
-  end
+  jc_fifo #(
+      .DEPTH(WBB_N),
+      .WIDTH(DONE_W)
+  ) u_done_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (route_wb),
+      .push_data_i({head_idx, head_err}),
+      .full_o     (done_full),
+      .pop_i      (!done_empty && wb_done_ready_i),
+      .pop_data_o (done_head_raw),
+      .empty_o    (done_empty),
+      .count_o    (unused_done_count)
+  );
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iorsp_valid_q <= 1'b0;
-      iorsp_hart_q  <= {HART_W{1'b0}};
-      iorsp_err_q   <= 1'b0;
-    end else if (route_io) begin
-      iorsp_valid_q <= 1'b1;
-      iorsp_hart_q  <= ioq_head[IOQ_W-1:PADDR_W];
-      iorsp_err_q   <= head_err;
-    end else if (io_wr_rsp_ready_i) begin
-      iorsp_valid_q <= 1'b0;
-    end
-  end
+  jc_fifo #(
+      .DEPTH(BIU_IOW_MAX),
+      .WIDTH(IORSP_W)
+  ) u_iorsp_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (route_io),
+      .push_data_i({ioq_head[IOQ_W-1:PADDR_W], head_err}),
+      .full_o     (iorsp_full),
+      .pop_i      (!iorsp_empty && io_wr_rsp_ready_i),
+      .pop_data_o (iorsp_head_raw),
+      .empty_o    (iorsp_empty),
+      .count_o    (unused_iorsp_count)
+  );
+
+  // An empty buffer shows zeros, not the unwritten entry
+  wire [DONE_W-1:0] done_head = done_empty ? {DONE_W{1'b0}} : done_head_raw;
+  wire [IORSP_W-1:0] iorsp_head = iorsp_empty ? {IORSP_W{1'b0}} : iorsp_head_raw;
+  wire done_valid_q = !done_empty;
+  wire [WBB_IDX_W-1:0] done_idx_q = done_head[DONE_W-1:1];
+  wire done_err_q = done_head[0];
+  wire iorsp_valid_q = !iorsp_empty;
+  wire [HART_W-1:0] iorsp_hart_q = iorsp_head[IORSP_W-1:1];
+  wire iorsp_err_q = iorsp_head[0];
 
   assign wb_done_valid_o = done_valid_q;
   assign wb_done_idx_o = done_idx_q;

@@ -395,6 +395,16 @@ module jc_biu_bench
   int unsigned ready_bp_pct = 15;
   bit counters_en = 0;
 
+  // Directed knobs: held readies, one forced line, a cap on L1D reads in flight
+  bit dc_ready_hold = 0;
+  bit wb_done_hold = 0;
+  bit bi_rsp_hold = 0;
+  int unsigned dc_max_out = 16;
+  bit dc_force_en = 0;
+  logic [33:0] dc_force_line = 0;
+  bit bi_force_req = 0;
+  logic [33:0] bi_force_line = 0;
+
   jc_biu_rng rng;
   initial rng = new(SEED);
 
@@ -733,9 +743,13 @@ module jc_biu_bench
       for (int m = 0; m < 16; m++) if (!mshr[m].busy && mshr[m].delay > 0) mshr[m].delay--;
       if (!dc_rd_valid || dc_rd_ready) begin
         automatic int m = rng.below(16);
+        automatic int unsigned out = 0;
+        for (int k = 0; k < 16; k++) out += mshr[k].busy;
         dc_rd_valid <= 0;
-        if (traffic_en && rng.chance(rd_pct) && !mshr[m].busy && mshr[m].delay == 0) begin
-          automatic logic [33:0] l = mem_line(rng.below(MEM_LINES));
+        if (traffic_en && rng.chance(
+                rd_pct
+            ) && !mshr[m].busy && mshr[m].delay == 0 && out < dc_max_out) begin
+          automatic logic [33:0] l = dc_force_en ? dc_force_line : mem_line(rng.below(MEM_LINES));
           if (!line_in_mshr(l)) begin
             mshr[m].busy = 1;
             mshr[m].line = l;
@@ -747,7 +761,7 @@ module jc_biu_bench
           end
         end
       end
-      dc_fill_ready <= !rng.chance(ready_bp_pct);
+      dc_fill_ready <= !dc_ready_hold && !rng.chance(ready_bp_pct);
     end
   end
 
@@ -965,7 +979,7 @@ module jc_biu_bench
           end
         end
       end
-      wb_done_ready <= !rng.chance(ready_bp_pct);
+      wb_done_ready <= !wb_done_hold && !rng.chance(ready_bp_pct);
     end
   end
 
@@ -1055,7 +1069,11 @@ module jc_biu_bench
         bi_req_wait++;
         check(bi_req_wait < 5000, "back-invalidate request never accepted");
       end
-      if (!bi_req_valid || bi_req_ready) begin
+      if ((!bi_req_valid || bi_req_ready) && bi_force_req) begin
+        bi_req_valid <= 1;
+        bi_req_addr  <= bi_force_line;
+        bi_force_req = 0;
+      end else if (!bi_req_valid || bi_req_ready) begin
         if (bi_en && rng.chance(bi_pct)) begin
           automatic
           logic [33:0]
@@ -1072,7 +1090,7 @@ module jc_biu_bench
           end
         end
       end
-      bi_rsp_ready <= !rng.chance(ready_bp_pct);
+      bi_rsp_ready <= !bi_rsp_hold && !rng.chance(ready_bp_pct);
 
       // L1s: requests from the DUT
       if (bi_inv_valid) begin

@@ -906,6 +906,142 @@ task automatic mid_traffic_reset(int variant);
 endtask
 
 // -------------------------------------------------------------------------------------------
+// Directed cases of held readies and of reads held by a back-invalidate
+
+task automatic quiet_knobs();
+  lat_min = 10;
+  lat_max = 10;
+  bp_pct = 0;
+  gap_pct = 0;
+  ready_bp_pct = 0;
+  rd_pct = 0;
+  fe_pct = 0;
+  io_pct = 0;
+  io_en = 0;
+  iowr_en = 0;
+  wb_en = 0;
+  bi_pct = 0;
+endtask
+
+task automatic normal_knobs();
+  lat_min = 4;
+  lat_max = 60;
+  bp_pct = 25;
+  gap_pct = 15;
+  ready_bp_pct = 20;
+  rd_pct = 40;
+  fe_pct = 30;
+  io_pct = 10;
+  io_en = 1;
+  iowr_en = 1;
+  wb_en = 1;
+  wb_pct = 20;
+  bi_pct = 5;
+  dc_max_out = 16;
+  dc_force_en = 0;
+endtask
+
+// One L1D line waits in its buffer with the L1D fill ready low; L1I misses still complete
+task automatic test_fill_ready_held();
+  int unsigned fe0;
+  int unsigned dc0;
+  $display("%s: fill_ready_held: L1D fill ready low for 400 cycles while L1I misses complete",
+           NAME);
+  quiet_knobs();
+  dc_max_out = 1;
+  rd_pct = 100;
+  dc_ready_hold = 1;
+  dc0 = dc_fills_done;
+  traffic_en = 1;
+  repeat (40) @(posedge clk);
+  rd_pct = 0;
+  fe0 = fe_fills_done;
+  fe_pct = 100;
+  repeat (400) @(posedge clk);
+  check(fe_fills_done >= fe0 + 4, $sformatf(
+        "fill_ready_held: %0d L1I fills completed while the L1D ready was low", fe_fills_done - fe0
+        ));
+  check(dc_fills_done == dc0, "fill_ready_held: L1D fill taken while its ready was low");
+  dc_ready_hold = 0;
+  drain("fill_ready_held");
+  check(dc_fills_done == dc0 + 1, "fill_ready_held: L1D fill completes after the release");
+  normal_knobs();
+endtask
+
+// Write-back completions wait with their ready low; I/O write responses still complete
+task automatic test_done_ready_held();
+  int unsigned io0;
+  int unsigned wb0;
+  $display(
+      "%s: done_ready_held: write-back completion ready low for 400 cycles while I/O writes complete",
+      NAME);
+  quiet_knobs();
+  wb_en = 1;
+  wb_pct = 100;
+  wb_done_hold = 1;
+  wb0 = wb_done_count;
+  traffic_en = 1;
+  repeat (60) @(posedge clk);
+  io0 = io_writes_done;
+  iowr_en = 1;
+  io_pct = 50;
+  repeat (400) @(posedge clk);
+  check(io_writes_done >= io0 + 4, $sformatf(
+        "done_ready_held: %0d I/O writes completed while the completion ready was low",
+        io_writes_done - io0
+        ));
+  check(wb_done_count == wb0,
+        "done_ready_held: write-back completion taken while its ready was low");
+  wb_done_hold = 0;
+  drain("done_ready_held");
+  check(wb_done_count > wb0, "done_ready_held: write-backs complete after the release");
+  normal_knobs();
+endtask
+
+// A read of a line requested during its back-invalidate waits for the response handshake,
+// and the response does not wait for that read
+task automatic test_bi_read_held();
+  automatic logic [33:0] l = mem_line(7);
+  automatic int n = 0;
+  automatic int unsigned fills0;
+  $display("%s: bi_read_held_until_response", NAME);
+  quiet_knobs();
+  bi_rsp_hold   = 1;
+  bi_force_line = l;
+  bi_force_req  = 1;
+  while (!bi_open.exists(
+      l
+  ) && n < 200) begin
+    @(posedge clk);
+    n++;
+  end
+  check(bi_open.exists(l), "bi_read_held_until_response: back-invalidate not accepted");
+  fills0 = count_of(fill_count, l);
+  dc_force_en = 1;
+  dc_force_line = l;
+  dc_max_out = 1;
+  rd_pct = 100;
+  traffic_en = 1;
+  n = 0;
+  while (!bi_rsp_valid && n < 300) begin
+    @(posedge clk);
+    n++;
+  end
+  check(bi_rsp_valid, "bi_read_held_until_response: response waits for a read requested during it");
+  check(count_of(ar_count, l) == fills0,
+        "bi_read_held_until_response: read issued during the back-invalidate");
+  rd_pct = 0;
+  repeat (50) @(posedge clk);
+  check(count_of(ar_count, l) == fills0,
+        "bi_read_held_until_response: read issued before the handshake");
+  bi_rsp_hold = 0;
+  drain("bi_read_held_until_response");
+  check(count_of(fill_count, l) == fills0 + 1,
+        "bi_read_held_until_response: held read completes after the response");
+  normal_knobs();
+endtask
+
+// -------------------------------------------------------------------------------------------
 // Sequence
 
 initial begin
@@ -998,6 +1134,10 @@ initial begin
   wb_pct = 20;
 
   for (int v = 0; v < 3; v++) mid_traffic_reset(v);
+
+  test_fill_ready_held();
+  test_done_ready_held();
+  test_bi_read_held();
 
   $display("%s: reads in flight at most %0d (data %0d, instruction %0d, I/O %0d)", NAME,
            reads_inflight_max, max_data, max_insn, max_io);

@@ -1,0 +1,236 @@
+// Data cache checker
+
+module jc_dc_checker #(
+    parameter int NUM_HARTS = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_HARTS-1:0] ra_active_i,
+    input logic [4:0] pf_cap_i,
+    input logic [1:0] ld_res_valid_o,
+    input logic [5:0] ld_res_status_o,
+    input logic fl_valid_o,
+    input logic dr_valid_i,
+    input logic dr_ready_o,
+    input logic [4:0] dr_sq_idx_i,
+    input logic dr_done_valid_o,
+    input logic [4:0] dr_done_sq_idx_o,
+    input logic lk_req_valid_i,
+    input logic lk_req_ready_o,
+    input logic lk_req_hart_i,
+    input logic lk_rsp_valid_o,
+    input logic ptw_rsp_valid_o,
+    input logic dc_rd_req_valid_o,
+    input logic dc_rd_req_ready_i,
+    input logic [3:0] dc_rd_req_mshr_o,
+    input logic [33:0] dc_rd_req_line_o,
+    input logic dc_rd_req_pf_o,
+    input logic dc_fill_valid_i,
+    input logic dc_fill_ready_o,
+    input logic [3:0] dc_fill_mshr_i,
+    input logic dc_fill_last_i,
+    input logic dc_wb_req_valid_o,
+    input logic dc_wb_req_ready_i,
+    input logic [2:0] dc_wb_req_idx_o,
+    input logic [33:0] dc_wb_req_line_o,
+    input logic dc_wb_done_valid_i,
+    input logic dc_wb_done_ready_o,
+    input logic [2:0] dc_wb_done_idx_i,
+    input logic bi_dc_done_valid_o,
+    input logic err_evt_valid_o,
+    input logic [3:0] err_evt_code_o,
+    input logic [4:0] mshr_busy_o,
+    input logic [4:0] pf_busy_o,
+    input logic [15:0] mshr_alloc_o,
+    input logic fill_valid_o,
+    input logic [3:0] fill_mshr_o,
+    input logic [1:0] ld_res_miss_o,
+    input logic [1:0] lev_valid_o,
+    input logic [1:0] lev_kind_o,
+    // Inside the unit
+    input logic [15:0] pf_alloc,
+    input logic [4:0] pf_count,
+    input logic [7:0] wbb_busy,
+    input logic [271:0] wbb_lines,
+    input logic [7:0] mp_rd_banks,
+    input logic [7:0] mp_wr_banks,
+    input logic [1:0] ld_re,
+    input logic [5:0] ld_bank,
+    input logic [17:0] ld_row,
+    input logic lock_valid,
+    input logic [5:0] lock_set,
+    input logic [2:0] lock_way,
+    input logic mp2_drain_write,
+    input logic [5:0] mp2_set,
+    input logic [2:0] mp2_way
+);
+
+  `define JC_DC_ASSERT(NAME, PROP, MSG) \
+    NAME: assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) else begin \
+      jc_sva_pkg::failures++; \
+      $error("jc_dc_checker: %s", MSG); \
+    end
+
+  // Requests to jc_biu held until taken
+  `JC_DC_ASSERT(a_rd_hold, dc_rd_req_valid_o && !dc_rd_req_ready_i |=> dc_rd_req_valid_o && $stable
+                           ({dc_rd_req_mshr_o, dc_rd_req_line_o, dc_rd_req_pf_o}),
+                "line read changed before ready")
+  `JC_DC_ASSERT(a_wb_hold, dc_wb_req_valid_o && !dc_wb_req_ready_i |=> dc_wb_req_valid_o && $stable
+                           ({dc_wb_req_idx_o, dc_wb_req_line_o}), "write-back changed before ready")
+  `JC_DC_ASSERT(a_fill_ready, dc_fill_ready_o && dc_wb_done_ready_o,
+                "fill or write-back completion not taken at once")
+
+  // Lines with a read or a write-back in flight
+  logic [15:0] rd_fly_q;
+  logic [33:0] rd_line_q[16];
+  logic [7:0] wb_fly_q;
+  logic [33:0] wb_line_q[8];
+  logic amo_fly_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_fly_q  <= '0;
+      wb_fly_q  <= '0;
+      amo_fly_q <= 1'b0;
+    end else begin
+      if (dc_rd_req_valid_o && dc_rd_req_ready_i) begin
+        rd_fly_q[dc_rd_req_mshr_o]  <= 1'b1;
+        rd_line_q[dc_rd_req_mshr_o] <= dc_rd_req_line_o;
+      end
+      if (dc_fill_valid_i && dc_fill_ready_o && dc_fill_last_i) rd_fly_q[dc_fill_mshr_i] <= 1'b0;
+      if (dc_wb_req_valid_o && dc_wb_req_ready_i) begin
+        wb_fly_q[dc_wb_req_idx_o]  <= 1'b1;
+        wb_line_q[dc_wb_req_idx_o] <= dc_wb_req_line_o;
+      end
+      if (dc_wb_done_valid_i && dc_wb_done_ready_o) wb_fly_q[dc_wb_done_idx_i] <= 1'b0;
+      if (lk_req_valid_i && lk_req_ready_o) amo_fly_q <= 1'b1;
+      else if (lk_rsp_valid_o) amo_fly_q <= 1'b0;
+    end
+  end
+
+  logic rd_dup;
+  logic rd_vs_wb;
+  logic rd_vs_wbb;
+  logic wb_dup;
+
+  always_comb begin
+    rd_dup = 1'b0;
+    rd_vs_wb = 1'b0;
+    rd_vs_wbb = 1'b0;
+    wb_dup = 1'b0;
+    for (int m = 0; m < 16; m++) if (rd_fly_q[m] && rd_line_q[m] == dc_rd_req_line_o) rd_dup = 1'b1;
+    for (int w = 0; w < 8; w++) begin
+      if (wb_fly_q[w] && wb_line_q[w] == dc_rd_req_line_o) rd_vs_wb = 1'b1;
+      if (wbb_busy[w] && wbb_lines[34*w+:34] == dc_rd_req_line_o) rd_vs_wbb = 1'b1;
+      if (wb_fly_q[w] && wb_line_q[w] == dc_wb_req_line_o) wb_dup = 1'b1;
+    end
+  end
+
+  `JC_DC_ASSERT(a_rd_one, dc_rd_req_valid_o |-> !rd_dup, "second read of a line in flight")
+  `JC_DC_ASSERT(a_rd_wb, dc_rd_req_valid_o |-> !rd_vs_wb && !rd_vs_wbb,
+                "read of a line whose write-back is not complete")
+  `JC_DC_ASSERT(a_wb_one, dc_wb_req_valid_o |-> !wb_dup,
+                "second write-back of a line before the first B response")
+
+  // Locked path: one at a time and never for a hart in runahead
+  `JC_DC_ASSERT(a_amo_ra, lk_req_valid_i && lk_req_ready_o |-> !ra_active_i[lk_req_hart_i],
+                "locked path accepted a hart in runahead")
+  `JC_DC_ASSERT(a_amo_one, lk_req_valid_i && lk_req_ready_o |-> !amo_fly_q,
+                "second locked access accepted")
+  `JC_DC_ASSERT(a_amo_rsp, lk_rsp_valid_o |-> amo_fly_q, "locked response without a request")
+  `JC_DC_ASSERT(a_lock_drain,
+                mp2_drain_write |-> !(lock_valid && lock_set == mp2_set && lock_way == mp2_way),
+                "store drained into a locked line")
+
+  // Prefetches stay under the cap, MSHRs under sixteen
+  `JC_DC_ASSERT(a_pf_cap, (|pf_alloc) |-> pf_count < pf_cap_i, "prefetch allocated at the cap")
+  `JC_DC_ASSERT(a_mshr_max, mshr_busy_o <= 5'd16, "more than sixteen MSHRs")
+
+  // jc_ra's view of MSHRs: an allocation pulse, then one fill pulse, then free for the next
+  logic [15:0] live_q;
+  logic [15:0] fill_vec;
+  logic [ 4:0] live_count;
+  always_comb begin
+    fill_vec = '0;
+    if (fill_valid_o) fill_vec[fill_mshr_o] = 1'b1;
+    live_count = '0;
+    for (int m = 0; m < 16; m++) live_count += 5'(live_q[m] && !fill_vec[m]);
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= '0;
+    else live_q <= (live_q & ~fill_vec) | mshr_alloc_o;
+  end
+
+  `JC_DC_ASSERT(a_alloc_live, (mshr_alloc_o & live_q & ~fill_vec) == 16'h0000,
+                "MSHR allocated again before its fill pulse")
+  `JC_DC_ASSERT(a_fill_live, fill_valid_o |-> live_q[fill_mshr_o],
+                "fill pulse for an MSHR that was not allocated")
+  `JC_DC_ASSERT(a_live_busy, live_count <= mshr_busy_o, "MSHR count below the outstanding MSHRs")
+  `JC_DC_ASSERT(a_pf_busy, pf_busy_o <= mshr_busy_o && pf_busy_o == pf_count,
+                "prefetch MSHR count wrong")
+  `JC_DC_ASSERT(a_miss0, ld_res_miss_o[0] == (ld_res_valid_o[0] && ld_res_status_o[2:0] == 3'd1),
+                "miss flag differs from the status")
+  `JC_DC_ASSERT(a_miss1, ld_res_miss_o[1] == (ld_res_valid_o[1] && ld_res_status_o[5:3] == 3'd1),
+                "miss flag differs from the status")
+
+  // Stores complete once each, in the order of acceptance
+  logic [4:0] dq_idx_q[$];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dq_idx_q.delete();
+    else begin
+      if (dr_done_valid_o && dq_idx_q.size() != 0) void'(dq_idx_q.pop_front());
+      if (dr_valid_i && dr_ready_o) dq_idx_q.push_back(dr_sq_idx_i);
+    end
+  end
+
+  `JC_DC_ASSERT(a_dr_done_any, dr_done_valid_o |-> dq_idx_q.size() != 0,
+                "store completion without a store")
+  `JC_DC_ASSERT(a_dr_done_order,
+                dr_done_valid_o && dq_idx_q.size() != 0 |-> dr_done_sq_idx_o == dq_idx_q[0],
+                "stores completed out of order")
+  // Four stores in the queue and one whose completion pulse is still to come
+  `JC_DC_ASSERT(a_dr_room, dr_valid_i && dr_ready_o |-> dq_idx_q.size() < 5,
+                "drain queue took a store beyond its four entries")
+
+  // Line event slots keep their kinds
+  `JC_DC_ASSERT(a_lev_kind, lev_kind_o == 2'b10, "line event slot with the wrong kind")
+
+  // One user per bank and cycle
+  logic [7:0] ld_banks;
+  always_comb begin
+    ld_banks = '0;
+    for (int p = 0; p < 2; p++) if (ld_re[p]) ld_banks[ld_bank[3*p+:3]] = 1'b1;
+  end
+
+  `JC_DC_ASSERT(a_bank_mp, (mp_rd_banks & mp_wr_banks) == 8'h00,
+                "main pipe reads and writes one bank")
+  `JC_DC_ASSERT(a_bank_ld, (ld_banks & (mp_rd_banks | mp_wr_banks)) == 8'h00,
+                "a load reads a bank that the main pipe uses")
+  `JC_DC_ASSERT(a_bank_p45,
+                ld_re == 2'b11 && ld_bank[2:0] == ld_bank[5:3] |-> ld_row[8:0] == ld_row[17:9],
+                "two loads read different rows of one bank")
+
+  // Results carry a defined status
+  `JC_DC_ASSERT(a_status0, ld_res_valid_o[0] |-> ld_res_status_o[2:0] <= 3'd4,
+                "undefined load status")
+  `JC_DC_ASSERT(a_status1, ld_res_valid_o[1] |-> ld_res_status_o[5:3] <= 3'd4,
+                "undefined load status")
+  `JC_DC_ASSERT(
+      a_evt_code,
+      err_evt_valid_o |-> err_evt_code_o inside {4'd1, 4'd2, 4'd4, 4'd5, 4'd8, 4'd9, 4'd10},
+      "error event with a code jc_dc never raises")
+
+  // Nothing leaves the unit in reset
+  a_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !dc_rd_req_valid_o && !dc_wb_req_valid_o &&
+                   ld_res_valid_o == 2'b00 && !fl_valid_o && !lk_rsp_valid_o && !ptw_rsp_valid_o &&
+                   !bi_dc_done_valid_o && !err_evt_valid_o && lev_valid_o == 2'b00 &&
+                   !dr_done_valid_o)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_dc_checker: output active in reset");
+  end
+
+  `undef JC_DC_ASSERT
+
+endmodule

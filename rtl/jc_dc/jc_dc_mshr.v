@@ -1,0 +1,688 @@
+// Miss status holding registers
+
+module jc_dc_mshr #(
+    parameter NUM_HARTS = 2
+) (
+    clk_i,
+    rst_ni,
+    req_valid_i,
+    req_kind_i,
+    req_line_i,
+    req_hart_i,
+    req_ra_i,
+    st_word_i,
+    st_mask_i,
+    st_data_i,
+    rsp_outcome_o,
+    rsp_idx_o,
+    pf_cap_i,
+    wbb_busy_i,
+    wbb_lines_i,
+    wbb_free_i,
+    bi_valid_i,
+    bi_line_i,
+    bi_pend_i,
+    bi_pend_lines_i,
+    has_waiter_i,
+    inst_req_valid_o,
+    inst_req_idx_o,
+    inst_req_line_o,
+    inst_grant_i,
+    inst_end_valid_i,
+    inst_end_idx_i,
+    inst_end_done_i,
+    inst_rd_idx_i,
+    inst_rd_data_o,
+    srv_idx_i,
+    srv_beat_i,
+    srv_data_o,
+    serveable_o,
+    mark_o,
+    err_o,
+    dc_rd_req_valid_o,
+    dc_rd_req_ready_i,
+    dc_rd_req_mshr_o,
+    dc_rd_req_line_o,
+    dc_rd_req_pf_o,
+    dc_fill_valid_i,
+    dc_fill_ready_o,
+    dc_fill_mshr_i,
+    dc_fill_beat_i,
+    dc_fill_last_i,
+    dc_fill_data_i,
+    dc_fill_err_i,
+    fill_valid_o,
+    fill_mshr_o,
+    done_vec_o,
+    done_err_vec_o,
+    busy_count_o,
+    pf_busy_o,
+    alloc_vec_o,
+    store_pend_o,
+    has_store_o,
+    pf_issued_o,
+    pf_dropped_o,
+    fevt_valid_o,
+    fevt_code_o,
+    fevt_hart_o,
+    fevt_line_o
+);
+
+  `include "jc_params.vh"
+  `include "jc_apb.vh"
+  `include "jc_dc_defs.vh"
+
+  // Requester 0 is the main pipe, 1 and 2 are the load pipes
+  localparam REQ_N = 3;
+  localparam CNT_W = 5;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Requests
+  input wire [REQ_N-1:0] req_valid_i;
+  input wire [REQ_N*DC_MK_W-1:0] req_kind_i;
+  input wire [REQ_N*LINE_ADDR_W-1:0] req_line_i;
+  input wire [REQ_N*HART_W-1:0] req_hart_i;
+  input wire req_ra_i;
+  input wire [L1D_BANK_W-1:0] st_word_i;
+  input wire [DC_WORD_BYTES-1:0] st_mask_i;
+  input wire [XLEN-1:0] st_data_i;
+  output reg [REQ_N*DC_MO_W-1:0] rsp_outcome_o;
+  output reg [REQ_N*MSHR_IDX_W-1:0] rsp_idx_o;
+  input wire [CNT_W-1:0] pf_cap_i;
+
+  // Write-back buffer lines that hold a read back
+  input wire [WBB_N-1:0] wbb_busy_i;
+  input wire [WBB_N*LINE_ADDR_W-1:0] wbb_lines_i;
+  input wire [WBB_N-1:0] wbb_free_i;
+
+  // Back-invalidate arrival
+  input wire bi_valid_i;
+  input wire [LINE_ADDR_W-1:0] bi_line_i;
+  input wire [DC_BI_N-1:0] bi_pend_i;
+  input wire [DC_BI_N*LINE_ADDR_W-1:0] bi_pend_lines_i;
+
+  // Waiters per MSHR
+  input wire [MSHR_N-1:0] has_waiter_i;
+
+  // Install
+  output wire inst_req_valid_o;
+  output wire [MSHR_IDX_W-1:0] inst_req_idx_o;
+  output wire [LINE_ADDR_W-1:0] inst_req_line_o;
+  input wire inst_grant_i;
+  input wire inst_end_valid_i;
+  input wire [MSHR_IDX_W-1:0] inst_end_idx_i;
+  input wire inst_end_done_i;
+  input wire [MSHR_IDX_W-1:0] inst_rd_idx_i;
+  output wire [DC_LINE_DATA_W-1:0] inst_rd_data_o;
+
+  // Serving waiters
+  input wire [MSHR_IDX_W-1:0] srv_idx_i;
+  input wire [DC_BEAT_W-1:0] srv_beat_i;
+  output wire [DC_BEAT_DATA_W-1:0] srv_data_o;
+  output wire [MSHR_N-1:0] serveable_o;
+  output wire [MSHR_N-1:0] mark_o;
+  output wire [MSHR_N-1:0] err_o;
+
+  // Line reads to jc_biu
+  output reg dc_rd_req_valid_o;
+  input wire dc_rd_req_ready_i;
+  output reg [MSHR_IDX_W-1:0] dc_rd_req_mshr_o;
+  output reg [LINE_ADDR_W-1:0] dc_rd_req_line_o;
+  output reg dc_rd_req_pf_o;
+
+  // Fill beats from jc_biu
+  input wire dc_fill_valid_i;
+  output wire dc_fill_ready_o;
+  input wire [MSHR_IDX_W-1:0] dc_fill_mshr_i;
+  input wire [DC_BEAT_W-1:0] dc_fill_beat_i;
+  input wire dc_fill_last_i;
+  input wire [DC_BEAT_DATA_W-1:0] dc_fill_data_i;
+  input wire dc_fill_err_i;
+
+  // Fill arrival, registered, and the internal end of an MSHR's miss
+  output reg fill_valid_o;
+  output reg [MSHR_IDX_W-1:0] fill_mshr_o;
+  output reg [MSHR_N-1:0] done_vec_o;
+  output reg [MSHR_N-1:0] done_err_vec_o;
+
+  // Counters and events
+  output wire [CNT_W-1:0] busy_count_o;
+  output wire [CNT_W-1:0] pf_busy_o;
+  output reg [MSHR_N-1:0] alloc_vec_o;
+  output wire [MSHR_N-1:0] store_pend_o;
+  output wire [MSHR_N-1:0] has_store_o;
+  output reg [NUM_HARTS*2-1:0] pf_issued_o;
+  output reg [NUM_HARTS*2-1:0] pf_dropped_o;
+  output reg fevt_valid_o;
+  output reg [APB_ERR_EVT_W-1:0] fevt_code_o;
+  output reg [HART_W-1:0] fevt_hart_o;
+  output reg [LINE_ADDR_W-1:0] fevt_line_o;
+
+  reg [DC_MS_W-1:0] state_q[0:MSHR_N-1];
+  reg [LINE_ADDR_W-1:0] line_q[0:MSHR_N-1];
+  reg [HART_W-1:0] hart_q[0:MSHR_N-1];
+  reg [MSHR_N-1:0] pf_q;
+  reg [MSHR_N-1:0] ra_walk_q;
+  reg [MSHR_N-1:0] noinst_q;
+  reg [MSHR_N-1:0] mark_q;
+  reg [MSHR_N-1:0] err_q;
+  reg [WBB_N-1:0] blk_q[0:MSHR_N-1];
+  reg [LINE_BYTES-1:0] smask_q[0:MSHR_N-1];
+
+  // Fill beat of this cycle
+  wire fill_take = dc_fill_valid_i;
+  wire fill_end = fill_take && dc_fill_last_i;
+  wire [MSHR_IDX_W-1:0] fill_idx = dc_fill_mshr_i;
+
+  // ---------------------------------------------------------------- entry view
+  wire [MSHR_N-1:0] free;
+  wire [MSHR_N-1:0] active;
+  wire [MSHR_N-1:0] has_store;
+  wire [MSHR_N-1:0] bi_hit;
+  wire [MSHR_N-1:0] ending;
+  wire [MSHR_N-1:0] rd_ok;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < MSHR_N; entry = entry + 1) begin : g_view
+      wire [DC_MS_W-1:0] st = state_q[entry];
+      assign free[entry] = (st == DC_MS_FREE);
+      assign active[entry] = (st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED) ||
+          (st == DC_MS_INST);
+      assign has_store[entry] = |smask_q[entry];
+      assign bi_hit[entry] = bi_valid_i && (line_q[entry] == bi_line_i) &&
+          ((st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED));
+      assign ending[entry] = (st == DC_MS_INST) ||
+          (fill_end && (fill_idx == entry) && (st == DC_MS_OUT)) || (bi_hit[entry] && (st == DC_MS_FILLED));
+      assign rd_ok[entry] = (st == DC_MS_REQ) && (blk_q[entry] == {WBB_N{1'b0}});
+      assign serveable_o[entry] = (st == DC_MS_FILLED) || (st == DC_MS_DONE);
+      assign mark_o[entry] = mark_q[entry];
+      assign err_o[entry] = err_q[entry];
+      assign store_pend_o[entry] = active[entry] && has_store[entry];
+      assign has_store_o[entry] = has_store[entry];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- counts
+  function [CNT_W-1:0] popcount;
+    input [MSHR_N-1:0] bits;
+    integer index;
+    begin
+      popcount = {CNT_W{1'b0}};
+      for (index = 0; index < MSHR_N; index = index + 1) begin
+        popcount = popcount + {{(CNT_W - 1) {1'b0}}, bits[index]};
+      end
+    end
+  endfunction
+
+  wire [CNT_W-1:0] pf_count = popcount(pf_q & ~free);
+  assign busy_count_o = popcount(~free);
+  assign pf_busy_o = pf_count;
+
+  // Lowest set bit
+  function [MSHR_N-1:0] lowest;
+    input [MSHR_N-1:0] bits;
+    begin
+      lowest = bits & (~bits + {{(MSHR_N - 1) {1'b0}}, 1'b1});
+    end
+  endfunction
+
+  function [MSHR_IDX_W-1:0] encode;
+    input [MSHR_N-1:0] onehot;
+    integer index;
+    begin
+      encode = {MSHR_IDX_W{1'b0}};
+      for (index = 0; index < MSHR_N; index = index + 1) begin
+        if (onehot[index]) begin
+          encode = index[MSHR_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Three free entries for three allocations in one cycle
+  wire [MSHR_N-1:0] free0 = lowest(free);
+  wire [MSHR_N-1:0] free1 = lowest(free & ~free0);
+  wire [MSHR_N-1:0] free2 = lowest(free & ~free0 & ~free1);
+
+  // ---------------------------------------------------------------- requests
+  reg [REQ_N-1:0] req_alloc;
+  reg [REQ_N*MSHR_N-1:0] req_alloc_vec;
+  reg [REQ_N-1:0] req_ok;
+  reg [REQ_N-1:0] req_pf_drop;
+  reg [REQ_N*DC_MO_W-1:0] raw_outcome;
+  reg [MSHR_N-1:0] demand_join;
+  reg [MSHR_N-1:0] pf_alloc;
+
+  integer req;
+  integer prev;
+  integer index;
+
+  always @(*) begin : p_req
+    reg [MSHR_N-1:0] match;
+    reg [LINE_ADDR_W-1:0] line;
+    reg [DC_MK_W-1:0] kind;
+    reg [1:0] allocs;
+    reg [CNT_W-1:0] pfs;
+    reg [MSHR_N-1:0] pick;
+    reg followed;
+    reg [DC_MO_W-1:0] outcome;
+    reg [MSHR_IDX_W-1:0] idx;
+
+    req_alloc = {REQ_N{1'b0}};
+    req_alloc_vec = {(REQ_N * MSHR_N) {1'b0}};
+    req_ok = {REQ_N{1'b0}};
+    req_pf_drop = {REQ_N{1'b0}};
+    raw_outcome = {(REQ_N * DC_MO_W) {1'b0}};
+    rsp_outcome_o = {(REQ_N * DC_MO_W) {1'b0}};
+    rsp_idx_o = {(REQ_N * MSHR_IDX_W) {1'b0}};
+    demand_join = {MSHR_N{1'b0}};
+    pf_alloc = {MSHR_N{1'b0}};
+    allocs = 2'd0;
+    pfs = pf_count;
+
+    for (req = 0; req < REQ_N; req = req + 1) begin
+      line = req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W];
+      kind = req_kind_i[req*DC_MK_W+:DC_MK_W];
+      for (index = 0; index < MSHR_N; index = index + 1) begin
+        match[index] = active[index] && (line_q[index] == line);
+      end
+      outcome = DC_MO_FULL;
+      idx = {MSHR_IDX_W{1'b0}};
+      followed = 1'b0;
+
+      // Follow an earlier request for the same line in this cycle
+      for (prev = 0; prev < req; prev = prev + 1) begin
+        if (!followed && req_valid_i[prev] && !req_pf_drop[prev] &&
+            (req_line_i[prev*LINE_ADDR_W+:LINE_ADDR_W] == line)) begin
+          followed = 1'b1;
+          outcome = raw_outcome[prev*DC_MO_W+:DC_MO_W];
+          idx = rsp_idx_o[prev*MSHR_IDX_W+:MSHR_IDX_W];
+        end
+      end
+
+      if (!followed) begin
+        if (|match) begin
+          idx = encode(match);
+          // A miss that ends in this cycle takes no store, locked access or walk; a load still
+          // joins and is served from the line buffer
+          outcome = ((kind != DC_MK_LOAD) && (kind != DC_MK_PF) && (|(match & ending))) ? DC_MO_BUSY :
+              DC_MO_OK;
+        end else begin
+          case (allocs)
+            2'd0: pick = free0;
+            2'd1: pick = free1;
+            default: pick = free2;
+          endcase
+          if ((|pick) && ((kind != DC_MK_PF) || (pfs < pf_cap_i))) begin
+            outcome = DC_MO_OK;
+            idx = encode(pick);
+            if (req_valid_i[req]) begin
+              req_alloc[req] = 1'b1;
+              req_alloc_vec[req*MSHR_N+:MSHR_N] = pick;
+              allocs = allocs + 2'd1;
+              if (kind == DC_MK_PF) begin
+                pfs = pfs + {{(CNT_W - 1) {1'b0}}, 1'b1};
+                pf_alloc = pf_alloc | pick;
+              end
+            end
+          end
+        end
+      end
+
+      raw_outcome[req*DC_MO_W+:DC_MO_W] = outcome;
+
+      // A prefetch for a line that an MSHR holds is dropped uncounted
+      if (kind == DC_MK_PF) begin
+        if ((outcome == DC_MO_OK) && !req_alloc[req]) begin
+          outcome = DC_MO_DUP;
+        end else if (outcome == DC_MO_BUSY) begin
+          outcome = DC_MO_DUP;
+        end else if (outcome == DC_MO_FULL) begin
+          req_pf_drop[req] = req_valid_i[req];
+        end
+      end
+
+      req_ok[req] = req_valid_i[req] && (outcome == DC_MO_OK);
+      // A PTE read made only for runahead counts as a prefetch
+      if (req_ok[req] && (kind != DC_MK_PF) && !((req == 0) && req_ra_i)) begin
+        demand_join[idx] = 1'b1;
+      end
+      rsp_outcome_o[req*DC_MO_W+:DC_MO_W]   = outcome;
+      rsp_idx_o[req*MSHR_IDX_W+:MSHR_IDX_W] = idx;
+    end
+  end
+
+  // Store bytes merged by the main pipe
+  wire st_merge = req_ok[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_STORE);
+  wire [MSHR_IDX_W-1:0] st_idx = rsp_idx_o[0+:MSHR_IDX_W];
+  wire [LINE_BYTES-1:0] st_line_mask = {{(LINE_BYTES - DC_WORD_BYTES) {1'b0}}, st_mask_i} <<
+      {st_word_i, 3'b000};
+  wire [DC_LINE_DATA_W-1:0] st_line_data = {{(DC_LINE_DATA_W - XLEN) {1'b0}}, st_data_i} <<
+      {st_word_i, 6'b000000};
+
+  // Write-back entries that hold back a new read of each request's line
+  reg [REQ_N*WBB_N-1:0] req_blk;
+
+  always @(*) begin
+    for (req = 0; req < REQ_N; req = req + 1) begin
+      for (index = 0; index < WBB_N; index = index + 1) begin
+        req_blk[req*WBB_N+index] = wbb_busy_i[index] && (wbb_lines_i[index*LINE_ADDR_W+:LINE_ADDR_W] ==
+            req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W]) && !wbb_free_i[index];
+      end
+    end
+  end
+
+  // Requests for a line whose back-invalidate is pending or arriving
+  reg [REQ_N-1:0] req_bi;
+  integer slot;
+
+  always @(*) begin
+    for (req = 0; req < REQ_N; req = req + 1) begin
+      req_bi[req] = bi_valid_i && (bi_line_i == req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W]);
+      for (slot = 0; slot < DC_BI_N; slot = slot + 1) begin
+        if (bi_pend_i[slot] && (bi_pend_lines_i[slot*LINE_ADDR_W+:LINE_ADDR_W] ==
+                                req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W])) begin
+          req_bi[req] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- read requests
+  reg [MSHR_N-1:0] rd_above_q;
+  wire [MSHR_N-1:0] rd_cand = rd_ok & ~((dc_rd_req_valid_o ? {{(MSHR_N - 1) {1'b0}}, 1'b1} :
+      {MSHR_N{1'b0}}) << dc_rd_req_mshr_o);
+  wire [MSHR_N-1:0] rd_pick = (|(rd_cand & rd_above_q)) ? lowest(
+      rd_cand & rd_above_q
+  ) : lowest(
+      rd_cand
+  );
+  wire rd_take = dc_rd_req_valid_o && dc_rd_req_ready_i;
+  wire rd_load = (!dc_rd_req_valid_o || dc_rd_req_ready_i) && (|rd_cand);
+  wire [MSHR_IDX_W-1:0] rd_pick_idx = encode(rd_pick);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_rd_req_valid_o <= 1'b0;
+      dc_rd_req_mshr_o <= {MSHR_IDX_W{1'b0}};
+      dc_rd_req_line_o <= {LINE_ADDR_W{1'b0}};
+      dc_rd_req_pf_o <= 1'b0;
+      rd_above_q <= {MSHR_N{1'b1}};
+    end else begin
+      if (rd_load) begin
+        dc_rd_req_valid_o <= 1'b1;
+        dc_rd_req_mshr_o <= rd_pick_idx;
+        dc_rd_req_line_o <= line_q[rd_pick_idx];
+        dc_rd_req_pf_o <= pf_q[rd_pick_idx];
+        rd_above_q <= ~((rd_pick << 1) -{{(MSHR_N - 1) {1'b0}}, 1'b1});
+      end else if (rd_take) begin
+        dc_rd_req_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- install candidate
+  reg [MSHR_N-1:0] inst_cand;
+
+  always @(*) begin
+    for (index = 0; index < MSHR_N; index = index + 1) begin
+      inst_cand[index] = (state_q[index] == DC_MS_FILLED) && !has_waiter_i[index] && !bi_hit[index];
+    end
+  end
+
+  wire [MSHR_N-1:0] inst_pick = lowest(inst_cand);
+  assign inst_req_valid_o = |inst_cand;
+  assign inst_req_idx_o   = encode(inst_pick);
+  assign inst_req_line_o  = line_q[inst_req_idx_o];
+
+  // ---------------------------------------------------------------- fill
+  assign dc_fill_ready_o  = 1'b1;
+
+
+  // Line data, one flop array per beat
+  genvar beat;
+  generate
+    for (beat = 0; beat < DC_BEATS; beat = beat + 1) begin : g_beat
+      reg [DC_BEAT_DATA_W-1:0] data_q[0:MSHR_N-1];
+      integer byte_index;
+
+      for (entry = 0; entry < MSHR_N; entry = entry + 1) begin : g_entry
+        wire fill_here = fill_take && (fill_idx == entry) && (dc_fill_beat_i == beat);
+        wire st_here = st_merge && (st_idx == entry);
+        wire [DC_BEAT_BYTES-1:0] st_bytes = st_line_mask[beat*DC_BEAT_BYTES+:DC_BEAT_BYTES];
+        wire [DC_BEAT_BYTES-1:0] kept = smask_q[entry][beat*DC_BEAT_BYTES+:DC_BEAT_BYTES];
+
+        // Store bytes win over fill bytes, old or new
+        always @(posedge clk_i) begin
+          for (byte_index = 0; byte_index < DC_BEAT_BYTES; byte_index = byte_index + 1) begin
+            if (st_here && st_bytes[byte_index]) begin
+              data_q[entry][byte_index*8+:8] <= st_line_data[(beat*DC_BEAT_BYTES+byte_index)*8+:8];
+            end else if (fill_here && !kept[byte_index]) begin
+              data_q[entry][byte_index*8+:8] <= dc_fill_data_i[byte_index*8+:8];
+            end
+          end
+        end
+      end
+
+      assign inst_rd_data_o[beat*DC_BEAT_DATA_W+:DC_BEAT_DATA_W] = data_q[inst_rd_idx_i];
+    end
+  endgenerate
+
+  assign srv_data_o = (srv_beat_i == 2'd0) ? g_beat[0].data_q[srv_idx_i] :
+                      (srv_beat_i == 2'd1) ? g_beat[1].data_q[srv_idx_i] :
+                      (srv_beat_i == 2'd2) ? g_beat[2].data_q[srv_idx_i] :
+                      g_beat[3].data_q[srv_idx_i];
+
+  // ---------------------------------------------------------------- entry state
+  reg [MSHR_N-1:0] done_now;
+  reg [MSHR_N-1:0] done_err_now;
+  reg [MSHR_N-1:0] refetch_now;
+
+  generate
+    for (entry = 0; entry < MSHR_N; entry = entry + 1) begin : g_entry
+      localparam [MSHR_IDX_W-1:0] IDX = entry;
+      reg alloc;
+      reg [REQ_N-1:0] alloc_by;
+      reg fill_last;
+      reg noinst;
+      reg to_done;
+      reg to_done_err;
+      reg stored;
+
+      always @(*) begin
+        for (req = 0; req < REQ_N; req = req + 1) begin
+          alloc_by[req] = req_alloc_vec[req*MSHR_N+entry];
+        end
+        alloc = |alloc_by;
+        fill_last = fill_end && (fill_idx == IDX) && (state_q[entry] == DC_MS_OUT);
+        noinst = noinst_q[entry] || bi_hit[entry];
+        stored = has_store[entry] || (st_merge && (st_idx == IDX));
+        to_done = (fill_last && (dc_fill_err_i || (noinst && !stored))) ||
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) ||
+            (inst_end_valid_i && inst_end_done_i && (inst_end_idx_i == IDX));
+        to_done_err = fill_last && dc_fill_err_i;
+        done_now[entry] = to_done;
+        done_err_now[entry] = to_done_err;
+        // A store's line that a back-invalidate kept from installing is read again; jc_ra
+        // sees the new read as a new allocation
+        refetch_now[entry] = stored && ((fill_last && !dc_fill_err_i && noinst) ||
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED)));
+      end
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          state_q[entry] <= DC_MS_FREE;
+          pf_q[entry] <= 1'b0;
+          ra_walk_q[entry] <= 1'b0;
+          noinst_q[entry] <= 1'b0;
+          mark_q[entry] <= 1'b0;
+          err_q[entry] <= 1'b0;
+          blk_q[entry] <= {WBB_N{1'b0}};
+          smask_q[entry] <= {LINE_BYTES{1'b0}};
+          line_q[entry] <= {LINE_ADDR_W{1'b0}};
+          hart_q[entry] <= {HART_W{1'b0}};
+        end else begin
+          blk_q[entry] <= blk_q[entry] & ~wbb_free_i;
+          if (alloc) begin
+            state_q[entry] <= DC_MS_REQ;
+            noinst_q[entry] <= 1'b0;
+            mark_q[entry] <= 1'b0;
+            err_q[entry] <= 1'b0;
+            smask_q[entry] <= {LINE_BYTES{1'b0}};
+            for (req = REQ_N - 1; req >= 0; req = req - 1) begin
+              if (alloc_by[req]) begin
+                line_q[entry] <= req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W];
+                hart_q[entry] <= req_hart_i[req*HART_W+:HART_W];
+                blk_q[entry] <= req_blk[req*WBB_N+:WBB_N];
+                noinst_q[entry] <= req_bi[req];
+              end
+            end
+          end
+          if (alloc || demand_join[entry]) begin
+            pf_q[entry] <= pf_alloc[entry] && !demand_join[entry];
+            ra_walk_q[entry] <= alloc_by[0] && req_ra_i && !demand_join[entry];
+          end
+          if (st_merge && (st_idx == IDX)) begin
+            smask_q[entry] <= (alloc ? {LINE_BYTES{1'b0}} : smask_q[entry]) | st_line_mask;
+          end
+
+          // Read issued
+          if (rd_take && (dc_rd_req_mshr_o == IDX)) begin
+            state_q[entry] <= DC_MS_OUT;
+          end
+
+          // Back-invalidate: the fill in flight is not installed
+          if (bi_hit[entry]) begin
+            noinst_q[entry] <= 1'b1;
+            if (state_q[entry] == DC_MS_FILLED) begin
+              if (stored) begin
+                state_q[entry]  <= DC_MS_REQ;
+                noinst_q[entry] <= 1'b0;
+              end else begin
+                state_q[entry] <= DC_MS_DONE;
+                mark_q[entry]  <= 1'b1;
+              end
+            end
+          end
+
+          // Last beat
+          if (fill_last) begin
+            if (dc_fill_err_i) begin
+              state_q[entry] <= DC_MS_DONE;
+              err_q[entry]   <= 1'b1;
+              smask_q[entry] <= {LINE_BYTES{1'b0}};
+            end else if (noinst && stored) begin
+              state_q[entry]  <= DC_MS_REQ;
+              noinst_q[entry] <= 1'b0;
+            end else if (noinst) begin
+              state_q[entry] <= DC_MS_DONE;
+              mark_q[entry]  <= 1'b1;
+            end else begin
+              state_q[entry] <= DC_MS_FILLED;
+            end
+          end
+
+          // Install granted, retried or done
+          if (inst_grant_i && (inst_req_idx_o == IDX)) begin
+            state_q[entry] <= DC_MS_INST;
+          end
+          if (inst_end_valid_i && (inst_end_idx_i == IDX)) begin
+            if (inst_end_done_i) begin
+              state_q[entry] <= DC_MS_DONE;
+              mark_q[entry]  <= 1'b1;
+            end else begin
+              state_q[entry] <= DC_MS_FILLED;
+            end
+          end
+
+          // Free once every waiter is served
+          if ((state_q[entry] == DC_MS_DONE) && !has_waiter_i[entry]) begin
+            state_q[entry] <= DC_MS_FREE;
+            pf_q[entry] <= 1'b0;
+            ra_walk_q[entry] <= 1'b0;
+            smask_q[entry] <= {LINE_BYTES{1'b0}};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- pulses and events
+  // Count prefetches issued and dropped per hart
+  reg [NUM_HARTS*2-1:0] pf_issued;
+  reg [NUM_HARTS*2-1:0] pf_dropped;
+  integer hart;
+
+  always @(*) begin
+    pf_issued  = {(NUM_HARTS * 2) {1'b0}};
+    pf_dropped = {(NUM_HARTS * 2) {1'b0}};
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      for (req = 1; req < REQ_N; req = req + 1) begin
+        if (req_valid_i[req] && (req_hart_i[req*HART_W+:HART_W] == hart[HART_W-1:0]) &&
+            (req_kind_i[req*DC_MK_W+:DC_MK_W] == DC_MK_PF)) begin
+          if (req_alloc[req]) begin
+            pf_issued[hart*2+:2] = pf_issued[hart*2+:2] + 2'd1;
+          end
+          if (req_pf_drop[req]) begin
+            pf_dropped[hart*2+:2] = pf_dropped[hart*2+:2] + 2'd1;
+          end
+        end
+      end
+      if (fill_end && dc_fill_err_i && (pf_q[fill_idx] || ra_walk_q[fill_idx]) && !has_store[fill_idx] &&
+          !demand_join[fill_idx] &&
+          (hart_q[fill_idx] == hart[HART_W-1:0])) begin
+        pf_dropped[hart*2+:2] = pf_dropped[hart*2+:2] + 2'd1;
+      end
+    end
+  end
+
+  // MSHRs allocated or read again in this cycle, for jc_ra (reported one cycle later)
+  reg [MSHR_N-1:0] alloc_any;
+  always @(*) begin
+    alloc_any = {MSHR_N{1'b0}};
+    for (req = 0; req < REQ_N; req = req + 1) begin
+      alloc_any = alloc_any | req_alloc_vec[req*MSHR_N+:MSHR_N];
+    end
+    alloc_any = alloc_any | refetch_now;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_o <= 1'b0;
+      fill_mshr_o <= {MSHR_IDX_W{1'b0}};
+      alloc_vec_o <= {MSHR_N{1'b0}};
+      done_vec_o <= {MSHR_N{1'b0}};
+      done_err_vec_o <= {MSHR_N{1'b0}};
+      pf_issued_o <= {(NUM_HARTS * 2) {1'b0}};
+      pf_dropped_o <= {(NUM_HARTS * 2) {1'b0}};
+      fevt_valid_o <= 1'b0;
+      fevt_code_o <= APB_ERR_EVT_NONE;
+      fevt_hart_o <= {HART_W{1'b0}};
+      fevt_line_o <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      fill_valid_o <= fill_end;
+      fill_mshr_o <= fill_idx;
+      alloc_vec_o <= alloc_any;
+      done_vec_o <= done_now;
+      done_err_vec_o <= done_err_now;
+      pf_issued_o <= pf_issued;
+      pf_dropped_o <= pf_dropped;
+      fevt_valid_o <= fill_end && dc_fill_err_i && (state_q[fill_idx] == DC_MS_OUT);
+      fevt_line_o <= line_q[fill_idx];
+      if (has_store[fill_idx] || (st_merge && (st_idx == fill_idx))) begin
+        fevt_code_o <= APB_ERR_EVT_BUS_ST_FILL;
+        fevt_hart_o <= {HART_W{1'b0}};
+      end else if (pf_q[fill_idx] || ra_walk_q[fill_idx]) begin
+        fevt_code_o <= APB_ERR_EVT_BUS_PF;
+        fevt_hart_o <= hart_q[fill_idx];
+      end else begin
+        fevt_code_o <= APB_ERR_EVT_BUS_FAULT;
+        fevt_hart_o <= hart_q[fill_idx];
+      end
+    end
+  end
+
+endmodule
