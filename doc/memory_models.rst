@@ -210,8 +210,8 @@ Results
 -------
 
 ``make model`` measured these figures on one thread of a machine that was
-shared with other jobs (load average between 6 and 9 on eight cores). The
-whole target took 2 minutes 15 seconds, including generation and compilation.
+shared with other jobs (load average above 20 on eight cores), after rules B1,
+B4, B5, B7, B10, P4, P5, P6, P10 and P11 were changed in both models.
 
 .. list-table::
    :header-rows: 1
@@ -222,14 +222,14 @@ whole target took 2 minutes 15 seconds, including generation and compilation.
      - Check time
      - Result
    * - ``l1_l2_msgs.m``
-     - 1,032,631
-     - 8,090,146
-     - 83 s
+     - 1,230,888
+     - 8,553,600
+     - 101 s
      - no error, every cover hit, liveness proved
    * - ``l1d_pipe.m``
-     - 250,286
-     - 1,191,587
-     - 31 s
+     - 254,678
+     - 1,197,047
+     - 38 s
      - no error, every cover hit, liveness proved
 
 The covers show that the collisions are reached.
@@ -240,41 +240,43 @@ The covers show that the collisions are reached.
    * - Message model cover
      - Hits
    * - store dirties a line whose write-back waits for B
-     - 256,328
+     - 216,600
    * - second write-back of a line waits for the first B
-     - 40,250
+     - 36,292
    * - miss allocated during a back-invalidate
-     - 370,144
+     - 563,484
    * - read waits for a write-back B
-     - 444,496
+     - 554,884
    * - fetch read waits for a write-back B
-     - 237,058
+     - 208,859
    * - back-invalidate lookup finds its dirty line gone
-     - 465,346
+     - 628,084
    * - back-invalidate meets an MSHR in flight
-     - 339,060
+     - 555,586
    * - back-invalidate meets an L1I miss in flight
-     - 380,756
+     - 567,193
    * - read answered while the back-invalidate was out
-     - 476,249
+     - 60,042
+   * - read held by a back-invalidate is issued after the response
+     - 157,788
    * - FENCE.I drops an L1I fill in flight
-     - 1,442,510
+     - 952,120
    * - L2 answers a fill while a back-invalidate is out
-     - 263,648
+     - 94,634
    * - error on a demand fill faults the load
-     - 10,528
+     - 22,450
    * - error on a prefetch fill is dropped
-     - 10,528
+     - 22,450
    * - error on a fetch fill faults
-     - 24,082
+     - 34,156
    * - ARID shared by an L1I and an L1D read
-     - 147,460
+     - 126,076
    * - uninstalled fill serves a demand load
-     - 45,178
+     - 64,716
    * - back-invalidate response waits for a write-back B
-     - 188,260
+     - 249,909
    * - two write-backs of one line in the buffer
-     - 408,986
+     - 309,620
 
 .. list-table::
    :header-rows: 1
@@ -282,50 +284,50 @@ The covers show that the collisions are reached.
    * - Pipeline model cover
      - Hits
    * - marked load replays at the ROB head
-     - 279,912
+     - 291,272
    * - SC succeeds
-     - 7,648
+     - 8,736
    * - load in DA loses its bank to a write
-     - 84,816
+     - 80,592
    * - load in TG replays after a set change
-     - 255,136
+     - 262,224
    * - load misses in the cycle its fill lands
      - 24,096
-   * - drain write dropped after a set change
-     - 17,792
-   * - SC loses its reservation between read and write
-     - 96
    * - store of the other hart marks loads
-     - 6,048
+     - 4,392
    * - drain read retried after a set change
-     - 56,216
+     - 51,576
    * - SC fails without a reservation
-     - 10,360
-   * - drain read takes the write stage word
-     - 576
+     - 7,872
    * - drain misses in the cycle its fill lands
-     - 2,336
+     - 3,104
    * - uninstalled fill serves a younger load
      - 11,040
-   * - LR served by an uninstalled fill
+   * - LR meets an uninstalled fill and reads again
      - 3,520
+   * - load joined in the fill cycle is served after it
+     - 47,616
    * - eviction of the tracked line
-     - 110,248
+     - 105,480
    * - back-invalidate meets the MSHR
      - 8,892
    * - back-invalidate meets a drain in flight
-     - 3,120
+     - 2,048
 
 Rules for the specification
 ---------------------------
 
 The models hold these rules. Each one must appear in the specification, and
 the RTL must implement it as written. Rules B1 to B11 concern the bus and the
-L2, and rules P1 to P13 the L1D pipeline.
+L2, and rules P1 to P13 the L1D pipeline. Rules B1, B4, B5, B7, B10, P4, P5,
+P6, P10 and P11 were changed after the models were first checked, and both models were
+then changed to match and checked again (see `Results`_). `Changes after the models`_
+gives each change, its reason and the test that covers it.
 
-B1. No read of a line, by the L1D or the L1I, is issued while the write-back
-buffer holds a write-back of that line, sent or not. The read is issued when
-the B of the last such write-back arrives.
+B1. No L1D read of a line is issued while the write-back buffer holds a
+write-back of that line, sent or not. No L1I read of a line is issued while a
+write-back of that line that jc_biu has taken waits for its B response. The
+read is issued when the B of the last such write-back arrives.
 
 B2. A write-back of a line whose earlier write-back waits for its B stays in
 the buffer and is sent when that B arrives. A dirty line is not evicted,
@@ -339,10 +341,14 @@ in AR order. An L1D fill and an L1I fill may share an ARID.
 B4. When the core accepts a back-invalidate, it marks every MSHR and L1I miss
 of the line not to install its fill. An MSHR or L1I miss that is allocated
 for the line while the back-invalidate is pending is marked in the same way
-when it is allocated. The miss itself is not stalled.
+when it is allocated. The miss itself is not stalled, but its read is held in
+jc_biu until the response handshake, as is every read of the line that is
+requested from the capture of the request to that handshake.
 
-B5. A fill that is marked not to install serves the loads and the LR that
-wait on it and is then dropped.
+B5. A fill that is marked not to install serves the loads that wait on it
+and is then dropped. An LR, SC, AMO, committed store or walk that waits on it
+is not served by it and looks the line up again, so it reads the line again
+after the response.
 
 B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
 copy is copied into the write-back buffer first, and the lookup waits while
@@ -351,9 +357,14 @@ A lookup that waits reads the line again when it retries, because an eviction
 or a clean may have taken the dirty data meanwhile. It then invalidates the
 clean copy or finds the line gone.
 
-B7. The core sends the back-invalidate response when its lookup has finished
-and no MSHR, L1I miss or write-back of the line remains. This includes a
-write-back that an eviction or a clean started before the request arrived.
+B7. The core sends the back-invalidate response when its lookup has finished,
+every read of the line that was on the bus when the request was accepted has
+received its last beat, and every write-back of the line has received its B.
+This includes a write-back that an eviction or a clean started before the
+request arrived. jc_dc reports its lookup done once jc_biu has taken every
+write-back of the line, and jc_biu waits for the reads and the B responses.
+MSHRs and L1I misses of the line whose reads are held under B4 do not delay
+the response.
 
 B8. The L2 answers reads and write-backs without waiting for a back-invalidate
 response.
@@ -361,12 +372,15 @@ response.
 B9. When the L2 answers a read of a line while its back-invalidate of that
 line is outstanding, it must still count the line as held by the core after
 the response arrives, because the core may have sent the response before it
-issued that read. Only a later back-invalidate releases the line.
+issued that read. Only a later back-invalidate releases the line. Under B4
+the core issues no read of the line in that window, so it never relies on
+this, but the rule stays a requirement on the L2.
 
 B10. FENCE.I completes once every dirty L1D line has been copied into the
-write-back buffer, the L1I has been invalidated and its fills in flight have
-been marked not to install. It need not wait for the B responses, because an
-L1I miss to a line waits for the write-back of that line under B1.
+write-back buffer, jc_biu has taken every write-back in the buffer, the L1I
+has been invalidated and its fills in flight have been marked not to install.
+It need not wait for the B responses, because an L1I miss to a line waits for
+the write-back of that line under B1.
 
 B11. SLVERR or DECERR on a fill frees the MSHR or L1I miss without installing
 the line. Every waiting demand load or LR takes an access fault, and an MSHR
@@ -385,15 +399,22 @@ a drain write is replayed.
 P3. A load in TG is replayed when a fill, an eviction or a back-invalidate
 writes the tags of its set in the same cycle.
 
-P4. The drain's write is dropped and retried when a fill, an eviction or a
-back-invalidate writes the tags of its set in its read cycle or its write
-cycle. A drain in its read cycle when that happens is retried.
+P4. A fill, eviction, clean or back-invalidate of a set is not started while
+a drain or locked write into that set is between its tag lookup and its word
+write. When both ask in one cycle, the fill, eviction or back-invalidate goes
+first and the drain waits. The tags of the set therefore never change between
+a drain's read and its write.
 
-P5. A drain read in the cycle in which the drain ahead of it writes the same
-word takes the written word by bypass, not the array word.
+P5. A drain, LR, SC or AMO read is not started when it would read its bank in
+the cycle in which the access ahead writes that bank. It reads the array after
+that write, so it sees the written word without a bypass.
 
-P6. A load or a drain that misses in the cycle in which the MSHR of its line
-delivers its fill does not join that MSHR and is replayed.
+P6. A load that misses in the cycle in which the MSHR of its line delivers
+its fill (its last beat, its install or a back-invalidate that ends it) joins
+that MSHR and is served from its line buffer. An MSHR is freed only in a
+cycle in which no load waits on it, and a load that joins in one cycle is
+counted as waiting from the next, before the MSHR can be freed. A drain,
+locked access or walk that misses in that cycle does not join and retries.
 
 P7. When a line leaves the L1D (eviction or back-invalidate) or the other
 hart's store or SC writes it, every uncommitted load of the line that has read
@@ -407,13 +428,13 @@ ROB head.
 P9. A hart flush removes the hart's loads from TG, DA and LW and from their
 MSHR waits in the cycle of the flush.
 
-P10. LR and SC use the drain's read and write cycles. LR reads the word with
-the bypass of P5 and sets the reservation in its read cycle. An SC without a
-reservation fails in its read cycle. An SC with one decides in its write cycle
-against the reservation as it stands at the start of that cycle, and fails if
-the reservation was cleared after its read.
+P10. LR and SC use the drain's read and write cycles. LR reads the word under
+P5 and sets the reservation in its read cycle. An SC without a reservation
+fails at once. An SC with one decides in its read cycle and locks the line
+from that read to its write, so nothing can clear the reservation between
+them. An SC whose reservation was cleared before its read fails.
 
-P11. The reservation is cleared by the SC's write, by the eviction or the
+P11. The reservation is cleared by the SC, by the eviction or the
 back-invalidate of the line and by a store or SC write of the other hart to
 the line in its write cycle. An LR served by a fill that is not installed sets
 no reservation.
@@ -422,6 +443,70 @@ P12. While a reservation is protected (64 cycles after the LR), no fill picks
 the reserved line as its victim.
 
 P13. A fill whose victim is dirty waits for a free write-back buffer entry.
+
+Changes after the models
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below differ from the form that the models first checked. Both
+models now check the form given here. Each change keeps the property that the
+earlier form protected, and each names the test that covers it. Three
+deliberate test bugs, applied to copies of the changed models, show that the
+checks see the difference: with the earlier B7 (the response waits for every
+MSHR) the message model deadlocks in 8 steps, with the earlier B10 (FENCE.I
+does not wait until jc_biu has taken every write-back) it fails "fetch after
+FENCE.I reads no older value", and a load that joins an MSHR in the fill cycle
+without being served afterwards violates "every hart finishes its program" in
+the pipeline model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Rule
+     - Earlier form and reason for the change
+     - Test
+   * - B4, B7
+     - The response waited for every MSHR and L1I miss of the line, and misses
+       allocated during the back-invalidate sent their reads at once. The jc_core
+       interface forbids a read of the line between the acceptance and the response
+       handshake, so jc_biu holds such reads, and a response that waited for their
+       MSHRs would wait forever. The response now waits only for the reads that were
+       on the bus at the acceptance.
+     - ``bi_read_held_until_response`` in ``make test-jc_biu``, and
+       ``bi_meets_miss_during_bi`` in ``make test-jc_dc``
+   * - B5
+     - The fill served an LR that waited on it. The locked path locks the line in the
+       cache, which a fill that is not installed never reaches, so an LR reads the line
+       again after the response and always reserves a line in the cache. P11's last
+       sentence holds because no LR is served by such a fill.
+     - ``lr_meets_uninstalled_fill`` in ``make test-jc_dc``
+   * - B1, B10
+     - B1 held every read, by either L1, against every write-back in the buffer, and
+       FENCE.I did not wait for jc_biu. jc_biu holds L1I reads only against the
+       write-backs that it has taken, so FENCE.I waits until jc_biu has taken every
+       write-back. An L1I read outside FENCE.I may read a line whose write-back has not
+       reached jc_biu, which the ISA allows without FENCE.I.
+     - ``fence_i_waits_wb_handover`` in ``make test-jc_dc``
+   * - P4
+     - The drain's write was dropped and retried after a set change. The main pipe
+       instead keeps the set from changing during a drain, which needs no compare in the
+       write cycle.
+     - ``drain_meets_eviction`` in ``make test-jc_dc``
+   * - P5
+     - The second drain took the first drain's word by a bypass. The bypass would sit
+       between the bank output and the corrector, on the longest path of the main pipe,
+       so the second read waits one cycle instead.
+     - ``back_to_back_drain_same_word`` in ``make test-jc_dc``
+   * - P6
+     - The load was replayed. The jc_core interface allows either outcome, and joining
+       avoids a replay. The counterexample (a load left waiting on a freed MSHR) cannot
+       happen, because the MSHR is not freed while the load waits.
+     - ``load_miss_in_fill_cycle`` in ``make test-jc_dc``
+   * - P10, P11
+     - The SC decided in its write cycle and its write cleared the reservation. jc_lsu computes the SC's outcome from the
+       response of its read, so the line is locked from the read instead, which keeps
+       the reservation as it was at the read.
+     - ``sc_meets_store_write`` in ``make test-jc_dc``
 
 Counterexamples and directed tests
 ----------------------------------

@@ -16,7 +16,8 @@ type
 
   dline_t: enum { D_INV, D_CLEAN, D_DIRTY };
   miss_t: enum { M_FREE, M_HOLD, M_REQ, M_ANS };
-  wb_t: enum { W_FREE, W_HELD, W_SENT };
+  -- Held behind an older write-back of the line in jc_dc, ready in jc_dc, or taken by jc_biu
+  wb_t: enum { W_FREE, W_HELD, W_READY, W_SENT };
   bi_t: enum { B_NONE, B_LOOKUP, B_WAIT };
 
   l1d_line_r: record
@@ -29,6 +30,7 @@ type
     line: line_t;
     demand: boolean;
     no_install: boolean;
+    bih: boolean;
     data: data_t;
   end;
 
@@ -36,6 +38,7 @@ type
     st: miss_t;
     line: line_t;
     no_install: boolean;
+    bih: boolean;
   end;
 
   wbb_r: record
@@ -74,7 +77,12 @@ end;
 
 function wb_held(l: line_t): boolean;
 begin
-  return exists w: wbb_t do wbb[w].st = W_HELD & wbb[w].line = l end;
+  return exists w: wbb_t do (wbb[w].st = W_HELD | wbb[w].st = W_READY) & wbb[w].line = l end;
+end;
+
+function wb_unsent_any(): boolean;
+begin
+  return exists w: wbb_t do wbb[w].st = W_HELD | wbb[w].st = W_READY end;
 end;
 
 function wb_in_flight(l: line_t): boolean;
@@ -95,6 +103,31 @@ end;
 function out(st: miss_t): boolean;
 begin
   return st = M_REQ | st = M_ANS;
+end;
+
+function m_issued(s: slot_t): boolean;
+begin
+  return out(mshr[s].st) & !mshr[s].bih;
+end;
+
+function i_issued(s: slot_t): boolean;
+begin
+  return out(imiss[s].st) & !imiss[s].bih;
+end;
+
+function bi_pending(l: line_t): boolean;
+begin
+  return bi_state[l] != B_NONE | bi_rsp[l];
+end;
+
+function mshr_on_bus(l: line_t): boolean;
+begin
+  return exists s: slot_t do m_issued(s) & mshr[s].line = l end;
+end;
+
+function imiss_on_bus(l: line_t): boolean;
+begin
+  return exists s: slot_t do i_issued(s) & imiss[s].line = l end;
 end;
 
 -- Age every copy of a line behind a new write
@@ -134,13 +167,32 @@ end;
 procedure order_read(s: slot_t; ifetch: boolean);
 begin
   if ifetch then
-    if out(mshr[s].st) then
+    if m_issued(s) then
       fetch_first[s] := false;
     end;
   else
-    if out(imiss[s].st) then
+    if i_issued(s) then
       fetch_first[s] := true;
     end;
+  end;
+end;
+
+-- Issue a read, or hold it while a back-invalidate of its line is pending
+procedure issue_m(s: slot_t);
+begin
+  mshr[s].st := M_REQ;
+  mshr[s].bih := bi_pending(mshr[s].line);
+  if !mshr[s].bih then
+    order_read(s, false);
+  end;
+end;
+
+procedure issue_i(s: slot_t);
+begin
+  imiss[s].st := M_REQ;
+  imiss[s].bih := bi_pending(imiss[s].line);
+  if !imiss[s].bih then
+    order_read(s, true);
   end;
 end;
 
@@ -150,6 +202,7 @@ begin
   undefine mshr[s].line;
   undefine mshr[s].demand;
   undefine mshr[s].no_install;
+  undefine mshr[s].bih;
   undefine mshr[s].data;
   undefine fetch_first[s];
 end;
@@ -159,16 +212,17 @@ begin
   imiss[s].st := M_FREE;
   undefine imiss[s].line;
   undefine imiss[s].no_install;
+  undefine imiss[s].bih;
   undefine fetch_first[s];
 end;
 
--- Send at once unless an earlier write-back of the line waits for B
+-- Ready at once unless an earlier write-back of the line is still in the buffer
 procedure fill_wbb(w: wbb_t; l: line_t);
 begin
-  if wb_in_flight(l) then
+  if wb_busy(l) then
     wbb[w].st := W_HELD;
   else
-    wbb[w].st := W_SENT;
+    wbb[w].st := W_READY;
   end;
   wbb[w].line := l;
   wbb[w].data := l1d[l].data;
@@ -291,8 +345,7 @@ ruleset l: line_t do
           cover "read waits for a write-back B" true;
           mshr[s].st := M_HOLD;
         else
-          order_read(s, false);
-          mshr[s].st := M_REQ;
+          issue_m(s);
         end;
       end;
 
@@ -311,12 +364,11 @@ ruleset l: line_t do
     begin
       imiss[s].line := l;
       imiss[s].no_install := bi_state[l] != B_NONE;
-      if wb_busy(l) then
+      if wb_in_flight(l) then
         cover "fetch read waits for a write-back B" true;
         imiss[s].st := M_HOLD;
       else
-        order_read(s, true);
-        imiss[s].st := M_REQ;
+        issue_i(s);
       end;
     end;
 
@@ -334,7 +386,7 @@ ruleset l: line_t do
   end;
 
   rule "bi respond"
-    bi_state[l] = B_WAIT & !mshr_for(l) & !imiss_for(l) & !wb_busy(l)
+    bi_state[l] = B_WAIT & !mshr_on_bus(l) & !imiss_on_bus(l) & !wb_busy(l)
   ==>
   begin
     assert "line invalid in both L1s at the response" l1d[l].st = D_INV & !l1i_valid[l];
@@ -389,6 +441,21 @@ ruleset l: line_t do
     l2[l].given := l2[l].regrant;
     l2[l].regrant := false;
     bi_rsp[l] := false;
+    for s: slot_t do
+      if mshr[s].st = M_REQ then
+        if mshr[s].line = l & mshr[s].bih then
+          cover "read held by a back-invalidate is issued after the response" true;
+          mshr[s].bih := false;
+          order_read(s, false);
+        end;
+      end;
+      if imiss[s].st = M_REQ then
+        if imiss[s].line = l & imiss[s].bih then
+          imiss[s].bih := false;
+          order_read(s, true);
+        end;
+      end;
+    end;
   end;
 
   rule "L2 releases line"
@@ -419,7 +486,7 @@ end;
 -- FENCE.I completes once no line is dirty
 
 rule "fence.i finish"
-  forall l: line_t do l1d[l].st != D_DIRTY end
+  (forall l: line_t do l1d[l].st != D_DIRTY end) & !wb_unsent_any()
 ==>
 begin
   for s: slot_t do
@@ -460,8 +527,8 @@ end;
 ruleset s: slot_t do
 
   rule "L2 answers fill read"
-    mshr[s].st = M_REQ
-    & !(imiss[s].st = M_REQ & fetch_first[s])
+    mshr[s].st = M_REQ & !mshr[s].bih
+    & !(imiss[s].st = M_REQ & !imiss[s].bih & fetch_first[s])
     & l2[mshr[s].line].owned
   ==>
   var l: line_t;
@@ -477,8 +544,8 @@ ruleset s: slot_t do
   end;
 
   rule "L2 answers fetch read"
-    imiss[s].st = M_REQ
-    & !(mshr[s].st = M_REQ & !fetch_first[s])
+    imiss[s].st = M_REQ & !imiss[s].bih
+    & !(mshr[s].st = M_REQ & !mshr[s].bih & !fetch_first[s])
     & l2[imiss[s].line].owned
   ==>
   var l: line_t;
@@ -497,7 +564,7 @@ ruleset s: slot_t do
 
   -- Fail a read of a line the L2 could not get, and take the response at once
   rule "fill error"
-    mshr[s].st = M_REQ & !(out(imiss[s].st) & fetch_first[s]) & !l2[mshr[s].line].owned
+    mshr[s].st = M_REQ & !mshr[s].bih & !(i_issued(s) & fetch_first[s]) & !l2[mshr[s].line].owned
   ==>
   begin
     if mshr[s].demand then
@@ -509,7 +576,7 @@ ruleset s: slot_t do
   end;
 
   rule "fetch error"
-    imiss[s].st = M_REQ & !(out(mshr[s].st) & !fetch_first[s]) & !l2[imiss[s].line].owned
+    imiss[s].st = M_REQ & !imiss[s].bih & !(m_issued(s) & !fetch_first[s]) & !l2[imiss[s].line].owned
   ==>
   begin
     cover "error on a fetch fill faults" true;
@@ -521,7 +588,7 @@ ruleset s: slot_t do
   ==>
   var l: line_t;
   begin
-    if out(imiss[s].st) then
+    if i_issued(s) then
       cover "ARID shared by an L1I and an L1D read" true;
       assert "same-ID reads return in order" !fetch_first[s];
     end;
@@ -545,7 +612,7 @@ ruleset s: slot_t do
   ==>
   var l: line_t;
   begin
-    if out(mshr[s].st) then
+    if m_issued(s) then
       assert "same-ID reads return in order" fetch_first[s];
     end;
     l := imiss[s].line;
@@ -560,6 +627,13 @@ end;
 -- Write-back buffer and B responses
 
 ruleset w: wbb_t do
+
+  rule "jc_biu takes write-back"
+    wbb[w].st = W_READY & !wb_in_flight(wbb[w].line)
+  ==>
+  begin
+    wbb[w].st := W_SENT;
+  end;
 
   rule "L2 takes write-back and answers B"
     wbb[w].st = W_SENT
@@ -581,23 +655,19 @@ ruleset w: wbb_t do
     for v: wbb_t do
       if wbb[v].st = W_HELD then
         if wbb[v].line = l then
-          wbb[v].st := W_SENT;
+          wbb[v].st := W_READY;
         end;
       end;
     end;
-    if !wb_busy(l) then
-      for s: slot_t do
-        if mshr[s].st = M_HOLD then
-          if mshr[s].line = l then
-            order_read(s, false);
-            mshr[s].st := M_REQ;
-          end;
+    for s: slot_t do
+      if !wb_busy(l) & mshr[s].st = M_HOLD then
+        if mshr[s].line = l then
+          issue_m(s);
         end;
-        if imiss[s].st = M_HOLD then
-          if imiss[s].line = l then
-            order_read(s, true);
-            imiss[s].st := M_REQ;
-          end;
+      end;
+      if !wb_in_flight(l) & imiss[s].st = M_HOLD then
+        if imiss[s].line = l then
+          issue_i(s);
         end;
       end;
     end;
@@ -606,6 +676,9 @@ ruleset w: wbb_t do
 end;
 
 -- Ownership and data
+
+invariant "no read of a line is on the bus from the acceptance of its back-invalidate unless it was before"
+  forall s: slot_t do (mshr[s].st = M_REQ & mshr[s].bih) -> bi_pending(mshr[s].line) end;
 
 invariant "L1D holds only lines the L2 gave it"
   forall l: line_t do l1d[l].st != D_INV -> (l2[l].owned & l2[l].given) end;

@@ -20,7 +20,8 @@ type
   load_st_t: enum { L_IDLE, L_READY, L_DA, L_LW, L_WAIT, L_DONE };
   op_t: enum { O_NONE, O_ST, O_LR, O_SC };
   op_st_t: enum { S_IDLE, S_WAIT, S_D2, S_MISS, S_DONE };
-  mshr_st_t: enum { M_FREE, M_HOLD, M_SENT };
+  -- M_SERVE: the fill has landed and a load that joined in its cycle still waits
+  mshr_st_t: enum { M_FREE, M_HOLD, M_SENT, M_SERVE };
   bi_st_t: enum { B_NONE, B_PEND, B_TAG, B_INV, B_WAIT };
 
   way_r: record
@@ -47,6 +48,7 @@ type
   mshr_r: record
     st: mshr_st_t;
     no_install: boolean;
+    data: val_t;
   end;
 
   wbb_r: record
@@ -249,6 +251,10 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
     & (!i11 | lq[1][1].st = L_READY)
     & ((i00 ? 1 : 0) + (i01 ? 1 : 0) + (i10 ? 1 : 0) + (i11 ? 1 : 0) <= 2)
     & (ds = 0 | dop[ds - 1].st = S_WAIT)
+    -- A read does not start in the write cycle of the drain ahead, nor during a back-invalidate
+    & (ds = 0 | !(dop[0].st = S_D2 | dop[1].st = S_D2 | bi.st = B_TAG | bi.st = B_INV))
+    -- A fill does not change the set while a drain is between its read and its write
+    & (fe = 0 | !(dop[0].st = S_D2 | dop[1].st = S_D2))
     -- The back-invalidate holds the fill tag port for its two cycles
     & (fe = 0 | !(bi.st = B_TAG | bi.st = B_INV))
     & (fe = 0
@@ -278,7 +284,9 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
     hit: boolean;
     hw: way_t;
     g: hart_t;
+    late_join: boolean;
   begin
+    late_join := false;
     cur_way := way;
     cur_lq := lq;
     cur_dop := dop;
@@ -383,6 +391,9 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
             lq[h][i].st := L_DA;
           elsif fill_a then
             cover "load misses in the cycle its fill lands" true;
+            late_join := true;
+            lq[h][i].st := L_WAIT;
+          elsif cur_mshr.st = M_SERVE then
             clear_load(h, i, L_READY);
           else
             miss();
@@ -395,21 +406,14 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
     -- Drain write stage
     for h: hart_t do
       if cur_dop[h].st = S_D2 then
-        if set_write then
-          cover "drain write dropped after a set change" true;
-          set_op(h, cur_dop[h].kind, S_WAIT);
-        elsif cur_dop[h].kind = O_SC & !cur_resv[h].valid then
-          cover "SC loses its reservation between read and write" true;
-          dop[h].st := S_DONE;
-          dop[h].ok := false;
-        else
+        assert "no set change between a drain's read and its write" !set_write;
+        if true then
           g := 1 - h;
           assert "drain writes its own line" cur_way[cur_dop[h].way].tag = T_A;
           if cur_dop[h].kind = O_SC then
             assert "SC succeeds only when no other write intervened"
               !isundefined(lr_val[h]) & cur_way[cur_dop[h].way].data = lr_val[h];
-            clear_resv(h);
-            dop[h].ok := true;
+            undefine lr_val[h];
           end;
           if lq[g][0].st = L_DONE | lq[g][1].st = L_DONE | lq[g][0].st = L_LW | lq[g][1].st = L_LW then
             cover "store of the other hart marks loads" true;
@@ -434,24 +438,25 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         dop[g].st := S_DONE;
         dop[g].ok := false;
       elsif hit then
-        -- Bypass the word that the write stage stores this cycle
-        if d2_write then
-          cover "drain read takes the write stage word" true;
-          dop[g].word := d2_word;
-        else
-          dop[g].word := cur_way[hw].data;
-        end;
+        assert "a read never meets a write of the drain ahead" !d2_write;
+        dop[g].word := cur_way[hw].data;
         if cur_dop[g].kind = O_LR then
           resv[g].valid := true;
           resv[g].protect := true;
           lr_val[g] := dop[g].word;
           set_op(g, O_LR, S_DONE);
         else
+          -- An SC decides at its read and clears its reservation; the line stays locked
+          if cur_dop[g].kind = O_SC then
+            dop[g].ok := true;
+            resv[g].valid := false;
+            resv[g].protect := false;
+          end;
           dop[g].word := join(dop[g].word, bit_of(g));
           dop[g].way := hw;
           dop[g].st := S_D2;
         end;
-      elsif fill_a then
+      elsif fill_a | cur_mshr.st = M_SERVE then
         cover "drain misses in the cycle its fill lands" true;
       else
         assert "SC with a reservation finds its line" cur_dop[g].kind != O_SC;
@@ -476,10 +481,12 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         end;
         if cur_dop[h].st = S_MISS then
           if cur_dop[h].kind = O_LR then
-            set_op(h, O_LR, S_DONE);
+            -- A fill that is not installed does not serve the LR, which reads the line again
             if cur_mshr.no_install then
-              cover "LR served by an uninstalled fill" true;
+              cover "LR meets an uninstalled fill and reads again" true;
+              set_op(h, O_LR, S_WAIT);
             else
+              set_op(h, O_LR, S_DONE);
               resv[h].valid := true;
               resv[h].protect := true;
               lr_val[h] := fill_data;
@@ -494,8 +501,32 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         way[fw].dirty := false;
         way[fw].data := fill_data;
       end;
+      if late_join then
+        mshr.st := M_SERVE;
+        mshr.data := fill_data;
+      else
+        mshr.st := M_FREE;
+        undefine mshr.no_install;
+      end;
+    end;
+
+    -- Serve the loads that joined in the fill cycle from the MSHR, marked
+    if cur_mshr.st = M_SERVE then
+      for h: hart_t do
+        for i: lq_t do
+          if cur_lq[h][i].st = L_WAIT & lq[h][i].st = L_WAIT then
+            cover "load joined in the fill cycle is served after it" true;
+            lq[h][i].val := cur_mshr.data;
+            lq[h][i].st := L_DONE;
+            if head[h] != i then
+              lq[h][i].marked := true;
+            end;
+          end;
+        end;
+      end;
       mshr.st := M_FREE;
       undefine mshr.no_install;
+      undefine mshr.data;
     end;
 
     -- Fill of another line, evicting the tracked one
