@@ -15,8 +15,7 @@ Cycle E is the cycle in which an operation is on the issue inputs of its port (i
 cycle). jc_ex expects the issue side to grant an operation in cycle E-2 (IS), to read its
 registers in E-1 (RR) and to present it in E. An operation of latency L drives the
 write-back and completion outputs of its port in cycle W = E+L, for exactly one cycle.
-Every output is driven from a register, except the kill gating described below and
-``mul_wb_req_o``.
+Every output is driven from a register, except the kill gating described below.
 
 .. list-table:: Operations and latencies
    :header-rows: 1
@@ -77,6 +76,10 @@ cycle.
   ``p1_pred_taken_i``, or when it is taken and its target differs from
   ``p1_pred_target_i``. The predicted target is ignored for a branch predicted and
   resolved not taken.
+* ``res_kind_o`` classifies the branch for the predictor's repair in the encoding of
+  ``BR_KIND_*`` in ``jc_uop.vh``. Conditional branches are COND. JAL and JALR are CALL
+  when ``p1_call_i`` is set, RET when only ``p1_ret_i`` is set, and JUMP otherwise, so a
+  jump that is both a call and a return counts as a call.
 * ``res_redirect_pc_o`` is the correct next PC (the target if taken, the fall-through PC
   otherwise) for every resolved branch. ``res_target_o`` is the target even for a
   conditional branch that was not taken, so that the BTB can be trained.
@@ -182,11 +185,12 @@ bound checker asserts them.
    * - signal
      - cycle
      - rule
-   * - ``mul_wb_req_o``
+   * - multiply on the P0 inputs
      - E = W-3
-     - high in the cycle a multiply is on the P0 inputs, combinationally from
-       ``p0_valid_i`` and ``p0_fu_i``. P0's select must not grant a single-cycle
-       operation in that cycle. It stays high if the multiply is killed.
+     - P0's select must not grant a single-cycle operation in a cycle in which a multiply
+       is on the P0 inputs, whether or not the multiply is killed in that cycle. jc_ex
+       gives no request for this slot, so the issue side keeps it from its own registered
+       state and no path runs from the issue inputs through jc_ex back to select.
    * - ``mul_wkup_valid_o``, ``mul_wkup_prd_o``
      - W-2
      - the multiply is in M2 and writes a register. A dependent granted in this cycle
@@ -530,6 +534,11 @@ port are meaningful only while its valid input is high.
      - 1
      - call and return flags
      - E+1
+   * - ``res_kind_o``
+     - out
+     - ``BR_KIND_W``
+     - branch kind (COND, JUMP, CALL or RET)
+     - E+1
 
 .. list-table:: Multiplier and divider outputs
    :header-rows: 1
@@ -539,11 +548,6 @@ port are meaningful only while its valid input is high.
      - width
      - meaning
      - timing
-   * - ``mul_wb_req_o``
-     - out
-     - 1
-     - P0 slot request
-     - W-3 (E), combinational
    * - ``mul_wkup_valid_o``
      - out
      - 1
@@ -583,6 +587,8 @@ seeds. The testbench acts as the issue side and the rest of the core. It compute
 expected result from the RISC-V ISA in behavioural SystemVerilog, issues random and
 corner-value operations on all four ports under the issue rules above, feeds the
 resolution back as the kill bus, adds random hart flushes and resets, and checks every
-output of every cycle, including the exact write-back cycle, the wakeups, the slot
-requests and ``div_busy_o``. The checker ``jc_ex_checker`` is bound to the unit and
-asserts the issue rules and the handshake of the divider.
+output of every cycle, including the exact write-back cycle, the wakeups, the divider's slot
+request and ``div_busy_o``. Its issue side keeps the P0 slot of a multiply from its own
+record of the operation in EX. The checker ``jc_ex_checker`` is bound to the unit and
+asserts the issue rules, the handshake of the divider and the branch kind of every
+resolution.

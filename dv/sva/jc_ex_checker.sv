@@ -13,6 +13,9 @@ module jc_ex_checker (
     p0_hart_i,
     p0_br_mask_i,
     p1_valid_i,
+    p1_op_i,
+    p1_call_i,
+    p1_ret_i,
     p1_br_mask_i,
     p1_br_tag_i,
     p2_valid_i,
@@ -36,7 +39,7 @@ module jc_ex_checker (
     p3_hart_o,
     res_valid_o,
     res_hart_o,
-    mul_wb_req_o,
+    res_kind_o,
     mul_wkup_valid_o,
     mul_wkup_prd_o,
     div_busy_o,
@@ -65,6 +68,9 @@ module jc_ex_checker (
   input wire [HART_W-1:0] p0_hart_i;
   input wire [BR_MASK_W-1:0] p0_br_mask_i;
   input wire p1_valid_i;
+  input wire [OP_W-1:0] p1_op_i;
+  input wire p1_call_i;
+  input wire p1_ret_i;
   input wire [BR_MASK_W-1:0] p1_br_mask_i;
   input wire [BR_TAG_W-1:0] p1_br_tag_i;
   input wire p2_valid_i;
@@ -88,7 +94,7 @@ module jc_ex_checker (
   input wire [HART_W-1:0] p3_hart_o;
   input wire res_valid_o;
   input wire [HART_W-1:0] res_hart_o;
-  input wire mul_wb_req_o;
+  input wire [BR_KIND_W-1:0] res_kind_o;
   input wire mul_wkup_valid_o;
   input wire [PREG_W-1:0] mul_wkup_prd_o;
   input wire div_busy_o;
@@ -96,6 +102,9 @@ module jc_ex_checker (
   input wire div_wkup_valid_o;
   input wire [PREG_W-1:0] div_wkup_prd_o;
 
+  wire p1_jump_in = (p1_op_i == OP_BR_JAL) || (p1_op_i == OP_BR_JALR);
+  wire [BR_KIND_W-1:0] p1_kind_in = !p1_jump_in ? BR_KIND_COND : p1_call_i ? BR_KIND_CALL :
+      p1_ret_i ? BR_KIND_RET : BR_KIND_JUMP;
   wire p0_alu_in = p0_valid_i && (p0_fu_i == FU_ALU);
   wire p0_mul_in = p0_valid_i && (p0_fu_i == FU_MUL);
   wire p2_alu_in = p2_valid_i && (p2_fu_i == FU_ALU);
@@ -117,7 +126,7 @@ module jc_ex_checker (
 
   // Issue side: write-back slot reservation
   a_mul_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_wb_req_o |-> ##2 !p0_alu_in)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_mul_in |-> ##2 !p0_alu_in)
   else $error("jc_ex_checker: ALU operation issued into a reserved P0 slot");
   a_div_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_wb_req_o |-> ##2 !p2_alu_in)
@@ -135,9 +144,6 @@ module jc_ex_checker (
   else $error("jc_ex_checker: divide issued while the divider was busy");
 
   // Multiplier slot request and wakeup
-  a_mul_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_wb_req_o == p0_mul_in)
-  else $error("jc_ex_checker: mul_wb_req_o differs from a multiply in EX");
   a_mul_wkup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mul_wkup_valid_o ##1 !any_kill ##1 !any_kill |->
@@ -181,7 +187,7 @@ module jc_ex_checker (
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_cmp_valid_o |-> $past(
       p0_alu_in
   ) || $past(
-      mul_wb_req_o, 3
+      p0_mul_in, 3
   ))
   else $error("jc_ex_checker: P0 completion without an ALU operation or a reserved slot");
   a_p2_owner :
@@ -231,5 +237,10 @@ module jc_ex_checker (
   cover property (@(posedge clk_i) disable iff (!rst_ni) div_busy_o && any_kill ##1 !div_busy_o);
   c_mul_wkup :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mul_wkup_valid_o);
+
+  // Branch kind of the resolution
+  a_res_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |-> res_kind_o == $past(p1_kind_in))
+  else $error("jc_ex_checker: res_kind_o %0d does not match the branch", res_kind_o);
 
 endmodule

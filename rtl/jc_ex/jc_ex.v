@@ -102,7 +102,7 @@ module jc_ex (
     res_bpq_o,
     res_call_o,
     res_ret_o,
-    mul_wb_req_o,
+    res_kind_o,
     mul_wkup_valid_o,
     mul_wkup_prd_o,
     div_busy_o,
@@ -236,9 +236,9 @@ module jc_ex (
   output wire [BPQ_IDX_W-1:0] res_bpq_o;
   output wire res_call_o;
   output wire res_ret_o;
+  output wire [BR_KIND_W-1:0] res_kind_o;
 
   // Multiplier slot and wakeup
-  output wire mul_wb_req_o;
   output wire mul_wkup_valid_o;
   output wire [PREG_W-1:0] mul_wkup_prd_o;
 
@@ -384,9 +384,6 @@ module jc_ex (
       .hart_o          (p0_hart_o)
   );
 
-  // Reserve the slot of an ALU operation selected now, which would meet this multiply
-  assign mul_wb_req_o = p0_valid_i && ex_p0_mul_ex;
-
   // P1: branch unit
   wire ex_taken_ex;
   wire [PC_W-1:0] ex_target_ex;
@@ -445,6 +442,12 @@ module jc_ex (
   reg [BPQ_IDX_W-1:0] ex_res_bpq_wb;
   reg ex_res_call_wb;
   reg ex_res_ret_wb;
+  reg [BR_KIND_W-1:0] ex_res_kind_wb;
+
+  // Classify for the predictor; a jump that is both a call and a return counts as a call
+  wire ex_jump_ex = (p1_op_i == OP_BR_JAL) || (p1_op_i == OP_BR_JALR);
+  wire [BR_KIND_W-1:0] ex_kind_ex = !ex_jump_ex ? BR_KIND_COND : p1_call_i ? BR_KIND_CALL :
+      p1_ret_i ? BR_KIND_RET : BR_KIND_JUMP;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,6 +469,7 @@ module jc_ex (
       ex_res_bpq_wb <= p1_bpq_i;
       ex_res_call_wb <= p1_call_i;
       ex_res_ret_wb <= p1_ret_i;
+      ex_res_kind_wb <= ex_kind_ex;
     end
   end
 
@@ -481,6 +485,7 @@ module jc_ex (
   assign res_bpq_o = ex_res_bpq_wb;
   assign res_call_o = ex_res_call_wb;
   assign res_ret_o = ex_res_ret_wb;
+  assign res_kind_o = ex_res_kind_wb;
 
   // P2: ALU and divider
   wire ex_p2_div_ex = (p2_fu_i == FU_DIV);

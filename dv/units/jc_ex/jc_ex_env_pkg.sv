@@ -94,7 +94,7 @@ package jc_ex_env_pkg;
     bit [5:0] res_bpq;
     bit res_call;
     bit res_ret;
-    bit mul_wb_req;
+    bit [1:0] res_kind;
     bit mul_wkup_valid;
     bit [7:0] mul_wkup_prd;
     bit div_busy;
@@ -615,9 +615,10 @@ package jc_ex_env_pkg;
             o.res_hart != uop.hart || o.res_rob_id != uop.rob_id ||
             o.res_taken != uop.branch.taken || o.res_target != uop.branch.target ||
             o.res_bpq != uop.bpq || o.res_call != uop.call || o.res_ret != uop.ret ||
+            o.res_kind != expected_kind(uop) ||
             o.res_redirect_pc != uop.branch.redirect)
           fail($sformatf(
-               "branch op %0d rs1 %h rs2 %h imm %h pc %h rvc %0d pred %0d/%h: got misp %0d taken %0d target %h redirect %h, expected misp %0d taken %0d target %h redirect %h",
+               "branch op %0d rs1 %h rs2 %h imm %h pc %h rvc %0d pred %0d/%h: got misp %0d taken %0d target %h redirect %h kind %0d, expected misp %0d taken %0d target %h redirect %h kind %0d",
                uop.op,
                uop.rs1,
                uop.rs2,
@@ -630,16 +631,16 @@ package jc_ex_env_pkg;
                o.res_taken,
                o.res_target,
                o.res_redirect_pc,
+               o.res_kind,
                uop.branch.mispredict,
                uop.branch.taken,
                uop.branch.target,
-               uop.branch.redirect
+               uop.branch.redirect,
+               expected_kind(uop)
                ));
       end
 
       // Slot requests, wakeups and busy
-      if (o.mul_wb_req != (stage_ex[0].valid && stage_ex[0].kind == KIND_MUL))
-        fail("mul_wb_req_o differs");
       if (o.mul_wkup_valid != exp_mul_wkup || (exp_mul_wkup && o.mul_wkup_prd != exp_mul_wkup_prd))
         fail($sformatf("multiply wakeup %0d, expected %0d", o.mul_wkup_valid, exp_mul_wkup));
       if (o.div_wb_req != exp_div_req)
@@ -649,7 +650,7 @@ package jc_ex_env_pkg;
       if (o.div_busy != exp_div_busy)
         fail($sformatf("div_busy_o %0d, expected %0d", o.div_busy, exp_div_busy));
       if (exp_mul_wkup || exp_div_wkup) wakeups_checked++;
-      if (o.mul_wb_req || exp_div_req) slot_requests_checked++;
+      if (exp_div_req) slot_requests_checked++;
       if (exp_div_busy) busy_cycles_checked++;
     endfunction
 
@@ -695,7 +696,7 @@ package jc_ex_env_pkg;
       int pending_n;
       int pick;
       uop_t given;
-      p0_alu_ok = !o.mul_wb_req;
+      p0_alu_ok = !(stage_ex[0].valid && stage_ex[0].kind == KIND_MUL);
       p2_alu_ok = !o.div_wb_req;
       div_ok = !o.div_busy && !div_sel_rr && !div_sel_ex;
 
@@ -742,6 +743,14 @@ package jc_ex_env_pkg;
       stage_rr   = chosen;
     endfunction
 
+
+    // Branch kind for the predictor: jumps by their call and return hints, a call first
+    function bit [1:0] expected_kind(input uop_t uop);
+      if (uop.op != OP_BR_JAL && uop.op != OP_BR_JALR) return BR_KIND_COND;
+      if (uop.call) return BR_KIND_CALL;
+      if (uop.ret) return BR_KIND_RET;
+      return BR_KIND_JUMP;
+    endfunction
 
     // Model one cycle from the sampled outputs, then select the next operations
     function void cycle_end(input sample_t o);

@@ -113,8 +113,8 @@ module jc_ex_tb;
   logic [5:0] res_bpq_o;
   logic res_call_o;
   logic res_ret_o;
+  logic [1:0] res_kind_o;
 
-  logic mul_wb_req_o;
   logic mul_wkup_valid_o;
   logic [7:0] mul_wkup_prd_o;
   logic div_busy_o;
@@ -234,7 +234,7 @@ module jc_ex_tb;
     o.res_bpq = res_bpq_o;
     o.res_call = res_call_o;
     o.res_ret = res_ret_o;
-    o.mul_wb_req = mul_wb_req_o;
+    o.res_kind = res_kind_o;
     o.mul_wkup_valid = mul_wkup_valid_o;
     o.mul_wkup_prd = mul_wkup_prd_o;
     o.div_busy = div_busy_o;
