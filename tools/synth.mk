@@ -25,3 +25,17 @@ synth:
 	  grep -h 'FLOW-040' $(BUILD)/syn/$(u)/synth.log | sed 's/^/synth: $(u): /' | head -1; \
 	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || { echo "synth: $(u) misses the clock"; exit 1; };)
 	@echo "synth: $(words $(UNITS)) units meet the clock by the layout estimate"
+
+# Whole core at the slow corner, with the latest paths of each module in estimate.txt
+SYN_CORE_DIR = $(BUILD)/syn/jc_core_full
+.PHONY: synth-core
+synth-core:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth-core: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@mkdir -p $(SYN_CORE_DIR)
+	@echo "synth-core: jc_core, NUM_HARTS=2"
+	@$(GATESYN) tools/synth_core.tcl jc_core rtl/jc_core.f NUM_HARTS=2 $(SYN_SDC) \
+	  $(SYN_CORE_DIR)/jc_core.v $(SYN_CORE_DIR)/estimate.txt $(SYN_THREADS) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
+	  > $(SYN_CORE_DIR)/synth.log 2>&1 || { tail -20 $(SYN_CORE_DIR)/synth.log; exit 1; }
+	@grep -h 'FLOW-040' $(SYN_CORE_DIR)/synth.log | sed 's/^/synth-core: /' | head -1
+	@test -s $(SYN_CORE_DIR)/estimate.txt || { echo "synth-core: no estimate report"; exit 1; }
+	@grep -q 'FLOW-040.*is met' $(SYN_CORE_DIR)/synth.log || { echo "synth-core: jc_core misses the clock"; exit 1; }
