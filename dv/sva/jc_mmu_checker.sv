@@ -45,6 +45,10 @@ module jc_mmu_checker #(
     input logic [31:0] dtlb_valid,
     input logic [31:0] dtlb_perr,
     input logic [63:0] dtlb_cmp,
+    input logic dtlb_fill_go,
+    input logic [4:0] dtlb_victim,
+    input logic [31:0] dtlb_kept,
+    input logic [31:0] dtlb_conflict,
     input logic [8+NUM_HARTS-1:0] wait_busy,
     input logic inj_arm_i,
     input logic [2:0] inj_target_i,
@@ -152,6 +156,11 @@ module jc_mmu_checker #(
   // No two good DTLB entries answer one lookup
   `JC_MMU_ASSERT(a_dtlb_unique, $onehot0(dtlb_valid & dtlb_cmp[31:0] & ~dtlb_perr) && $onehot0
                  (dtlb_valid & dtlb_cmp[63:32] & ~dtlb_perr), "two DTLB entries answer one lookup")
+
+  // A fill evicts a kept entry of another translation only when every entry is kept
+  `JC_MMU_ASSERT(a_dtlb_keep,
+                 dtlb_fill_go && !(|dtlb_conflict) && !(&dtlb_kept) |-> !dtlb_kept[dtlb_victim],
+                 "DTLB fill evicted a kept entry")
 
   // Injection and error events
   `JC_MMU_ASSERT(a_inj, inj_done_o |-> inj_arm_i && inj_target_i inside {3'd5, 3'd6},

@@ -25,6 +25,7 @@ module jc_mmu #(
     sfence_vpn_i,
     sfence_asid_valid_i,
     sfence_asid_i,
+    sfence_done_o,
     pmp_wr_valid_i,
     pmp_wr_hart_i,
     pmp_wr_addr_i,
@@ -127,6 +128,7 @@ module jc_mmu #(
   input wire [VPN_W-1:0] sfence_vpn_i;
   input wire sfence_asid_valid_i;
   input wire [ASID_W-1:0] sfence_asid_i;
+  output reg sfence_done_o;
 
   // PMP CSRs, from jc_rob
   input wire pmp_wr_valid_i;
@@ -672,7 +674,67 @@ module jc_mmu #(
 
   assign fe_pmp_ok_o = fe_word_ok & {PMP_WORDS{({fe_pmp_block_i, 4'b0000} >= IO_LIMIT)}};
 
-  // Parity events, one a cycle, the L2 TLB first
+  // Parity event sources: L2 TLB, DTLB port 0, DTLB port 1
+  localparam PERR_SRC_N = 3;
+  wire [PERR_SRC_N-1:0] perr_new = {dtlb_perr[1], dtlb_perr[0], l2_perr};
+  wire [PERR_SRC_N*HART_W-1:0] perr_new_hart = {dtlb_perr_hart, l2p_hart_q};
+  wire [PERR_SRC_N*VPN_W-1:0] perr_new_vpn = {dtlb_perr_vpn, l2p_vpn_q};
+  reg [PERR_SRC_N-1:0] perr_wait_q;
+  reg [PERR_SRC_N*HART_W-1:0] perr_hart_q;
+  reg [PERR_SRC_N*VPN_W-1:0] perr_vpn_q;
+
+  // Pick waiting events before new ones. A new event of a source whose last event still waits
+  // cannot be held and is not reported, but its entry is invalidated all the same.
+  wire perr_any_wait = |perr_wait_q;
+  wire [PERR_SRC_N-1:0] perr_pool = perr_any_wait ? perr_wait_q : perr_new;
+  wire [PERR_SRC_N-1:0] perr_take = perr_new & ~perr_wait_q;
+  reg [PERR_SRC_N-1:0] perr_pick;
+  reg [HART_W-1:0] perr_pick_hart;
+  reg [VPN_W-1:0] perr_pick_vpn;
+  reg [PERR_SRC_N-1:0] perr_wait_d;
+  reg [PERR_SRC_N*HART_W-1:0] perr_hart_d;
+  reg [PERR_SRC_N*VPN_W-1:0] perr_vpn_d;
+  integer e;
+
+  always @(*) begin
+    perr_pick = {PERR_SRC_N{1'b0}};
+    perr_pick_hart = {HART_W{1'b0}};
+    perr_pick_vpn = {VPN_W{1'b0}};
+    for (e = PERR_SRC_N - 1; e >= 0; e = e - 1) begin
+      if (perr_pool[e]) begin
+        perr_pick = {PERR_SRC_N{1'b0}};
+        perr_pick[e] = 1'b1;
+        perr_pick_hart = perr_any_wait ? perr_hart_q[e*HART_W+:HART_W] :
+            perr_new_hart[e*HART_W+:HART_W];
+        perr_pick_vpn = perr_any_wait ? perr_vpn_q[e*VPN_W+:VPN_W] : perr_new_vpn[e*VPN_W+:VPN_W];
+      end
+    end
+
+    // Hold every event not reported now
+    perr_wait_d = (perr_wait_q | perr_take) & ~perr_pick;
+    perr_hart_d = perr_hart_q;
+    perr_vpn_d  = perr_vpn_q;
+    for (e = 0; e < PERR_SRC_N; e = e + 1) begin
+      if (perr_take[e]) begin
+        perr_hart_d[e*HART_W+:HART_W] = perr_new_hart[e*HART_W+:HART_W];
+        perr_vpn_d[e*VPN_W+:VPN_W] = perr_new_vpn[e*VPN_W+:VPN_W];
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_wait_q <= {PERR_SRC_N{1'b0}};
+      perr_hart_q <= {PERR_SRC_N * HART_W{1'b0}};
+      perr_vpn_q  <= {PERR_SRC_N * VPN_W{1'b0}};
+    end else begin
+      perr_wait_q <= perr_wait_d;
+      perr_hart_q <= perr_hart_d;
+      perr_vpn_q  <= perr_vpn_d;
+    end
+  end
+
+  // Report one event a cycle
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_evt_valid_o <= 1'b0;
@@ -681,28 +743,23 @@ module jc_mmu #(
       err_evt_hart_o  <= {HART_W{1'b0}};
       err_evt_addr_o  <= {PADDR_W{1'b0}};
     end else begin
-      err_evt_valid_o <= l2_perr || (|dtlb_perr);
+      err_evt_valid_o <= |perr_pool;
       err_evt_code_o  <= APB_ERR_EVT_REFETCHED;
-      if (l2_perr) begin
-        err_evt_array_o <= APB_ARRAY_L2TLB;
-        err_evt_hart_o  <= l2p_hart_q;
-        err_evt_addr_o  <= {{(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, l2p_vpn_q, {PAGE_OFF_W{1'b0}}};
-      end else if (dtlb_perr[0]) begin
-        err_evt_array_o <= APB_ARRAY_DTLB;
-        err_evt_hart_o <= dtlb_perr_hart[0+:HART_W];
-        err_evt_addr_o <= {
-          {(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, dtlb_perr_vpn[0+:VPN_W], {PAGE_OFF_W{1'b0}}
-        };
-      end else begin
-        err_evt_array_o <= APB_ARRAY_DTLB;
-        err_evt_hart_o <= dtlb_perr_hart[HART_W+:HART_W];
-        err_evt_addr_o <= {
-          {(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, dtlb_perr_vpn[VPN_W+:VPN_W], {PAGE_OFF_W{1'b0}}
-        };
-      end
+      err_evt_array_o <= perr_pick[0] ? APB_ARRAY_L2TLB : APB_ARRAY_DTLB;
+      err_evt_hart_o  <= perr_pick_hart;
+      err_evt_addr_o  <= {{(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, perr_pick_vpn, {PAGE_OFF_W{1'b0}}};
     end
   end
 
   assign inj_done_o = dtlb_inj_done || l2_inj_done;
+
+  // Answer a fence in the next cycle, when every array has taken it
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sfence_done_o <= 1'b0;
+    end else begin
+      sfence_done_o <= sfence_valid_i && !sfence_done_o;
+    end
+  end
 
 endmodule

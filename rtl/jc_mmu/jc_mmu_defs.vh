@@ -48,6 +48,11 @@ localparam TE_DATA_W = TE_WIDE_BIT + 1;
 localparam TE_PAR_BIT = TE_DATA_W;
 localparam TE_W = TE_DATA_W + 1;
 
+// Cycles a filled L1 TLB entry is kept from replacement, and at most after its first hit
+localparam L1_KEEP_CYCLES = 127;
+localparam L1_KEEP_HIT_CYCLES = 64;
+localparam L1_KEEP_W = 7;
+
 // L2 TLB sets and RAM word
 localparam L2_SETS = L2TLB_N / L2TLB_WAYS;
 localparam L2_SET_W = 8;

@@ -98,6 +98,7 @@ module jc_mmu_tlb #(
 
   reg [ENTRIES-1:0] valid_q;
   reg [ENTRIES-1:0] used_q;
+  reg [ENTRIES*L1_KEEP_W-1:0] keep_q;
 
   // Sv39 permission, Svade and U-bit check of a leaf
   function perm_ok;
@@ -290,33 +291,59 @@ module jc_mmu_tlb #(
       end else begin
         lk_miss[p] = 1'b1;
       end
+      // Report a bad entry once, on the lowest port that matches it this cycle
       if (lk_valid_i[p] && p_translate && p_canon) begin
-        lk_perr[p]  = |(p_match & ent_perr);
+        lk_perr[p]  = |(p_match & ent_perr & ~lk_bad_all);
         lk_good_all = lk_good_all | p_good;
         lk_bad_all  = lk_bad_all | (p_match & ent_perr);
       end
     end
   end
 
-  // Victim: an overlapping entry, else a free one, else one not recently used
+  // Entries still kept after their fill
+  reg [ENTRIES-1:0] kept;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < ENTRIES; c = c + 1) begin
+      kept[c] = |keep_q[c*L1_KEEP_W+:L1_KEEP_W];
+    end
+  end
+
+  // Victim: an overlapping entry, else a free one, else one neither kept nor recently used,
+  // else one not kept, else one not recently used. A fill evicts a kept entry of another
+  // translation only when every entry is kept.
   wire [ENTRIES-1:0] f_conflict = valid_q & f_cmp;
   reg [IDX_W-1:0] f_conflict_idx;
   reg [IDX_W-1:0] f_free_idx;
   reg [IDX_W-1:0] f_old_idx;
+  reg [IDX_W-1:0] f_loose_idx;
+  reg [IDX_W-1:0] f_unused_idx;
+  reg f_old_found;
   integer v;
 
   always @(*) begin
     f_conflict_idx = {IDX_W{1'b0}};
     f_free_idx = {IDX_W{1'b0}};
     f_old_idx = {IDX_W{1'b0}};
+    f_loose_idx = {IDX_W{1'b0}};
+    f_unused_idx = {IDX_W{1'b0}};
+    f_old_found = 1'b0;
     for (v = ENTRIES - 1; v >= 0; v = v - 1) begin
       if (f_conflict[v]) f_conflict_idx = v[IDX_W-1:0];
       if (!valid_q[v]) f_free_idx = v[IDX_W-1:0];
-      if (!used_q[v]) f_old_idx = v[IDX_W-1:0];
+      if (!used_q[v] && !kept[v]) begin
+        f_old_idx   = v[IDX_W-1:0];
+        f_old_found = 1'b1;
+      end
+      if (!kept[v]) f_loose_idx = v[IDX_W-1:0];
+      if (!used_q[v]) f_unused_idx = v[IDX_W-1:0];
     end
     if (|f_conflict) f_victim = f_conflict_idx;
     else if (!(&valid_q)) f_victim = f_free_idx;
-    else f_victim = f_old_idx;
+    else if (f_old_found) f_victim = f_old_idx;
+    else if (!(&kept)) f_victim = f_loose_idx;
+    else f_victim = f_unused_idx;
   end
 
   wire [ENTRIES-1:0] sf_hit = {ENTRIES{sf_valid_i}} & valid_q & sf_cmp;
@@ -338,11 +365,29 @@ module jc_mmu_tlb #(
     if (&used_d) used_d = touch;
   end
 
+  // Keep counters: load on fill, shorten on a hit, clear with the entry, else count down.
+  // A hit does not end the keep, because other requesters of the same walk may still replay.
+  reg [ENTRIES*L1_KEEP_W-1:0] keep_d;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (!valid_d[e]) keep_d[e*L1_KEEP_W+:L1_KEEP_W] = {L1_KEEP_W{1'b0}};
+      else if (fill_go && f_victim == e[IDX_W-1:0])
+        keep_d[e*L1_KEEP_W+:L1_KEEP_W] = L1_KEEP_CYCLES[L1_KEEP_W-1:0];
+      else if (lk_good_all[e] && keep_q[e*L1_KEEP_W+:L1_KEEP_W] > L1_KEEP_HIT_CYCLES)
+        keep_d[e*L1_KEEP_W+:L1_KEEP_W] = L1_KEEP_HIT_CYCLES[L1_KEEP_W-1:0];
+      else if (kept[e]) keep_d[e*L1_KEEP_W+:L1_KEEP_W] = keep_q[e*L1_KEEP_W+:L1_KEEP_W] - 1'b1;
+      else keep_d[e*L1_KEEP_W+:L1_KEEP_W] = {L1_KEEP_W{1'b0}};
+    end
+  end
+
   // Valid, used and result registers
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= {ENTRIES{1'b0}};
       used_q <= {ENTRIES{1'b0}};
+      keep_q <= {ENTRIES * L1_KEEP_W{1'b0}};
       rs_valid_o <= {PORTS{1'b0}};
       rs_hit_o <= {PORTS{1'b0}};
       rs_miss_o <= {PORTS{1'b0}};
@@ -353,6 +398,7 @@ module jc_mmu_tlb #(
     end else begin
       valid_q <= valid_d;
       used_q <= used_d;
+      keep_q <= keep_d;
       rs_valid_o <= lk_valid_i;
       rs_hit_o <= lk_hit & lk_valid_i;
       rs_miss_o <= lk_miss & lk_valid_i;

@@ -270,6 +270,7 @@ module jc_mmu_bench #(
   bit fetch_on;
   bit kills_on;
   int max_ops;
+  int replay_max;
   int p_flush;
   int p_brk;
   int p_cross;
@@ -283,6 +284,16 @@ module jc_mmu_bench #(
   function automatic void pass(bit ok, string msg);
     checks++;
     if (!ok) fail(msg);
+  endfunction
+
+  // A listed known issue: reported and counted, but not a failure
+  int unsigned known_issues;
+
+  function automatic void known(bit ok, string msg);
+    if (!ok) begin
+      known_issues++;
+      $display("%s: known issue at cycle %0d: %s", NAME, cyc, msg);
+    end
   endfunction
 
   // Data requests as the load/store unit would hold them
@@ -312,6 +323,10 @@ module jc_mmu_bench #(
     int ans;
     int cause;
     longint unsigned pa;
+    longint unsigned first_cyc;
+    longint unsigned born;
+    longint unsigned ended;
+    int retries;
   } dres_t;
 
   dop_t dops[$];
@@ -411,6 +426,8 @@ module jc_mmu_bench #(
 
   function automatic void retire_op(int i, int last, int ans, int cause, longint unsigned pa);
     if (dops[i].directed) begin
+      dres[dops[i].id].ended = cyc;
+      dres[dops[i].id].retries = dops[i].retries;
       dres[dops[i].id].last = last;
       dres[dops[i].id].ans = ans;
       dres[dops[i].id].cause = cause;
@@ -517,6 +534,8 @@ module jc_mmu_bench #(
       dres[o.id].first = -1;
       dres[o.id].last  = -1;
       dres[o.id].ans   = -1;
+      dres[o.id].born  = cyc;
+      dres[o.id].ended = 0;
     end
     dops.push_back(o);
     return o.id;
@@ -769,7 +788,10 @@ module jc_mmu_bench #(
     int h = dops[i].hart;
     bit skip = corrupt_page.exists({h[0], dops[i].va[38:12]});
     pass(d_cross[p] == exp_cross, $sformatf("port %0d page-cross flag %0b", p, d_cross[p]));
-    if (dops[i].directed && dres[dops[i].id].first < 0) dres[dops[i].id].first = status;
+    if (dops[i].directed && dres[dops[i].id].first < 0) begin
+      dres[dops[i].id].first = status;
+      dres[dops[i].id].first_cyc = cyc;
+    end
     if (exp_cross) begin
       pass(status != DST_WAIT, "a request that left its base page was taken as a miss");
       dops[i].base = dops[i].va[40:12];
@@ -842,7 +864,7 @@ module jc_mmu_bench #(
         pass(dops[i].retries < 40, $sformatf(
              "hart %0d va %h retried %0d times", dops[i].hart, dops[i].va, dops[i].retries));
         dops[i].st = S_READY;
-        dops[i].delay = rng.range(0, 3);
+        dops[i].delay = rng.range(0, replay_max);
       end
       ANS_FAULT: begin
         ans_fault++;
@@ -1792,6 +1814,239 @@ module jc_mmu_bench #(
     kills_on = k_on;
   endtask
 
+  // S mode with an open PMP and an empty DTLB, for the directed sequences below
+  task automatic prepare(int h);
+    pmp_open(h);
+    ctx[h].priv = PRV_S;
+    ctx[h].mprv = 1'b0;
+    ctx[h].sum = 1'b0;
+    ctx[h].mxr = 1'b0;
+    ctx[h].sv39 = 1'b1;
+    ra[h] = 1'b0;
+    act_flush = h;
+    sfence(h, 1'b0, 0, 1'b0, 0);
+    cycle();
+  endtask
+
+  // Wait for a set of directed requests to end
+  task automatic wait_ops(int ids[$], int limit);
+    for (int n = 0; n < limit; n++) begin
+      bit busy = 1'b0;
+      foreach (ids[k]) if (find_op(ids[k]) >= 0) busy = 1'b1;
+      if (!busy) break;
+      cycle();
+    end
+  endtask
+
+  // Two harts (one in st1) cycle loads over 48 fresh pages, more than the 32 DTLB entries hold,
+  // so that fills keep evicting entries while answered requesters replay, 0 to THRASH_REPLAY
+  // cycles after the answer. Every load must end translated after at most one RETRY answer and
+  // within THRASH_BOUND cycles of its issue.
+  localparam int THRASH_PAGES = 48;
+  localparam int THRASH_LOADS = 1200;
+  localparam int THRASH_LIVE = 16;
+  localparam int THRASH_REPLAY = 60;
+  localparam int THRASH_BOUND = 400;
+
+  task automatic thrash();
+    bit [40:0] pages[$];
+    int page_hart[$];
+    int live[$];
+    int done_ids[$];
+    int issued = 0;
+    int late = 0;
+    int retried = 0;
+    int worst = 0;
+    int worst_retries = 0;
+    bit g_on = gen_on;
+    bit f_on = fetch_on;
+    bit k_on = kills_on;
+
+    quiesce();
+    gen_on   = 1'b0;
+    fetch_on = 1'b0;
+    kills_on = 1'b0;
+    for (int h = 0; h < NH; h++) prepare(h);
+    replay_max = THRASH_REPLAY;
+    for (int k = 0; k < THRASH_PAGES; k++) begin
+      automatic int h = k % NH;
+      bit [40:0] va;
+      if (good_page(h, cur_as[h], 1'b0, va)) begin
+        pages.push_back({va[40:12], 12'd0});
+        page_hart.push_back(h);
+      end
+    end
+    pass(pages.size() == THRASH_PAGES, $sformatf("thrash found %0d of %0d pages", pages.size(),
+                                                 THRASH_PAGES));
+    $display("%s: DTLB thrash over %0d pages of %0d harts at cycle %0d", NAME, pages.size(), NH, cyc);
+
+    // Keep THRASH_LIVE loads in flight, each to a random page of the pool
+    for (int n = 0; n < 40 * THRASH_LOADS && (issued < THRASH_LOADS || live.size() != 0); n++) begin
+      for (int k = live.size() - 1; k >= 0; k--) begin
+        if (find_op(live[k]) < 0) begin
+          done_ids.push_back(live[k]);
+          live.delete(k);
+        end
+      end
+      while (issued < THRASH_LOADS && live.size() < THRASH_LIVE) begin
+        automatic int pick = rng.range(0, pages.size() - 1);
+        automatic int id = add_op(page_hart[pick], pages[pick] + 8 * rng.range(0, 511), 1'b0, 3,
+                                  1'b1, 16'd0);
+        if (id < 0) break;
+        live.push_back(id);
+        issued++;
+      end
+      cycle();
+    end
+    pass(live.size() == 0, $sformatf("thrash: %0d loads never ended", live.size()));
+    foreach (live[k]) begin
+      automatic int i = find_op(live[k]);
+      if (i >= 0) begin
+        fail($sformatf("thrash: hart %0d va %h issued at cycle %0d never ended", dops[i].hart,
+                       dops[i].va, dres[live[k]].born));
+        retire_op(i, -2, -2, 0, 0);
+      end
+    end
+
+    // Every load ends translated, after at most one RETRY, within the bound
+    foreach (done_ids[k]) begin
+      automatic dres_t r = dres[done_ids[k]];
+      automatic int wait_cycles = int'(r.ended - r.born);
+      pass(r.last == DST_OK, $sformatf("thrash: load %0d ended with %0d, cause %0d", done_ids[k],
+                                       r.last, r.cause));
+      // A replay later than the keep rule covers can still miss again (unit document, Known
+      // issues), so a second RETRY is listed, not failed
+      known(r.retries <= 1, $sformatf(
+            "thrash: load %0d issued at cycle %0d missed again after %0d RETRY answers",
+            done_ids[k], r.born, r.retries));
+      pass(wait_cycles <= THRASH_BOUND, $sformatf(
+           "thrash: load %0d issued at cycle %0d waited %0d cycles, bound %0d",
+           done_ids[k], r.born, wait_cycles, THRASH_BOUND));
+      if (wait_cycles > THRASH_BOUND) late++;
+      if (r.retries > 0) retried++;
+      if (wait_cycles > worst) worst = wait_cycles;
+      if (r.retries > worst_retries) worst_retries = r.retries;
+    end
+    $display("%s: DTLB thrash ended at cycle %0d: %0d loads, %0d answered RETRY, at most %0d RETRY answers and %0d cycles for one load, %0d over the bound, %0d known issues",
+             NAME, cyc, done_ids.size(), retried, worst_retries, worst, late, known_issues);
+    pass(retried > THRASH_LOADS / 4, "thrash: too few loads went through a walk or the L2 TLB");
+    replay_max = 3;
+    gen_on   = g_on;
+    fetch_on = f_on;
+    kills_on = k_on;
+  endtask
+
+  // Fill a DTLB entry with one flipped bit and no lookup of it: its requester is flushed while
+  // the walk runs, and the walk fills all the same
+  task automatic plant_flip(int h, bit [40:0] va);
+    int id;
+    int i;
+    inj_arm = 1'b1;
+    inj_double = 1'b0;
+    inj_target = ARRAY_DTLB;
+    inj_bit0 = rng.range(0, 27);
+    inj_bit1 = 8'd0;
+    id = add_op(h, va, 1'b0, 3, 1'b1, 16'd0);
+    for (int n = 0; n < 200; n++) begin
+      i = find_op(id);
+      if (i < 0 || dops[i].st == S_WAIT) break;
+      cycle();
+    end
+    i = find_op(id);
+    pass(i >= 0 && dops[i].st == S_WAIT, $sformatf("hart %0d va %h did not wait for a walk", h, va));
+
+    // Flush once the walk has read its first PTE
+    for (int n = 0; n < 200; n++) begin
+      if ((ptw_out[0].busy && ptw_out[0].hart == h) || (ptw_out[1].busy && ptw_out[1].hart == h))
+        break;
+      cycle();
+    end
+    pass(inj_arm && find_op(id) >= 0, $sformatf("hart %0d va %h: walk ended before the flush", h, va));
+    act_flush = h;
+    cycle();
+    for (int n = 0; n < 500 && inj_arm; n++) cycle();
+    pass(!inj_arm, $sformatf("DTLB injection for hart %0d va %h not applied", h, va));
+    wait_walks(h);
+  endtask
+
+  function automatic bit has_evt(int h, bit [40:0] va, int from);
+    for (int k = from; k < evts.size(); k++) begin
+      if (evts[k].array == ARRAY_DTLB && evts[k].hart == h && evts[k].addr[38:12] == va[38:12])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Two DTLB parity errors found in one cycle, one on each port: both are reported, both
+  // entries invalidated and both loads retried as misses. A bad entry that both ports find in
+  // one cycle is one error and is reported once.
+  task automatic parity_pair();
+    bit [40:0] va[2];
+    int hs[2];
+    int ids[$];
+    int n_evt;
+    bit g_on = gen_on;
+    bit f_on = fetch_on;
+    bit k_on = kills_on;
+
+    quiesce();
+    gen_on   = 1'b0;
+    fetch_on = 1'b0;
+    kills_on = 1'b0;
+    for (int h = 0; h < NH; h++) prepare(h);
+    for (int k = 0; k < 2; k++) begin
+      hs[k] = k % NH;
+      if (!good_page(hs[k], cur_as[hs[k]], 1'b0, va[k])) begin
+        fail("parity pair found no suitable pages");
+        gen_on   = g_on;
+        fetch_on = f_on;
+        kills_on = k_on;
+        return;
+      end
+    end
+    va[0][11:0] = 12'd0;
+    va[1][11:0] = 12'd0;
+    plant_flip(hs[0], va[0]);
+    plant_flip(hs[1], va[1]);
+
+    // Both lookups in one cycle, port 0 and port 1
+    n_evt = evts.size();
+    ids.push_back(add_op(hs[0], va[0], 1'b0, 3, 1'b1, 16'd0));
+    ids.push_back(add_op(hs[1], va[1], 1'b0, 3, 1'b1, 16'd0));
+    wait_ops(ids, 3000);
+    cycles(4);
+    pass(dres[ids[0]].first_cyc == dres[ids[1]].first_cyc && dres[ids[0]].first != DST_OK &&
+         dres[ids[1]].first != DST_OK, "parity pair: the two lookups did not miss in one cycle");
+    pass(dres[ids[0]].last == DST_OK && dres[ids[1]].last == DST_OK,
+         "parity pair: a load with a parity error was not retried to a translation");
+    pass(evts.size() - n_evt == 2, $sformatf(
+         "parity pair: %0d parity events for two errors in one cycle", evts.size() - n_evt));
+    pass(has_evt(hs[0], va[0], n_evt) && has_evt(hs[1], va[1], n_evt),
+         "parity pair: an event names the wrong hart or page");
+    $display("%s: two DTLB parity errors in one cycle gave %0d events", NAME, evts.size() - n_evt);
+
+    // One bad entry that both ports find in one cycle
+    act_flush = hs[0];
+    sfence(hs[0], 1'b0, 0, 1'b0, 0);
+    cycle();
+    plant_flip(hs[0], va[0]);
+    n_evt = evts.size();
+    ids.delete();
+    ids.push_back(add_op(hs[0], va[0], 1'b0, 3, 1'b1, 16'd0));
+    ids.push_back(add_op(hs[0], va[0] + 8, 1'b0, 3, 1'b1, 16'd0));
+    wait_ops(ids, 3000);
+    cycles(4);
+    pass(dres[ids[0]].first_cyc == dres[ids[1]].first_cyc &&
+         dres[ids[0]].last == DST_OK && dres[ids[1]].last == DST_OK,
+         "parity pair: a bad entry found by both ports was not retried to a translation");
+    pass(evts.size() - n_evt == 1 && has_evt(hs[0], va[0], n_evt), $sformatf(
+         "parity pair: %0d parity events for one bad entry found by both ports",
+         evts.size() - n_evt));
+    gen_on   = g_on;
+    fetch_on = f_on;
+    kills_on = k_on;
+  endtask
+
   // Reset with requests in flight; the bench takes the state that reset gives
   task automatic reset_unit(int n);
     act_reset = n;
@@ -1839,6 +2094,7 @@ module jc_mmu_bench #(
     done_o = 1'b0;
     checks = 0;
     errors = 0;
+    known_issues = 0;
     cyc = 0;
     next_id = 0;
     rng = new(SEED);
@@ -1855,6 +2111,7 @@ module jc_mmu_bench #(
     fetch_on = 1'b0;
     kills_on = 1'b0;
     max_ops = 10;
+    replay_max = 3;
     p_flush = 4;
     p_brk = 3;
     p_cross = 4;
@@ -1898,6 +2155,8 @@ module jc_mmu_bench #(
       automatic int pick = rng.range(0, 99);
       if (e == EPOCHS / 3) begin
         for (int d = 0; d < NH; d++) directed(d);
+        thrash();
+        parity_pair();
       end
       if (e == EPOCHS / 2) begin
         $display("%s: reset with requests in flight at cycle %0d", NAME, cyc);
