@@ -1,0 +1,1424 @@
+// Body of jc_dc_bench: L2 data, APB master, request drivers and the test script
+
+jc_biu_rng rng = new(SEED);
+longint unsigned cyc = 0;
+int unsigned checks = 0;
+int unsigned errors = 0;
+bit done_r = 1'b0;
+
+assign done_o   = done_r;
+assign checks_o = checks + sb_checks;
+assign errors_o = errors + slave_errors + sb_errors;
+
+function automatic void fail(string msg);
+  errors++;
+  if (errors <= 30) $display("%s: FAIL at cycle %0d: %s", NAME, cyc, msg);
+  $fflush();
+endfunction
+
+function automatic void expect_true(bit cond, string msg);
+  if (cond) checks++;
+  else fail(msg);
+endfunction
+
+function automatic bit chance(int pct);
+  return rng.chance(pct);
+endfunction
+
+always @(posedge clk) cyc++;
+
+// -------------------------------------------------------------------------------------------
+// Address pools: four busy sets, lines whose reads fail, and spare lines for directed cases
+
+logic [33:0] pool[$];
+logic [33:0] lock_pool[$];
+logic [33:0] err_pool[$];
+int busy_sets[4] = '{3, 17, 40, 61};
+
+function automatic logic [33:0] make_line(int k, int set);
+  return {28'h008_1000 + 28'(k), 6'(set)};
+endfunction
+
+function automatic bit line_clean(logic [33:0] l);
+  return rd_err_beat(l) < 0 && wb_resp(l) == 2'b00;
+endfunction
+
+function automatic void build_pools();
+  for (int s = 0; s < 4; s++) begin
+    int n = 0;
+    for (int k = 1; n < 11; k++)
+      if (line_clean(make_line(k, busy_sets[s]))) begin
+        if (n < 10) pool.push_back(make_line(k, busy_sets[s]));
+        else lock_pool.push_back(make_line(k, busy_sets[s]));
+        n++;
+      end
+  end
+  for (int k = 1; err_pool.size() < 3; k++)
+    if (rd_err_beat(make_line(k, 9)) >= 0 && wb_resp(make_line(k, 9)) == 2'b00) err_pool.push_back(make_line(k, 9));
+endfunction
+
+// Spare line i of set s, never used by the random traffic
+function automatic logic [33:0] spare(int i, int s);
+  int n = 0;
+  for (int k = 200; ; k++)
+    if (line_clean(make_line(k, s))) begin
+      if (n == i) return make_line(k, s);
+      n++;
+    end
+endfunction
+
+// -------------------------------------------------------------------------------------------
+// L2 data behind the AXI slave model: reads return what write-backs stored
+
+logic [7:0] l2mem[longint];
+logic [39:0] rd_q[16][$];
+int rd_beat[16];
+logic [39:0] aw_addr_q[$];
+logic [127:0] w_cur[$];
+logic [511:0] w_line_q[$];
+int w_len_q[$];
+
+function automatic logic [127:0] l2_beat(logic [39:0] a, int beat);
+  logic [127:0] d = beat_data({a[39:6], 6'd0}, beat);
+  longint base = longint'({a[39:6], 6'd0}) + 16 * beat;
+  for (int i = 0; i < 16; i++) if (l2mem.exists(base + i)) d[8*i+:8] = l2mem[base+i];
+  return d;
+endfunction
+
+// Replace the slave's read data once its outputs have settled
+always @(negedge clk) begin
+  if (rvalid && rd_q[rid].size() != 0 && rd_q[rid][0] >= 40'h00_8000_0000)
+    rdata <= l2_beat(rd_q[rid][0], rd_beat[rid]);
+  else rdata <= rdata_raw;
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int i = 0; i < 16; i++) begin
+      rd_q[i].delete();
+      rd_beat[i] = 0;
+    end
+    aw_addr_q.delete();
+    w_cur.delete();
+    w_line_q.delete();
+    w_len_q.delete();
+  end else begin
+    if (arvalid && arready) rd_q[arid].push_back(araddr);
+    if (rvalid && rready) begin
+      rd_beat[rid]++;
+      if (rlast) begin
+        void'(rd_q[rid].pop_front());
+        rd_beat[rid] = 0;
+      end
+    end
+    if (awvalid && awready) aw_addr_q.push_back(awaddr);
+    if (wvalid && wready) begin
+      w_cur.push_back(wdata);
+      if (wlast) begin
+        logic [511:0] line;
+        line = '0;
+        for (int b = 0; b < w_cur.size() && b < 4; b++) line[128*b+:128] = w_cur[b];
+        w_line_q.push_back(line);
+        w_len_q.push_back(w_cur.size());
+        w_cur.delete();
+      end
+    end
+    while (aw_addr_q.size() != 0 && w_line_q.size() != 0) begin
+      logic [39:0] a;
+      logic [511:0] line;
+      int len;
+      a = aw_addr_q.pop_front();
+      line = w_line_q.pop_front();
+      len = w_len_q.pop_front();
+      if (len == 4 && wb_resp(a[39:6]) == 2'b00)
+        for (int i = 0; i < 64; i++) l2mem[longint'({a[39:6], 6'd0})+i] = line[8*i+:8];
+    end
+  end
+end
+
+// -------------------------------------------------------------------------------------------
+// APB master, used by the script only
+
+task automatic apb_write(logic [11:0] a, logic [31:0] d);
+  @(posedge clk);
+  psel <= 1'b1;
+  pwrite <= 1'b1;
+  paddr <= a;
+  pwdata <= d;
+  @(posedge clk);
+  penable <= 1'b1;
+  do @(posedge clk); while (!pready);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Traffic settings, changed by the script
+
+bit rand_on = 1'b0;
+int p_load = 45;
+int p_store = 30;
+int p_lock = 4;
+int p_walk = 4;
+int p_bi = 1;
+int p_kill = 6;
+int p_flush = 1;
+int p_ra = 1;
+int p_clean = 0;
+int p_fwd = 12;
+int p_stall = 5;
+bit use_err_lines = 1'b1;
+
+// -------------------------------------------------------------------------------------------
+// Requests of the script, served ahead of random traffic
+
+typedef struct {
+  bit hart;
+  logic [39:0] addr;
+  logic [1:0] size;
+  int id;
+} ld_req_t;
+typedef struct {
+  bit hart;
+  logic [39:0] addr;
+  logic [7:0] mask;
+  logic [63:0] data;
+} st_req_t;
+typedef struct {
+  bit hart;
+  logic [1:0] kind;
+  logic [39:0] addr;
+  logic [1:0] size;
+  int op;
+  logic [63:0] src;
+} lk_req_t;
+
+ld_req_t dir_ld_q[$];
+st_req_t dir_st_q[$];
+lk_req_t dir_lk_q[$];
+logic [33:0] dir_bi_q[$];
+
+// Outcome of every load by LQ entry, for the script
+logic [2:0] lq_status[32];
+logic [63:0] lq_data[32];
+bit lq_final[32];
+bit lq_served[32];
+bit from_cache;
+string phase = "reset";
+logic [63:0] dv;
+logic [2:0] dst;
+bit lq_dir[32];
+
+// -------------------------------------------------------------------------------------------
+// Driver state
+
+bit lq_busy[32];
+longint unsigned lq_free_at[32];
+bit open_tag[16];
+bit ra_on[2];
+longint unsigned ra_until[2];
+logic [4:0] sq_next = '0;
+int stores_out = 0;
+bit lk_out = 1'b0;
+lk_req_t lk_cur;
+logic [39:0] last_lr[2];
+bit walk_out[2];
+bit clean_out = 1'b0;
+bit clean_hold = 1'b0;
+int bi_out = 0;
+bit bi_line_busy[longint];
+int unsigned n_lk_done = 0;
+int unsigned n_clean_done = 0;
+logic [63:0] lk_last_data;
+bit lk_last_err;
+bit lk_last_poison;
+bit lk_last_resv;
+int ev_count[16];
+int unsigned mshr_peak = 0;
+int unsigned wb_peak = 0;
+int wb_out = 0;
+int fill_reads[longint];
+int wb_of_line[longint];
+
+function automatic int take_lq();
+  int start = int'(rng.below(32));
+  for (int i = 0; i < 32; i++) begin
+    int q = (start + i) % 32;
+    if (!lq_busy[q] && lq_free_at[q] <= cyc) begin
+      lq_busy[q] = 1'b1;
+      lq_final[q] = 1'b0;
+      return q;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic void free_lq(int q);
+  lq_busy[q] = 1'b0;
+  lq_free_at[q] = cyc + 3;
+endfunction
+
+function automatic logic [15:0] pick_mask();
+  logic [15:0] m = '0;
+  for (int t = 0; t < 16; t++) if (open_tag[t] && chance(40)) m[t] = 1'b1;
+  return m;
+endfunction
+
+function automatic logic [39:0] pick_addr(logic [1:0] size);
+  logic [33:0] line;
+  logic [5:0] off = 6'(rng.below(64));
+  if (use_err_lines && chance(2)) line = err_pool[rng.below(err_pool.size())];
+  else line = pool[rng.below(pool.size())];
+  off = off & ~6'((1 << size) - 1);
+  return {line, off};
+endfunction
+
+// Loads that are in the pipe, by pipe and stage
+typedef struct {
+  bit valid;
+  int lq;
+  bit hart;
+  logic [15:0] mask;
+  bit dir;
+} pipe_t;
+pipe_t tg[2];
+pipe_t da[2];
+pipe_t lw[2];
+pipe_t rs[2];
+int waiting[int];
+bit waiting_hart[int];
+logic [15:0] waiting_mask[int];
+bit bi_rsp_hold = 1'b0;
+logic [33:0] ar_guard_line = '1;
+bit ar_guard_on = 1'b0;
+int dir_lq[int];
+int dir_next = 1;
+logic [1:0] last_lr_size[2];
+int edge_n = 0;
+int first_edge = -1;
+int sync_delay = -1;
+int rst_rise_edge = -1;
+bit first_req_armed = 1'b0;
+bit first_seen_q = 1'b0;
+
+function automatic bit kill_hits(bit hart, logic [15:0] mask);
+  return (brk_valid && brk_mispredict && mask[brk_tag]) || (flush_valid && flush_hart == hart);
+endfunction
+
+// Kills and runahead entry of the cycle that ends at this edge free the loads they remove
+function automatic void apply_kills();
+  for (int p = 0; p < 2; p++) begin
+    if (tg[p].valid && kill_hits(tg[p].hart, tg[p].mask)) begin
+      free_lq(tg[p].lq);
+      tg[p].valid = 1'b0;
+    end
+    if (da[p].valid && kill_hits(da[p].hart, da[p].mask)) begin
+      free_lq(da[p].lq);
+      da[p].valid = 1'b0;
+    end
+    if (lw[p].valid && kill_hits(lw[p].hart, lw[p].mask)) begin
+      free_lq(lw[p].lq);
+      lw[p].valid = 1'b0;
+    end
+  end
+  foreach (waiting[q]) begin
+    if (kill_hits(waiting_hart[q], waiting_mask[q]) || ra_enter[waiting_hart[q]]) begin
+      if (lq_dir[q]) begin
+        lq_status[q] = ST_REPLAY;
+        lq_final[q] = 1'b1;
+      end
+      free_lq(q);
+      waiting.delete(q);
+    end
+  end
+  for (int p = 0; p < 2; p++)
+    if (brk_valid && !brk_mispredict) begin
+      tg[p].mask[brk_tag] = 1'b0;
+      da[p].mask[brk_tag] = 1'b0;
+      lw[p].mask[brk_tag] = 1'b0;
+      rs[p].mask[brk_tag] = 1'b0;
+    end
+  if (brk_valid && !brk_mispredict) foreach (waiting_mask[q]) waiting_mask[q][brk_tag] = 1'b0;
+endfunction
+
+// -------------------------------------------------------------------------------------------
+// Observation of the unit's outputs
+
+// Observation first, then the drivers, in one block so that their order is fixed
+always @(posedge clk) step();
+
+task automatic step();
+  edge_n++;
+  if (rst_n && rst_rise_edge < 0) rst_rise_edge = edge_n;
+  if (!rst_n) rst_rise_edge = -1;
+  if (rst_sync_n && sync_delay < 0 && rst_rise_edge >= 0) sync_delay = edge_n - rst_rise_edge;
+  if (!rst_sync_n) begin
+    for (int q = 0; q < 32; q++) lq_busy[q] = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      tg[p].valid = 1'b0;
+      da[p].valid = 1'b0;
+      lw[p].valid = 1'b0;
+      rs[p].valid = 1'b0;
+    end
+    waiting.delete();
+    waiting_hart.delete();
+    waiting_mask.delete();
+    stores_out = 0;
+    lk_out = 1'b0;
+    walk_out[0] = 1'b0;
+    walk_out[1] = 1'b0;
+    clean_out = 1'b0;
+    bi_out = 0;
+    bi_line_busy.delete();
+    wb_out = 0;
+    drive_idle();
+    // A request in the first cycle out of reset, once the synchronizer's delay is known
+    if (first_req_armed && rst_rise_edge >= 0 && sync_delay > 0 && edge_n == rst_rise_edge + sync_delay - 1) begin
+      first_req_armed = 1'b0;
+      drive();
+    end
+  end else begin
+    // Results of the loads that left LW in the cycle before
+    for (int p = 0; p < 2; p++)
+      if (rs[p].valid && !res_valid[p]) free_lq(rs[p].lq);
+      else if (rs[p].valid && res_valid[p]) begin
+        int q = rs[p].lq;
+        logic [2:0] st = res_status[3*p+:3];
+        if (st == ST_MISS) begin
+          waiting[q] = 1;
+          waiting_hart[q] = rs[p].hart;
+          waiting_mask[q] = rs[p].mask;
+        end else begin
+          lq_status[q] = st;
+          lq_served[q] = 1'b0;
+          lq_data[q] = res_data[64*p+:64];
+          lq_final[q] = 1'b1;
+          free_lq(q);
+        end
+      end
+    if (fl_valid && fl_ready && waiting.exists(int'(fl_lq))) begin
+      int q = int'(fl_lq);
+      lq_status[q] = fl_err ? 3'd7 : ST_HIT;
+      lq_served[q] = 1'b1;
+      lq_data[q] = fl_data;
+      lq_final[q] = 1'b1;
+      waiting.delete(q);
+      free_lq(q);
+    end
+    apply_kills();
+    for (int p = 0; p < 2; p++) begin
+      rs[p] = lw[p];
+      lw[p] = da[p];
+      da[p] = tg[p];
+      tg[p].valid = 1'b0;
+    end
+
+    if (dr_done_valid) stores_out--;
+    if (lk_rsp_valid) begin
+      lk_last_data = lk_rsp_data;
+      lk_last_err = lk_rsp_err;
+      lk_last_poison = lk_rsp_poison;
+      lk_last_resv = lk_rsp_resv;
+    end
+    if (lk_wr_valid || (lk_rsp_valid && lk_cur.kind == LK_LR)) begin
+      lk_out = 1'b0;
+      n_lk_done++;
+    end
+    if (ptw_rsp_valid) walk_out[ptw_rsp_id] = 1'b0;
+    if (clean_done) begin
+      clean_out = 1'b0;
+      n_clean_done++;
+    end
+    if (bi_rsp_valid && bi_rsp_ready) begin
+      bi_out--;
+      bi_line_busy.delete(longint'(bi_rsp_addr));
+    end
+    if (dc_evt_valid) ev_count[dc_evt_code]++;
+    if (int'(mshr_busy) > mshr_peak) mshr_peak = mshr_busy;
+    if (wb_valid && wb_ready && !wb_hold) begin
+      wb_out++;
+      wb_of_line[longint'(wb_line)] = wb_of_line.exists(longint'(wb_line)) ? wb_of_line[longint'(wb_line)] + 1 : 1;
+    end
+    if (wb_done_valid && wb_done_ready) wb_out--;
+    if (wb_out > wb_peak) wb_peak = wb_out;
+    if (ar_guard_on && arvalid && arready && araddr[39:6] == ar_guard_line)
+      fail($sformatf("read of line 0x%09h on AXI before the response to its back-invalidate", ar_guard_line));
+    if (dc_rd_valid && dc_rd_ready) begin
+      longint l = longint'(dc_rd_line);
+      fill_reads[l] = fill_reads.exists(l) ? fill_reads[l] + 1 : 1;
+    end
+    drive();
+  end
+endtask
+
+bit first_cycle_ok = 1'b0;
+
+// The first cycle out of reset shows the load in TG and the store on the drain port
+always @(posedge clk)
+  if (rst_sync_n && !first_seen_q) begin
+    first_seen_q <= 1'b1;
+    if (ld_valid[0] && dr_valid) first_cycle_ok = 1'b1;
+  end else if (!rst_sync_n) first_seen_q <= 1'b0;
+
+// -------------------------------------------------------------------------------------------
+// Request drivers, for the cycle after this edge
+
+task automatic drive_idle();
+  // Payloads too, so that no unknown value reaches the unit from the bench
+  ld_hart <= '0;
+  ld_mask <= '0;
+  ld_lq <= '0;
+  ld_paddr <= '0;
+  ld_size <= '0;
+  ld_uns <= '0;
+  dr_hart <= 1'b0;
+  dr_sq <= '0;
+  dr_paddr <= '0;
+  dr_mask <= '0;
+  dr_data <= '0;
+  lk_req_hart <= 1'b0;
+  lk_req_kind <= '0;
+  lk_req_paddr <= '0;
+  lk_req_size <= '0;
+  lk_wr_data <= '0;
+  ptw_id <= 1'b0;
+  ptw_hart <= 1'b0;
+  ptw_paddr <= '0;
+  ptw_nomiss <= 1'b0;
+  ptw_ra <= 1'b0;
+  bi_req_addr <= '0;
+  brk_valid <= 1'b0;
+  brk_mispredict <= 1'b0;
+  brk_tag <= '0;
+  flush_valid <= 1'b0;
+  flush_hart <= 1'b0;
+  ra_active <= '0;
+  ra_enter <= '0;
+  ld_valid <= '0;
+  ld_fwd_mask <= '0;
+  ld_fwd_data <= '0;
+  ld_fwd_stall <= '0;
+  ld_ra <= '0;
+  fl_ready <= 1'b1;
+  dr_valid <= 1'b0;
+  lk_req_valid <= 1'b0;
+  lk_wr_valid <= 1'b0;
+  lk_wr_mask <= '0;
+  ptw_valid <= 1'b0;
+  clean_req <= 1'b0;
+  bi_req_valid <= 1'b0;
+  bi_rsp_ready <= 1'b1;
+  for (int t = 0; t < 16; t++) open_tag[t] = 1'b0;
+  ra_on[0] = 1'b0;
+  ra_on[1] = 1'b0;
+endtask
+
+task automatic drive();
+  bit flush_now = 1'b0;
+  bit flush_h = 1'b0;
+  logic [NUM_HARTS-1:0] enter_now = '0;
+
+  // Kill bus
+  brk_valid <= 1'b0;
+  brk_mispredict <= 1'b0;
+  if (rand_on && chance(p_kill)) begin
+    int t = int'(rng.below(16));
+    if (open_tag[t]) begin
+      bit mis = chance(30);
+      brk_valid <= 1'b1;
+      brk_mispredict <= mis;
+      brk_tag <= 4'(t);
+      open_tag[t] = 1'b0;
+    end else open_tag[t] = 1'b1;
+  end
+
+  // Runahead periods end with a flush of the hart
+  for (int h = 0; h < NUM_HARTS; h++)
+    if (ra_on[h] && cyc >= ra_until[h] && !flush_now) begin
+      ra_on[h] = 1'b0;
+      flush_now = 1'b1;
+      flush_h = h;
+    end
+  if (!flush_now && rand_on && chance(p_flush)) begin
+    flush_now = 1'b1;
+    flush_h = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
+  end
+  flush_valid <= flush_now;
+  flush_hart <= flush_h;
+  for (int h = 0; h < NUM_HARTS; h++)
+    if (rand_on && !ra_on[h] && !(flush_now && flush_h == h) && chance(p_ra) && !(lk_out && lk_cur.hart == h)
+        && !(lk_req_valid && lk_req_hart == h)) begin
+      ra_on[h] = 1'b1;
+      ra_until[h] = cyc + 20 + rng.below(120);
+      enter_now[h] = 1'b1;
+    end
+  ra_enter <= enter_now;
+  for (int h = 0; h < NUM_HARTS; h++) ra_active[h] <= ra_on[h] || (flush_now && flush_h == h && ra_active[h]);
+
+  // Loads on both pipes; forwarding in DA for the loads of this cycle's TG
+  ld_fwd_mask <= '0;
+  ld_fwd_stall <= '0;
+  for (int p = 0; p < 2; p++) begin
+    if (da[p].valid && !da[p].dir && rand_on) begin
+      if (chance(p_stall)) ld_fwd_stall[p] <= 1'b1;
+      else if (chance(p_fwd)) begin
+        logic [63:0] d = {rng.next()};
+        ld_fwd_mask[8*p+:8] <= 8'(rng.next());
+        ld_fwd_data[64*p+:64] <= d;
+      end
+    end
+  end
+  for (int p = 0; p < 2; p++) begin
+    bit go = 1'b0;
+    ld_req_t r;
+    bit is_dir = 1'b0;
+    if (p == 0 && dir_ld_q.size() != 0) begin
+      r = dir_ld_q[0];
+      go = 1'b1;
+      is_dir = 1'b1;
+    end else if (rand_on && chance(p_load)) begin
+      r.hart = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
+      r.size = 2'(rng.below(4));
+      r.addr = pick_addr(r.size);
+      go = 1'b1;
+    end
+    if (go) begin
+      int q = take_lq();
+      if (q < 0) go = 1'b0;
+      else begin
+        if (is_dir) begin
+          void'(dir_ld_q.pop_front());
+          dir_lq[r.id] = q;
+        end
+        lq_dir[q] = is_dir;
+        tg[p].valid = 1'b1;
+        tg[p].lq = q;
+        tg[p].hart = r.hart;
+        tg[p].mask = is_dir ? 16'd0 : pick_mask();
+        tg[p].dir = is_dir;
+        ld_hart[p] <= r.hart;
+        ld_mask[16*p+:16] <= tg[p].mask;
+        ld_lq[5*p+:5] <= 5'(q);
+        ld_paddr[40*p+:40] <= r.addr;
+        ld_size[2*p+:2] <= r.size;
+        ld_uns[p] <= rng.chance(50);
+        ld_ra[p] <= ra_on[r.hart];
+      end
+    end
+    ld_valid[p] <= go;
+  end
+  fl_ready <= !rand_on || chance(80);
+
+  // Committed stores
+  if (!dr_valid || dr_ready) begin
+    dr_valid <= 1'b0;
+    if (dir_st_q.size() != 0 || (rand_on && chance(p_store))) begin
+      st_req_t s;
+      if (dir_st_q.size() != 0) s = dir_st_q.pop_front();
+      else begin
+        s.hart = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
+        s.addr = pick_addr(2'd3);
+        s.mask = 8'(rng.next());
+        if (s.mask == 0) s.mask = 8'hFF;
+        s.data = rng.next();
+      end
+      dr_valid <= 1'b1;
+      dr_hart <= s.hart;
+      dr_sq <= sq_next;
+      dr_paddr <= s.addr;
+      dr_mask <= s.mask;
+      dr_data <= s.data;
+      sq_next = sq_next + 5'd1;
+      stores_out++;
+    end
+  end
+
+  // Locked accesses; the write of an SC or AMO follows the response by one cycle
+  lk_wr_valid <= 1'b0;
+  lk_wr_mask <= '0;
+  if (lk_rsp_valid && lk_cur.kind != LK_LR) begin
+    int n = 1 << lk_cur.size;
+    int off = int'(lk_cur.addr[2:0]);
+    logic [7:0] lanes = 8'(((1 << n) - 1) << off);
+    logic [63:0] old_v = lk_rsp_data >> (8 * off);
+    logic [63:0] new_v;
+    bit word = lk_cur.size == 2'd2;
+    lk_wr_valid <= 1'b1;
+    lk_wr_data <= '0;
+    if (!lk_rsp_err) begin
+      if (lk_cur.kind == LK_SC && lk_rsp_resv) begin
+        lk_wr_mask <= lanes;
+        lk_wr_data <= lk_cur.src << (8 * off);
+      end else if (lk_cur.kind == LK_AMO && !lk_rsp_poison) begin
+        new_v = amo_calc(lk_cur.op, word, old_v, lk_cur.src);
+        lk_wr_mask <= lanes;
+        lk_wr_data <= new_v << (8 * off);
+      end
+    end
+  end
+  if (lk_req_valid && lk_req_ready) lk_req_valid <= 1'b0;
+  else if (!lk_req_valid && !lk_out && (dir_lk_q.size() != 0 || (rand_on && chance(p_lock)))) begin
+    lk_req_t k;
+    bit is_dir_lk = dir_lk_q.size() != 0;
+    if (is_dir_lk) k = dir_lk_q[0];
+    else begin
+      int pick = int'(rng.below(100));
+      k.hart = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
+      k.size = rng.chance(50) ? 2'd3 : 2'd2;
+      k.kind = pick < 35 ? LK_LR : pick < 70 ? LK_SC : LK_AMO;
+      k.addr = {lock_pool[rng.below(lock_pool.size())], 6'(rng.below(8) * 8)};
+      if (k.size == 2'd2 && rng.chance(50)) k.addr[2] = 1'b1;
+      if (k.kind == LK_SC && chance(80) && last_lr[k.hart] != '0) begin
+        k.addr = last_lr[k.hart];
+        k.size = last_lr_size[k.hart];
+      end
+      k.op = int'(rng.below(9));
+      k.src = rng.next();
+    end
+    if (dir_lk_q.size() != 0) void'(dir_lk_q.pop_front());
+    if (is_dir_lk || (!ra_on[k.hart] && !(flush_now && flush_h == k.hart) && !enter_now[k.hart])) begin
+      if (k.kind == LK_LR) begin
+        last_lr[k.hart] = k.addr;
+        last_lr_size[k.hart] = k.size;
+      end
+      lk_cur = k;
+      lk_out = 1'b1;
+      lk_req_valid <= 1'b1;
+      lk_req_hart <= k.hart;
+      lk_req_kind <= k.kind;
+      lk_req_paddr <= k.addr;
+      lk_req_size <= k.size;
+    end
+  end
+
+  // Page-table reads
+  if (ptw_valid && ptw_ready) begin
+    ptw_valid <= 1'b0;
+  end else if (!ptw_valid && rand_on && chance(p_walk)) begin
+    int w = int'(rng.below(2));
+    if (!walk_out[w]) begin
+      bit h = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
+      walk_out[w] = 1'b1;
+      ptw_valid <= 1'b1;
+      ptw_id <= w[0];
+      ptw_hart <= h;
+      ptw_paddr <= pick_addr(2'd3);
+      ptw_ra <= ra_on[h];
+      ptw_nomiss <= ra_on[h] && rng.chance(50);
+    end
+  end
+
+  // FENCE.I clean: level until the done pulse, dropped after it
+  if (clean_done) clean_req <= 1'b0;
+  else if (!clean_out && (clean_hold || (rand_on && chance(p_clean)))) begin
+    clean_out = 1'b1;
+    clean_hold = 1'b0;
+    clean_req <= 1'b1;
+  end
+
+  // Back-invalidates from the L2, one per line
+  if (!bi_req_valid || bi_req_ready) begin
+    bi_req_valid <= 1'b0;
+    if (dir_bi_q.size() != 0 && !bi_line_busy.exists(longint'(dir_bi_q[0]))) begin
+      logic [33:0] l = dir_bi_q.pop_front();
+      bi_line_busy[longint'(l)] = 1'b1;
+      bi_out++;
+      bi_req_valid <= 1'b1;
+      bi_req_addr <= l;
+    end else if (rand_on && chance(p_bi)) begin
+      logic [33:0] l = chance(20) ? lock_pool[rng.below(lock_pool.size())] : pool[rng.below(pool.size())];
+      if (!bi_line_busy.exists(longint'(l))) begin
+        bi_line_busy[longint'(l)] = 1'b1;
+        bi_out++;
+        bi_req_valid <= 1'b1;
+        bi_req_addr <= l;
+      end
+    end
+  end
+  bi_rsp_ready <= !bi_rsp_hold && (!rand_on || chance(85));
+endtask
+
+// The L1I answers each back-invalidate one cycle later
+always @(posedge clk) begin
+  bi_fe_done_valid <= rst_sync_n && bi_inv_valid;
+  bi_fe_done_slot <= bi_inv_slot;
+end
+
+// -------------------------------------------------------------------------------------------
+// Script helpers
+
+task automatic tick(int n);
+  repeat (n) @(posedge clk);
+endtask
+
+function automatic bit quiet();
+  return waiting.num() == 0 && stores_out == 0 && !lk_out && !lk_req_valid && !walk_out[0] && !walk_out[1] &&
+         !clean_out && bi_out == 0 && mshr_busy == 0 && dir_ld_q.size() == 0 && dir_st_q.size() == 0 &&
+         dir_lk_q.size() == 0 && dir_bi_q.size() == 0 && !ra_on[0] && !ra_on[1] && !tg[0].valid && !tg[1].valid &&
+         !da[0].valid && !da[1].valid && !lw[0].valid && !lw[1].valid && !rs[0].valid && !rs[1].valid;
+endfunction
+
+task automatic wait_quiet(string what);
+  int n = 0;
+  phase = what;
+  while (!quiet()) begin
+    tick(1);
+    n++;
+    if (n == 20000) begin
+      fail($sformatf("%s: the unit did not go quiet (%0d loads waiting, %0d stores, %0d MSHRs busy)", what,
+                     waiting.num(), stores_out, mshr_busy));
+      break;
+    end
+  end
+  tick(4);
+endtask
+
+// Progress every 20,000 cycles, with what the script waits for
+always @(posedge clk)
+  if (cyc % 20000 == 0 && cyc != 0) begin
+    $display("%s: cycle %0d in %s: %0d loads waiting, %0d stores, locked %0b, walks %0b%0b, clean %0b, %0d back-invalidates, %0d MSHRs busy, %0d directed loads queued",
+             NAME, cyc, phase, waiting.num(), stores_out, lk_out, walk_out[0], walk_out[1], clean_out, bi_out, mshr_busy,
+             dir_ld_q.size());
+    $fflush();
+  end
+
+task automatic report(string what);
+  $display("%s: %s done at cycle %0d, %0d checks, %0d failed so far", NAME, what, cyc, checks + sb_checks,
+           errors + sb_errors);
+endtask
+
+// Load through pipe 0 until it ends with a final status other than REPLAY
+task automatic do_load(bit hart, logic [39:0] a, logic [1:0] size, output logic [2:0] st, output logic [63:0] d);
+  for (int tries = 0; tries < 40; tries++) begin
+    ld_req_t r;
+    int q;
+    r.hart = hart;
+    r.addr = a;
+    r.size = size;
+    r.id = dir_next++;
+    dir_ld_q.push_back(r);
+    while (!dir_lq.exists(r.id)) tick(1);
+    q = dir_lq[r.id];
+    dir_lq.delete(r.id);
+    while (!lq_final[q]) tick(1);
+    st = lq_status[q];
+    d = lq_data[q];
+    from_cache = !lq_served[q];
+    if (st != ST_REPLAY) return;
+    tick(2);
+  end
+endtask
+
+// Store, then wait until the line is installed and hits
+task automatic install(logic [39:0] a, logic [63:0] v);
+  do_store(0, a, 8'hFF, v);
+  wait_quiet("install");
+  for (int i = 0; i < 10; i++) begin
+    do_load(0, a, 2'd3, dst, dv);
+    if (dst == ST_HIT && from_cache) break;
+    wait_quiet("install");
+  end
+endtask
+
+task automatic do_store(bit hart, logic [39:0] a, logic [7:0] mask, logic [63:0] data);
+  st_req_t s;
+  s.hart = hart;
+  s.addr = a;
+  s.mask = mask;
+  s.data = data;
+  dir_st_q.push_back(s);
+  while (dir_st_q.size() != 0 || stores_out != 0) tick(1);
+endtask
+
+task automatic do_lock(bit hart, logic [1:0] kind, logic [39:0] a, logic [1:0] size, int op, logic [63:0] src);
+  lk_req_t k;
+  int prior = n_lk_done;
+  phase = $sformatf("locked kind %0d at 0x%010h", kind, a);
+  k.hart = hart;
+  k.kind = kind;
+  k.addr = a;
+  k.size = size;
+  k.op = op;
+  k.src = src;
+  dir_lk_q.push_back(k);
+  while (n_lk_done == prior) tick(1);
+endtask
+
+task automatic do_clean();
+  int prior = n_clean_done;
+  phase = "clean";
+  clean_hold = 1'b1;
+  while (n_clean_done == prior) tick(1);
+endtask
+
+task automatic do_bi(logic [33:0] l);
+  phase = $sformatf("back-invalidate of 0x%09h", l);
+  dir_bi_q.push_back(l);
+  while (dir_bi_q.size() != 0 || bi_out != 0) tick(1);
+endtask
+
+task automatic arm_inj(int target, bit dbl, int b0, int b1);
+  apb_write(12'h030, 32'(1 | (dbl << 1) | (target << 4) | (b0 << 8) | (b1 << 16)));
+endtask
+
+task automatic set_latency(int lo, int hi);
+  lat_min = lo;
+  lat_max = hi;
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Directed cases
+
+task automatic error_cases();
+  logic [39:0] a;
+  int prior;
+
+  // Single data error in a dirty line: corrected, the load returns the store
+  a = {spare(0, 20), 6'h08};
+  install(a, 64'h1111_2222_3333_4444);
+  arm_inj(3, 0, 5, 0);
+  do_store(0, a, 8'h0F, 64'h0000_0000_5555_6666);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h1111_2222_5555_6666,
+              $sformatf("single data error: load got status %0d 0x%016h", dst, dv));
+
+  // Double data error in a clean line: refetched, the load returns memory
+  prior = ev_count[EV_REFETCHED];
+  arm_inj(3, 1, 3, 40);
+  a = {spare(1, 20), 6'h00};
+  do_load(0, a, 2'd3, dst, dv);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT, $sformatf("double error in a clean line: status %0d", dst));
+  tick(4);
+  expect_true(ev_count[EV_REFETCHED] > prior, "double error in a clean line gave no REFETCHED event");
+
+  // Double data error in a dirty line: POISON, kept by a partial store, cleared by a full one
+  a = {spare(2, 20), 6'h10};
+  install(a, 64'hAAAA_BBBB_CCCC_DDDD);
+  arm_inj(3, 1, 1, 2);
+  do_store(0, a, 8'hFF, 64'hAAAA_BBBB_CCCC_EEEE);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_POISON, $sformatf("double error in a dirty line: status %0d", dst));
+  do_store(0, a, 8'h01, 64'h0000_0000_0000_0077);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_POISON, $sformatf("partial store into a poisoned word: status %0d", dst));
+  do_lock(0, LK_AMO, a, 2'd3, AMO_ADD, 64'd1);
+  expect_true(lk_last_poison, "AMO on a poisoned word was not refused");
+  do_store(0, a, 8'hFF, 64'h0102_0304_0506_0708);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h0102_0304_0506_0708,
+              $sformatf("full store over a poisoned word: status %0d 0x%016h", dst, dv));
+
+  // A poisoned dirty line written back raises WB_POISON
+  a = {spare(3, 20), 6'h18};
+  install(a, 64'h7777_8888_9999_0000);
+  arm_inj(3, 1, 7, 9);
+  do_store(0, a, 8'hF0, 64'h1234_5678_0000_0000);
+  prior = ev_count[EV_WB_POISON];
+  do_clean();
+  tick(6);
+  expect_true(ev_count[EV_WB_POISON] > prior, "poisoned write-back gave no WB_POISON event");
+  expect_true(err_irq, "poisoned write-back did not raise err_irq");
+
+  // Single tag error: corrected, a dirty line keeps its data
+  arm_inj(2, 0, 4, 0);
+  a = {spare(4, 20), 6'h20};
+  do_store(0, a, 8'hFF, 64'h5A5A_5A5A_0F0F_0F0F);
+  wait_quiet("single tag error");
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h5A5A_5A5A_0F0F_0F0F,
+              $sformatf("single tag error on a dirty line: status %0d 0x%016h", dst, dv));
+
+  // Double tag error on a clean line: dropped and fetched again
+  arm_inj(2, 1, 2, 30);
+  a = {spare(5, 20), 6'h28};
+  do_load(0, a, 2'd3, dst, dv);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT, $sformatf("double tag error on a clean line: status %0d", dst));
+
+  // Double tag error on a dirty line: TAG_LOSS and err_irq
+  prior = ev_count[EV_TAG_LOSS];
+  arm_inj(2, 1, 6, 33);
+  a = {spare(6, 20), 6'h30};
+  do_store(0, a, 8'hFF, 64'hDEAD_0000_BEEF_0000);
+  wait_quiet("double tag error");
+  do_load(0, a, 2'd3, dst, dv);
+  wait_quiet("double tag error");
+  tick(10);
+  expect_true(ev_count[EV_TAG_LOSS] > prior, "double tag error on a dirty line gave no TAG_LOSS event");
+endtask
+
+task automatic protocol_cases();
+  logic [39:0] a;
+  logic [33:0] l;
+  int reads;
+
+  // A second miss to a line merges into the first MSHR
+  l = spare(0, 30);
+  a = {l, 6'h00};
+  set_latency(60, 60);
+  begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = a;
+    dir_ld_q.push_back(r);
+    r.addr = {l, 6'h38};
+    dir_ld_q.push_back(r);
+  end
+  wait_quiet("merge");
+  expect_true(fill_reads.exists(longint'(l)) && fill_reads[longint'(l)] == 1,
+              $sformatf("two misses of one line made %0d reads", fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0));
+
+  // All 16 MSHRs busy, and a load that finds none free replays
+  set_latency(300, 300);
+  mshr_peak = 0;
+  for (int i = 0; i < 18; i++) begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {spare(1 + i / 6, 31 + i % 6), 6'h00};
+    dir_ld_q.push_back(r);
+  end
+  wait_quiet("MSHRs full");
+  expect_true(mshr_peak == 16, $sformatf("MSHRs in use peaked at %0d, expected 16", mshr_peak));
+
+  // All 8 write-back entries busy: evict dirty lines of one set while B responses are slow
+  set_latency(4, 12);
+  for (int i = 0; i < 8; i++) do_store(0, {spare(i, 45), 6'h08}, 8'hFF, 64'(i) * 64'h0101_0101);
+  set_latency(400, 400);
+  wb_peak = 0;
+  for (int i = 8; i < 18; i++) begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {spare(i, 45), 6'h00};
+    dir_ld_q.push_back(r);
+  end
+  wait_quiet("write-back buffer full");
+  expect_true(wb_peak == 8, $sformatf("write-backs waiting for B peaked at %0d, expected 8", wb_peak));
+  set_latency(4, 40);
+
+  // A failed fill of a committed store is dropped with an event
+  begin
+    int prior = ev_count[EV_BUS_ST_FILL];
+    do_store(0, {err_pool[0], 6'h00}, 8'hFF, 64'h1);
+    wait_quiet("failed store fill");
+    expect_true(ev_count[EV_BUS_ST_FILL] > prior, "failed fill of a store gave no BUS_ST_FILL event");
+  end
+
+  // Dirty line back-invalidated: written back prior the response
+  a = {spare(0, 46), 6'h10};
+  do_store(0, a, 8'hFF, 64'hCAFE_F00D_0000_0001);
+  do_bi(a[39:6]);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'hCAFE_F00D_0000_0001,
+              $sformatf("load after a back-invalidate of a dirty line: %0d 0x%016h", dst, dv));
+
+  // LR then SC succeeds; a store of the other hart or a flush in between fails it
+  a = {spare(1, 46), 6'h08};
+  do_lock(0, LK_LR, a, 2'd3, 0, 0);
+  do_lock(0, LK_SC, a, 2'd3, 0, 64'h55);
+  expect_true(lk_last_resv, "SC right after LR found no reservation");
+  if (NUM_HARTS == 2) begin
+    do_lock(0, LK_LR, a, 2'd3, 0, 0);
+    do_store(1, a, 8'h01, 64'h9);
+    do_lock(0, LK_SC, a, 2'd3, 0, 64'h66);
+    expect_true(!lk_last_resv, "SC after a store of the other hart kept its reservation");
+  end
+  do_lock(0, LK_LR, a, 2'd3, 0, 0);
+  do_bi(a[39:6]);
+  do_lock(0, LK_SC, a, 2'd3, 0, 64'h77);
+  expect_true(!lk_last_resv, "SC after a back-invalidate of its line kept its reservation");
+
+  // bi_response_races_read: a load of a line whose back-invalidate response the L2 holds
+  l = spare(2, 46);
+  a = {l, 6'h00};
+  bi_rsp_hold_set(1'b1);
+  dir_bi_q.push_back(l);
+  tick(6);
+  begin
+    ld_req_t r;
+    st_req_t s;
+    r.hart = 0;
+    r.addr = a;
+    r.size = 2'd3;
+    dir_ld_q.push_back(r);
+    s.hart = 0;
+    s.addr = a;
+    s.mask = 8'hFF;
+    s.data = 64'h0BAD_CAFE_0000_0002;
+    dir_st_q.push_back(s);
+  end
+  tick(40);
+  bi_rsp_hold_set(1'b0);
+  wait_quiet("bi_response_races_read");
+  do_bi(l);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h0BAD_CAFE_0000_0002,
+              $sformatf("bi_response_races_read: %0d 0x%016h", dst, dv));
+
+  // back_to_back_drain_same_word: both harts store different bytes of one word
+  a = {spare(3, 46), 6'h20};
+  do_load(0, a, 2'd3, dst, dv);
+  for (int k = 0; k < 6; k++) begin
+    st_req_t s;
+    s.hart = 0;
+    s.addr = a;
+    s.mask = 8'(1 << k);
+    s.data = 64'(k + 1) << (8 * k);
+    dir_st_q.push_back(s);
+    s.hart = NUM_HARTS == 2 ? 1'b1 : 1'b0;
+    s.mask = 8'(1 << (k + 1));
+    s.data = 64'(k + 16) << (8 * (k + 1));
+    dir_st_q.push_back(s);
+  end
+  wait_quiet("back_to_back_drain_same_word");
+
+  // drain_meets_eviction and load_meets_replacing_fill: a resident line of a set that fills keep replacing
+  for (int off = 0; off < 8; off++) begin
+    a = {spare(0, 47), 6'h08};
+    do_load(0, a, 2'd3, dst, dv);
+    set_latency(4 + off, 4 + off);
+    for (int i = 1; i < 10; i++) begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {spare(i + 10 * off, 47), 6'h00};
+      dir_ld_q.push_back(r);
+      r.addr = a;
+      dir_ld_q.push_back(r);
+    end
+    for (int i = 0; i < 4; i++) begin
+      st_req_t s;
+      s.hart = NUM_HARTS == 2 ? 1'b1 : 1'b0;
+      s.addr = a;
+      s.mask = 8'(1 << i);
+      s.data = {8{8'(off * 16 + i)}};
+      dir_st_q.push_back(s);
+    end
+    wait_quiet("drain_meets_eviction");
+  end
+  set_latency(4, 40);
+
+  // sc_meets_store_write: LR and SC increments of one hart race a store of the other
+  a = {spare(1, 47), 6'h00};
+  for (int off = 0; off < 8; off++) begin
+    do_lock(0, LK_LR, a, 2'd3, 0, 0);
+    if (NUM_HARTS == 2) begin
+      st_req_t s;
+      s.hart = 1;
+      s.addr = a;
+      s.mask = 8'h80;
+      s.data = 64'(off) << 56;
+      tick(off);
+      dir_st_q.push_back(s);
+    end
+    do_lock(0, LK_SC, a, 2'd3, 0, lk_last_data + 1);
+    wait_quiet("sc_meets_store_write");
+  end
+
+  // load_miss_in_fill_cycle: loads of a line whose back-invalidate is pending while its fill arrives
+  for (int off = 0; off < 8; off++) begin
+    l = spare(2 + off, 47);
+    set_latency(10, 10);
+    begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {l, 6'h00};
+      dir_ld_q.push_back(r);
+      tick(2);
+      dir_bi_q.push_back(l);
+      tick(off);
+      for (int i = 0; i < 4; i++) dir_ld_q.push_back(r);
+    end
+    wait_quiet("load_miss_in_fill_cycle");
+  end
+  set_latency(4, 40);
+
+  // bi_meets_miss_during_bi: a load and a store miss on a line whose back-invalidate response is held
+  l = spare(0, 50);
+  a = {l, 6'h18};
+  do_load(0, a, 2'd3, dst, dv);
+  bi_rsp_hold_set(1'b1);
+  ar_guard_line = l;
+  ar_guard_on = 1'b1;
+  dir_bi_q.push_back(l);
+  tick(8);
+  begin
+    ld_req_t r;
+    st_req_t s;
+    r.hart = 0;
+    r.addr = {l, 6'h08};
+    r.size = 2'd3;
+    dir_ld_q.push_back(r);
+    s.hart = 0;
+    s.addr = a;
+    s.mask = 8'hFF;
+    s.data = 64'h5EED_0000_0000_0003;
+    dir_st_q.push_back(s);
+  end
+  tick(60);
+  expect_true(dir_ld_q.size() == 0 && dir_st_q.size() == 0, "bi_meets_miss_during_bi: requests not taken");
+  ar_guard_on = 1'b0;
+  bi_rsp_hold_set(1'b0);
+  wait_quiet("bi_meets_miss_during_bi");
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h5EED_0000_0000_0003,
+              $sformatf("bi_meets_miss_during_bi: store not installed, load got %0d 0x%016h", dst, dv));
+
+  // lr_meets_uninstalled_fill: an LR misses and a back-invalidate meets its fill
+  l = spare(1, 50);
+  a = {l, 6'h20};
+  set_latency(30, 30);
+  begin
+    lk_req_t k;
+    int prior = n_lk_done;
+    int reads0 = fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0;
+    k.hart = 0;
+    k.kind = LK_LR;
+    k.addr = a;
+    k.size = 2'd3;
+    dir_lk_q.push_back(k);
+    tick(12);
+    dir_bi_q.push_back(l);
+    while (n_lk_done == prior) tick(1);
+    expect_true(fill_reads[longint'(l)] >= reads0 + 2,
+                $sformatf("lr_meets_uninstalled_fill: LR done after %0d reads of its line, expected 2",
+                          fill_reads[longint'(l)] - reads0));
+  end
+  wait_quiet("lr_meets_uninstalled_fill");
+  do_lock(0, LK_SC, a, 2'd3, 0, 64'h4C52);
+  expect_true(lk_last_resv, "lr_meets_uninstalled_fill: SC after the LR found no reservation");
+  set_latency(4, 40);
+  wait_quiet("lr_meets_uninstalled_fill");
+
+  // fence_i_waits_wb_handover: FENCE.I waits until jc_biu has taken every write-back, not for B
+  for (int i = 0; i < 4; i++) install({spare(i, 51), 6'h00}, 64'(i + 1) * 64'h1111);
+  set_latency(300, 300);
+  // The hold changes between edges, because it gates a ready that the unit samples
+  @(negedge clk) wb_hold = 1'b1;
+  begin
+    int prior = n_clean_done;
+    clean_hold = 1'b1;
+    tick(80);
+    expect_true(n_clean_done == prior, "fence_i_waits_wb_handover: clean done while write-backs were held");
+    @(negedge clk) wb_hold = 1'b0;
+    while (n_clean_done == prior) tick(1);
+    expect_true(wb_out > 0, "fence_i_waits_wb_handover: clean waited for the B responses");
+  end
+  wait_quiet("fence_i_waits_wb_handover");
+  set_latency(4, 40);
+
+  // bi_meets_dirty_eviction: a back-invalidate and an eviction of one dirty line compete for the last entry
+  for (int off = 0; off < 4; off++) begin
+    logic [33:0] victim = spare(9, 52 + off);
+    int wbs;
+    set_latency(4, 12);
+    install({victim, 6'h00}, 64'hD1E7 + 64'(off));
+    for (int i = 0; i < 7; i++) install({spare(i, 56), 6'h00}, 64'(i));
+    set_latency(250, 250);
+    // Seven evictions of dirty lines fill the write-back buffer but one entry
+    for (int i = 0; i < 7; i++) begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {spare(i + 7, 56), 6'h00};
+      dir_ld_q.push_back(r);
+      r.addr = {spare(i + 14, 56), 6'h00};
+      dir_ld_q.push_back(r);
+    end
+    tick(20 + 4 * off);
+    wbs = wb_of_line.exists(longint'(victim)) ? wb_of_line[longint'(victim)] : 0;
+    dir_bi_q.push_back(victim);
+    for (int i = 0; i < 8; i++) begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {spare(i + 10, 52 + off), 6'h00};
+      dir_ld_q.push_back(r);
+    end
+    wait_quiet("bi_meets_dirty_eviction");
+    expect_true(wb_of_line[longint'(victim)] == wbs + 1,
+                $sformatf("bi_meets_dirty_eviction: %0d write-backs of the line, expected 1", wb_of_line[longint'(victim)] - wbs));
+  end
+  set_latency(4, 40);
+
+  // bi_meets_load_in_da: loads of a line in the pipe while its back-invalidate lands
+  for (int off = 0; off < 6; off++) begin
+    l = spare(0, 57);
+    a = {l, 6'h30};
+    do_load(0, a, 2'd3, dst, dv);
+    for (int i = 0; i < 12; i++) begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = a;
+      dir_ld_q.push_back(r);
+    end
+    tick(off);
+    dir_bi_q.push_back(l);
+    wait_quiet("bi_meets_load_in_da");
+  end
+
+  // A back-invalidate of a line held by an AMO waits for its write
+  for (int off = 0; off < 6; off++) begin
+    lk_req_t k;
+    l = spare(1, 57);
+    a = {l, 6'h08};
+    do_load(0, a, 2'd3, dst, dv);
+    k.hart = 0;
+    k.kind = LK_AMO;
+    k.addr = a;
+    k.size = 2'd3;
+    k.op = AMO_ADD;
+    k.src = 64'd1;
+    dir_lk_q.push_back(k);
+    tick(off);
+    dir_bi_q.push_back(l);
+    wait_quiet("back-invalidate of a locked line");
+  end
+
+  // A back-invalidate of a line whose write-back waits for its B response
+  set_latency(200, 200);
+  l = spare(2, 57);
+  install({l, 6'h00}, 64'hB0B0);
+  for (int i = 3; i < 12; i++) begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {spare(i, 57), 6'h00};
+    dir_ld_q.push_back(r);
+  end
+  tick(60);
+  dir_bi_q.push_back(l);
+  wait_quiet("back-invalidate of a line in the write-back buffer");
+  set_latency(4, 40);
+
+  // The locked path refuses a hart in runahead
+  if (NUM_HARTS == 2) begin
+    int prior = n_lk_done;
+    force_ra(1'b1, 1'b1);
+    begin
+      lk_req_t k;
+      k.hart = 1;
+      k.kind = LK_LR;
+      k.addr = {spare(3, 47), 6'h00};
+      k.size = 2'd3;
+      dir_lk_q.push_back(k);
+    end
+    tick(40);
+    expect_true(n_lk_done == prior, "a locked access of a hart in runahead was accepted");
+    force_ra(1'b1, 1'b0);
+    while (n_lk_done == prior) tick(1);
+  end
+  wait_quiet("locked path and runahead");
+endtask
+
+task automatic bi_rsp_hold_set(bit v);
+  bi_rsp_hold = v;
+endtask
+
+// Runahead of one hart driven by the script: entry pulse, then exit with a flush
+task automatic force_ra(bit h, bit on);
+  if (on) begin
+    ra_on[h] = 1'b1;
+    ra_until[h] = 64'hFFFF_FFFF_FFFF_FFFF;
+  end else ra_until[h] = 0;
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Script
+
+localparam int RAND_CYCLES = 9000;
+
+initial begin
+  logic [39:0] a;
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = '0;
+  pwdata = '0;
+  lk_req_hart = 1'b0;
+  for (int q = 0; q < 32; q++) begin
+    lq_free_at[q] = 0;
+    lq_final[q] = 1'b0;
+  end
+  last_lr[0] = '0;
+  last_lr[1] = '0;
+  build_pools();
+  rst_n = 1'b0;
+  repeat (6) @(posedge clk);
+  rst_n = 1'b1;
+  tick(8);
+  $display("%s: reset released, %0d pool lines", NAME, pool.size());
+
+  // Store then load one word
+  a = {pool[0], 6'h08};
+  do_store(0, a, 8'hFF, 64'h0123_4567_89AB_CDEF);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'h0123_4567_89AB_CDEF, $sformatf("smoke load got %0d 0x%016h", dst, dv));
+  report("smoke");
+
+  // Random traffic
+  rand_on = 1'b1;
+  tick(RAND_CYCLES);
+  rand_on = 1'b0;
+  wait_quiet("random traffic");
+  report("random traffic");
+  do_clean();
+  report("clean");
+
+  error_cases();
+  wait_quiet("error cases");
+  report("error cases");
+  protocol_cases();
+  report("protocol cases");
+
+  // Second random phase: prefetch cap 3, more back-invalidates, kills and cleans, and a reset
+  apb_write(12'h010, 32'h0000_0302);
+  p_bi = 3;
+  p_kill = 10;
+  p_clean = 1;
+  p_ra = 2;
+  rand_on = 1'b1;
+  tick(RAND_CYCLES / 2);
+  rst_n = 1'b0;
+  rand_on = 1'b0;
+  tick(3);
+
+  // A load and a store in the first cycle after reset
+  a = {pool[1], 6'h20};
+  begin
+    ld_req_t r;
+    st_req_t s;
+    r.hart = 0;
+    r.addr = a;
+    r.size = 2'd3;
+    r.id = 0;
+    dir_ld_q.push_back(r);
+    s.hart = 0;
+    s.addr = a;
+    s.mask = 8'hFF;
+    s.data = 64'hFACE_0000_FACE_0001;
+    dir_st_q.push_back(s);
+  end
+  first_req_armed = 1'b1;
+  rst_n = 1'b1;
+  while (dir_st_q.size() != 0 || stores_out != 0) tick(1);
+  expect_true(first_cycle_ok, "the requests of the first cycle after reset were not presented in that cycle");
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(dst == ST_HIT && dv == 64'hFACE_0000_FACE_0001, $sformatf("load after reset got %0d 0x%016h", dst, dv));
+  report("reset");
+  apb_write(12'h010, 32'h0000_0302);
+  rand_on = 1'b1;
+  tick(RAND_CYCLES / 2);
+  rand_on = 1'b0;
+  wait_quiet("second random phase");
+  do_clean();
+  wait_quiet("end");
+  report("end");
+  done_r = 1'b1;
+end
