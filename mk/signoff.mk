@@ -12,7 +12,35 @@ formal: $$(FORMAL)
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
-# These need jc_core, which is not integrated yet
-coverage ra-sweep inject:
-	@echo "$@: needs the integrated core (jc_core), which does not exist yet; see doc/known_issues.rst"
+# Line and branch coverage of the RTL over the top-level runs. Other top-level test targets
+# add their run target to COVERAGE_RUNS and the folder of their coverage data to COVERAGE_DATA.
+COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_TARGET ?= 90
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_RUNS += core-runs
+COVERAGE_DATA += $(CORE_BUILD)/logs
+
+coverage: $$(COVERAGE_RUNS)
+	@mkdir -p $(COVERAGE_BUILD)
+	@ls $(addsuffix /*.dat,$(COVERAGE_DATA)) > /dev/null 2>&1 || { echo "coverage: no run wrote coverage data"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(wildcard $(addsuffix /*.dat,$(COVERAGE_DATA)))
+	@$(VERILATOR_COVERAGE) --annotate-min 1 --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
+	@echo "coverage: $(words $(wildcard $(addsuffix /*.dat,$(COVERAGE_DATA)))) runs merged"
+	@$(PYTHON) dv/scripts/coverage_report.py --info $(COVERAGE_BUILD)/merged.info --target $(COVERAGE_TARGET)
+	@test "$$(cat $(CORE_BUILD)/status)" = 0 || { echo "coverage: test-core has failing runs"; exit 1; }
+
+# Runahead on and off through RA_CTRL, st1 at the targets' latencies, with no backpressure
+RA_SWEEP_BUILD = $(BUILD)/ra-sweep
+RA_SWEEP_GAIN = hashprobe listwalk
+RA_SWEEP_COST = intkernel compute
+
+ra-sweep: core-model $$(CORE_ELFS)
+	@$(PYTHON) dv/scripts/ra_sweep.py --bin $(CORE_BIN) --work $(RA_SWEEP_BUILD) --jobs $(CORE_JOBS) \
+	  --plusarg=+memlat=300 --plusarg=+axi_l2_lat=14 --plusarg=+max_cycles=20000000 \
+	  $(foreach n,$(RA_SWEEP_GAIN),--gain=$(n)=$(CASES_BUILD)/hart0/$(n).elf) \
+	  $(foreach n,$(RA_SWEEP_COST),--cost=$(n)=$(CASES_BUILD)/hart0/$(n).elf)
+
+# This waits for the error-injection scenario of the testbench
+inject:
+	@echo "$@: not written yet, see the known issues"
 	@exit 1

@@ -26,7 +26,7 @@ TB_PKGS := $(TB_DPI_PKG) dv/tb/jc_tb_pkg.sv dv/sva/jc_sva_pkg.sv
 TB_SVA := dv/sva/jc_axi_checker.sv dv/sva/jc_apb_checker.sv dv/sva/jc_bi_checker.sv
 TB_MODELS := dv/tb/jc_axi_mem.sv dv/tb/jc_bi_source.sv dv/tb/jc_irq_source.sv \
   dv/tb/jc_apb_driver.sv dv/tb/jc_trace_monitor.sv
-TB_TOP := dv/sva/jc_core_bind.sv dv/tb/jc_tb.sv
+TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_tb.sv
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
   dv/tb/tests/jc_selftest_bind.sv dv/tb/tests/jc_tb_selftest.sv
 
@@ -36,9 +36,18 @@ TB_VFLAGS = --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-s
   --x-initial unique --x-assign unique -Irtl/include $(abspath $(TB_DPI_LIB)) \
   -LDFLAGS "-Wl,-rpath,$(abspath $(TB_DPI_DIR))"
 
-# The core runs long, so it is compiled for speed; the self-test runs briefly, so it is compiled fast
-TB_OPT_SIM := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+# The core's model is large, so it is compiled at -O1 in as many files as Verilator writes; the
+# self-test runs briefly, so it is compiled fast
+TB_OPT_SIM := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --output-groups 0
 TB_OPT_SELFTEST := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The core's sources, replaced only to try the testbench on another model of the ports
+TB_CORE_FILES ?= -f rtl/$(VARIANT).f
+TB_CORE_DEPS ?= $(shell find rtl -type f -name '*.v' -o -type f -name '*.vh' -o -type f -name '*.f')
+TB_EXTRA ?=
+
+# Unit checkers bound inside jc_core
+TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv
 
 # sim and cosim
 ELF0 ?=
@@ -48,42 +57,58 @@ TB_SIM_DIR := $(TB_BUILD)/$(VARIANT)
 TB_SIM_BIN := $(TB_SIM_DIR)/obj/Vtb
 TB_TRACE_LOG := $(TB_SIM_DIR)/trace.log
 TB_RUN_ARGS = +elf0=$(ELF0) $(if $(filter 2,$(NUM_HARTS)),+elf1=$(ELF1)) +memlat=$(MEMLAT) \
-  +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(TB_ARGS)
+  +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(TB_SIM_DIR)/coverage.dat $(TB_ARGS)
+TB_SOURCES = $(TB_PKGS) $(TB_SVA) $(TB_UNIT_SVA) $(TB_MODELS) $(TB_TOP)
+TB_DEPS = $(TB_CORE_DEPS) $(TB_SOURCES) $(MACRO_MODELS) $(TB_EXTRA) $(wildcard rtl/include/*.vh) mk/tb.mk
 
-.PHONY: sim cosim test-tb tb-build tb-need-core tb-need-dpi
+# Line and branch coverage of the RTL, and the cover properties of the checkers
+TB_COV_FLAGS := --coverage-line --coverage-user
+
+.PHONY: sim cosim test-tb tb-build tb-need-core tb-need-dpi tb-need-program
 
 tb-need-dpi:
 	@test -f $(TB_DPI_PKG) || { echo "tb: $(TB_DPI_PKG) from the reference model is missing"; exit 1; }
 	@test -n "$(strip $(TB_DPI_SRCS))" || { echo "tb: no reference model sources (JC_DPI_SOURCES)"; exit 1; }
-	@echo "tb: building the reference model library"
 	@$(MAKE) --no-print-directory -j$(TB_JOBS) $(TB_DPI_LIB)
 
 tb-need-core: tb-need-dpi
-	@test -f rtl/jc_core.v || { echo "$(MAKECMDGOALS): needs the integrated core (rtl/jc_core.v), which does not exist yet"; exit 1; }
-	@test -f rtl/$(VARIANT).f || { echo "$(MAKECMDGOALS): rtl/$(VARIANT).f is missing"; exit 1; }
+	@test "$(TB_CORE_FILES)" != "-f rtl/$(VARIANT).f" || test -f rtl/jc_core.v || \
+	  { echo "$(MAKECMDGOALS): needs the integrated core (rtl/jc_core.v), which does not exist yet"; exit 1; }
+	@test "$(TB_CORE_FILES)" != "-f rtl/$(VARIANT).f" || test -f rtl/$(VARIANT).f || \
+	  { echo "$(MAKECMDGOALS): rtl/$(VARIANT).f is missing"; exit 1; }
+
+tb-need-program:
 	@test -n "$(ELF0)" || { echo "$(MAKECMDGOALS): give the program of hart 0 as ELF0=FILE"; exit 1; }
 	@test $(NUM_HARTS) -eq 1 || test -n "$(ELF1)" || { echo "$(MAKECMDGOALS): give the program of hart 1 as ELF1=FILE"; exit 1; }
 
-tb-build: tb-need-core
+# One model per variant, built once until a source changes, with line coverage so that the
+# same runs serve the tests and the coverage report
+$(TB_SIM_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_SIM_DIR)
 	@echo "tb: building the $(VARIANT) testbench on Verilator"
-	@$(VERILATOR) $(TB_VFLAGS) $(TB_OPT_SIM) -GNUM_HARTS=$(NUM_HARTS) -f rtl/$(VARIANT).f $(MACRO_MODELS) \
-	  $(TB_PKGS) $(TB_SVA) $(TB_MODELS) $(TB_TOP) --top-module tb \
-	  -Mdir $(TB_SIM_DIR)/obj -o Vtb > $(TB_SIM_DIR)/verilate.log 2>&1 \
-	  || { tail -30 $(TB_SIM_DIR)/verilate.log; exit 1; }
+	@$(VERILATOR) $(TB_VFLAGS) $(TB_OPT_SIM) $(TB_COV_FLAGS) -GNUM_HARTS=$(NUM_HARTS) $(TB_CORE_FILES) \
+	  $(MACRO_MODELS) $(TB_SOURCES) $(TB_EXTRA) --top-module tb -Mdir $(TB_SIM_DIR)/obj -o Vtb \
+	  > $(TB_SIM_DIR)/verilate.log 2>&1 || { tail -30 $(TB_SIM_DIR)/verilate.log; exit 1; }
+	@echo "tb: built $(TB_SIM_BIN)"
 
-sim: tb-build
+tb-build: tb-need-core
+	@$(MAKE) --no-print-directory $(TB_SIM_BIN)
+
+sim: tb-need-program tb-build
 	@echo "sim: $(VARIANT), ELF0=$(ELF0) $(if $(filter 2,$(NUM_HARTS)),ELF1=$(ELF1)) MEMLAT=$(MEMLAT) SEED=$(SEED)"
 	@$(TB_SIM_BIN) $(TB_RUN_ARGS) 2>&1 | tee $(TB_SIM_DIR)/sim.log
 	@grep -q '^tb: PASS' $(TB_SIM_DIR)/sim.log
 
-cosim: tb-build
+cosim: tb-need-program tb-build
 	@test -f dv/scripts/cosim.py || { echo "cosim: dv/scripts/cosim.py is missing"; exit 1; }
 	@test $(NUM_HARTS) -eq 1 || { echo "cosim: compares one hart with Spike, run it with VARIANT=st1"; exit 1; }
 	@echo "cosim: $(VARIANT), ELF0=$(ELF0) SEED=$(SEED)"
-	@$(TB_SIM_BIN) $(TB_RUN_ARGS) +trace_log=$(TB_TRACE_LOG) 2>&1 | tee $(TB_SIM_DIR)/cosim.log
-	@grep -q '^tb: PASS' $(TB_SIM_DIR)/cosim.log
+	@rm -f $(TB_TRACE_LOG)
+	@$(TB_SIM_BIN) $(TB_RUN_ARGS) +trace_log=$(TB_TRACE_LOG) 2>&1 | tee $(TB_SIM_DIR)/cosim.log; \
+	  grep -q '^tb: PASS' $(TB_SIM_DIR)/cosim.log || echo "cosim: the testbench run failed, comparing what it committed"
 	@$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(ELF0) --log $(TB_TRACE_LOG)
+	@grep -q '^tb: PASS' $(TB_SIM_DIR)/cosim.log
 
 # Self-test of the models and checkers, without the core
 TB_SELFTEST_SEEDS := 1 2 3

@@ -135,3 +135,12 @@ int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause
 const char* jc_ref_last_error(void) { return last_error().c_str(); }
 
 void jc_ref_accept_bus_faults(int enable) { model().accept_bus_faults = enable != 0; }
+
+int jc_ref_last_load(long long* addr) {
+  if (addr != nullptr) *addr = static_cast<long long>(model().last_load_addr);
+  return model().last_load_valid ? 1 : 0;
+}
+
+void jc_ref_read_error_window(long long lo, long long hi) {
+  model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});
+}

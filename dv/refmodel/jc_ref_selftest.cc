@@ -403,6 +403,6 @@ int main(int argc, char** argv) {
     failures++;
     tests++;
   }
-  std::printf("%d passed, %d failed\n", passed, tests - passed);
+  std::printf("test-refmodel-dpi: %d passed, %d failed\n", passed, tests - passed);
   return failures == 0 ? 0 : 1;
 }

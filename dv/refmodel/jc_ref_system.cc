@@ -107,10 +107,24 @@ std::string compare_slots(const Slot& expected, const Slot& seen) {
   return "";
 }
 
+// A line read fails when one of its beat addresses lies in a window, as in the L2 model
+bool System::line_read_fails(uint64_t addr) const {
+  constexpr uint64_t kLineBytes = 64;
+  constexpr uint64_t kBeatBytes = 16;
+  const uint64_t line = addr & ~(kLineBytes - 1);
+  for (const Window& window : read_error_windows) {
+    for (uint64_t beat = line; beat < line + kLineBytes; beat += kBeatBytes) {
+      if (beat >= window.lo && beat < window.hi) return true;
+    }
+  }
+  return false;
+}
+
 int System::check(unsigned index, const Slot& seen, std::string& error) {
   char prefix[96];
   std::snprintf(prefix, sizeof(prefix), "hart %u pc 0x%016" PRIx64 " insn 0x%08x: ", index, seen.pc, seen.insn);
   error.clear();
+  last_load_valid = false;
   if (index >= harts_.size()) {
     error = std::string(prefix) + "expected a hart below " + std::to_string(harts_.size()) + ", seen hart " +
             std::to_string(index);
@@ -154,13 +168,22 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
 
   Commit commit;
   hart.step(&seen, commit);
+  last_load_valid = commit.load_valid;
+  last_load_addr = commit.load_addr;
   if (commit.unimplemented) {
     error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
     return 2;
   }
   if (bus_fault && !commit.slot.trap) {
-    const bool fetch_fault = seen.cause == kCauseFetchAccess &&
-                             (seen.tval == commit.slot.pc || (commit.length == 4 && seen.tval == commit.slot.pc + 2));
+    // With the failing windows known, tval is the first part of the instruction whose line fails
+    uint64_t fault_part = commit.slot.pc;
+    if (!read_error_windows.empty() && !line_read_fails(commit.slot.pc) && commit.length == 4) fault_part += 2;
+    const bool part_known = !read_error_windows.empty() && line_read_fails(fault_part);
+    const bool fetch_fault =
+        seen.cause == kCauseFetchAccess &&
+        (part_known ? seen.tval == fault_part
+                    : read_error_windows.empty() &&
+                          (seen.tval == commit.slot.pc || (commit.length == 4 && seen.tval == commit.slot.pc + 2)));
     const bool load_fault = seen.cause == kCauseLoadAccess && commit.load_valid && !commit.slot.st_valid &&
                             seen.tval == commit.load_addr;
     if (fetch_fault || load_fault) {

@@ -37,7 +37,19 @@ class System {
 
   SparseMemory memory;
   uint64_t mtime = 0;
+
+  // The memory read of the last checked slot, also when a bus error turned it into a fault
+  bool last_load_valid = false;
+  uint64_t last_load_addr = 0;
   bool accept_bus_faults = false;
+
+  // Address windows whose line reads fail; when any is known, a fetch fault names its part
+  struct Window {
+    uint64_t lo;
+    uint64_t hi;
+  };
+  std::vector<Window> read_error_windows;
+  bool line_read_fails(uint64_t addr) const;
   unsigned interrupt_commit_limit = 4096;
 
  private:

@@ -4,7 +4,7 @@ import re
 import subprocess
 from typing import Iterable, Iterator, List, Optional, Tuple
 
-COMMIT_RE = re.compile(r"^core\s+(\d+):\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
+COMMIT_RE = re.compile(r"^core\s+(\d+):\s+(\d|-)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 TRAP_RE = re.compile(r"^core\s+(\d+):\s+exception\s+(.+?),\s+epc\s+0x([0-9a-f]+)$")
 REGISTER_RE = re.compile(r"^([xf])(\d+)$")
 CSR_RE = re.compile(r"^c(\d+)_\w+$")
@@ -47,7 +47,9 @@ class Record:
                 raise LogError(f"line {self.line}: cannot read '{self.text}'")
             insn_text = match.group(4)
             regs, csrs, loads, stores = _parse_tail(match.group(5), self.line)
-            self._fields = (int(match.group(2)), int(insn_text, 16), len(insn_text), regs, csrs, loads, stores)
+            # A log without the privilege level shows '-'
+            priv = None if match.group(2) == "-" else int(match.group(2))
+            self._fields = (priv, int(insn_text, 16), len(insn_text), regs, csrs, loads, stores)
         return self._fields
 
     @property
@@ -117,7 +119,7 @@ def parse(lines: Iterable[str]) -> Iterator[Record]:
         if pending_trap is not None:
             yield pending_trap
             pending_trap = None
-        if kind.isdigit() and len(parts) == 4:
+        if (kind.isdigit() or kind == "-") and len(parts) == 4:
             # Commit: keep the text after the core number and check its shape
             text = raw[raw.index(":") + 1:].strip()
             fields = text.split(None, 2)

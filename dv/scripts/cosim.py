@@ -11,6 +11,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import commitlog  # noqa: E402
 
 
+def show(record):
+    """The log line of a record, as the log wrote it."""
+    if record.kind == "trap":
+        tval = "" if record.tval is None else f" tval 0x{record.tval:016x}"
+        return f"exception {record.cause}, epc 0x{record.pc:016x}{tval}"
+    return record.text
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--program", required=True, help="ELF file the hart ran")
@@ -46,6 +54,7 @@ def main():
     instructions = 0
     traps = 0
     message = ""
+    pair = (None, None)
     try:
         expected_records = commitlog.program_records(commitlog.parse(spike.lines()), symbols["entry"],
                                                      symbols["tohost"])
@@ -59,6 +68,7 @@ def main():
             difference = commitlog.compare_records(expected, seen, strict=False)
             if difference:
                 message = difference
+                pair = (expected, seen)
                 break
             if expected.kind == "trap":
                 traps += 1
@@ -72,6 +82,9 @@ def main():
 
     if message:
         print(f"cosim: {name}: mismatch at instruction {instructions + 1}: {message}")
+        for source, record in zip(("Spike", "RTL"), pair):
+            if record is not None:
+                print(f"cosim: {name}: {source:<5} line {record.line}: {show(record)}")
         return 1
     if instructions == 0:
         print(f"cosim: {name}: Spike logged nothing (status {status}): {errors.strip()}")

@@ -122,7 +122,7 @@ def main():
             else:
                 failed += 1
     print(f"test-refmodel: {passed + failed} programs, {instructions} instructions compared")
-    print(f"{passed} passed, {failed} failed")
+    print(f"test-refmodel: {passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
 

@@ -69,8 +69,13 @@ module jc_apb_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // Flops that start from random state and see no reset edge take their reset values at the
+  // first clock edge, so the reset values are checked from the second edge of the simulation
+  logic started = 1'b0;
+  always @(posedge clk_i) started <= 1'b1;
+
   a_reset_values :
-  assert property (@(posedge clk_i) in_reset |-> !apb_pready_o && !apb_pslverr_o &&
+  assert property (@(posedge clk_i) started && in_reset |-> !apb_pready_o && !apb_pslverr_o &&
       apb_prdata_o == 0)
   else begin
     jc_sva_pkg::failures++;

@@ -135,8 +135,13 @@ module jc_axi_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // Flops that start from random state and see no reset edge take their reset values at the
+  // first clock edge, so the reset values are checked from the second edge of the simulation
+  logic started = 1'b0;
+  always @(posedge clk_i) started <= 1'b1;
+
   a_reset_values :
-  assert property (@(posedge clk_i) in_reset |-> aw_payload == 0 && w_payload == 0 &&
+  assert property (@(posedge clk_i) started && in_reset |-> aw_payload == 0 && w_payload == 0 &&
       ar_payload == 0 && !axi_awvalid_o && !axi_wvalid_o && !axi_arvalid_o && !axi_rready_o &&
       !axi_bready_o)
   else begin

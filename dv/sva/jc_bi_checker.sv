@@ -1,7 +1,8 @@
 // Back-invalidate port checker
 
 module jc_bi_checker #(
-    parameter int LINE_W = 34
+    parameter int LINE_W = 34,
+    parameter int MAX_OPEN = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,8 +45,13 @@ module jc_bi_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // Flops that start from random state and see no reset edge take their reset values at the
+  // first clock edge, so the reset values are checked from the second edge of the simulation
+  logic started = 1'b0;
+  always @(posedge clk_i) started <= 1'b1;
+
   a_reset_values :
-  assert property (@(posedge clk_i) in_reset |-> !bi_req_ready_o && !bi_rsp_valid_o &&
+  assert property (@(posedge clk_i) started && in_reset |-> !bi_req_ready_o && !bi_rsp_valid_o &&
       bi_rsp_addr_o == 0)
   else begin
     jc_sva_pkg::failures++;
@@ -97,6 +103,13 @@ module jc_bi_checker #(
   else begin
     jc_sva_pkg::failures++;
     $error("jc_bi_checker: second request for a line with one open");
+  end
+
+  a_open_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_line.num() <= MAX_OPEN)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_bi_checker: more than %0d requests accepted and not answered", MAX_OPEN);
   end
 
   a_rsp_requested :

@@ -63,3 +63,26 @@ bind jc_core jc_bi_checker u_bi_checker (
     .bi_rsp_addr_o(bi_rsp_addr_o),
     .bi_rsp_ready_i(bi_rsp_ready_i)
 );
+
+bind jc_core jc_trace_checker #(
+    .NUM_HARTS(NUM_HARTS)
+) u_trace_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .trc_valid_o(trc_valid_o),
+    .trc_hart_o(trc_hart_o),
+    .trc_pc_o(trc_pc_o),
+    .trc_insn_o(trc_insn_o),
+    .trc_trap_o(trc_trap_o),
+    .trc_intr_o(trc_intr_o),
+    .trc_cause_o(trc_cause_o),
+    .trc_tval_o(trc_tval_o),
+    .trc_rd_we_o(trc_rd_we_o),
+    .trc_rd_fp_o(trc_rd_fp_o),
+    .trc_rd_o(trc_rd_o),
+    .trc_rd_data_o(trc_rd_data_o),
+    .trc_st_valid_o(trc_st_valid_o),
+    .trc_st_addr_o(trc_st_addr_o),
+    .trc_st_mask_o(trc_st_mask_o),
+    .trc_st_data_o(trc_st_data_o)
+);

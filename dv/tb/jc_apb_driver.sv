@@ -18,10 +18,19 @@ module jc_apb_driver
   longint unsigned timeout;
   bit busy;
 
+  // Edges seen, and the edge that began the last transfer's setup phase
+  longint unsigned edges = 0;
+  longint unsigned setup_edge = 0;
+  always @(posedge clk_i) edges++;
+
   // Statistics, read by tests
   longint unsigned stat_transfers = 0;
   longint unsigned stat_wait_states = 0;
   longint unsigned stat_aborted = 0;
+  longint unsigned stat_through_reset = 0;
+
+  // Triggered as each access phase begins
+  event access_phase;
 
   initial begin
     timeout = plus_dec("apb_timeout", 2000);
@@ -38,12 +47,14 @@ module jc_apb_driver
                           input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                           output bit slverr, output bit done);
     longint unsigned waits;
+    bit in_reset;
     while (busy) @(posedge clk_i);
     busy   = 1'b1;
     rdata  = '0;
     slverr = 1'b0;
     done   = 1'b0;
     @(posedge clk_i);
+    setup_edge = edges;
     apb_psel_o <= 1'b1;
     apb_penable_o <= 1'b0;
     apb_pwrite_o <= write;
@@ -51,9 +62,12 @@ module jc_apb_driver
     apb_pwdata_o <= write ? wdata : '0;
     @(posedge clk_i);
     apb_penable_o <= 1'b1;
+    -> access_phase;
     waits = 0;
+    in_reset = 1'b0;
     while (!done && waits < timeout) begin
       @(posedge clk_i);
+      if (!rst_ni) in_reset = 1'b1;
       if (rst_ni && apb_pready_i) begin
         rdata  = apb_prdata_i;
         slverr = apb_pslverr_i;
@@ -72,6 +86,7 @@ module jc_apb_driver
     apb_psel_o <= 1'b0;
     apb_penable_o <= 1'b0;
     stat_wait_states += waits;
+    if (done && in_reset) stat_through_reset++;
     if (done) stat_transfers++;
     else stat_aborted++;
     busy = 1'b0;

@@ -70,10 +70,17 @@ module jc_axi_mem
   longint unsigned max_wr = plus_dec("axi_max_wr", 32);
   longint unsigned post_reset_ready = plus_dec("axi_post_reset_ready", 16);
   bit aw_after_w = plus_dec("axi_aw_after_w", 0) != 0;
+  bit ready_in_reset = $test$plusargs("axi_ready_in_reset");
   logic [PADDR_W-1:0] slverr_lo = PADDR_W'(plus_hex("axi_slverr_lo", 0));
   logic [PADDR_W-1:0] slverr_hi = PADDR_W'(plus_hex("axi_slverr_hi", 0));
   logic [PADDR_W-1:0] decerr_lo = PADDR_W'(plus_hex("axi_decerr_lo", 0));
   logic [PADDR_W-1:0] decerr_hi = PADDR_W'(plus_hex("axi_decerr_hi", 0));
+  logic [PADDR_W-1:0] wr_slverr_lo = PADDR_W'(plus_hex("axi_wr_slverr_lo", 0));
+  logic [PADDR_W-1:0] wr_slverr_hi = PADDR_W'(plus_hex("axi_wr_slverr_hi", 0));
+  logic [PADDR_W-1:0] wr_decerr_lo = PADDR_W'(plus_hex("axi_wr_decerr_lo", 0));
+  logic [PADDR_W-1:0] wr_decerr_hi = PADDR_W'(plus_hex("axi_wr_decerr_hi", 0));
+  logic [PADDR_W-1:0] io_count_lo = PADDR_W'(plus_hex("axi_io_count_lo", 0));
+  logic [PADDR_W-1:0] io_count_hi = PADDR_W'(plus_hex("axi_io_count_hi", 0));
   logic [PADDR_W-1:0] fixlat_lo = PADDR_W'(plus_hex("axi_lat_lo", 0));
   logic [PADDR_W-1:0] fixlat_hi = PADDR_W'(plus_hex("axi_lat_hi", 0));
   longint unsigned fixlat = plus_dec("axi_lat", plus_dec("memlat", 300));
@@ -83,6 +90,7 @@ module jc_axi_mem
   longint unsigned cycle;
   longint unsigned seq;
   int post_reset;
+  logic [7:0] io_count = 8'h00;
   jc_axi_txn rd_q[AXI_IDS][$];
   jc_axi_txn aw_q[$];
   jc_axi_txn wr_q[AXI_IDS][$];
@@ -157,12 +165,23 @@ module jc_axi_mem
     return AXI_RESP_OKAY;
   endfunction
 
-  function automatic logic [1:0] burst_resp(jc_axi_txn t);
+  // Writes also fail in the write-only windows
+  function automatic logic [1:0] write_resp(logic [PADDR_W-1:0] addr);
+    if (addr >= wr_slverr_lo && addr < wr_slverr_hi) return AXI_RESP_SLVERR;
+    if (addr >= wr_decerr_lo && addr < wr_decerr_hi) return AXI_RESP_DECERR;
+    return region_resp(addr);
+  endfunction
+
+  function automatic bit write_fails(logic [PADDR_W-1:0] addr);
+    return write_resp(addr) != AXI_RESP_OKAY;
+  endfunction
+
+  function automatic logic [1:0] burst_resp(jc_axi_txn t, bit is_write);
     logic [1:0] resp;
     resp = AXI_RESP_OKAY;
     for (int i = 0; i <= t.len; i++) begin
       logic [1:0] r;
-      r = region_resp(t.beat_addr(i));
+      r = is_write ? write_resp(t.beat_addr(i)) : region_resp(t.beat_addr(i));
       if (r != AXI_RESP_OKAY && resp == AXI_RESP_OKAY) resp = r;
     end
     return resp;
@@ -288,10 +307,20 @@ module jc_axi_mem
     if (!is_io(t.addr) && wb_open.exists(line))
       contract($sformatf("read of line %h while its write-back waits for B", t.addr));
     t.due  = cycle + read_latency(t) + rng.below(int'(jitter) + 1);
-    t.resp = burst_resp(t);
+    t.resp = burst_resp(t, 1'b0);
     for (int i = 0; i <= t.len; i++) begin
-      if (t.resp == AXI_RESP_OKAY) t.data.push_back(read_chunk(t.beat_addr(i)));
-      else t.data.push_back({rng.next(), rng.next()});
+      if (t.resp != AXI_RESP_OKAY) begin
+        t.data.push_back({rng.next(), rng.next()});
+      end else if (t.addr >= io_count_lo && t.addr < io_count_hi) begin
+        logic [AXI_DATA_W-1:0] d;
+
+        // Reads of the counting window see a new value each time
+        for (int b = 0; b < AXI_BEAT_BYTES; b++) d[8*b+:8] = io_count + 8'(b);
+        io_count = io_count + 8'h11;
+        t.data.push_back(d);
+      end else begin
+        t.data.push_back(read_chunk(t.beat_addr(i)));
+      end
     end
     rd_q[t.id].push_back(t);
     rd_count++;
@@ -387,7 +416,7 @@ module jc_axi_mem
           t.strb.push_back(s);
         end
       end
-      t.resp = burst_resp(t);
+      t.resp = burst_resp(t, 1'b1);
       t.due  = cycle + (is_io(t.addr) ? io_lat : l2_lat) + rng.below(int'(jitter) + 1);
       wr_q[t.id].push_back(t);
     end
@@ -496,6 +525,14 @@ module jc_axi_mem
         stat_err_resps++;
         stat_err_since_reset++;
       end
+      if (is_io(t.addr)) begin
+        io_read_t r;
+        r.addr = t.addr;
+        r.size = 1 << t.size;
+        r.data = t.data[0][64*t.addr[3]+:64];
+        r.resp = t.resp;
+        io_reads.push_back(r);
+      end
       count_read(t, -1);
       rd_count--;
     end
@@ -547,6 +584,7 @@ module jc_axi_mem
     r_cur = null;
     b_cur = null;
     seq = 0;
+    io_reads.delete();
   endfunction
 
   // The L2 side is reset with the core, so nothing from before a reset is answered
@@ -556,9 +594,9 @@ module jc_axi_mem
       cycle = 0;
       stat_err_since_reset = 0;
       post_reset = int'(post_reset_ready);
-      axi_awready_o <= 1'b0;
-      axi_wready_o <= 1'b0;
-      axi_arready_o <= 1'b0;
+      axi_awready_o <= ready_in_reset;
+      axi_wready_o <= ready_in_reset;
+      axi_arready_o <= ready_in_reset;
       axi_bvalid_o <= 1'b0;
       axi_bid_o <= '0;
       axi_bresp_o <= '0;

@@ -314,7 +314,38 @@ module tb
   bit flush_check;
   bit bi_on_evict;
   bit err_irq_ok;
+  longint unsigned err_irq_expect;
+  bit reset_traffic;
+  longint unsigned reset_traffic_from;
+  longint unsigned reset_traffic_limit;
   string elf[NUM_HARTS];
+
+  // Counters read through APB when each hart ends, and the core's when every hart has ended
+  typedef struct {
+    bit read;
+    longint unsigned at;
+    longint unsigned cycle;
+    longint unsigned instret;
+    longint unsigned ra_entered;
+    longint unsigned ra_short;
+    longint unsigned ra_overlap;
+    longint unsigned ra_useless;
+    longint unsigned ra_cycles;
+    longint unsigned pf_issued;
+    longint unsigned pf_dropped;
+  } hart_counters_t;
+  hart_counters_t hart_counters[NUM_HARTS];
+  bit core_counters_read;
+  longint unsigned mshr_occ;
+  longint unsigned mshr_full;
+  longint unsigned bus_err;
+  longint unsigned core_counters_at;
+  longint unsigned bus_err_low;
+  longint unsigned bus_err_high;
+
+  // Error responses of the L2 model in the last cycles, to compare with the lagging BUS_ERR
+  localparam int ERR_HISTORY = 64;
+  longint unsigned err_history[ERR_HISTORY];
 
   // State
   longint unsigned cycle;
@@ -332,9 +363,10 @@ module tb
 
   always @(posedge clk) begin
     cycle++;
+    err_history[cycle%ERR_HISTORY] = u_mem.stat_err_since_reset;
     err_irq_before <= rst_n && err_irq === 1'b1;
     if (!rst_n || released < 3) begin
-      if (err_irq !== 1'b0) begin
+      if (cycle > 1 && err_irq !== 1'b0) begin
         $error("tb: err_irq %b in reset at cycle %0d", err_irq, cycle);
         errors++;
       end
@@ -382,12 +414,15 @@ module tb
     end
   endtask
 
+  longint unsigned low_setup_edge;
+
   task automatic apb_read64(logic [APB_ADDR_W-1:0] addr, output longint unsigned value);
     logic [APB_DATA_W-1:0] lo;
     logic [APB_DATA_W-1:0] hi;
     bit slverr;
     bit done;
     u_apb.read(addr, lo, slverr, done);
+    low_setup_edge = u_apb.setup_edge;
     if (done && !slverr) u_apb.read(addr + 4, hi, slverr, done);
     if (!done || slverr) begin
       $error("tb: APB read %h failed (done %0d slverr %0d)", addr, done, slverr);
@@ -475,7 +510,7 @@ module tb
         logic [63:0] word;
         logic [7:0] value;
         bit match;
-        if (is_io(PADDR_W'(addr))) continue;
+        if (is_io(PADDR_W'(addr)) || u_mem.write_fails(PADDR_W'(addr))) continue;
         word  = jc_mem_read64(addr & ~longint'(7));
         value = word[8*(addr%8)+:8];
         match = 1'b0;
@@ -497,56 +532,98 @@ module tb
     $display("tb: final memory check of %0d stored bytes, %0d wrong", u_trace.stored[0].num(), bad);
   endtask
 
-  // Reads the counters and prints the report
-  task automatic final_report();
-    longint unsigned value;
-    longint unsigned short_flt;
-    longint unsigned overlap_flt;
-    longint unsigned useless_flt;
-    longint unsigned cycles;
-    logic [APB_ADDR_W-1:0] base;
-    for (int h = 0; h < NUM_HARTS; h++) begin
-      cycles = u_trace.done_cycle[h];
-      $display(
-          "tb: hart %0d program %s cycles %0d instructions %0d ipc %0.3f traps %0d interrupts %0d",
-          h, elf[h], cycles, u_trace.done_instret[h],
-          cycles == 0 ? 0.0 : real'(u_trace.done_instret[h]) / real'(cycles), u_trace.traps[h],
-          u_trace.interrupts[h]);
-    end
-    for (int h = 0; h < NUM_HARTS; h++) begin
-      base = APB_HART_BASE_OFS + APB_HART_STRIDE * h;
-      apb_read64(base + APB_RA_ENTERED_LO_OFS, value);
-      apb_read64(base + APB_RA_FLT_SHORT_LO_OFS, short_flt);
-      apb_read64(base + APB_RA_FLT_OVERLAP_LO_OFS, overlap_flt);
-      apb_read64(base + APB_RA_FLT_USELESS_LO_OFS, useless_flt);
-      $display(
-          "tb: hart %0d runahead periods entered %0d filtered %0d (short %0d overlapping %0d useless %0d)",
-          h, value, short_flt + overlap_flt + useless_flt, short_flt, overlap_flt, useless_flt);
-      apb_read64(base + APB_PF_ISSUED_LO_OFS, value);
-      $display("tb: hart %0d prefetches issued %0d", h, value);
+  // Trace cycle, or testbench cycle less the counter lag, in which the last low-word read began
+  function automatic longint unsigned apb_started(bit tb_cycle);
+    longint unsigned ago;
+    ago = u_apb.edges - low_setup_edge;
+    if (tb_cycle) return cycle > ago + COUNTER_LAG + 2 ? cycle - ago - COUNTER_LAG - 2 : 0;
+    return u_trace.cycle > ago ? u_trace.cycle - ago : 0;
+  endfunction
 
-      // INSTRET counts the hart's commit slots since reset, up to 8 cycles late
-      begin
-        longint unsigned start;
-        longint unsigned low;
-        longint unsigned high;
-        start = u_trace.cycle;
-        apb_read64(base + APB_INSTRET_LO_OFS, value);
-        low  = u_trace.instret_at(h, start > COUNTER_LAG + 2 ? start - COUNTER_LAG - 2 : 0);
-        high = u_trace.instret[h];
-        if (value < low || value > high) begin
-          $error("tb: hart %0d INSTRET %0d, the trace shows between %0d and %0d commits", h, value,
-                 low, high);
-          errors++;
-        end
-      end
+  // Reads the counters of hart h as the hart ends
+  task automatic read_hart_counters(int h);
+    logic [APB_ADDR_W-1:0] base;
+    hart_counters_t c;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned cycle_at;
+    base = APB_HART_BASE_OFS + APB_HART_STRIDE * h;
+
+    // INSTRET counts the hart's commit slots since reset, up to 8 cycles late
+    apb_read64(base + APB_INSTRET_LO_OFS, c.instret);
+    c.at = apb_started(0);
+    low  = u_trace.instret_at(h, c.at > COUNTER_LAG + 2 ? c.at - COUNTER_LAG - 2 : 0);
+    high = u_trace.instret[h];
+    if (c.instret < low || c.instret > high) begin
+      $error("tb: hart %0d INSTRET %0d, the trace shows between %0d and %0d commits", h, c.instret,
+             low, high);
+      errors++;
+    end
+
+    // CYCLE counts every cycle after reset, up to 8 cycles late
+    apb_read64(base + APB_CYCLE_LO_OFS, c.cycle);
+    cycle_at = apb_started(0);
+    if (c.cycle + COUNTER_LAG + 2 < cycle_at || c.cycle > u_trace.cycle) begin
+      $error("tb: hart %0d CYCLE %0d, read between cycles %0d and %0d after reset", h, c.cycle,
+             cycle_at, u_trace.cycle);
+      errors++;
+    end
+    apb_read64(base + APB_RA_ENTERED_LO_OFS, c.ra_entered);
+    apb_read64(base + APB_RA_FLT_SHORT_LO_OFS, c.ra_short);
+    apb_read64(base + APB_RA_FLT_OVERLAP_LO_OFS, c.ra_overlap);
+    apb_read64(base + APB_RA_FLT_USELESS_LO_OFS, c.ra_useless);
+    apb_read64(base + APB_RA_CYCLES_LO_OFS, c.ra_cycles);
+    apb_read64(base + APB_PF_ISSUED_LO_OFS, c.pf_issued);
+    apb_read64(base + APB_PF_DROPPED_LO_OFS, c.pf_dropped);
+    c.read = 1'b1;
+    hart_counters[h] = c;
+  endtask
+
+  task automatic read_core_counters();
+    core_counters_at = u_trace.cycle;
+    apb_read64(APB_MSHR_OCC_LO_OFS, mshr_occ);
+    apb_read64(APB_MSHR_FULL_LO_OFS, mshr_full);
+    apb_read64(APB_BUS_ERR_LO_OFS, bus_err);
+    bus_err_low = err_history[apb_started(1) % ERR_HISTORY];
+    bus_err_high = u_mem.stat_err_since_reset;
+    core_counters_read = 1'b1;
+  endtask
+
+  // Prints the report from the counters, and the trace's own figures beside them
+  task automatic final_report();
+    longint unsigned cycles;
+    while (!core_counters_read) @(posedge clk);
+    for (int h = 0; h < NUM_HARTS; h++) while (!hart_counters[h].read) @(posedge clk);
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      hart_counters_t c;
+      longint unsigned slots;
+      c = hart_counters[h];
+      $display("tb: hart %0d program %s", h, elf[h]);
+      $display("tb: hart %0d counters: cycles %0d instructions %0d ipc %0.3f", h, c.cycle, c.instret,
+               c.cycle == 0 ? 0.0 : real'(c.instret) / real'(c.cycle));
+      $display(
+          "tb: hart %0d runahead: periods entered %0d, filtered %0d (short %0d, overlapping %0d, useless %0d), cycles %0d",
+          h, c.ra_entered, c.ra_short + c.ra_overlap + c.ra_useless, c.ra_short, c.ra_overlap,
+          c.ra_useless, c.ra_cycles);
+      $display("tb: hart %0d prefetches issued %0d dropped %0d", h, c.pf_issued, c.pf_dropped);
+      cycles = u_trace.done_cycle[h];
+      $display("tb: hart %0d trace: cycles %0d instructions %0d ipc %0.3f traps %0d interrupts %0d",
+               h, cycles, u_trace.done_instret[h],
+               cycles == 0 ? 0.0 : real'(u_trace.done_instret[h]) / real'(cycles), u_trace.traps[h],
+               u_trace.interrupts[h]);
+      slots = 0;
+      for (int k = 0; k <= SLOTS; k++) slots += u_trace.commit_hist[h][k] * (SLOTS - k);
+      $display(
+          "tb: hart %0d commit slots: cycles with 0 1 2 3 4 commits %0d %0d %0d %0d %0d, slots lost %0d of %0d (%0.1f%%)",
+          h, u_trace.commit_hist[h][0], u_trace.commit_hist[h][1], u_trace.commit_hist[h][2],
+          u_trace.commit_hist[h][3], u_trace.commit_hist[h][4], slots, SLOTS * cycles,
+          cycles == 0 ? 0.0 : 100.0 * real'(slots) / real'(SLOTS * cycles));
     end
 
     // BUS_ERR counts the error responses the L2 model sent since reset
-    apb_read64(APB_BUS_ERR_LO_OFS, value);
-    if (value != u_mem.stat_err_since_reset) begin
-      $error("tb: BUS_ERR %0d, the L2 model sent %0d error responses", value,
-             u_mem.stat_err_since_reset);
+    if (bus_err < bus_err_low || bus_err > bus_err_high) begin
+      $error("tb: BUS_ERR %0d, the L2 model had sent between %0d and %0d error responses", bus_err,
+             bus_err_low, bus_err_high);
       errors++;
     end
     if (err_irq_events != 0) begin
@@ -558,10 +635,10 @@ module tb
       u_apb.read(APB_ERR_LOG_OFS, log_word, slverr, done);
       $display("tb: ERR_STATUS %h ERR_LOG %h", status, log_word);
     end
-    apb_read64(APB_MSHR_OCC_LO_OFS, value);
-    cycles = u_trace.cycle;
-    $display("tb: MSHR occupancy %0d MSHR-cycles over %0d cycles, %0.2f on average", value, cycles,
-             cycles == 0 ? 0.0 : real'(value) / real'(cycles));
+    cycles = core_counters_at;
+    $display(
+        "tb: MSHR occupancy %0d MSHR-cycles over %0d cycles, %0.2f on average, all 16 in use for %0d cycles",
+        mshr_occ, cycles, cycles == 0 ? 0.0 : real'(mshr_occ) / real'(cycles), mshr_full);
     $display(
         "tb: AXI reads %0d (L2 hits %0d, misses %0d) writes %0d, back-invalidates %0d, err_irq events %0d",
         u_mem.stat_reads, u_mem.stat_l2_hits, u_mem.stat_l2_misses, u_mem.stat_writes,
@@ -583,21 +660,95 @@ module tb
         failed++;
       end
     end
-    failed += errors;
+    if (err_irq_events < err_irq_expect) begin
+      $error("tb: err_irq rose %0d times, expected at least %0d", err_irq_events, err_irq_expect);
+      failed++;
+    end
+    if (u_trace.all_done() && io_reads.size() != 0) begin
+      $error("tb: %0d AXI I/O reads served no committed load", io_reads.size());
+      failed++;
+    end
+    if (reset_traffic && resets < 2) begin
+      $error("tb: the reset in traffic did not happen");
+      failed++;
+    end
+    if (reset_traffic && u_apb.stat_through_reset == 0) begin
+      $error("tb: no APB transfer stayed open through the reset in traffic");
+      failed++;
+    end
+    failed += errors + int'(u_mem.stat_contract_errors) + int'(u_bi.stat_errors) +
+        int'(jc_sva_pkg::failures) + int'(u_trace.mismatch);
     if (failed == 0) $display("tb: PASS seed %0d", seed);
     else $display("tb: FAIL seed %0d, %0d errors", seed, failed);
     $finish;
   endtask
 
+  // Resets the core once reads, writes, a back-invalidate and an APB access are all in flight
+  task automatic reset_in_traffic();
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    bit done;
+    bit started;
+    started = 1'b0;
+    while (cycle < reset_traffic_limit) begin
+      @(posedge clk);
+      if (cycle < reset_traffic_from || u_mem.rd_count == 0 || u_mem.wr_count == 0 ||
+          u_bi.bi_open.num() == 0)
+        continue;
+
+      // RA_ENTRY of hart 0, read through the reset, returns its reset value
+      fork
+        begin
+          u_apb.read(APB_HART_BASE_OFS + APB_RA_ENTRY_OFS, value, slverr, done);
+          if (!done || slverr || value != 32'h20) begin
+            $error("tb: RA_ENTRY read through reset returned %h (done %0d slverr %0d), expected 20",
+                   value, done, slverr);
+            errors++;
+          end
+        end
+      join_none
+
+      // Reset falls inside the access phase, before the edge that could complete it
+      @(u_apb.access_phase);
+      $display(
+          "tb: reset in traffic at cycle %0d: %0d reads and %0d writes open, %0d back-invalidates open, APB access phase",
+          cycle, u_mem.rd_count, u_mem.wr_count, u_bi.bi_open.num());
+      started = 1'b1;
+      apply_reset(1'b1);
+      break;
+    end
+    if (!started) begin
+      $error("tb: reset in traffic: reads, writes and a back-invalidate were never open together by cycle %0d",
+             reset_traffic_limit);
+      errors++;
+    end
+  endtask
+
   // Watches for the end of the test, a hang and the mid-run reset
   task automatic watch();
     longint unsigned since_reset;
+    bit reading[NUM_HARTS];
     since_reset = 0;
+    for (int h = 0; h < NUM_HARTS; h++) reading[h] = 1'b0;
+    if (reset_traffic)
+      fork
+        reset_in_traffic();
+      join_none
     forever begin
       @(posedge clk);
       since_reset++;
       for (int h = 0; h < NUM_HARTS; h++)
       if (u_mem.watch_seen[h]) u_trace.finish_hart(h, u_mem.watch_data[h], "bus");
+
+      // Counters of a hart are read as it ends
+      for (int h = 0; h < NUM_HARTS; h++)
+      if (u_trace.done[h] && !reading[h]) begin
+        reading[h] = 1'b1;
+        fork
+          automatic int hart = h;
+          read_hart_counters(hart);
+        join_none
+      end
 
       // The inclusive L2 back-invalidates what it evicts
       while (u_mem.evicted.size() != 0) begin
@@ -613,9 +764,17 @@ module tb
       end
       if (rst_n && since_reset > stall_cycles && u_trace.cycle - u_trace.last_commit_cycle > stall_cycles)
       begin
-        $error("tb: no commit for %0d cycles at cycle %0d", stall_cycles, cycle);
+        $error("tb: no commit for %0d cycles at cycle %0d, last commit at pc %h after %0d instructions",
+               stall_cycles, cycle, u_trace.last_pc[0], u_trace.instret[0]);
+        for (int h = 1; h < NUM_HARTS; h++)
+          $display("tb: hart %0d last committed pc %h after %0d instructions", h, u_trace.last_pc[h],
+                   u_trace.instret[h]);
         errors++;
         break;
+      end
+      if (!rst_n) begin
+        since_reset = 0;
+        for (int h = 0; h < NUM_HARTS; h++) reading[h] = 1'b0;
       end
       if (reset_at != 0 && cycle == reset_at) begin
         apply_reset(1'b1);
@@ -637,9 +796,15 @@ module tb
     drain_cycles = plus_dec("drain_cycles", 2_000);
     flush_check = plus_dec("flush_check", 1) != 0;
     bi_on_evict = plus_dec("bi_on_evict", 1) != 0;
-    err_irq_ok = $test$plusargs("err_irq_ok");
+    err_irq_expect = plus_dec("err_irq_expect", 0);
+    err_irq_ok = $test$plusargs("err_irq_ok") || err_irq_expect != 0;
     hart_id_base = plus_hex("hart_id_base", 0);
     reset_at = plus_dec("reset_at", 0);
+    reset_traffic = $test$plusargs("reset_traffic");
+    reset_traffic_from = plus_dec("reset_traffic_from", 500);
+    reset_traffic_limit = plus_dec("reset_traffic_limit", 200_000);
+    core_counters_read = 1'b0;
+    for (int h = 0; h < NUM_HARTS; h++) hart_counters[h].read = 1'b0;
     if ($test$plusargs("reset_rand")) begin
       jc_rng rng;
       rng = new(seed, 64'h7E5);
@@ -657,11 +822,18 @@ module tb
     // Error regions make access faults that only the bus decides
     if (u_mem.slverr_hi > u_mem.slverr_lo || u_mem.decerr_hi > u_mem.decerr_lo)
       jc_ref_accept_bus_faults(1);
+    if (u_mem.slverr_hi > u_mem.slverr_lo)
+      jc_ref_read_error_window(longint'(u_mem.slverr_lo), longint'(u_mem.slverr_hi));
+    if (u_mem.decerr_hi > u_mem.decerr_lo)
+      jc_ref_read_error_window(longint'(u_mem.decerr_lo), longint'(u_mem.decerr_hi));
     load_programs();
     apply_reset(1'b0);
     watch();
-    if (errors == 0 && flush_check && u_trace.physical_stores) final_memory_check();
-    final_report();
+    if (u_trace.all_done()) begin
+      read_core_counters();
+      if (errors == 0 && flush_check && u_trace.physical_stores) final_memory_check();
+      final_report();
+    end
     finish_test();
   end
 

@@ -117,6 +117,15 @@ package jc_tb_pkg;
     endfunction
   endclass
 
+  // I/O reads as the L2 model answered them, in order, for the commit of their loads
+  typedef struct {
+    logic [PADDR_W-1:0] addr;
+    int size;
+    logic [63:0] data;
+    logic [1:0] resp;
+  } io_read_t;
+  io_read_t io_reads[$];
+
   function automatic bit is_io(logic [PADDR_W-1:0] addr);
     return addr < IO_LIMIT;
   endfunction

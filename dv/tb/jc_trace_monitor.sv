@@ -41,6 +41,10 @@ module jc_trace_monitor
   bit done[NUM_HARTS];
   longint unsigned done_cycle[NUM_HARTS];
   longint unsigned done_instret[NUM_HARTS];
+  logic [63:0] last_pc[NUM_HARTS];
+
+  // Cycles of each hart by the number of its commit slots, until it is done
+  longint unsigned commit_hist[NUM_HARTS][SLOTS+1];
 
   // Commit counts of the last cycles, to compare with a lagging counter
   localparam int HISTORY = 32;
@@ -77,6 +81,8 @@ module jc_trace_monitor
       done[h] = 1'b0;
       done_cycle[h] = 0;
       done_instret[h] = 0;
+      last_pc[h] = '0;
+      for (int k = 0; k <= SLOTS; k++) commit_hist[h][k] = 0;
       for (int i = 0; i < HISTORY; i++) instret_history[h][i] = 0;
       tohost_word[h] = '0;
       stored[h].delete();
@@ -256,6 +262,79 @@ module jc_trace_monitor
     return 1'b1;
   endfunction
 
+  // Bytes and sign of a load instruction, or 0 for anything else
+  function automatic int load_bytes(logic [31:0] insn, output bit signed_load);
+    signed_load = 1'b0;
+    if (insn[1:0] == 2'b11) begin
+      if (insn[6:0] != 7'b0000011) return 0;
+      signed_load = !insn[14];
+      return 1 << insn[13:12];
+    end
+    if (insn[15:13] == 3'b010 && (insn[1:0] == 2'b00 || insn[1:0] == 2'b10)) begin
+      signed_load = 1'b1;
+      return 4;
+    end
+    if (insn[15:13] == 3'b011 && (insn[1:0] == 2'b00 || insn[1:0] == 2'b10)) return 8;
+    return 0;
+  endfunction
+
+  // Every I/O load that reached the bus takes exactly one AXI I/O read, whose data it returns
+  function automatic void check_io_load(int s, int h);
+    longint addr;
+    io_read_t r;
+    int bytes;
+    bit signed_load;
+    logic [63:0] value;
+    int index;
+    if (jc_ref_last_load(addr) == 0 || !is_io(PADDR_W'(addr)) || (addr >> PADDR_W) != 0) return;
+    // The harts' I/O reads may commit out of bus order, so the oldest read of the address serves
+    index = -1;
+    for (int i = 0; i < io_reads.size() && index < 0; i++)
+    if (io_reads[i].addr == PADDR_W'(addr)) index = i;
+    if (index < 0) begin
+      $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h, pc %h, with no AXI read of its own",
+             cycle, h, addr, trc_pc_i[64*s+:64]);
+      mismatch = 1'b1;
+      return;
+    end
+    r = io_reads[index];
+    io_reads.delete(index);
+    bytes = load_bytes(trc_insn_i[32*s+:32], signed_load);
+    if (bytes != 0 && r.size != bytes) begin
+      $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h size %0d, the AXI read was at %h size %0d",
+             cycle, h, addr, bytes, r.addr, r.size);
+      mismatch = 1'b1;
+      return;
+    end
+    if (trc_trap_i[s]) begin
+      if (r.resp == AXI_RESP_OKAY) begin
+        $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h trapped after an OKAY read", cycle,
+               h, addr);
+        mismatch = 1'b1;
+      end
+      return;
+    end
+    if (r.resp != AXI_RESP_OKAY) begin
+      $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h committed after an error response",
+             cycle, h, addr);
+      mismatch = 1'b1;
+      return;
+    end
+    if (!trc_rd_we_i[s] || bytes == 0) return;
+    value = r.data >> (8 * addr[2:0]);
+    case (bytes)
+      1: value = signed_load ? {{56{value[7]}}, value[7:0]} : {56'h0, value[7:0]};
+      2: value = signed_load ? {{48{value[15]}}, value[15:0]} : {48'h0, value[15:0]};
+      4: value = signed_load ? {{32{value[31]}}, value[31:0]} : {32'h0, value[31:0]};
+      default: ;
+    endcase
+    if (trc_rd_data_i[64*s+:64] != value) begin
+      $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h returned %h, its AXI read gave %h",
+             cycle, h, addr, trc_rd_data_i[64*s+:64], value);
+      mismatch = 1'b1;
+    end
+  endfunction
+
   function automatic void check_slot(int s);
     int h;
     int result;
@@ -289,6 +368,8 @@ module jc_trace_monitor
       if (log_fd != 0) $fflush(log_fd);
       $finish;
     end
+    check_io_load(s, h);
+    last_pc[h] = trc_pc_i[64*s+:64];
     if (trc_trap_i[s]) begin
       traps[h]++;
       if (trc_intr_i[s]) interrupts[h]++;
@@ -296,6 +377,15 @@ module jc_trace_monitor
       instret[h]++;
     end
     if (trc_st_valid_i[s] && !trc_trap_i[s]) record_store(s, h);
+  endfunction
+
+  // Adds this cycle to each running hart's histogram of commit slots
+  function automatic void count_commits();
+    int n[NUM_HARTS];
+    for (int h = 0; h < NUM_HARTS; h++) n[h] = 0;
+    for (int s = 0; s < SLOTS; s++)
+    if (trc_valid_i[s] && !trc_trap_i[s] && int'(trc_hart_i[s]) < NUM_HARTS) n[trc_hart_i[s]]++;
+    for (int h = 0; h < NUM_HARTS; h++) if (!done[h]) commit_hist[h][n[h]]++;
   endfunction
 
   // Reset values until the third edge that samples rst_ni high
@@ -317,6 +407,7 @@ module jc_trace_monitor
         $error("jc_trace_monitor: cycle %0d trace valid unknown (%b)", cycle, trc_valid_i);
         mismatch = 1'b1;
       end else if (!mismatch) begin
+        count_commits();
         for (int s = 0; s < SLOTS; s++) if (trc_valid_i[s] && !mismatch) check_slot(s);
         if (trc_valid_i != 0) last_commit_cycle = cycle;
         for (int h = 0; h < NUM_HARTS; h++) instret_history[h][cycle%HISTORY] = instret[h];

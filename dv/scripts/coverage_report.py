@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Per-unit line and branch coverage of the RTL from verilator_coverage's lcov file"""
+
+import argparse
+import collections
+import os
+import sys
+
+# Verilator's branch points; its 'block' points are the lines
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def unit_of(path):
+    """The rtl/ folder that holds a file, jc_core for the top, or None outside rtl/."""
+    parts = os.path.normpath(path).split(os.sep)
+    if "rtl" not in parts:
+        return None
+    rest = parts[parts.index("rtl") + 1:]
+    if len(rest) == 1:
+        return os.path.splitext(rest[0])[0]
+    return rest[0]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--info", required=True, help="lcov file written by verilator_coverage --write-info")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
+    options = parser.parse_args()
+
+    lines = collections.defaultdict(lambda: [0, 0])
+    branches = collections.defaultdict(lambda: [0, 0])
+    unit = None
+    try:
+        with open(options.info) as handle:
+            for number, raw in enumerate(handle, 1):
+                raw = raw.strip()
+                if raw.startswith("SF:"):
+                    unit = unit_of(raw[3:])
+                elif raw == "end_of_record":
+                    unit = None
+                elif unit is None:
+                    continue
+                elif raw.startswith("DA:"):
+                    _, count = raw[3:].split(",")[:2]
+                    lines[unit][0] += 1
+                    lines[unit][1] += int(count) > 0
+                elif raw.startswith("BRDA:"):
+                    fields = raw[5:].split(",")
+                    if len(fields) != 4:
+                        raise ValueError(f"line {number}: cannot read '{raw}'")
+                    if fields[2] in BRANCH_KINDS:
+                        branches[unit][0] += 1
+                        branches[unit][1] += fields[3] not in ("-", "0")
+                    elif fields[2] != "block":
+                        raise ValueError(f"line {number}: unknown point kind '{fields[2]}'")
+    except (OSError, ValueError) as error:
+        print(f"coverage: cannot read {options.info}: {error}")
+        return 1
+    if not lines:
+        print(f"coverage: {options.info} holds no RTL file")
+        return 1
+
+    def percent(pair):
+        return 100.0 * pair[1] / pair[0] if pair[0] else 100.0
+
+    print(f"coverage: {'unit':<10} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    total_lines = [0, 0]
+    total_branches = [0, 0]
+    for name in sorted(lines):
+        line_pair = lines[name]
+        branch_pair = branches[name]
+        for total, pair in ((total_lines, line_pair), (total_branches, branch_pair)):
+            total[0] += pair[0]
+            total[1] += pair[1]
+        print(f"coverage: {name:<10} {line_pair[1]:>7}/{line_pair[0]:<7} {percent(line_pair):>6.1f} "
+              f"{branch_pair[1]:>7}/{branch_pair[0]:<7} {percent(branch_pair):>6.1f}")
+    print(f"coverage: {'total':<10} {total_lines[1]:>7}/{total_lines[0]:<7} {percent(total_lines):>6.1f} "
+          f"{total_branches[1]:>7}/{total_branches[0]:<7} {percent(total_branches):>6.1f}")
+    met = percent(total_lines) >= options.target and percent(total_branches) >= options.target
+    print(f"coverage: lines {percent(total_lines):.1f}%, branches {percent(total_branches):.1f}%, "
+          f"target {options.target:.0f}% {'met' if met else 'not met'}")
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
