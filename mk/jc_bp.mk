@@ -29,6 +29,6 @@ test-jc_bp:
 	@grep -q '^tb_jc_bp: [0-9]* passed, 0 failed' $(BP_BUILD)/sim.log
 	@echo "test-jc_bp: simulator, random start state"
 	@$(POPPY_SIM) -I rtl/include -F $(BP_LIST) $(MACRO_MODELS) $(BP_TB) --top tb_jc_bp --seed $(SEED) \
-	  $(POPPY_RANDOM_STATE) --two-state-module jc_bp > $(BP_BUILD)/sim_random.log 2>&1; status=$$?; \
+	  $(call POPPY_RANDOM_PART,jc_bp) > $(BP_BUILD)/sim_random.log 2>&1; status=$$?; \
 	  grep '^tb_jc_bp\|Assertion\|%Error\|ERROR\|FATAL' $(BP_BUILD)/sim_random.log | tail -20; [ $$status -eq 0 ]
 	@grep -q '^tb_jc_bp: [0-9]* passed, 0 failed' $(BP_BUILD)/sim_random.log

@@ -30,7 +30,7 @@ test-jc_fe:
 	  [ $$status -eq 0 ]
 	@grep -q '^tb_jc_fe: [0-9]* passed, 0 failed' $(FEF_BUILD)/sim.log
 	@echo "test-jc_fe: simulator, random start state"
-	@$(POPPY_SIM) $(subst -I,-I ,$(FEF_SRCS)) --top tb_jc_fe --seed $(SEED) $(POPPY_RANDOM_STATE) \
-	  --two-state-module jc_fe > $(FEF_BUILD)/sim_random.log 2>&1; status=$$?; \
+	@$(POPPY_SIM) $(subst -I,-I ,$(FEF_SRCS)) --top tb_jc_fe --seed $(SEED) \
+	  $(call POPPY_RANDOM_PART,jc_fe) > $(FEF_BUILD)/sim_random.log 2>&1; status=$$?; \
 	  grep $(FEF_GREP) $(FEF_BUILD)/sim_random.log | tail -20; [ $$status -eq 0 ]
 	@grep -q '^tb_jc_fe: [0-9]* passed, 0 failed' $(FEF_BUILD)/sim_random.log

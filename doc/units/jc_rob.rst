@@ -112,8 +112,11 @@ The head slot traps when it completes with an exception, or when it needs the FP
 mstatus.FS is Off, or uses the dynamic rounding mode while frm holds 5, 6 or 7 (both
 illegal instruction). A replay mark from the LSU, or an INV completion outside runahead,
 flushes the hart and refetches the instruction itself without a trap. The trap value is
-zero for ECALL and interrupts, the PC for EBREAK and fetch faults, the instruction bits for
-illegal instructions, and the virtual address from the LSU for memory exceptions.
+zero for ECALL and interrupts, the PC for EBREAK, the instruction bits for illegal
+instructions, and the virtual address from the LSU for memory exceptions. For a fetch fault it
+is the PC plus the offset that jc_fe puts in the micro-op's instruction field (0, or 2 when only
+the second half of a 32-bit instruction faulted), which is the address of the faulting part
+that the jc_core interface document asks for.
 
 .. list-table:: Precedence at the head slot
    :header-rows: 1
@@ -642,6 +645,34 @@ Ports
      - H*3
      - rounding mode for jc_fp
      - from flops
+   * - ``csr_priv_o``, ``csr_mprv_o``, ``csr_mpp_o``
+     - out
+     - H*2, H, H*2
+     - privilege of each hart, mstatus.MPRV and mstatus.MPP, for jc_mmu and jc_fe; MPRV reads 0
+     - from flops
+   * - ``csr_sum_o``, ``csr_mxr_o``, ``csr_satp_sv39_o``, ``csr_satp_asid_o``, ``csr_satp_ppn_o``
+     - out
+     - H, H, H, H*16, H*44
+     - mstatus.SUM and MXR and satp; zero while satp and the S-mode CSRs are not implemented, so
+       translation is bare
+     - constant
+   * - ``pmp_wr_valid_o``, ``pmp_wr_hart_o``, ``pmp_wr_addr_o``, ``pmp_wr_data_o``
+     - out
+     - 1, 1, 12, 64
+     - PMP CSR write for jc_mmu; never valid while the PMP CSRs are not implemented
+     - constant
+   * - ``pmp_rd_hart_o``, ``pmp_rd_addr_o``
+     - out
+     - 1, 12
+     - PMP CSR read address for jc_mmu; zero while the PMP CSRs are not implemented
+     - constant
+   * - ``err_evt_valid_o``, ``err_evt_code_o``, ``err_evt_array_o``, ``err_evt_hart_o``,
+       ``err_evt_addr_o``
+     - out
+     - 1, 4, 3, 1, 40
+     - a trap with cause 24 was taken: event POISON_TRAP of array L1D data, with the hart and
+       the load's address from mtval, for jc_biu's error source 3
+     - from flops, the cycle after the trap
    * - ``ra_mode_i``, ``ra_exit_req_i``, ``ra_exit_pc_i``
      - in
      - H, H, H*PC_W

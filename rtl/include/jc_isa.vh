@@ -79,3 +79,6 @@ localparam RM_RDN = 3'd2;
 localparam RM_RUP = 3'd3;
 localparam RM_RMM = 3'd4;
 localparam RM_DYN = 3'd7;
+
+// satp fields
+localparam SATP_PPN_W = 44;

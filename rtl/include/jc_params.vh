@@ -41,13 +41,20 @@ localparam BR_SNAP_N = 16;
 localparam BR_MASK_W = 16;
 localparam BR_TAG_W = 4;
 
+// Branch kinds, shared by prediction, resolution and training
+localparam BR_KIND_W = 2;
+localparam [BR_KIND_W-1:0] BR_KIND_COND = 2'd0;
+localparam [BR_KIND_W-1:0] BR_KIND_JUMP = 2'd1;
+localparam [BR_KIND_W-1:0] BR_KIND_CALL = 2'd2;
+localparam [BR_KIND_W-1:0] BR_KIND_RET = 2'd3;
+
 // Issue queues and ports
 localparam IQ_INT_N = 20;
 localparam IQ_MEM_N = 24;
 localparam IQ_FP_N = 20;
 localparam IQ_IDX_W = 5;
 localparam ISSUE_PORTS = 7;
-localparam INT_WB_PORTS = 6;
+localparam INT_WB_PORTS = 7;
 localparam FP_WB_PORTS = 3;
 
 // Load and store queues

@@ -94,7 +94,7 @@ module jc_bp (
   input wire [HART_W-1:0] rs_hart_i;
   input wire [BPQ_IDX_W-1:0] rs_bpq_i;
   input wire rs_taken_i;
-  input wire [BP_KIND_W-1:0] rs_kind_i;
+  input wire [BR_KIND_W-1:0] rs_kind_i;
 
   // Committed branch
   input wire cm_valid_i;
@@ -102,7 +102,7 @@ module jc_bp (
   input wire [BPQ_IDX_W-1:0] cm_bpq_i;
   input wire cm_taken_i;
   input wire [PC_W-1:0] cm_target_i;
-  input wire [BP_KIND_W-1:0] cm_kind_i;
+  input wire [BR_KIND_W-1:0] cm_kind_i;
   input wire cm_train_i;
 
   // Runahead checkpoint and restore
@@ -184,7 +184,7 @@ module jc_bp (
   wire [BP_BTB_WAYS-1:0] bp_bvalid_f2;
   wire [BP_BTB_WAYS-1:0] bp_bhit_f2;
   wire [BP_BTB_WAYS*BP_POS_W-1:0] bp_bpos_f2;
-  wire [BP_BTB_WAYS*BP_KIND_W-1:0] bp_bkind_f2;
+  wire [BP_BTB_WAYS*BR_KIND_W-1:0] bp_bkind_f2;
   wire [BP_BTB_WAYS*PC_W-1:0] bp_btarget_f2;
   wire bp_tok_f2;
   wire [IDX_ALL_W-1:0] bp_tidx_f2;
@@ -199,7 +199,7 @@ module jc_bp (
   reg [BP_POS_W-1:0] bp_pos_c1;
   reg bp_taken_c1;
   reg [PC_W-1:0] bp_target_c1;
-  reg [BP_KIND_W-1:0] bp_kind_c1;
+  reg [BR_KIND_W-1:0] bp_kind_c1;
   reg bp_train_c1;
   wire [BP_TR_W-1:0] bp_trec_c1;
   wire bp_tr_ok_c1 = bp_valid_c1 && bp_train_c1 && bp_trec_c1[BP_TR_OK_BIT];
@@ -242,7 +242,7 @@ module jc_bp (
       .lk_brow_o     (bp_brow_f2),
       .lk_pred_o     (bp_pred_f2),
       .lk_bim_taken_o(bp_bim_taken_f2),
-      .tr_en_i       (bp_tr_ok_c1 && (bp_kind_c1 == BP_KIND_COND)),
+      .tr_en_i       (bp_tr_ok_c1 && (bp_kind_c1 == BR_KIND_COND)),
       .tr_blk_i      (bp_tr_blk_c1[BP_BIM_BLK_W-1:0]),
       .tr_pos_i      (bp_pos_c1),
       .tr_taken_i    (bp_taken_c1),
@@ -541,7 +541,7 @@ module jc_bp (
     end
   end
 
-  wire bp_rs_cond = (rs_kind_i == BP_KIND_COND);
+  wire bp_rs_cond = (rs_kind_i == BR_KIND_COND);
   wire [BP_CNT_W-1:0] bp_rs_shift = {1'b0, bp_rs_ncond} + {{(BP_CNT_W - 1) {1'b0}}, bp_rs_cond};
   wire [PC_W-1:0] bp_rs_return = {bp_rrec_rs[BP_RR_BLK_LSB+:BP_BLK_W], bp_rs_pos, 1'b0} + HALFWORD;
 
@@ -622,7 +622,7 @@ module jc_bp (
           .rep_shift_i(bp_rs_shift),
           .rep_bit_i  (bp_rs_cond && rs_taken_i),
           .flush_i    (bp_flush_now[hart]),
-          .cm_en_i    (cm_mine && (cm_kind_i == BP_KIND_COND)),
+          .cm_en_i    (cm_mine && (cm_kind_i == BR_KIND_COND)),
           .cm_bit_i   (cm_taken_i),
           .ckpt_i     (ra_checkpoint_i[hart]),
           .restore_i  (ra_restore_i[hart])
@@ -639,12 +639,12 @@ module jc_bp (
           .rep_en_i   (rs_mine),
           .rep_ptr_i  (bp_rrec_rs[BP_RR_PTR_LSB+:BP_RAS_PTR_W]),
           .rep_top_i  (bp_rrec_rs[BP_RR_TOP_LSB+:PC_W]),
-          .rep_push_i (rs_kind_i == BP_KIND_CALL),
-          .rep_pop_i  (rs_kind_i == BP_KIND_RET),
+          .rep_push_i (rs_kind_i == BR_KIND_CALL),
+          .rep_pop_i  (rs_kind_i == BR_KIND_RET),
           .rep_value_i(bp_rs_return),
           .flush_i    (bp_flush_ras_q[hart]),
-          .cm_push_i  (c1_mine && (bp_kind_c1 == BP_KIND_CALL)),
-          .cm_pop_i   (c1_mine && (bp_kind_c1 == BP_KIND_RET)),
+          .cm_push_i  (c1_mine && (bp_kind_c1 == BR_KIND_CALL)),
+          .cm_pop_i   (c1_mine && (bp_kind_c1 == BR_KIND_RET)),
           .cm_value_i (bp_cm_return),
           .ckpt_i     (ra_checkpoint_i[hart]),
           .restore_i  (ra_restore_i[hart])

@@ -38,14 +38,14 @@ module jc_bp_btb (
   output wire [BP_BTB_WAYS-1:0] lk_valid_o;
   output wire [BP_BTB_WAYS-1:0] lk_hit_o;
   output wire [BP_BTB_WAYS*BP_POS_W-1:0] lk_pos_o;
-  output wire [BP_BTB_WAYS*BP_KIND_W-1:0] lk_kind_o;
+  output wire [BP_BTB_WAYS*BR_KIND_W-1:0] lk_kind_o;
   output wire [BP_BTB_WAYS*PC_W-1:0] lk_target_o;
 
   // Training of one taken branch, with the ways seen by its lookup
   input wire tr_en_i;
   input wire [BP_BLK_W-1:0] tr_blk_i;
   input wire [BP_POS_W-1:0] tr_pos_i;
-  input wire [BP_KIND_W-1:0] tr_kind_i;
+  input wire [BR_KIND_W-1:0] tr_kind_i;
   input wire [PC_W-1:0] tr_target_i;
   input wire [BP_BTB_WAYS-1:0] tr_hit_i;
   input wire [BP_BTB_WAYS-1:0] tr_valid_i;
@@ -106,7 +106,7 @@ module jc_bp_btb (
       assign lk_valid_o[way] = bt_ok_f2 && bt_rdata_f2[way][BP_BE_VALID_BIT];
       assign lk_hit_o[way] = lk_valid_o[way] && (bt_rdata_f2[way][BP_BE_TAG_LSB+:BP_BTB_TAG_W] == bt_tag_f2);
       assign lk_pos_o[way*BP_POS_W+:BP_POS_W] = bt_rdata_f2[way][BP_BE_POS_LSB+:BP_POS_W];
-      assign lk_kind_o[way*BP_KIND_W+:BP_KIND_W] = bt_rdata_f2[way][BP_BE_KIND_LSB+:BP_KIND_W];
+      assign lk_kind_o[way*BR_KIND_W+:BR_KIND_W] = bt_rdata_f2[way][BP_BE_KIND_LSB+:BR_KIND_W];
       assign lk_target_o[way*PC_W+:PC_W] = bt_rdata_f2[way][BP_BE_TARGET_LSB+:PC_W];
     end
   endgenerate

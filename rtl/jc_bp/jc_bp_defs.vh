@@ -9,13 +9,6 @@ localparam BP_TAGE_BLK_W = 19;
 localparam BP_BIM_BLK_W = 9;
 localparam BP_BTB_HI_W = BP_BLK_W - 8;
 
-// Branch kinds on the resolution and commit ports
-localparam BP_KIND_W = 2;
-localparam [BP_KIND_W-1:0] BP_KIND_COND = 2'd0;
-localparam [BP_KIND_W-1:0] BP_KIND_JUMP = 2'd1;
-localparam [BP_KIND_W-1:0] BP_KIND_CALL = 2'd2;
-localparam [BP_KIND_W-1:0] BP_KIND_RET = 2'd3;
-
 // Global history
 localparam BP_HIST_W = 64;
 
@@ -56,7 +49,7 @@ localparam BP_BTB_FILTER_N = 4;
 // Branch target buffer entry fields
 localparam BP_BE_TARGET_LSB = 0;
 localparam BP_BE_KIND_LSB = BP_BE_TARGET_LSB + PC_W;
-localparam BP_BE_POS_LSB = BP_BE_KIND_LSB + BP_KIND_W;
+localparam BP_BE_POS_LSB = BP_BE_KIND_LSB + BR_KIND_W;
 localparam BP_BE_TAG_LSB = BP_BE_POS_LSB + BP_POS_W;
 localparam BP_BE_VALID_BIT = BP_BE_TAG_LSB + BP_BTB_TAG_W;
 localparam BP_BE_W = BP_BE_VALID_BIT + 1;

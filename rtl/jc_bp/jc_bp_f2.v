@@ -18,7 +18,7 @@ module jc_bp_f2 (
   input wire [BP_POS_W-1:0] off_i;
   input wire [BP_BTB_WAYS-1:0] hit_i;
   input wire [BP_BTB_WAYS*BP_POS_W-1:0] pos_i;
-  input wire [BP_BTB_WAYS*BP_KIND_W-1:0] kind_i;
+  input wire [BP_BTB_WAYS*BR_KIND_W-1:0] kind_i;
   input wire [BP_BTB_WAYS*PC_W-1:0] target_i;
   input wire [BP_POS_N-1:0] bim_taken_i;
   input wire [PC_W-1:0] ras_top_i;
@@ -27,7 +27,7 @@ module jc_bp_f2 (
 
   reg [BP_BTB_WAYS-1:0] cand;
   reg [BP_POS_W-1:0] way_pos;
-  reg [BP_KIND_W-1:0] way_kind;
+  reg [BR_KIND_W-1:0] way_kind;
   integer way_index;
   integer pos_index;
 
@@ -35,9 +35,9 @@ module jc_bp_f2 (
   always @(*) begin
     for (way_index = 0; way_index < BP_BTB_WAYS; way_index = way_index + 1) begin
       way_pos = pos_i[way_index*BP_POS_W+:BP_POS_W];
-      way_kind = kind_i[way_index*BP_KIND_W+:BP_KIND_W];
+      way_kind = kind_i[way_index*BR_KIND_W+:BR_KIND_W];
       cand[way_index] = hit_i[way_index] && (way_pos >= off_i) &&
-          ((way_kind != BP_KIND_COND) || bim_taken_i[way_pos]);
+          ((way_kind != BR_KIND_COND) || bim_taken_i[way_pos]);
     end
   end
 
@@ -49,7 +49,7 @@ module jc_bp_f2 (
       for (way_index = BP_BTB_WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
         if (cand[way_index] && (pos_i[way_index*BP_POS_W+:BP_POS_W] == pos_index[BP_POS_W-1:0])) begin
           taken_o = 1'b1;
-          if (kind_i[way_index*BP_KIND_W+:BP_KIND_W] == BP_KIND_RET) begin
+          if (kind_i[way_index*BR_KIND_W+:BR_KIND_W] == BR_KIND_RET) begin
             target_o = ras_top_i;
           end else begin
             target_o = target_i[way_index*PC_W+:PC_W];

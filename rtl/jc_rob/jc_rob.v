@@ -123,6 +123,25 @@ module jc_rob #(
     sfence_done_i,
     sleep_o,
     frm_o,
+    csr_priv_o,
+    csr_mprv_o,
+    csr_mpp_o,
+    csr_sum_o,
+    csr_mxr_o,
+    csr_satp_sv39_o,
+    csr_satp_asid_o,
+    csr_satp_ppn_o,
+    pmp_wr_valid_o,
+    pmp_wr_hart_o,
+    pmp_wr_addr_o,
+    pmp_wr_data_o,
+    pmp_rd_hart_o,
+    pmp_rd_addr_o,
+    err_evt_valid_o,
+    err_evt_code_o,
+    err_evt_array_o,
+    err_evt_hart_o,
+    err_evt_addr_o,
     ra_mode_i,
     ra_exit_req_i,
     ra_exit_pc_i,
@@ -155,6 +174,7 @@ module jc_rob #(
   `include "jc_params.vh"
   `include "jc_isa.vh"
   `include "jc_uop.vh"
+  `include "jc_apb.vh"
   `include "jc_rob_defs.vh"
 
   localparam NH = NUM_HARTS;
@@ -269,7 +289,7 @@ module jc_rob #(
   output wire [BPQ_IDX_W-1:0] cm_br_bpq_o;
   output wire cm_br_taken_o;
   output wire [PC_W-1:0] cm_br_target_o;
-  output wire [ROB_BK_W-1:0] cm_br_kind_o;
+  output wire [BR_KIND_W-1:0] cm_br_kind_o;
   output wire cm_br_train_o;
 
   // Trace reads of the register files and the store queue
@@ -306,6 +326,29 @@ module jc_rob #(
   // Hart state for the front end and the FP unit
   output wire [NH-1:0] sleep_o;
   output wire [NH*3-1:0] frm_o;
+
+  // Translation and PMP state for jc_mmu and jc_fe
+  output wire [NH*2-1:0] csr_priv_o;
+  output wire [NH-1:0] csr_mprv_o;
+  output wire [NH*2-1:0] csr_mpp_o;
+  output wire [NH-1:0] csr_sum_o;
+  output wire [NH-1:0] csr_mxr_o;
+  output wire [NH-1:0] csr_satp_sv39_o;
+  output wire [NH*ASID_W-1:0] csr_satp_asid_o;
+  output wire [NH*SATP_PPN_W-1:0] csr_satp_ppn_o;
+  output wire pmp_wr_valid_o;
+  output wire [HART_W-1:0] pmp_wr_hart_o;
+  output wire [CSR_W-1:0] pmp_wr_addr_o;
+  output wire [XLEN-1:0] pmp_wr_data_o;
+  output wire [HART_W-1:0] pmp_rd_hart_o;
+  output wire [CSR_W-1:0] pmp_rd_addr_o;
+
+  // Error event of a poisoned load's trap
+  output wire err_evt_valid_o;
+  output wire [APB_ERR_EVT_W-1:0] err_evt_code_o;
+  output wire [APB_ARRAY_W-1:0] err_evt_array_o;
+  output wire [HART_W-1:0] err_evt_hart_o;
+  output wire [PADDR_W-1:0] err_evt_addr_o;
 
   // Runahead
   input wire [NH-1:0] ra_mode_i;
@@ -739,6 +782,7 @@ module jc_rob #(
           .trap_epc_i   (trap_epc),
           .trap_tval_i  (trap_tval),
           .priv_o       (priv[g*2+:2]),
+          .mpp_o        (csr_mpp_o[g*2+:2]),
           .fs_off_o     (fs_off[g]),
           .frm_o        (frm_o[g*3+:3]),
           .frm_bad_o    (frm_bad[g]),
@@ -1196,5 +1240,48 @@ module jc_rob #(
       .trc_st_mask_o (trc_st_mask_o),
       .trc_st_data_o (trc_st_data_o)
   );
+
+  // Translation and PMP state: bare translation and no PMP CSRs yet
+  generate
+    for (g = 0; g < NH; g = g + 1) begin : g_xlate
+      assign csr_priv_o[g*2+:2] = priv[g*2+:2];
+    end
+  endgenerate
+
+  assign csr_mprv_o = {NH{1'b0}};
+  assign csr_sum_o = {NH{1'b0}};
+  assign csr_mxr_o = {NH{1'b0}};
+  assign csr_satp_sv39_o = {NH{1'b0}};
+  assign csr_satp_asid_o = {NH * ASID_W{1'b0}};
+  assign csr_satp_ppn_o = {NH * SATP_PPN_W{1'b0}};
+  assign pmp_wr_valid_o = 1'b0;
+  assign pmp_wr_hart_o = {HART_W{1'b0}};
+  assign pmp_wr_addr_o = {CSR_W{1'b0}};
+  assign pmp_wr_data_o = {XLEN{1'b0}};
+  assign pmp_rd_hart_o = {HART_W{1'b0}};
+  assign pmp_rd_addr_o = {CSR_W{1'b0}};
+
+  // Report a poisoned load's trap
+  reg evt_valid_q;
+  reg [HART_W-1:0] evt_hart_q;
+  reg [PADDR_W-1:0] evt_addr_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_hart_q  <= {HART_W{1'b0}};
+      evt_addr_q  <= {PADDR_W{1'b0}};
+    end else begin
+      evt_valid_q <= trap && !trap_intr && (trap_cause == CAUSE_LOAD_ECC);
+      evt_hart_q  <= trap_hart;
+      evt_addr_q  <= trap_tval[PADDR_W-1:0];
+    end
+  end
+
+  assign err_evt_valid_o = evt_valid_q;
+  assign err_evt_code_o = APB_ERR_EVT_POISON_TRAP;
+  assign err_evt_array_o = APB_ARRAY_L1D_DATA;
+  assign err_evt_hart_o = evt_hart_q;
+  assign err_evt_addr_o = evt_addr_q;
 
 endmodule

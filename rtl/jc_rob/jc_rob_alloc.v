@@ -59,7 +59,7 @@ module jc_rob_alloc (
   reg [CAUSE_W-1:0] sys_cause;
   reg [TSRC_W-1:0] sys_tsrc;
   reg [ROB_KIND_W-1:0] kind;
-  reg [ROB_BK_W-1:0] bkind;
+  reg [BR_KIND_W-1:0] bkind;
   integer s;
   always @* begin
     for (s = 0; s < SL; s = s + 1) begin
@@ -116,13 +116,13 @@ module jc_rob_alloc (
 
       // Predictor kind of a branch
       if (uop[DU_CALL_BIT]) begin
-        bkind = ROB_BK_CALL;
+        bkind = BR_KIND_CALL;
       end else if (uop[DU_RET_BIT]) begin
-        bkind = ROB_BK_RET;
+        bkind = BR_KIND_RET;
       end else if ((op == OP_BR_JAL) || (op == OP_BR_JALR)) begin
-        bkind = ROB_BK_JUMP;
+        bkind = BR_KIND_JUMP;
       end else begin
-        bkind = ROB_BK_COND;
+        bkind = BR_KIND_COND;
       end
 
       // Payload
@@ -139,7 +139,7 @@ module jc_rob_alloc (
       al_pay_o[s*PL_W+PL_SQ_BIT] = ds_sq_i[s];
       al_pay_o[s*PL_W+PL_SQ_IDX_LSB+:SQ_IDX_W] = ds_sq_idx_i[s*SQ_IDX_W+:SQ_IDX_W];
       al_pay_o[s*PL_W+PL_BPQ_LSB+:BPQ_IDX_W] = uop[DU_BPQ_LSB+:BPQ_IDX_W];
-      al_pay_o[s*PL_W+PL_BK_LSB+:ROB_BK_W] = bkind;
+      al_pay_o[s*PL_W+PL_BK_LSB+:BR_KIND_W] = bkind;
     end
   end
 

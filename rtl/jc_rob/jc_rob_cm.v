@@ -158,7 +158,7 @@ module jc_rob_cm #(
   output wire [BPQ_IDX_W-1:0] cm_br_bpq_o;
   output wire cm_br_taken_o;
   output wire [PC_W-1:0] cm_br_target_o;
-  output wire [ROB_BK_W-1:0] cm_br_kind_o;
+  output wire [BR_KIND_W-1:0] cm_br_kind_o;
   output wire cm_br_train_o;
 
   // Flush and trap entry (C2)
@@ -341,7 +341,7 @@ module jc_rob_cm #(
   reg [ROB_ROW_W-1:0] br_row;
   reg br_ra;
   reg [BPQ_IDX_W-1:0] br_bpq;
-  reg [ROB_BK_W-1:0] br_kind;
+  reg [BR_KIND_W-1:0] br_kind;
   always @* begin
     fl_slot = {ROB_SLOT_W{1'b0}};
     fl_pay = {PL_W{1'b0}};
@@ -351,7 +351,7 @@ module jc_rob_cm #(
     br_row = {ROB_ROW_W{1'b0}};
     br_ra = 1'b0;
     br_bpq = {BPQ_IDX_W{1'b0}};
-    br_kind = ROB_BK_COND;
+    br_kind = BR_KIND_COND;
     for (h = 0; h < NH; h = h + 1) begin
       if (c1_fl_hart_q == h[HART_W-1:0]) begin
         fl_slot  = c1_first_q[h*ROB_SLOT_W+:ROB_SLOT_W];
@@ -366,7 +366,7 @@ module jc_rob_cm #(
         br_row  = c1_row_q[h*ROB_ROW_W+:ROB_ROW_W];
         br_ra   = c1_ra_q[h];
         br_bpq  = pay_i[h*SL*PL_W+c1_br_slot_q*PL_W+PL_BPQ_LSB+:BPQ_IDX_W];
-        br_kind = pay_i[h*SL*PL_W+c1_br_slot_q*PL_W+PL_BK_LSB+:ROB_BK_W];
+        br_kind = pay_i[h*SL*PL_W+c1_br_slot_q*PL_W+PL_BK_LSB+:BR_KIND_W];
       end
     end
   end
@@ -394,11 +394,14 @@ module jc_rob_cm #(
     endcase
   end
 
+  // A fetch fault carries the offset of its faulting half in the instruction field
+  wire [PC_W-1:0] fetch_part = {{(PC_W - 2) {1'b0}}, !c1_trap_intr_q && fetch_fault && fl_insn[1], 1'b0};
+
   // Trap value known at C1
   reg [XLEN-1:0] tval_pre;
   always @* begin
     case (c1_trap_tsrc_q)
-      TSRC_PC:   tval_pre = pc_ext(fl_pc);
+      TSRC_PC:   tval_pre = pc_ext(fl_pc + fetch_part);
       TSRC_INSN: tval_pre = {{(XLEN - INSN_W) {1'b0}}, fl_insn};
       default:   tval_pre = {XLEN{1'b0}};
     endcase
@@ -458,7 +461,7 @@ module jc_rob_cm #(
   reg c2_br_q;
   reg [HART_W-1:0] c2_br_hart_q;
   reg [BPQ_IDX_W-1:0] c2_br_bpq_q;
-  reg [ROB_BK_W-1:0] c2_br_kind_q;
+  reg [BR_KIND_W-1:0] c2_br_kind_q;
   reg c2_br_taken_q;
   reg c2_br_train_q;
   reg [NH-1:0] c2_busy_q;

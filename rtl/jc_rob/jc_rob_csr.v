@@ -31,6 +31,7 @@ module jc_rob_csr (
     trap_epc_i,
     trap_tval_i,
     priv_o,
+    mpp_o,
     fs_off_o,
     frm_o,
     frm_bad_o,
@@ -86,6 +87,7 @@ module jc_rob_csr (
 
   // State used by the commit logic
   output wire [1:0] priv_o;
+  output wire [1:0] mpp_o;
   output wire fs_off_o;
   output wire [2:0] frm_o;
   output wire frm_bad_o;
@@ -299,6 +301,7 @@ module jc_rob_csr (
   assign irq_take_o = m_enabled && (to_m != {IRQ_BITS_W{1'b0}});
   assign wake_o = (pending != {IRQ_BITS_W{1'b0}});
   assign priv_o = priv_q;
+  assign mpp_o = PRIV_M;
   assign fs_off_o = (fs_q == FS_OFF);
   assign frm_o = frm_q;
   assign frm_bad_o = (frm_q == 3'd5) || (frm_q == 3'd6) || (frm_q == 3'd7);

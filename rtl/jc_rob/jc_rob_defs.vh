@@ -27,13 +27,6 @@ localparam ROB_CAP_W = 3;
 localparam ROB_LANE_CNT_W = 3;
 localparam FFLAGS_W = 5;
 
-// Branch kinds of the predictor's commit port
-localparam ROB_BK_W = 2;
-localparam [ROB_BK_W-1:0] ROB_BK_COND = 2'd0;
-localparam [ROB_BK_W-1:0] ROB_BK_JUMP = 2'd1;
-localparam [ROB_BK_W-1:0] ROB_BK_CALL = 2'd2;
-localparam [ROB_BK_W-1:0] ROB_BK_RET = 2'd3;
-
 // Payload of one slot, kept in the payload RAM
 localparam PL_PC_LSB = 0;
 localparam PL_INSN_LSB = PL_PC_LSB + PC_W;
@@ -49,7 +42,7 @@ localparam PL_SQ_BIT = PL_LQ_IDX_LSB + LQ_IDX_W;
 localparam PL_SQ_IDX_LSB = PL_SQ_BIT + 1;
 localparam PL_BPQ_LSB = PL_SQ_IDX_LSB + SQ_IDX_W;
 localparam PL_BK_LSB = PL_BPQ_LSB + BPQ_IDX_W;
-localparam PL_W = PL_BK_LSB + ROB_BK_W;
+localparam PL_W = PL_BK_LSB + BR_KIND_W;
 localparam PL_ROW_W = ROB_SLOTS * PL_W;
 
 // Head actions of one hart in one cycle

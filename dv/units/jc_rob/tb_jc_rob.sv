@@ -975,6 +975,8 @@ package tb_jc_rob_pkg;
           x.exc = 1;
           x.cause = chance(500) ? CAUSE_INSN_ACCESS : CAUSE_INSN_PAGE;
           x.rd = 0;
+          // The front end puts the offset of the faulting half in the instruction field
+          x.insn = chance(300) ? 32'd2 : 32'd0;
         end
         default: ;
       endcase
@@ -1502,7 +1504,7 @@ package tb_jc_rob_pkg;
         tval  = {32'd0, x.insn};
       end else if (x.kind == K_FETCHF) begin
         cause = x.cause;
-        tval  = sext(x.pc);
+        tval  = sext(x.pc + 41'(x.insn[1] ? 2 : 0));
       end else if (x.kind == K_ECALL) begin
         cause = CAUSE_ECALL_M;
       end else if (x.kind == K_EBREAK) begin
