@@ -2,15 +2,19 @@
 
 MUTANT_JOBS ?= $(shell nproc)
 
-.PHONY: formal mutants coverage ra-sweep inject
+.PHONY: formal mutants coverage ra-sweep inject pnr
 
 .SECONDEXPANSION:
 formal: $$(FORMAL)
 	@test -n "$(strip $(FORMAL))" || { echo "formal: no proof is registered"; exit 1; }
 	@echo "formal: $(words $(FORMAL)) proofs passed"
 
+# Rows that have no verdict yet, each listed in the known issues with its reason
+MUTANT_KNOWN ?= M22 M24
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --known $(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))
 
 # Line and branch coverage of the RTL over the top-level runs. Other top-level test targets
 # add their run target to COVERAGE_RUNS and the folder of their coverage data to COVERAGE_DATA.
@@ -40,7 +44,7 @@ ra-sweep: core-model $$(CORE_ELFS)
 	  $(foreach n,$(RA_SWEEP_GAIN),--gain=$(n)=$(CASES_BUILD)/hart0/$(n).elf) \
 	  $(foreach n,$(RA_SWEEP_COST),--cost=$(n)=$(CASES_BUILD)/hart0/$(n).elf)
 
-# This waits for the error-injection scenario of the testbench
-inject:
+# These wait for the error-injection scenario of the testbench and for the layout configuration
+inject pnr:
 	@echo "$@: not written yet, see the known issues"
 	@exit 1

@@ -74,6 +74,8 @@ def mutate(text, rng):
         # Keep + and - out of widths, whose change the assignment often truncates away
         if name in WIDTH_SAFE:
             spots = [m for m in spots if not in_width(code, m.start())]
+        # Leave loop headers alone: a changed bound or step only hangs elaboration or simulation
+        spots = [m for m in spots if not re.match(r"\s*for\s*\(", code[: m.start()])]
         if not spots:
             continue
         spot = rng.choice(spots)
