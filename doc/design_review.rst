@@ -9,9 +9,9 @@ showed with a failing case, followed by what the design does about it. The first
 rows come from the first review and the last six from the second. The specification
 (the jc_core interface and the architecture documents) already contains every fix.
 
-The core is not integrated yet, so no test of the full core exists. Where a unit test
-covers a row, the last column names it. Every other test named below is planned in the
-verification plan, and the last column says what it waits for.
+The last column names the unit test or top-level test that covers a row and says whether
+it passes. A test that is only planned is named as in the verification plan, with what it
+waits for. make test-core-directed runs the directed top-level programs on st1.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +43,9 @@ verification plan, and the last column says what it waits for.
        ownership vector shows.
      - make test-jc_ren runs nested recoveries in which the other hart reallocates a
        freed register in between, and fails unless that case occurs. make formal proves
-       conservation and ownership at small sizes. Both pass.
+       conservation and ownership at small sizes. branch_nest in make
+       test-core-directed runs a mispredict on the wrong path of a late branch on st1
+       and matches Spike. All pass.
    * - 3
      - A hart in runahead reaches an AMO or SC, performs it as a locked read-modify-write
        and so writes memory, then performs it again after the exit. It also clears the
@@ -59,7 +61,9 @@ verification plan, and the last column says what it waits for.
      - High
      - FENCE.I drains the hart's stores, writes back every dirty L1D line, invalidates
        the L1I and drops L1I fills in flight, then refetches.
-     - fence_i_selfmod. Waits for jc_lsu, jc_rob and the top-level testbench.
+     - fence_i_selfmod in make test-core-directed rewrites code that is still dirty in
+       the L1D, across lines and in an instruction's upper half. It passes at seeds 1
+       and 2 and its commit log matches Spike.
    * - 5
      - A store changes a PTE, then SFENCE.VMA and a load follow. The store has not
        drained, so the new walk reads the old PTE. A walk that began before the fence
@@ -76,8 +80,11 @@ verification plan, and the last column says what it waits for.
      - High
      - I/O loads never take forwarded data and are sent only after every older I/O
        store of the hart has its B response.
-     - io_order, with a device model that checks the order of accesses. Waits for
-       jc_lsu, jc_rob and the top-level testbench.
+     - io_order in make test-core-directed, with an L2 model that fails an I/O read
+       while an I/O write of the hart waits for its B response, and that pairs every
+       I/O load with its read. It failed on the core, and a jc_lsu fix made it pass at
+       seeds 1 and 2 on a model built by hand; the listed make target was not run again
+       after the fix (known issues).
    * - 7
      - The core accepts a back-invalidate while in reset, keeps no record of it and never
        answers, so the L2 hangs. Responses to requests from before a reset arrive after
@@ -85,8 +92,11 @@ verification plan, and the last column says what it waits for.
      - High
      - bi_req_ready_o and apb_pready_o are low in reset, and the L2 side of both ports is
        reset with the core.
-     - rst_alone, rst_mid_traffic and rst_first_cycle. Wait for the top-level
-       testbench.
+     - make test-core runs reset-listwalk and reset-rand1, which reset the core with
+       reads, a write, back-invalidates and an APB access open and then run the program
+       again, and bi_traffic in make test-core-directed does the same at seeds 3 and 4.
+       The port checkers fail any handshake in reset. reset-listwalk and bi_traffic
+       pass.
    * - 8
      - The overlap filter measured a period by everything it pseudo-retired, about 880
        instructions, although the MSHRs let it prefetch only about 16 probes ahead. Entry
@@ -113,8 +123,9 @@ verification plan, and the last column says what it waits for.
      - The DTLB is looked up in EX with the base register's page, beside the address
        add. An access that leaves that page replays once. TG keeps only the tag and SQ
        compares.
-     - make synth timing of jc_lsu, jc_dc and jc_mmu at the slow corner, and
-       page_cross. Wait for those units and their synthesis.
+     - make synth meets the clock for jc_lsu (+102 ps), jc_dc (+34 ps) and jc_mmu
+       (+55 ps) by the layout estimate. page_cross in make test-core-directed passes in
+       bare M mode.
    * - 11
      - Thirty mutants that each rebuild the whole two-hart model cannot finish within the
        30-minute CI on a two-core machine.
@@ -140,8 +151,10 @@ verification plan, and the last column says what it waits for.
        interrupts are held off until the instruction commits or takes its own
        exception.
      - make test-jc_rob covers the hold-off handshake at the ROB, including a hold
-       request that races a rising interrupt. The end-to-end case irq_once waits for
-       the integrated core.
+       request that races a rising interrupt. irq_once in make test-core-directed
+       checks that each I/O load reaches the bus once and that the atomic counts are
+       exact. It passes with the timer held pending and fails with pulsed interrupts,
+       which are taken after their input has fallen (known issues).
    * - 14
      - FENCE.I writes a dirty line back and leaves it valid. A store dirties it again and
        it is evicted while the first write-back still waits for its B response. The two

@@ -3,70 +3,147 @@ Known issues
 ============
 
 Each line names a feature that is missing, a test that fails, a target that is not met or a
-weakness that was found, and gives the reason.
+weakness that was found, and gives the reason. A figure names the make target that measured
+it.
 
 Features not built yet
 ======================
 
-* The core is not integrated: rtl/jc_core.v does not exist, so no program runs on the RTL.
-  make sim, make cosim, make ra-sweep, make inject, make coverage and make pnr stop with a
-  message, and the testbench top (dv/tb/jc_tb.sv) has only run against a throwaway stand-in.
-* No core-level target is measured: the st1 IPC of at least 2.0, the runahead gain of at
-  least 25% with under 2% cost, the smt2 compute kernel keeping 75% of its single-hart IPC,
-  and recovery of injected errors identical to Spike. They wait for the integrated core.
-* jc_dc and jc_iq are not in the tree yet, so the L1D and the issue queues, register files
-  and bypass network are missing. Their unit documents hold no port table yet, and the
-  interfaces that jc_lsu, jc_rob and jc_biu expect of them are written only in those units'
-  documents.
+* jc_rob implements M mode only. mstatus.MPP reads M and MRET leaves it at M, while the
+  specification gives M, S and U modes and the reference model resets MPP to U, makes it
+  writable and sets it to U at MRET. satp, the S-mode CSRs and the PMP CSRs are absent, and
+  jc_rob drives the translation inputs of jc_mmu and jc_fe as bare M mode. The csr program,
+  irq_load and most random programs stop at their first mstatus read after reset or an MRET.
+* jc_rob can hold an interrupt for more than the specified 100 cycles while a FENCE.I clean
+  or an SFENCE.VMA is in progress.
+* make inject is not written, so no injected error is checked against Spike at the top
+  level. The injection paths of jc_dc and jc_mmu are checked by their unit tests only.
+* make pnr is not written. No unit has been placed and routed, and no routed netlist has
+  been checked for equivalence.
+* smt2 lints, elaborates and runs two programs by make sim (rv64m on hart 0 and rv64i_alu on
+  hart 1, each checked commit by commit), but it has no test list, and the smt2 target of
+  at least 75% of single-hart IPC for a compute kernel beside hash-probe is not measured.
+* The top-level testbench runs on Verilator only. The simulator runs its self-test
+  (make test-tb) but not the core.
 * The reference model does not implement F and D, S and U modes, Sv39, SFENCE.VMA, satp,
   PMP, menvcfg or mcountinhibit. It reports such an instruction as unimplemented, and the
-  sgemm kernel is built but not run in make test.
-* Only 21 of the 30 mutant rows are drawn. The shares of jc_dc, jc_iq and jc_lsu are drawn
-  when their unit tests first pass. Row M19 is waived as equivalent by reading, because its
-  eqy proof did not finish.
-* Verilator line and branch coverage is not measured, because make coverage needs the
-  integrated core.
+  sgemm kernel is built but not run.
+* jc_ren takes one cap for queues A and B together. jc_core gives it the sum of the two APB
+  caps, so one hart can exceed its cap in one queue while it is under it in the other.
+* jc_fe has no WFI input. jc_core stops its fetch with the runahead fetch stop, ORed with
+  the hart's sleep state.
+* jc_core drives jc_rob's fp_cmp_inv_i low, because jc_fp never completes INV. INV FP micro-ops
+  complete through jc_iq's INV port.
+* Only 30 mutant rows exist, and M22 and M24 of jc_lsu have no verdict (see `Mutants`_).
 
 Failing tests
 =============
 
-* make test-jc_lsu fails and is not part of make test. On the simulator with two harts a
-  DTLB address after a reset in mid-run does not match the testbench's entry and a register
-  is written that no live load holds; on Verilator at 12,000 cycles a load value is wrong.
-  The causes are not found yet. SC success never occurs in its runs.
+* make test-core passes and runs 36 programs on st1, 18 of which fail on three core faults
+  that its known-failure list names. They are listed here because the test does not fail
+  on them.
+
+  - C6, csr and most random programs: mstatus.MPP after reset and MRET (M mode only, above).
+  - C4, rv64a: an amomin.d right after an sd to the same address returns the value from
+    before the store. jc_lsu sends the locked request to jc_dc before jc_dc reports the
+    older store as written.
+  - C11, traps: a jump to an address that is not a sign-extended 41-bit value faults with
+    the 41-bit PC marker as mepc and mtval, where the jc_core interface asks for the full
+    address.
+
+* make test-core-directed fails and is not part of make test. On the st1 model 20 of 30
+  runs pass. The failures are io_order (an I/O load is sent on AXI before the older I/O
+  store of its hart has its B response, design review row 6), irq_load (MPP after MRET),
+  irq_once with pulsed interrupts (an interrupt held off by an I/O load or an AMO is taken
+  after its input has fallen, design review row 13) and bus_err (run before the mtval fix of
+  a fetch fault in an instruction's upper half, and not run again since).
+* hashprobe did not finish within 40 minutes on the slowest Verilator build (-O0) of the
+  core. It passes in make test-core on the normal build.
+
+Targets not met
+===============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured
+     - Make target
+   * - st1 IPC of at least 2.0 on the L1-resident integer kernel, MEMLAT=300
+     - 1.43 (138,521 instructions in 97,017 cycles). 64% of the commit slots are unused, and
+       the core's counters give no breakdown of the lost slots by cause.
+     - make sim VARIANT=st1 ELF0=intkernel.elf
+   * - Runahead cuts cycles by at least 25% on hash-probe and list-walk
+     - 19.6% on hashprobe, 0.0% on listwalk
+     - make ra-sweep
+   * - Runahead costs under 2% on L1-resident kernels
+     - 0% on intkernel and compute (met)
+     - make ra-sweep
+   * - 90% of lines and branches
+     - 89.6% of lines and 83.3% of branches, over the 18 passing runs of make test-core
+       (failing runs write no data). Verilator's line points are blocks, so the line figure
+       is coarse.
+     - make coverage
+   * - 2,780 ps at the slow corner for the whole core
+     - Missed by 3,546 ps (1,244,557 cells). The latest path runs from jc_rob's commit
+       free-list release to jc_ren's dispatch ready and jc_iq's ready bits through a long
+       priority chain. A path from the hart_id_base_i input to jc_rob misses by 549 ps.
+     - make synth-core
+
+Mutants
+=======
+
+* M22 (jc_lsu) survived test-jc_lsu, and its eqy proof at one hart did not finish within
+  1,500 s, so it has no verdict. It needs a new test.
+* M24 (jc_lsu) changes a loop step so that elaboration or simulation hangs in zero time. A
+  wall-clock time-out is no kill, so it has no verdict. The draw now leaves loop headers
+  alone.
+* Row M19 is waived as equivalent by reading, because its eqy proof did not finish.
 
 Weaknesses found
 ================
 
-* jc_lsu misses the 2,780 ps clock by 712 ps in make synth (layout estimate), so make synth
-  fails. Its paths have not been analysed yet.
-* Timing is known only from the synthesis tool's layout estimate (make synth). The margins
-  of jc_fe (4 ps), jc_ren (7 ps), jc_ex (8 ps) and jc_bp (21 ps) are thin, and no unit has
-  been placed and routed.
-* jc_ex's mul_wb_req_o is combinational from the issue inputs, which makes a path from
-  jc_iq's register-read flops through jc_ex back to jc_iq's select.
-* A fetch fault in the second half of an instruction that straddles a page is reported by
-  jc_fe as an offset in the micro-op's instruction field, while jc_rob writes mtval as the
-  PC. The micro-op layout has no field for it, and the two units must agree before they
-  are joined.
-* The branch-kind constants are defined twice, in jc_bp's and in jc_rob's local include
-  files, instead of once in rtl/include.
-* jc_rob can hold an interrupt for more than the specified 100 cycles while a FENCE.I clean
-  or an SFENCE.VMA is in progress.
+* Timing is known only from the synthesis tool's layout estimate. The unit margins are thin
+  (jc_iq 13 ps, jc_dc 34 ps, jc_ex 43 ps), and no unit has been placed and routed.
+* jc_iq has 11 integer read ports where the specification gives 12. A store and an AMO
+  issue as two micro-ops with one source each, so P5 reads one integer register.
+* A data error that jc_dc finds by its SECDED check in LW comes after the load cancel, so
+  the dependents are not issued again from their queue entries. The load writes its
+  register, completes with a replay mark, and the hart flush at the ROB head removes them.
+* jc_lsu cancels every runahead load, so the dependents of runahead loads lose the 4-cycle
+  load-to-use and wait for the write-back.
+* jc_mmu keeps a filled L1 TLB entry from replacement for 127 cycles (64 after a hit), so a
+  replay rarely misses again, but forward progress is not guaranteed: the DTLB thrash of
+  make test-jc_mmu still shows a few loads that miss again after their retry answer. A
+  parity error found while an earlier event of the same source waits is not reported,
+  although the entry is still invalidated.
+* jc_dc marks some demand line reads as runahead prefetches (dc_rd_req_pf_o on a read of an
+  MSHR that a normal load allocated). make test-jc_dc reports it as a known-issue failure
+  and does not fail on it.
+* An SC or AMO whose write has a zero mask leaves a single-bit data error in the array until
+  the next access to the word corrects it.
+* jc_biu keeps other requesters' read data flowing only while at most one line of L1D or
+  L1I data waits behind a held fill ready. More stalls all read data. The core's caches
+  never hold it low.
 * jc_bp's return stack is not repaired exactly when a wrong path returns twice and then
   calls, and its BTB, shared by the harts with 12-bit partial tags, can hit falsely.
-* jc_mmu gives no forward-progress guarantee when a retried access misses again after its
-  entry was evicted, and reports only one of two DTLB parity errors found in one cycle.
-* jc_biu stalls all read data, or all B responses, while one requester holds its ready low.
-* The unit tests of jc_ex, jc_bp, jc_ren, jc_rob, jc_mmu, jc_ra, jc_biu and jc_fe's fetch part
-  were written by the unit's own designer, from the specification; no second engineer has
-  checked those units. The decoder (GNU assembler), jc_fp (SoftFloat) and the reference
-  model (Spike) are checked against independent implementations.
+* The unit tests of jc_ex, jc_bp, jc_ren, jc_rob, jc_mmu, jc_ra, jc_biu, jc_lsu and jc_fe's
+  fetch part were written by the unit's own designer, from the specification. jc_iq and
+  jc_dc have unit tests written independently of their RTL. The decoder (GNU assembler),
+  jc_fp (SoftFloat) and the reference model (Spike) are checked against independent
+  implementations. Every unit is also checked by the top-level tests.
+* make test-jc_iq takes about 13 minutes on a loaded machine, 9 of them the Verilator build,
+  against an aim of about two minutes.
+* The top-level port checkers check reset values from the second clock edge, because flops
+  that start from a random state see no reset edge while the synchronizer also starts low.
+* No R or B beat can be offered in the first cycle after reset, because the L2 owes no
+  response across a reset, so that part of the first-cycle reset test checks the L2 model's
+  ready signals only.
+* make test-core has no error-response or interrupt runs. Those are in make
+  test-core-directed.
 * The Murphi models leave out data values beyond three ages, beats, backpressure, I/O,
   AMOs, ECC and runahead, and two planted faults (a response sent before the L1I fill, and
   replacement that ignores a reservation) were not found by them. See the protocol models
   document.
-* The operator list of the mutant draw can change a width expression and make an
-  equivalent mutant. Such rows are kept and proved equivalent by eqy in make mutants.
-* Several unit tests take 60 to 120 s, most of it the Verilator build, so make test runs
-  its targets in parallel to stay near ten minutes.
+* Several unit tests take one to two minutes, most of it the Verilator build, so make test
+  runs its targets in parallel.

@@ -108,7 +108,11 @@ know the cycle on which something happens, so the following rules apply.
 +-------------------------------+----------------------------------------------------------------------+
 | Access fault from a bus error | Refused by default. After jc_ref_accept_bus_faults(1), an            |
 |                               | instruction access fault at a fetch or a load access fault at a load |
-|                               | is accepted with the address as tval.                                |
+|                               | is accepted with the address as tval. Once the testbench has named   |
+|                               | its failing read windows, an instruction access fault is accepted    |
+|                               | only with tval at the first part of the instruction whose line read  |
+|                               | fails. A line fails when one of its four beat addresses lies in a    |
+|                               | window.                                                              |
 +-------------------------------+----------------------------------------------------------------------+
 | Store data                    | Only the bytes that st_mask selects are compared.                    |
 +-------------------------------+----------------------------------------------------------------------+
@@ -201,6 +205,12 @@ jc_dpi_pkg. The testbench compiles the files that mk/refmodel.mk lists in JC_DPI
 | jc_ref_last_error()                  | The one-line description of the last mismatch.              |
 +--------------------------------------+-------------------------------------------------------------+
 | jc_ref_accept_bus_faults(enable)     | Accepts access faults from bus errors (off at start).       |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_read_error_window(lo, hi)     | Names a read window that answers SLVERR or DECERR, for the  |
+|                                      | tval rule of an instruction access fault.                   |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_last_load(addr)               | Returns whether the last checked slot read memory, and its  |
+|                                      | address. The testbench's I/O load check uses it.            |
 +--------------------------------------+-------------------------------------------------------------+
 
 Standalone runner and Spike
@@ -310,6 +320,51 @@ specification. The kernels compare against a value that a host build of the same
 
 The instruction counts are those that ``make test-refmodel`` compared on hart 0. sgemm is built but is not run in
 CI until the model implements F and D. Spike with ``--isa=rv64imafdc_zicntr`` runs it to a pass.
+
+The directed top-level programs below run on the core in ``make test-core-directed``. ``make
+test-core-directed-refmodel`` compares each with Spike record by record on the model. alu_corners.py writes
+alu_corners.S into the build folder when the program is built.
+
++-----------------+--------------------------------------------------------------+------------------+
+| Program         | Contents                                                     | Instructions     |
++=================+==============================================================+==================+
+| alu_corners     | ALU, multiply and divide corner values, word forms, shifts   | 122,681          |
+|                 | by 0, 1, 31, 32, 33 and 63, dependent chains, wrong-path     |                  |
+|                 | divides                                                      |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| branch_nest     | A mispredict on the wrong path of a late branch, calls on    | 23,434           |
+|                 | wrong paths, recursion past the return stack, coroutines     |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| stlf            | Every store size and offset against every load size and      | 20,332           |
+|                 | offset, late-address stores that an early load replays on    |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| io_order        | I/O stores and loads of each size to a data and a status     | 621              |
+|                 | register, wrong-path I/O loads, fences                       |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| fence_i_selfmod | Code rewritten while dirty in the L1D, across lines and in   | 548              |
+|                 | an instruction's upper half                                  |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| page_cross      | An instruction across a page, a loop across a page, accesses | 897              |
+|                 | that leave the base register's page                          |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| trap_load       | Exceptions behind misses and divides, wrong-path traps,      | 3,060 and 203    |
+|                 | misaligned accesses of each width                            | traps            |
++-----------------+--------------------------------------------------------------+------------------+
+| irq_load        | MTIP, MSIP and MEIP under loads, stores, divides, AMOs, LR   | 29,096 and 46    |
+|                 | and SC and I/O loads, WFI                                    | interrupts       |
++-----------------+--------------------------------------------------------------+------------------+
+| irq_once        | Interrupts against I/O loads and atomics, each of which must | 5,506 and 160    |
+|                 | be performed once                                            | interrupts       |
++-----------------+--------------------------------------------------------------+------------------+
+| bus_err         | SLVERR and DECERR on loads of each width, on fetches, and on | 447 without      |
+|                 | an instruction whose upper half is in the window             | errors           |
++-----------------+--------------------------------------------------------------+------------------+
+| wb_err          | Write-backs into a write-error window by eviction and        | 9,217            |
+|                 | FENCE.I, which must raise err_irq                            |                  |
++-----------------+--------------------------------------------------------------+------------------+
+| bi_traffic      | 768 dirty lines a pass with AMOs and LR and SC under         | 46,286           |
+|                 | back-invalidates                                             |                  |
++-----------------+--------------------------------------------------------------+------------------+
 
 dv/scripts/randprog.py writes a random RV64IMC program for a seed. It sets every register, then runs straight-line
 blocks and counted loops of ALU, multiply, divide, load, store, compressed and CSR instructions with forward

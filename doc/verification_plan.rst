@@ -251,6 +251,55 @@ Design review rows 1 to 12
      - Loads and stores whose address leaves the base register's page replay once and
        return the right data.
 
+Unit testbenches of the hardest units
+=====================================
+
+jc_iq and jc_dc have unit testbenches of their own, written from their port tables and the
+specification without the RTL. The jc_dc bench keeps its own scoreboard of every load value,
+every fill and every written-back line, and runs the protocol models' counterexamples as
+directed cases (``make test-jc_dc``).
+
+jc_iq unit test
+---------------
+
+``make test-jc_iq`` runs ``tb_jc_iq`` with two benches side by side, one per hart count, each
+with its own unit and reference model. The bench plays jc_ren (random groups within the free
+counts and per-hart caps, INV sources at dispatch, dispatch into a kill and with a resolved bit),
+jc_ex, jc_fp and jc_lsu (latencies, wakeups, slot requests and busy flags from their unit
+documents; loads written on time, cancelled in E+3 and written in E+4 or later as a value or INV,
+issued INV; LSU slot requests), jc_rob (ROB head, CSR values, trace reads) and the kill bus
+(mispredicts, correct and INV resolutions, hart flushes). A reset comes in mid-traffic, with a
+dispatch in the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Nothing lost, duplicated or issued after its kill
+     - Every issue and INV completion is matched once to a live dispatched part, and the
+       queues drain to empty.
+   * - Operands, bypass, register writes, trace reads
+     - Each operand equals its producer's written value. Every write port is checked every
+       cycle.
+   * - Oldest-first select, back-to-back issue and load-to-use
+     - No port is idle or passes an older entry that was surely ready by the wakeup table.
+   * - Load shadows
+     - Cancels come at random with two-deep shadows. A dependent never reaches EX before its
+       source is written.
+   * - Write slots
+     - P0 multiply, P2 and P6 divider rules, LSU slot requests, collisions on every write
+       port.
+   * - INV
+     - INV micro-ops complete on the INV ports, never reach jc_ex or jc_fp, and write INV.
+   * - Room
+     - Per-hart used counts stay within bounds, free plus used is exact, and the queues are
+       idle and empty in reset.
+
+The select checks judge only entries whose readiness is certain, so they skip cycles next to
+a cancel or a kill. Five one-line faults planted in copies of the RTL (deliberate test bugs)
+were all caught by the bench.
+
 Reset tests
 ===========
 

@@ -13,7 +13,8 @@ Pipeline
 =====  ======================================================================================
 stage  work
 =====  ======================================================================================
-EX     address add (rs1 plus the immediate), fold of the 64-bit address to 41 bits,
+EX     address add (rs1 plus the immediate, rs1 alone for an atomic, whose immediate holds
+       aq and rl), fold of the 64-bit address to 41 bits,
        misalignment check, DTLB request with the base register's page, page-offset match of
        older stores, runahead cache word read, store data alignment and SQ data write
 TG     DTLB result, page-crossing check, PMA I/O check, full SQ match and youngest older
@@ -139,11 +140,15 @@ register that holds a store and its payload until it is accepted, and a hart who
 not accepted stages no other, so the two channels keep the hart's order. At most eight I/O writes
 of a hart wait for their responses. ``drain_done_o`` of a hart is high while it holds no committed
 store and no I/O write waits for its response. FENCE, SFENCE.VMA, satp writes and FENCE.I use it.
+A store counts as committed from the cycle its commit arrives on ``cm_*``.
 
 One engine performs I/O loads, LR, SC and AMOs. It starts an operation at the hart's ROB head, from
 flops, and does not start one whose entry is killed in that cycle: an
 atomic once the hart's stores have drained, an I/O load once the hart has no I/O store left and every
-I/O write has its response. It raises ``lsu_hold_req_o`` and sends the request only after
+I/O write has its response. jc_rob shows an instruction as the head before the commit of the store
+ahead of it reaches ``cm_*``, so the engine also waits while a store older than the operation is
+still in the SQ (any store of the hart for an atomic, an I/O store of the hart for an I/O load). It
+raises ``lsu_hold_req_o`` and sends the request only after
 ``hold_ack_i``, so interrupts are held before the request is accepted. SC and AMO send the locked
 write in the cycle after the response (mask zero when the SC fails, after an error or when the
 operation was killed). The engine computes the AMO result and writes the stored value into the SQ

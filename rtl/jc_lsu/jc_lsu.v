@@ -1116,6 +1116,23 @@ module jc_lsu #(
   wire [XLEN-1:0] hq_data;
   wire hq_take;
 
+  // Hold an I/O load at the head while an older I/O store of its hart is in the SQ, because
+  // jc_rob shows the load as head before the commit of that store arrives
+  reg [LQ_N-1:0] lq_io_ready;
+  integer io_e;
+  integer io_s;
+  always @* begin
+    for (io_e = 0; io_e < LQ_N; io_e = io_e + 1) begin
+      lq_io_ready[io_e] = 1'b1;
+      for (io_s = 0; io_s < SQ_N; io_s = io_s + 1) begin
+        if (lq_osq[io_e*SQ_N+io_s] && sq_v[io_s] && sq_io[io_s] &&
+            (sq_hart[io_s*HART_W+:HART_W] == lq_hart[io_e*HART_W+:HART_W])) begin
+          lq_io_ready[io_e] = 1'b0;
+        end
+      end
+    end
+  end
+
   jc_lsu_head #(
       .NUM_HARTS(NUM_HARTS)
   ) u_head (
@@ -1126,7 +1143,7 @@ module jc_lsu #(
       .brk_tag_i        (brk_tag_i),
       .flush_valid_i    (flush_valid_i),
       .flush_hart_i     (flush_hart_i),
-      .io_cand_i        (lq_io_cand),
+      .io_cand_i        (lq_io_cand & lq_io_ready),
       .at_cand_i        (sq_at_cand),
       .lq_kill_i        (lq_gone),
       .sq_kill_i        (sq_gone),

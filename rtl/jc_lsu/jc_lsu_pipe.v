@@ -339,8 +339,12 @@ module jc_lsu_pipe #(
       .mask_o          (ex_mask)
   );
 
-  // Address add, or the address of a replayed entry
-  wire [XLEN-1:0] ex_imm = {{(XLEN - DU_IMM_W) {is_imm_i[DU_IMM_W-1]}}, is_imm_i};
+  // Address add, or the address of a replayed entry. The immediate of an atomic holds its aq and
+  // rl bits, so an atomic adds zero.
+  wire is_atom = (PIPE == 1) && (is_kind_i == LK_STA) &&
+      (sq_kind_i_pad[is_sq_i*SK_W+:SK_W] != SK_STORE);
+  wire [XLEN-1:0] ex_imm = is_atom ? {XLEN{1'b0}} :
+      {{(XLEN - DU_IMM_W) {is_imm_i[DU_IMM_W-1]}}, is_imm_i};
   wire [XLEN-1:0] is_va = is_rs1_i + ex_imm;
   wire [XLEN-1:0] ex_va = ex_inj ? in_va_i : is_va;
   wire [XLEN-1:0] ex_base = ex_inj ? in_va_i : is_rs1_i;

@@ -325,6 +325,10 @@ module jc_lsu_sq #(
   reg [N-1:0] unsent;
   integer dh;
   integer di;
+
+  // Count a store as committed from the cycle its commit arrives
+  wire [N-1:0] cm_seen = sq_cm_q | cm_commit_i;
+
   always @* begin
     unsent = sq_v_q & ~sq_sent_q & ~dr_stage_i;
     dr_cand_o = {NH * N{1'b0}};
@@ -339,7 +343,7 @@ module jc_lsu_sq #(
               ((sq_old[di*N+:N] & unsent) == {N{1'b0}})) begin
             dr_cand_o[dh*N+di] = 1'b1;
           end
-          if (sq_cm_q[di] && !atom[di]) begin
+          if (cm_seen[di] && !atom[di]) begin
             drain_done_o[dh] = 1'b0;
             if (sq_io_q[di]) begin
               io_free_o[dh] = 1'b0;
@@ -350,15 +354,22 @@ module jc_lsu_sq #(
     end
   end
 
-  // Replay and atomic candidates
+  // Replay and atomic candidates. An atomic also waits while an older store of its hart is
+  // in the SQ, because jc_rob shows the atomic as head before the commit of that store arrives.
   integer ri;
+  integer rj;
   reg [HART_W-1:0] rh;
+  reg [N-1:0] older_live;
   always @* begin
     for (ri = 0; ri < N; ri = ri + 1) begin
       rh = sq_hart_q[ri*HART_W+:HART_W];
+      for (rj = 0; rj < N; rj = rj + 1) begin
+        older_live[rj] = sq_old[ri*N+rj] && sq_v_q[rj] && (sq_hart_q[rj*HART_W+:HART_W] == rh);
+      end
       rp_cand_o[ri] = sq_v_q[ri] && sq_rpl_q[ri] && !sq_twait_q[ri];
       at_cand_o[ri] = sq_v_q[ri] && atom[ri] && sq_av_q[ri] && sq_dv_q[ri] &&
-          !sq_cdone_q[ri] && !sq_perf_q[ri] && at_head[ri] && !ra_active_i_all[rh];
+          !sq_cdone_q[ri] && !sq_perf_q[ri] && at_head[ri] && !ra_active_i_all[rh] &&
+          (older_live == {N{1'b0}});
     end
   end
 

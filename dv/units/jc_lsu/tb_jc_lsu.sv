@@ -343,6 +343,8 @@ module tb_jc_lsu #(
       t.addr = t.addr | 64'h1;
     t.imm = $urandom_range(0, 4095) - 2048;
     if ($urandom_range(0, 1) == 0) t.imm = $urandom_range(0, 15) - 8;
+    // The immediate of an atomic carries aq and rl, never an offset
+    if (t.kind == K_AMO) t.imm = t.imm & 3;
     return t;
   endfunction
 
@@ -953,7 +955,7 @@ module tb_jc_lsu #(
           p5_br_mask_i = x.mask;
           p5_lq_idx_i = x.lq < 0 ? 0 : x.lq;
           p5_sq_idx_i = x.sq < 0 ? 0 : x.sq;
-          p5_rs1_i = x.t.addr - 64'(longint'(x.t.imm));
+          p5_rs1_i = x.t.addr - ((x.t.kind == K_AMO) ? 64'd0 : 64'(longint'(x.t.imm)));
           p5_imm_i = x.t.imm;
           p5_rs2_i = x.t.data;
         end
@@ -1289,11 +1291,6 @@ module tb_jc_lsu #(
     int lanes = 0;
     for (int n = 0; n < NH; n++) begin
       int h = (NH > 1) ? (n ^ prio) : 0;
-      head_valid_i[h] = (inflight[h].size() != 0);
-      head_id_i[h*7+:7] = (inflight[h].size() != 0) ? (db[inflight[h][0]].row * 4 + db[inflight[h][0]].slot) : 0;
-    end
-    for (int n = 0; n < NH; n++) begin
-      int h = (NH > 1) ? (n ^ prio) : 0;
       int per = 0;
       if (flushed_now[h]) continue;
       while (lanes < 4 && per < 3 && inflight[h].size() != 0 && $urandom_range(
@@ -1457,6 +1454,13 @@ module tb_jc_lsu #(
       end
     end
     free_rows();
+
+    // Show the next head in the cycle of the commits, as jc_rob does: its commit ports are
+    // one cycle behind the commit decision that moves the head
+    for (int h = 0; h < NH; h++) begin
+      head_valid_i[h] = (inflight[h].size() != 0);
+      head_id_i[h*7+:7] = (inflight[h].size() != 0) ? (db[inflight[h][0]].row * 4 + db[inflight[h][0]].slot) : 0;
+    end
   endtask
 
   // ---------------------------------------------------------------- sample
