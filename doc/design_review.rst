@@ -123,7 +123,7 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - The DTLB is looked up in EX with the base register's page, beside the address
        add. An access that leaves that page replays once. TG keeps only the tag and SQ
        compares.
-     - make synth meets the clock for jc_lsu (+102 ps), jc_dc (+34 ps) and jc_mmu
+     - make synth meets the clock for jc_lsu (+175 ps), jc_dc (+34 ps) and jc_mmu
        (+55 ps) by the layout estimate. page_cross in make test-core-directed passes in
        bare M mode.
    * - 11

@@ -39,26 +39,29 @@ Features not built yet
 Failing tests
 =============
 
-* make test-core passes and runs 36 programs on st1, 18 of which fail on three core faults
+* make test-core passes and runs 36 programs on st1, 17 of which fail on two core faults
   that its known-failure list names. They are listed here because the test does not fail
   on them.
 
-  - C6, csr and most random programs: mstatus.MPP after reset and MRET (M mode only, above).
-  - C4, rv64a: an amomin.d right after an sd to the same address returns the value from
-    before the store. jc_lsu sends the locked request to jc_dc before jc_dc reports the
-    older store as written.
+  - C6, csr, 15 random programs and reset-rand1: mstatus.MPP after reset and MRET (M mode
+    only, above).
   - C11, traps: a jump to an address that is not a sign-extended 41-bit value faults with
     the 41-bit PC marker as mepc and mtval, where the jc_core interface asks for the full
     address.
 
-* make test-core-directed fails and is not part of make test. On the st1 model 20 of 30
-  runs pass. The failures are io_order (an I/O load is sent on AXI before the older I/O
-  store of its hart has its B response, design review row 6), irq_load (MPP after MRET),
-  irq_once with pulsed interrupts (an interrupt held off by an I/O load or an AMO is taken
-  after its input has fallen, design review row 13) and bus_err (run before the mtval fix of
-  a fetch fault in an instruction's upper half, and not run again since).
-* hashprobe did not finish within 40 minutes on the slowest Verilator build (-O0) of the
-  core. It passes in make test-core on the normal build.
+* make test-core-directed fails and is not part of make test. On an st1 model of the tree
+  before the last jc_lsu and jc_rob fixes, 20 of 30 runs passed. The failures were io_order
+  (an I/O load sent on AXI before the older I/O store of its hart had its B response, design
+  review row 6), irq_load (MPP after MRET), irq_once with pulsed interrupts (an interrupt
+  held off by an I/O load or an AMO is taken after its input has fallen, design review row
+  13) and bus_err (the mtval of a fetch fault in an instruction's upper half). jc_lsu now
+  holds an I/O load until every older store of its hart has left the SQ, and io_order then
+  passed at seeds 1 and 2 on a model built by hand, and jc_rob now writes the faulting
+  half's address as mtval. The make target was not run again after these fixes.
+* FENCE, FENCE.I, SFENCE.VMA and satp writes can see jc_lsu's drain-done one cycle early,
+  because jc_rob shows the next instruction at the head one cycle before the commit of the
+  store ahead of it reaches jc_lsu. Atomics and I/O loads wait on the SQ itself and are not
+  affected.
 
 Targets not met
 ===============
@@ -70,7 +73,8 @@ Targets not met
      - Measured
      - Make target
    * - st1 IPC of at least 2.0 on the L1-resident integer kernel, MEMLAT=300
-     - 1.43 (138,521 instructions in 97,017 cycles). 64% of the commit slots are unused, and
+     - 1.43 (138,521 instructions in 97,017 cycles; 1.40 in make test-core at MEMLAT=100
+       with backpressure). 64% of the commit slots are unused, and
        the core's counters give no breakdown of the lost slots by cause.
      - make sim VARIANT=st1 ELF0=intkernel.elf
    * - Runahead cuts cycles by at least 25% on hash-probe and list-walk
@@ -80,8 +84,8 @@ Targets not met
      - 0% on intkernel and compute (met)
      - make ra-sweep
    * - 90% of lines and branches
-     - 89.6% of lines and 83.3% of branches, over the 18 passing runs of make test-core
-       (failing runs write no data). Verilator's line points are blocks, so the line figure
+     - 89.6% of lines and 83.3% of branches, over the 18 runs that passed make test-core on the tree
+       before the last jc_lsu fix (failing runs write no data). Verilator's line points are blocks, so the line figure
        is coarse.
      - make coverage
    * - 2,780 ps at the slow corner for the whole core
@@ -104,7 +108,7 @@ Weaknesses found
 ================
 
 * Timing is known only from the synthesis tool's layout estimate. The unit margins are thin
-  (jc_iq 13 ps, jc_dc 34 ps, jc_ex 43 ps), and no unit has been placed and routed.
+  (jc_ren 1 ps, jc_fe 9 ps, jc_iq 13 ps, jc_bp 28 ps, jc_dc 34 ps), and no unit has been placed and routed.
 * jc_iq has 11 integer read ports where the specification gives 12. A store and an AMO
   issue as two micro-ops with one source each, so P5 reads one integer register.
 * A data error that jc_dc finds by its SECDED check in LW comes after the load cancel, so

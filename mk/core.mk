@@ -28,9 +28,9 @@ CORE_RESET_CASES = reset-rand1,$(RANDPROG_BUILD)/seed1.elf,101,$(subst $(space),
   reset-listwalk,$(CASES_BUILD)/hart0/listwalk.elf,103,$(subst $(space),$(comma),$(CORE_RESET_PLUSARGS))
 
 # Cases that fail today on known core faults, each listed in the known issues: MRET leaves
-# mstatus.MPP at M (csr and the random programs), an AMO result (rv64a), and the trace PC of a
-# fetch above bit 39 in bare mode (traps)
-CORE_KNOWN ?= csr rv64a traps rand1 rand2 rand4 rand6 rand7 rand8 rand10 rand11 rand13 rand14 \
+# mstatus.MPP at M (csr and the random programs), and the trace PC of a fetch above bit 39 in
+# bare mode (traps)
+CORE_KNOWN ?= csr traps rand1 rand2 rand4 rand6 rand7 rand8 rand10 rand11 rand13 rand14 \
   rand15 rand16 rand17 rand18 reset-rand1
 
 CORE_ELFS = $(foreach n,$(CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDPROG_ELFS)

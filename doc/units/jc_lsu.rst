@@ -480,9 +480,9 @@ passed. A word access at offset 4 of its doubleword that the unit wrongly took a
 found by a core-level test, not by this testbench, which then trusted the unit's exception report;
 it now checks every exception against the faults it caused itself.
 
-``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 102 ps to spare by
-the layout estimate (NUM_HARTS=2). Its latest path runs from ``p4_rs1_i`` through the address add
-to ``dtlb_addr_o``. The unit has not been placed and routed.
+``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 175 ps to spare by
+the layout estimate (NUM_HARTS=2). Its latest path runs from ``p5_sq_idx_i`` to ``dtlb_addr_o``,
+an input-to-output path under the unit constraints. The unit has not been placed and routed.
 
 Known issues
 ------------

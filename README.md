@@ -60,15 +60,15 @@ figures below and `doc/known_issues.rst` say where it stands.
 
 | figure | value | measured by |
 |---|---|---|
-| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates | 18 of 36 runs pass; the other 18 stop on three listed core faults | `make test-core` |
-| directed st1 programs | 20 of 30 runs pass | `make test-core-directed` |
+| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates | 19 of 36 runs pass; the other 17 stop on two listed core faults | `make test-core` |
+| directed st1 programs, on a model of the tree before the last jc_lsu and jc_rob fixes | 20 of 30 runs pass | `make test-core-directed` |
 | st1 against Spike, list-walk | 75,076 commits, 0 differences | `make cosim VARIANT=st1 ELF0=listwalk.elf` |
 | st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 1.43 | `make sim VARIANT=st1 ELF0=intkernel.elf` |
 | runahead gain, hash-probe and list-walk (target 25%) | 19.6% and 0.0% | `make ra-sweep` |
 | runahead cost, intkernel and compute (target under 2%) | 0% and 0% | `make ra-sweep` |
-| line and branch coverage of the passing top-level runs (target 90%) | 89.6% of lines, 83.3% of branches | `make coverage` |
+| line and branch coverage of the 18 passing top-level runs, before the last jc_lsu fix (target 90%) | 89.6% of lines, 83.3% of branches | `make coverage` |
 | reference model against Spike | 45 programs, 0 differences | `make test-refmodel` |
-| unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +9 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +1 ps, jc_iq +13 ps, jc_ex +43 ps, jc_fp +34 ps, jc_lsu +102 ps, jc_dc +34 ps, jc_mmu +55 ps, jc_rob +78 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth UNITS=...` |
+| unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +9 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +1 ps, jc_iq +13 ps, jc_ex +43 ps, jc_fp +34 ps, jc_lsu +175 ps, jc_dc +34 ps, jc_mmu +55 ps, jc_rob +78 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth UNITS=...` |
 | whole core at the slow corner (smt2) | misses 2,780 ps by 3,546 ps, 1,244,557 cells | `make synth-core` |
 | mutants | 30 rows: 24 killed, 2 proved equivalent by eqy, 1 waived as equivalent with its reason in `dv/mutants/mutants.tsv`, M28 pending, M22 and M24 without a verdict (known issues) | `make mutants` |
 
