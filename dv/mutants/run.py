@@ -89,7 +89,13 @@ def run_one(row, build, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(line) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "gone", f"line {line} of {path} no longer reads as drawn"
+        # Follow a line that edits above it have moved: the nearest line with the drawn text
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if not matches:
+            return ident, "gone", f"line {line} of {path} no longer reads as drawn"
+        moved = min(matches, key=lambda i: (abs(i - index), i))
+        print(f"mutants: {ident} follows its line from {line} to {moved + 1} of {path}")
+        index = moved
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
