@@ -34,7 +34,7 @@ Features not built yet
   the hart's sleep state.
 * jc_core drives jc_rob's fp_cmp_inv_i low, because jc_fp never completes INV. INV FP micro-ops
   complete through jc_iq's INV port.
-* Only 30 mutant rows exist, and M22 and M24 of jc_lsu have no verdict (see `Mutants`_).
+* Of the 30 mutant rows, M22, M24 and M28 have no verdict (see `Mutants`_).
 
 Failing tests
 =============
@@ -102,7 +102,15 @@ Mutants
 * M24 (jc_lsu) changes a loop step so that elaboration or simulation hangs in zero time. A
   wall-clock time-out is no kill, so it has no verdict. The draw now leaves loop headers
   alone.
-* Row M19 is waived as equivalent by reading, because its eqy proof did not finish.
+* M28 (jc_iq) sets the reset value of the FP-to-integer write flag of the next cycle to one.
+  It survived test-jc_iq, and its eqy proof was stopped unfinished, so it has no verdict. It
+  needs a test of the first cycles after reset that watches every register write.
+* make mutants leaves M22, M24 and M28 out (MUTANT_KNOWN) and says so in its output, so that
+  a row without a verdict neither passes nor stalls CI.
+* Row M19 is waived as equivalent by reading, because its eqy proof did not finish. The
+  reading was done before jc_rob changed in this landing and was not repeated.
+* Rows whose line moved because of edits above it are applied at the nearest line with the
+  drawn text, and make mutants prints each such move.
 
 Weaknesses found
 ================

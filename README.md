@@ -70,7 +70,7 @@ figures below and `doc/known_issues.rst` say where it stands.
 | reference model against Spike | 45 programs, 0 differences | `make test-refmodel` |
 | unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +9 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +1 ps, jc_iq +13 ps, jc_ex +43 ps, jc_fp +34 ps, jc_lsu +175 ps, jc_dc +34 ps, jc_mmu +55 ps, jc_rob +78 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth UNITS=...` |
 | whole core at the slow corner (smt2) | misses 2,780 ps by 3,546 ps, 1,244,557 cells | `make synth-core` |
-| mutants | 30 rows: 24 killed, 2 proved equivalent by eqy, 1 waived as equivalent with its reason in `dv/mutants/mutants.tsv`, M28 pending, M22 and M24 without a verdict (known issues) | `make mutants` |
+| mutants | 30 rows: 24 killed, 2 proved equivalent by eqy, 1 waived as equivalent with its reason in `dv/mutants/mutants.tsv`, 3 without a verdict (M22, M24, M28, listed in the known issues) | `make mutants` |
 
 ## Using it
 
