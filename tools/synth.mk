@@ -26,7 +26,7 @@ synth:
 	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || { echo "synth: $(u) misses the clock"; exit 1; };)
 	@echo "synth: $(words $(UNITS)) units meet the clock by the layout estimate"
 
-# Whole core at the slow corner, with the latest paths of each module in estimate.txt
+# Whole core at the slow corner, with its latest paths in estimate.txt
 SYN_CORE_DIR = $(BUILD)/syn/jc_core_full
 .PHONY: synth-core
 synth-core:

@@ -1,4 +1,4 @@
-# Whole-core synthesis with the latest paths by module
+# Whole-core synthesis with the latest paths of the core
 # Words: top, file list, parameter, SDC, netlist, estimate report, threads, library files...
 lassign $argv top flist param sdc netlist report threads
 foreach lib [lrange $argv 7 end] {
