@@ -1,7 +1,7 @@
 # Whole-core synthesis with the latest paths of the core
-# Words: top, file list, parameter, SDC, netlist, estimate report, threads, library files...
-lassign $argv top flist param sdc netlist report threads
-foreach lib [lrange $argv 7 end] {
+# Words: top, file list, parameter, SDC, netlist, estimate report, threads, dont-use cells, library files...
+lassign $argv top flist param sdc netlist report threads dont_use
+foreach lib [lrange $argv 8 end] {
     read_liberty $lib
 }
 set_thread_count $threads
@@ -26,7 +26,7 @@ foreach model [glob dv/macros/*.v] {
     read_rtl -blackbox [file rootname [file tail $model]] $model
 }
 read_sdc $sdc
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use $dont_use
 synthesize
 report_estimate -path_count 4 > $report
 write_netlist $netlist
