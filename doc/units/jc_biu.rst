@@ -42,6 +42,13 @@ a two-entry skid buffer, whose free space drives RREADY from a flop, and are rou
 buffer of their requester: four beats (one line) for jc_dc and for jc_fe, one response for
 I/O reads. A beat can be on the fill channel from the clock edge after its R handshake.
 
+A requester that holds its fill ready low stops only its own data until its buffer is full.
+The next beat for it then waits at the head of the skid buffer, RREADY falls, and the data
+of every other requester waits too. A requester must therefore never make its fill ready
+wait for the data of another read. Under that rule no cycle of waits can form, and every
+read completes once the held ready returns. jc_dc and jc_fe drive their fill ready high in
+every cycle after reset, so in the core a held ready never occurs.
+
 The error flag of a beat is set when this beat or an earlier beat of the same read ended
 with SLVERR or DECERR, so the flag of the last beat gives the outcome of the read. A line
 read returns four beats in address order, beat *k* holding bytes 16\ *k* to 16\ *k*\ +15.
@@ -619,7 +626,7 @@ behaviour, the injection register, counter snapshot, staging and increments, PSL
 unmapped addresses, and resets in mid-traffic with an APB transfer open through reset and
 a back-invalidate and an APB transfer in the first cycle after reset.
 
-Three directed cases end the run.
+Four directed cases end the run.
 
 .. list-table:: Directed cases of make test-jc_biu
    :header-rows: 1
@@ -631,6 +638,10 @@ Three directed cases end the run.
      - One L1D line waits with the L1D fill ready low for 400 cycles. At least four L1I
        fills complete meanwhile, the L1D fill is not taken, and it completes after the
        release.
+   * - ``fill_ready_held_lines``
+     - Four L1D lines wait with the L1D fill ready low for 400 cycles, so the read data of
+       the L1I stops too. No L1D fill is taken meanwhile, and all four L1D fills and the
+       L1I fills complete after the release.
    * - ``done_ready_held``
      - Eight write-backs wait with the completion ready low for 400 cycles. At least four
        I/O writes complete meanwhile, no completion is taken, and all complete after the
@@ -654,8 +665,8 @@ Three directed cases end the run.
      - 18
      - 18
    * - Checks passed, both instances together
-     - 320,963
-     - 309,402
+     - 321,072
+     - 309,624
    * - Checks failed and assertion failures
      - 0
      - 0
@@ -664,4 +675,5 @@ Known issues
 ------------
 
 * A requester that holds its fill ready low with more than one line of its data arriving
-  stalls the read data of the others. jc_dc and jc_fe never hold it low.
+  stalls the read data of the others until it releases the ready (see `Read path`_).
+  jc_dc and jc_fe never hold it low.

@@ -968,6 +968,36 @@ task automatic test_fill_ready_held();
   normal_knobs();
 endtask
 
+// Four L1D lines wait behind a held fill ready, so all read data stops; every read completes
+// once the ready returns, because no requester's ready waits on another requester's data
+task automatic test_fill_ready_held_lines();
+  int unsigned fe0;
+  int unsigned dc0;
+  $display("%s: fill_ready_held_lines: four L1D lines behind a fill ready held low for 400 cycles",
+           NAME);
+  quiet_knobs();
+  dc_max_out = 4;
+  rd_pct = 100;
+  dc_ready_hold = 1;
+  dc0 = dc_fills_done;
+  traffic_en = 1;
+  repeat (60) @(posedge clk);
+  rd_pct = 0;
+  fe0 = fe_fills_done;
+  fe_pct = 100;
+  repeat (400) @(posedge clk);
+  check(dc_fills_done == dc0, "fill_ready_held_lines: L1D fill taken while its ready was low");
+  $display("%s: fill_ready_held_lines: %0d L1I fills completed while the L1D ready was low",
+           NAME, fe_fills_done - fe0);
+  dc_ready_hold = 0;
+  drain("fill_ready_held_lines");
+  check(dc_fills_done == dc0 + 4, $sformatf(
+        "fill_ready_held_lines: %0d of 4 L1D fills completed after the release", dc_fills_done - dc0
+        ));
+  check(fe_fills_done > fe0, "fill_ready_held_lines: L1I fills complete after the release");
+  normal_knobs();
+endtask
+
 // Write-back completions wait with their ready low; I/O write responses still complete
 task automatic test_done_ready_held();
   int unsigned io0;
@@ -1136,6 +1166,7 @@ initial begin
   for (int v = 0; v < 3; v++) mid_traffic_reset(v);
 
   test_fill_ready_held();
+  test_fill_ready_held_lines();
   test_done_ready_held();
   test_bi_read_held();
 
