@@ -18,7 +18,9 @@ same ELF files. A store of one hart ends the reservations that the other harts h
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_rvc.cc      | Expansion of compressed instructions                       |
 +--------------------------------+------------------------------------------------------------+
-| dv/refmodel/jc_ref_csr.cc      | CSRs, trap entry, MRET and interrupts                      |
+| dv/refmodel/jc_ref_csr.cc      | CSRs, trap entry and delegation, MRET, SRET and interrupts |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_mmu.cc      | Sv39 translation, PMA and PMP checks, PMP CSRs             |
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_system.*    | Shared memory, reservations and the trace check            |
 +--------------------------------+------------------------------------------------------------+
@@ -36,39 +38,48 @@ same ELF files. A store of one hart ends the reservations that the other harts h
 Scope
 -----
 
-The model implements RV64IMAC with Zicsr, Zifencei and Zicntr in machine mode. An instruction or CSR that the core
-has and the model does not implement yet stops the check with the message "unimplemented in the reference model",
-so it always fails and never passes unchecked.
+The model implements RV64IMAC with Zicsr, Zifencei and Zicntr in M, S and U modes, with Sv39 translation under the
+Svade rules and 16 PMP entries. An instruction or CSR that the core has and the model does not implement yet stops
+the check with the message "unimplemented in the reference model", so it always fails and never passes unchecked.
 
 +-----------------------------------------+--------------------------------------------------------------+
 | Area                                    | Status                                                       |
 +=========================================+==============================================================+
 | RV64I, M, A and C, FENCE, FENCE.I       | Implemented                                                  |
 +-----------------------------------------+--------------------------------------------------------------+
-| ECALL, EBREAK, MRET, WFI                | Implemented in M mode                                        |
+| ECALL, EBREAK, MRET, SRET, WFI,         | Implemented in every mode, with the TSR, TW and TVM traps    |
+| SFENCE.VMA                              |                                                              |
 +-----------------------------------------+--------------------------------------------------------------+
-| Exceptions                              | Illegal instruction, breakpoint, environment call,           |
-|                                         | misaligned load, store and AMO, access faults                |
+| Exceptions                              | Illegal instruction, breakpoint, environment call from each  |
+|                                         | mode, misaligned load, store and AMO, access faults, page    |
+|                                         | faults, delegation to S mode through medeleg                 |
 +-----------------------------------------+--------------------------------------------------------------+
 | Interrupts                              | MSI, MTI, MEI, SEI inputs and the software-written SSIP,     |
-|                                         | STIP and SEIP bits, taken in M mode                          |
+|                                         | STIP and SEIP bits, taken to M mode or delegated to S mode   |
+|                                         | through mideleg                                              |
 +-----------------------------------------+--------------------------------------------------------------+
 | Machine CSRs                            | mstatus, misa, medeleg, mideleg, mie, mip, mtvec,            |
-|                                         | mcounteren, mscratch, mepc, mcause, mtval, mcycle,           |
-|                                         | minstret, mhpmcounter3 to 31 and mhpmevent3 to 31 (hardwired |
-|                                         | zero), mvendorid, marchid, mimpid, mhartid, mconfigptr       |
+|                                         | mcounteren, mcountinhibit, menvcfg, mscratch, mepc, mcause,  |
+|                                         | mtval, mcycle, minstret, mhpmcounter3 to 31 and mhpmevent3   |
+|                                         | to 31 (hardwired zero), mvendorid, marchid, mimpid, mhartid, |
+|                                         | mconfigptr, pmpcfg0 to 14 (even), pmpaddr0 to 63             |
 +-----------------------------------------+--------------------------------------------------------------+
-| Counters                                | cycle, time, instret                                         |
+| Supervisor CSRs                         | sstatus, sie, sip, stvec, scounteren, senvcfg, sscratch,     |
+|                                         | sepc, scause, stval, satp                                    |
++-----------------------------------------+--------------------------------------------------------------+
+| Translation and protection              | Sv39 with 4 KiB, 2 MiB and 1 GiB pages, MPRV, SUM, MXR, the  |
+|                                         | A and D faults of Svade, PMP with OFF, TOR, NA4 and NAPOT    |
+|                                         | and the L bit, PMP checks of PTE reads                       |
++-----------------------------------------+--------------------------------------------------------------+
+| Counters                                | cycle, time, instret, with mcounteren and scounteren         |
 +-----------------------------------------+--------------------------------------------------------------+
 | F and D instructions, fflags, frm, fcsr | Unimplemented in the reference model                         |
 +-----------------------------------------+--------------------------------------------------------------+
-| S and U modes (MRET to S or U, SRET,    | Unimplemented in the reference model                         |
-| traps below M, supervisor CSRs)         |                                                              |
-+-----------------------------------------+--------------------------------------------------------------+
-| Sv39, SFENCE.VMA, satp, PMP CSRs        | Unimplemented in the reference model                         |
-+-----------------------------------------+--------------------------------------------------------------+
-| menvcfg, mcountinhibit                  | Unimplemented in the reference model                         |
-+-----------------------------------------+--------------------------------------------------------------+
+
+The model has no TLB. It walks the page tables on every fetch, load and store, so it behaves as if every PTE store
+were followed by SFENCE.VMA, and SFENCE.VMA itself has no effect beyond its privilege checks. A program that
+changes a PTE and uses the page again without SFENCE.VMA may legitimately see the old translation on the core, and
+the model then reports a difference. Every team program fences after a PTE store.
 
 An ISA string selects the extensions. The DPI functions configure the model as the core (RV64IMAFDC with M, S and U
 modes), so misa and the mstatus FS field read as the core's. With F present and FS set, a floating-point instruction
@@ -84,9 +95,11 @@ know the cycle on which something happens, so the following rules apply.
 | Case                          | Rule                                                                 |
 +===============================+======================================================================+
 | Interrupt slot                | Accepted when the interrupt is pending and enabled in the model at   |
-|                               | that slot (its mip bit and mie bit set, not delegated, and MIE set   |
-|                               | in M mode). Its tval must be zero. Priority among several ready      |
-|                               | interrupts is not checked.                                           |
+|                               | that slot: its mip and mie bits are set, and either it is not        |
+|                               | delegated and the hart is below M mode or MIE is set, or it is       |
+|                               | delegated and the hart is in U mode, or in S mode with SIE set. Its  |
+|                               | tval must be zero. Priority among several ready interrupts is not    |
+|                               | checked.                                                             |
 +-------------------------------+----------------------------------------------------------------------+
 | Interrupt never taken         | An interrupt that stays pending and enabled for more than 4,096      |
 |                               | commits of its hart is reported.                                     |
@@ -97,7 +110,8 @@ know the cycle on which something happens, so the following rules apply.
 | mip reads                     | The MSIP, MTIP and MEIP bits, and SEIP when software has not set     |
 |                               | it, come from the slot. The other bits must match.                   |
 +-------------------------------+----------------------------------------------------------------------+
-| Loads below 0x8000_0000 (I/O) | The value comes from the slot. The address must match.               |
+| Loads below 0x8000_0000 (I/O) | The value comes from the slot. The address must match. The model     |
+|                               | decides what is I/O on the physical address, after translation.      |
 +-------------------------------+----------------------------------------------------------------------+
 | Loads of data the other hart  | The value comes from the slot, because the order in which the harts  |
 | wrote last                    | see each other's stores depends on timing. The memory-order checker  |
@@ -114,10 +128,12 @@ know the cycle on which something happens, so the following rules apply.
 |                               | fails. A line fails when one of its four beat addresses lies in a    |
 |                               | window.                                                              |
 +-------------------------------+----------------------------------------------------------------------+
-| Store data                    | Only the bytes that st_mask selects are compared.                    |
+| Store data                    | Only the bytes that st_mask selects are compared. st_addr is the     |
+|                               | virtual address.                                                     |
 +-------------------------------+----------------------------------------------------------------------+
 | Exception slot                | cause and tval must match. insn must match except for an instruction |
-|                               | access fault. The slot must not write a register or store.           |
+|                               | access fault or an instruction page fault. The slot must not write a |
+|                               | register or store.                                                   |
 +-------------------------------+----------------------------------------------------------------------+
 | Everything else               | Must match exactly: pc, insn, rd_we, rd_fp, rd, rd_data, st_valid,   |
 |                               | st_addr, st_mask.                                                    |
@@ -136,38 +152,75 @@ choice, or the model is changed to follow it.
 | Item                       | Choice                                                                    |
 +============================+===========================================================================+
 | Reset values               | Registers and every CSR field the specification leaves open reset to      |
-|                            | zero, so mstatus.MPP reads U and mtvec reads 0.                           |
+|                            | zero, so mstatus.MPP reads U, mtvec and stvec read 0, satp is Bare and    |
+|                            | every PMP entry is off.                                                   |
 +----------------------------+---------------------------------------------------------------------------+
-| mtval                      | Faulting address for misaligned and access faults (the upper half's       |
-|                            | address when only the upper half of an instruction faults), the           |
-|                            | instruction bits for an illegal instruction (16 bits for a compressed     |
+| mtval and stval            | Faulting virtual address for misaligned, access and page faults (the      |
+|                            | upper half's address when only the upper half of an instruction faults),  |
+|                            | the instruction bits for an illegal instruction (16 bits for a compressed |
 |                            | one), the pc for a breakpoint, zero for ECALL and interrupts.             |
 +----------------------------+---------------------------------------------------------------------------+
-| Exception priority         | A misaligned address is reported before an access fault.                  |
+| Exception priority         | A misaligned address is reported before translation. Page faults come     |
+|                            | before the access fault of a leaf whose address is outside memory, as the |
+|                            | walk's steps order them.                                                  |
 +----------------------------+---------------------------------------------------------------------------+
-| Access faults              | Data addresses with any of bits 63 to 40 set. Fetches from such addresses |
-|                            | or from I/O (below 0x8000_0000). LR, SC and AMOs to I/O.                  |
+| Access faults              | Physical addresses with any of bits 63 to 40 set. Fetches from I/O (below |
+|                            | 0x8000_0000). LR, SC and AMOs to I/O. PTE reads in I/O or above bit 39,   |
+|                            | or refused by PMP. Accesses refused by PMP.                               |
 +----------------------------+---------------------------------------------------------------------------+
-| LR and SC                  | LR reserves its address. SC succeeds only at that address. SC, every trap |
-|                            | and a store of another hart to the reservation's 64-byte line end it. A   |
-|                            | store of the same hart does not. SC fails with 1.                         |
+| Sv39 walk                  | A PTE with V clear, W set and R clear, or any of bits 63 to 54 set is a   |
+|                            | page fault, as is a pointer at level 0 or a pointer with D, A or U set, a |
+|                            | misaligned superpage and a virtual address whose bits 63 to 39 differ     |
+|                            | from bit 38. A clear A bit, or a clear D bit on a store, SC or AMO, is a  |
+|                            | page fault (Svade). SC translates as a store even when it fails.          |
++----------------------------+---------------------------------------------------------------------------+
+| AMOs and LR                | An AMO and SC need W and report store faults. LR needs R (or X with MXR)  |
+|                            | and reports load faults.                                                  |
++----------------------------+---------------------------------------------------------------------------+
+| PMP                        | Granularity 4 bytes. pmpaddr keeps bits 37 to 0. A pmpcfg write clears    |
+|                            | bits 6 and 5 of each byte and W when R is clear, and skips locked bytes.  |
+|                            | A locked entry ignores pmpaddr writes, as does the entry below a locked   |
+|                            | TOR entry. pmpcfg1 to 15 (odd) are illegal. pmpcfg4 to 14 and pmpaddr16   |
+|                            | to 63 read zero. An access that no entry matches passes in M mode only.   |
++----------------------------+---------------------------------------------------------------------------+
+| LR and SC                  | LR reserves its physical address. SC succeeds only at that address. SC,   |
+|                            | every trap and a store of another hart to the reservation's 64-byte line  |
+|                            | end it. A store of the same hart does not. SC fails with 1.               |
 +----------------------------+---------------------------------------------------------------------------+
 | misa                       | Read-only.                                                                |
 +----------------------------+---------------------------------------------------------------------------+
 | mstatus                    | SXL and UXL read 2. FS is writable when F or S is present. A write of MPP |
-|                            | that names an absent mode leaves MPP unchanged.                           |
+|                            | that names an absent mode leaves MPP unchanged. MRET to S or U and every  |
+|                            | SRET clear MPRV.                                                          |
 +----------------------------+---------------------------------------------------------------------------+
-| mtvec                      | Writes clear bit 1, so the reserved modes 2 and 3 read as 0 and 1.        |
+| sstatus                    | SIE, SPIE, SPP, FS, SUM and MXR are writable. It reads those, UXL and SD. |
++----------------------------+---------------------------------------------------------------------------+
+| mtvec and stvec            | Writes clear bit 1, so the reserved modes 2 and 3 read as 0 and 1.        |
 +----------------------------+---------------------------------------------------------------------------+
 | medeleg, mideleg           | medeleg bits 1 to 9, 12, 13 and 15 are writable. mideleg bits 1, 5 and 9. |
 +----------------------------+---------------------------------------------------------------------------+
-| mcounteren                 | Bits 0 to 2 are writable.                                                 |
+| sie and sip                | Read mie and mip masked by mideleg. sie writes the delegated bits of mie. |
+|                            | sip writes SSIP only, and only when mideleg delegates it. CSRRS and CSRRC |
+|                            | on mip and sip start from the software SEIP bit, not the input.           |
++----------------------------+---------------------------------------------------------------------------+
+| Interrupt order            | Every interrupt taken to M mode comes before any delegated one. Within    |
+|                            | each group the order is MEI, MSI, MTI, SEI, SSI, STI.                     |
++----------------------------+---------------------------------------------------------------------------+
+| mcounteren, scounteren     | Bits 0 to 2 are writable. hpmcounter3 to 31 are illegal in every mode.    |
++----------------------------+---------------------------------------------------------------------------+
+| mcountinhibit              | CY and IR are writable and stop mcycle and minstret.                      |
++----------------------------+---------------------------------------------------------------------------+
+| menvcfg, senvcfg           | Read zero and ignore writes.                                              |
++----------------------------+---------------------------------------------------------------------------+
+| satp                       | MODE Bare or Sv39. A write of any other mode changes nothing. ASID has 16 |
+|                            | bits and PPN 44.                                                          |
 +----------------------------+---------------------------------------------------------------------------+
 | mvendorid, marchid, mimpid | Read zero.                                                                |
 +----------------------------+---------------------------------------------------------------------------+
 | minstret and mcycle writes | The writing instruction does not increment the counter it writes.         |
 +----------------------------+---------------------------------------------------------------------------+
-| WFI in M mode              | Retires as a no-op.                                                       |
+| WFI                        | Retires as a no-op in M mode, and in S mode while TW is clear. It is      |
+|                            | illegal in U mode and, with TW set, in S mode.                            |
 +----------------------------+---------------------------------------------------------------------------+
 
 DPI functions
@@ -248,8 +301,12 @@ Spike 0.0.5.dev20 (it reports itself as ``0.0.5.dev20+pyspike.g40ac8a8.spike.g59
 
 Spike's platform differs from the core's in ways that the programs avoid. Its timer interrupt is pending from reset
 (the runner's ``--irq-levels=0x80`` copies that into mip), marchid reads 5, medeleg bits 18 and 19 are writable, a
-write of mip is also logged as its own CSR 0x309, and devices answer at some I/O addresses. The scripts compare
-only the machine-mode CSRs that the model implements.
+write of mip is also logged as its own CSR 0x309, and devices answer at some I/O addresses. Spike also accepts the
+satp modes Sv48 and Sv57, keeps 54 bits of pmpaddr, sets MPP to U on a write of 2, has debug triggers (tselect)
+and logs no write of a locked or absent PMP register. dv/scripts/refmodel_test.py compares the logged writes of the
+machine-mode CSRs that the model implements and of stvec, scounteren, senvcfg, sscratch, sepc, scause, stval,
+satp, menvcfg and mcountinhibit. A write of sstatus, sie or sip is logged as one of mstatus, mie or mip, as Spike
+logs it. PMP writes are checked through the values that the programs read back.
 
 Commit log format
 -----------------
@@ -321,6 +378,38 @@ specification. The kernels compare against a value that a host build of the same
 The instruction counts are those that ``make test-refmodel`` compared on hart 0. sgemm is built but is not run in
 CI until the model implements F and D. Spike with ``--isa=rv64imafdc_zicntr`` runs it to a pass.
 
+The privilege programs below are linked for hart 0 only and include priv_test.h, whose handlers record each trap
+in the registers that jc_test.h names, step over the trapping instruction and switch modes on request through
+ECALL. They are assembled without compressed instructions, so every trapping instruction is 4 bytes long. Under Sv39
+they map the program's gigapage twice: at its own address for S mode, and 0x4000_0000 lower with U set for U mode.
+Entry 15 of the PMP opens all memory to S and U mode. priv_deleg takes one interrupt to M mode from MTIP, which
+must be pending for that part to run (Spike's timer is pending from reset).
+
++--------------+-----------------------------------------------------------------+---------------+
+| Program      | Contents                                                        | Instructions  |
++==============+=================================================================+===============+
+| priv_modes   | MRET to each mode, SRET to S and U, ECALL from each mode, MRET, | 1,332 and 38  |
+|              | SRET, WFI and SFENCE.VMA where they are illegal, TSR, TW, TVM,  | traps         |
+|              | MPRV cleared by MRET, CSR faults by privilege and read-only     |               |
+|              | address, absent CSRs, mcounteren and scounteren                 |               |
++--------------+-----------------------------------------------------------------+---------------+
+| priv_deleg   | medeleg and mideleg masks, the sstatus, sie and sip views,      | 812 and 23    |
+|              | exceptions delegated from U and S mode and kept in M mode,      | traps         |
+|              | delegated SSI, STI and SEI in each mode, an interrupt taken to  |               |
+|              | M mode ahead of delegated ones, vectored stvec                  |               |
++--------------+-----------------------------------------------------------------+---------------+
+| priv_sv39    | 4 KiB, 2 MiB and 1 GiB pages, read-only pages, A and D faults   | 1,519 and 34  |
+|              | of loads, stores, LR, SC and AMOs, MXR, SUM, invalid and        | traps         |
+|              | reserved PTEs, misaligned superpages, walks into I/O and above  |               |
+|              | bit 39, fetch faults including one in an instruction's upper    |               |
+|              | half, SFENCE.VMA of each operand form after a PTE store, satp   |               |
+|              | writes, U mode with delegated page faults, MPRV                 |               |
++--------------+-----------------------------------------------------------------+---------------+
+| priv_pmp     | pmpcfg and pmpaddr fields, NA4, NAPOT and TOR regions from S    | 755 and 17    |
+|              | and U mode, a partial match, fetch without X, no match, locked  | traps         |
+|              | entries in M mode, a locked TOR entry, PMP checks of PTE reads  |               |
++--------------+-----------------------------------------------------------------+---------------+
+
 The directed top-level programs below run on the core in ``make test-core-directed``. ``make
 test-core-directed-refmodel`` compares each with Spike record by record on the model. alu_corners.py writes
 alu_corners.S into the build folder when the program is built.
@@ -371,6 +460,15 @@ blocks and counted loops of ALU, multiply, divide, load, store, compressed and C
 branches, and takes ECALL, EBREAK, illegal-instruction and misaligned traps that its handler steps over. Loads and
 stores stay in a 512-byte data region. The file it writes says that it is generated.
 
+With ``--priv`` the generator also runs the blocks in segments of M, S and U mode. Each S or U segment is entered by
+MRET and returns to M mode by an ECALL that the machine handler recognizes by x31. U segments lie on pages of their
+own. For seven seeds in ten the program maps its first 2 MiB with 4 KiB pages under Sv39, with U set on the U code
+and the data, and sets SUM so that S mode reaches the data. A random subset of illegal instruction, breakpoint,
+misaligned load and store and load and store page faults is delegated to an S-mode handler. S and U segments add
+CSR accesses of their own mode, counter reads (to x0, since their values differ between machines), MRET, SRET, WFI
+and SFENCE.VMA where they are illegal, machine CSRs, and, under Sv39, loads and stores to unmapped pages and loads
+of supervisor pages from U mode.
+
 Tests
 -----
 
@@ -378,28 +476,37 @@ Tests
 | Target                 | Check                                                                             |
 +========================+===================================================================================+
 | make test-refmodel     | Runs every program except sgemm on hart 0, the directed tests and compute on      |
-|                        | hart 1, and randprog seeds 1 to 20 in the runner and in Spike. The logs are       |
-|                        | compared record by record, including exceptions, load addresses and machine CSR   |
-|                        | writes, and both must end with a store of 1 to tohost. It then runs cosim.py on   |
-|                        | the runner's logs of traps and listwalk.                                          |
+|                        | hart 1, the privilege programs, randprog seeds 1 to 20, and randprog ``--priv``   |
+|                        | seeds 1 to 10 in the runner and in Spike. The logs are compared record by record, |
+|                        | including exceptions, privilege, load addresses and the CSR writes named above,   |
+|                        | and both must end with a store of 1 to tohost. It then runs cosim.py on the       |
+|                        | runner's logs of traps and listwalk.                                              |
 +------------------------+-----------------------------------------------------------------------------------+
 | make test-refmodel-dpi | Replays a trace from a second copy of the model through the DPI functions, with   |
-|                        | jitter in counter and I/O values, and checks that every slot matches. It corrupts |
+|                        | jitter in counter and I/O values, and checks that every slot matches, for the     |
+|                        | programs of make test-refmodel on hart 0 and the privilege programs. It corrupts  |
 |                        | 12 slots of each program one at a time and checks that each is reported. It also  |
 |                        | checks the interrupt and bus-fault rules, strobed testbench writes and two        |
 |                        | programs on two harts interleaved.                                                |
 +------------------------+-----------------------------------------------------------------------------------+
 
 A missing tool, a crash, a time-out, an empty or unreadable log or a program that does not report a pass fails the
-test. The last run of ``make test-refmodel`` compared 758,778 instructions of 45 programs and found no difference.
+test. The last run of ``make test-refmodel`` compared 877,926 instructions of 59 programs and found no difference.
 
 Known limits
 ------------
 
-- F and D, S and U modes, Sv39, PMP, menvcfg and mcountinhibit are not implemented yet.
+- F and D are not implemented yet.
+- The model has no TLB (see `Scope`_), so it cannot check that the core keeps a stale translation only where the
+  specification allows one. The trace check would report a core that uses a stale translation after a PTE store
+  without SFENCE.VMA, which the specification permits.
+- The model follows the core's specification where Spike differs (MPP on a write of 2, satp modes, pmpaddr width).
+  The privilege programs avoid those cases, so they are compared with Spike nowhere.
 - Interrupt priority is not checked in the trace, and the bound of 4,096 commits is the model's, not the core's.
 - Loads of data that the other hart wrote last take their values from the trace, so this model checks no
-  communication between harts. The cross-hart reservation rule has no test yet.
-- The directed tests rely on some of the choices above (the mtval of EBREAK, medeleg bit 8, mideleg bits 1, 5 and
-  9, mcounteren bits 0 to 2). If the core's specification chooses otherwise, those tests and the model change
-  together.
+  communication between harts. The cross-hart reservation rule has no test yet. Page-table walks read the model's
+  memory directly and are not subject to that rule, so a hart that walks tables the other hart writes is not
+  checked.
+- The directed tests rely on some of the choices above (the mtval of EBREAK, medeleg bits 8 and 9, mideleg bits 1,
+  5 and 9, mcounteren bits 0 to 2, hpmcounter3 to 31 illegal). If the core's specification chooses otherwise,
+  those tests and the model change together.

@@ -66,6 +66,15 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$
 
 CASES_ELFS := $(foreach hart,hart0 hart1,$(foreach name,$(CASES_ALL),$(CASES_BUILD)/$(hart)/$(name).elf))
 
+# Privilege programs, on hart 0 only, with the ISA string's S and U modes
+PRIV_PROGRAMS := priv_modes priv_deleg priv_sv39 priv_pmp
+PRIV_ELFS := $(foreach name,$(PRIV_PROGRAMS),$(CASES_BUILD)/hart0/$(name).elf)
+
+$(PRIV_ELFS): $(CASES_BUILD)/hart0/%.elf: $(CASES_DIR)/%.S $(CASES_DEPS) $(CASES_DIR)/priv_test.h
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
+	  -o $@ $(CASES_START) $<
+
 # Random programs on fixed seeds
 RANDPROG_SEEDS ?= $(shell seq 1 20)
 RANDPROG_BUILD := $(REFMODEL_BUILD)/rand
@@ -79,17 +88,31 @@ $(RANDPROG_BUILD)/seed%.elf: $(RANDPROG_BUILD)/seed%.S $(CASES_DEPS)
 	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
 	  -o $@ $(CASES_START) $<
 
-.PRECIOUS: $(RANDPROG_BUILD)/seed%.S $(CASES_BUILD)/host/%.expected.h
+# Random programs with S and U mode segments
+RANDPRIV_SEEDS ?= $(shell seq 1 10)
+RANDPRIV_ELFS := $(foreach seed,$(RANDPRIV_SEEDS),$(RANDPROG_BUILD)/priv_seed$(seed).elf)
+
+$(RANDPROG_BUILD)/priv_seed%.S: dv/scripts/randprog.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/randprog.py --seed $* --priv --output $@
+
+$(RANDPROG_BUILD)/priv_seed%.elf: $(RANDPROG_BUILD)/priv_seed%.S $(CASES_DEPS)
+	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
+	  -o $@ $(CASES_START) $<
+
+.PRECIOUS: $(RANDPROG_BUILD)/seed%.S $(RANDPROG_BUILD)/priv_seed%.S $(CASES_BUILD)/host/%.expected.h
 
 .PHONY: refmodel refmodel-cases test-refmodel test-refmodel-dpi
 refmodel: $(REFMODEL_BUILD)/jc_iss $(REFMODEL_BUILD)/jc_ref_selftest
-refmodel-cases: $(CASES_ELFS)
+refmodel-cases: $(CASES_ELFS) $(PRIV_ELFS)
 
-# Every program but the FP kernel on hart 0, the directed tests and one kernel on hart 1, and the random programs
+# Every program but the FP kernel on hart 0, the directed tests and one kernel on hart 1, the privilege programs and the
+# random programs
 REFMODEL_TEST_PROGRAMS := $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(name).elf) \
-  $(foreach name,$(CASES_ASM) compute,$(CASES_BUILD)/hart1/$(name).elf:1) $(RANDPROG_ELFS)
+  $(foreach name,$(CASES_ASM) compute,$(CASES_BUILD)/hart1/$(name).elf:1) $(RANDPROG_ELFS) $(PRIV_ELFS) \
+  $(RANDPRIV_ELFS)
 
-test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS)
+test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS)
 	$(PYTHON) dv/scripts/refmodel_test.py --iss $(REFMODEL_BUILD)/jc_iss --spike $(SPIKE) \
 	  --work $(REFMODEL_BUILD)/logs $(REFMODEL_TEST_PROGRAMS)
 	$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(CASES_BUILD)/hart0/traps.elf \
@@ -98,9 +121,9 @@ test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS)
 	  --log $(REFMODEL_BUILD)/logs/listwalk.model.log
 
 # The trace check the testbench calls, driven from a second copy of the model
-test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS)
+test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS)
 	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(name).elf) \
-	  $(RANDPROG_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
+	  $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
 	  $(CASES_BUILD)/hart0/traps.elf+$(CASES_BUILD)/hart1/rv64a.elf
 
 TESTS += test-refmodel test-refmodel-dpi

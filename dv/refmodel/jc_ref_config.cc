@@ -105,6 +105,12 @@ const char* exception_name(unsigned cause) {
       return "trap_supervisor_ecall";
     case kCauseEcallM:
       return "trap_machine_ecall";
+    case kCauseFetchPageFault:
+      return "trap_instruction_page_fault";
+    case kCauseLoadPageFault:
+      return "trap_load_page_fault";
+    case kCauseStorePageFault:
+      return "trap_store_page_fault";
     default:
       return "trap_unknown";
   }
@@ -140,9 +146,37 @@ const char* csr_name(unsigned number) {
       return "mcycle";
     case kCsrMinstret:
       return "minstret";
+    case kCsrMcountinhibit:
+      return "mcountinhibit";
+    case kCsrMenvcfg:
+      return "menvcfg";
+    case kCsrSstatus:
+      return "sstatus";
+    case kCsrSie:
+      return "sie";
+    case kCsrStvec:
+      return "stvec";
+    case kCsrScounteren:
+      return "scounteren";
+    case kCsrSenvcfg:
+      return "senvcfg";
+    case kCsrSscratch:
+      return "sscratch";
+    case kCsrSepc:
+      return "sepc";
+    case kCsrScause:
+      return "scause";
+    case kCsrStval:
+      return "stval";
+    case kCsrSip:
+      return "sip";
+    case kCsrSatp:
+      return "satp";
     default:
       break;
   }
+  if (number >= kCsrPmpcfg0 && number <= kCsrPmpcfg15) return "pmpcfg";
+  if (number >= kCsrPmpaddr0 && number <= kCsrPmpaddr63) return "pmpaddr";
   if (number >= kCsrMhpmcounter3 && number <= kCsrMhpmcounter31) return "mhpmcounter";
   if (number >= kCsrMhpmevent3 && number <= kCsrMhpmevent31) return "mhpmevent";
   return "csr";

@@ -139,6 +139,18 @@ void Hart::reset(uint64_t boot_pc) {
   mtval_ = 0;
   mcycle_ = 0;
   minstret_ = 0;
+  mcountinhibit_ = 0;
+  stvec_ = 0;
+  scounteren_ = 0;
+  sscratch_ = 0;
+  sepc_ = 0;
+  scause_ = 0;
+  stval_ = 0;
+  satp_ = 0;
+  for (unsigned entry = 0; entry < kPmpEntries; entry++) {
+    pmpcfg_[entry] = 0;
+    pmpaddr_[entry] = 0;
+  }
   reservation_valid_ = false;
   reservation_addr_ = 0;
 }
@@ -161,8 +173,8 @@ void Hart::step(const Slot* seen, Commit& commit) {
     // Retire
     pc_ = pc_next_;
     if (!counters_written_) {
-      minstret_++;
-      mcycle_++;
+      if ((mcountinhibit_ & 4) == 0) minstret_++;
+      if ((mcountinhibit_ & 1) == 0) mcycle_++;
     }
   } catch (const TrapSignal& trap) {
     commit.slot.rd_we = false;
@@ -182,17 +194,16 @@ void Hart::step(const Slot* seen, Commit& commit) {
 }
 
 uint32_t Hart::fetch(Commit& commit) {
-  // Instruction memory must be physical memory at or above the I/O limit
-  if (is_io(pc_) || outside_physical(pc_)) throw TrapSignal{kCauseFetchAccess, pc_};
-  const uint32_t low = static_cast<uint32_t>(system_->memory.read(pc_, 2));
+  // Translate and check each half on its own, since the upper one can lie in another page
+  commit.fetch_paddr[0] = translate(pc_, 2, Access::kFetch, priv_);
+  const uint32_t low = static_cast<uint32_t>(system_->memory.read(commit.fetch_paddr[0], 2));
   if ((low & 3) != 3) {
     commit.length = 2;
     commit.slot.insn = low;
     return low;
   }
-  const uint64_t upper_pc = pc_ + 2;
-  if (is_io(upper_pc) || outside_physical(upper_pc)) throw TrapSignal{kCauseFetchAccess, upper_pc};
-  const uint32_t insn = low | (static_cast<uint32_t>(system_->memory.read(upper_pc, 2)) << 16);
+  commit.fetch_paddr[1] = translate(pc_ + 2, 2, Access::kFetch, priv_);
+  const uint32_t insn = low | (static_cast<uint32_t>(system_->memory.read(commit.fetch_paddr[1], 2)) << 16);
   commit.length = 4;
   commit.slot.insn = insn;
   return insn;
@@ -457,15 +468,16 @@ void Hart::execute_op(uint32_t insn, bool word, Commit& commit) {
   write_rd(rd, result, commit);
 }
 
-uint64_t Hart::load_value(uint64_t addr, unsigned size, unsigned rd, Commit& commit) {
+uint64_t Hart::load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit) {
   commit.load_valid = true;
   commit.load_addr = addr;
+  commit.load_paddr = paddr;
   bool other_writer = false;
   uint64_t value = 0;
-  if (!is_io(addr)) value = system_->load(index_, addr, size, other_writer);
+  if (!is_io(paddr)) value = system_->load(index_, paddr, size, other_writer);
 
   // I/O data and data last written by another hart come from the trace
-  const bool from_trace = is_io(addr) || other_writer;
+  const bool from_trace = is_io(paddr) || other_writer;
   if (from_trace && seen_ != nullptr && !seen_->trap && seen_->rd_we && seen_->rd == rd && rd != 0) {
     commit.rd_from_trace = true;
     return seen_->rd_data;
@@ -473,7 +485,7 @@ uint64_t Hart::load_value(uint64_t addr, unsigned size, unsigned rd, Commit& com
   return value;
 }
 
-void Hart::store_value(uint64_t addr, uint64_t value, unsigned size, Commit& commit) {
+void Hart::store_value(uint64_t addr, uint64_t paddr, uint64_t value, unsigned size, Commit& commit) {
   const uint64_t mask = size == 8 ? ~0ull : ((1ull << (8 * size)) - 1);
   const unsigned offset = addr & 7;
   commit.slot.st_valid = true;
@@ -482,7 +494,7 @@ void Hart::store_value(uint64_t addr, uint64_t value, unsigned size, Commit& com
   commit.slot.st_data = (value & mask) << (8 * offset);
   commit.store_size = size;
   commit.store_value = value & mask;
-  if (!is_io(addr)) system_->store(index_, addr, value & mask, size);
+  if (!is_io(paddr)) system_->store(index_, paddr, value & mask, size);
 }
 
 void Hart::execute_load(uint32_t insn, Commit& commit) {
@@ -491,9 +503,9 @@ void Hart::execute_load(uint32_t insn, Commit& commit) {
   const unsigned size = 1u << (f3 & 3);
   const uint64_t addr = x_[rs1_of(insn)] + static_cast<uint64_t>(imm_i(insn));
   if ((addr & (size - 1)) != 0) throw TrapSignal{kCauseLoadMisaligned, addr};
-  if (outside_physical(addr)) throw TrapSignal{kCauseLoadAccess, addr};
+  const uint64_t paddr = translate(addr, size, Access::kLoad, data_priv());
   const unsigned rd = rd_of(insn);
-  uint64_t value = load_value(addr, size, rd, commit);
+  uint64_t value = load_value(addr, paddr, size, rd, commit);
   if (!commit.rd_from_trace) {
     switch (f3) {
       case 0:
@@ -518,8 +530,8 @@ void Hart::execute_store(uint32_t insn, Commit& commit) {
   const unsigned size = 1u << f3;
   const uint64_t addr = x_[rs1_of(insn)] + static_cast<uint64_t>(imm_s(insn));
   if ((addr & (size - 1)) != 0) throw TrapSignal{kCauseStoreMisaligned, addr};
-  if (outside_physical(addr)) throw TrapSignal{kCauseStoreAccess, addr};
-  store_value(addr, x_[rs2_of(insn)], size, commit);
+  const uint64_t paddr = translate(addr, size, Access::kStore, data_priv());
+  store_value(addr, paddr, x_[rs2_of(insn)], size, commit);
 }
 
 void Hart::execute_amo(uint32_t insn, Commit& commit) {
@@ -551,30 +563,32 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
   const uint64_t source = x_[rs2_of(insn)];
   const bool is_lr = f5 == 0x02;
 
-  // Check alignment before access, and refuse atomics on I/O
+  // Check alignment before translation, and refuse atomics on I/O after it
+  const Access access = is_lr ? Access::kLoad : Access::kStore;
   if ((addr & (size - 1)) != 0) throw TrapSignal{is_lr ? kCauseLoadMisaligned : kCauseStoreMisaligned, addr};
-  if (outside_physical(addr) || is_io(addr)) throw TrapSignal{is_lr ? kCauseLoadAccess : kCauseStoreAccess, addr};
+  const uint64_t paddr = translate(addr, size, access, data_priv());
+  if (is_io(paddr)) throw TrapSignal{is_lr ? kCauseLoadAccess : kCauseStoreAccess, addr};
 
   if (is_lr) {
-    uint64_t value = load_value(addr, size, rd, commit);
+    uint64_t value = load_value(addr, paddr, size, rd, commit);
     if (word && !commit.rd_from_trace) value = sext32(value);
     reservation_valid_ = true;
-    reservation_addr_ = addr;
+    reservation_addr_ = paddr;
     write_rd(rd, value, commit);
     return;
   }
 
   if (f5 == 0x03) {
     // A success needs the reservation, but the trace may always show a failure
-    bool success = reservation_valid_ && reservation_addr_ == addr;
+    bool success = reservation_valid_ && reservation_addr_ == paddr;
     if (seen_ != nullptr && !seen_->trap && !seen_->st_valid) success = false;
     reservation_valid_ = false;
-    if (success) store_value(addr, source, size, commit);
+    if (success) store_value(addr, paddr, source, size, commit);
     write_rd(rd, success ? 0 : 1, commit);
     return;
   }
 
-  uint64_t old = load_value(addr, size, rd, commit);
+  uint64_t old = load_value(addr, paddr, size, rd, commit);
   if (word && !commit.rd_from_trace) old = sext32(old);
   const uint64_t a = word ? sext32(old) : old;
   const uint64_t b = word ? sext32(source) : source;
@@ -608,7 +622,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
       result = (word ? static_cast<uint32_t>(a) > static_cast<uint32_t>(b) : a > b) ? a : b;
       break;
   }
-  store_value(addr, result, size, commit);
+  store_value(addr, paddr, result, size, commit);
   write_rd(rd, old, commit);
 }
 
@@ -627,15 +641,21 @@ void Hart::execute_system(uint32_t insn, Commit& commit) {
       execute_mret(commit);
       return;
     case 0x10200073:
-      if (!config_.has_s) break;
-      throw UnimplementedSignal{"SRET (supervisor mode)"};
-    case 0x10500073:
-      // Retire WFI at once in M mode
-      if (priv_ != kPrivM) throw UnimplementedSignal{"WFI below machine mode"};
+      execute_sret(commit);
       return;
+    case 0x10500073: {
+      // WFI retires at once, is refused in U mode when S mode exists, and in S mode under TW
+      const bool refused =
+          (priv_ == kPrivU && config_.has_s) || (priv_ < kPrivM && (mstatus_ & kStatusTw) != 0);
+      if (refused) throw TrapSignal{kCauseIllegal, insn};
+      return;
+    }
     default:
+      // SFENCE.VMA has nothing to do because the model walks the page tables on every access
       if (funct7(insn) == 0x09 && rd_of(insn) == 0 && config_.has_s) {
-        throw UnimplementedSignal{"SFENCE.VMA (Sv39 translation)"};
+        const bool trapped = priv_ == kPrivS && (mstatus_ & kStatusTvm) != 0;
+        if (priv_ == kPrivU || trapped) throw TrapSignal{kCauseIllegal, insn};
+        return;
       }
       break;
   }

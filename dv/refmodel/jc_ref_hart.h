@@ -28,6 +28,9 @@ enum ExceptionCause : unsigned {
   kCauseEcallU = 8,
   kCauseEcallS = 9,
   kCauseEcallM = 11,
+  kCauseFetchPageFault = 12,
+  kCauseLoadPageFault = 13,
+  kCauseStorePageFault = 15,
 };
 
 // Interrupt codes
@@ -45,6 +48,15 @@ enum CsrNumber : unsigned {
   kCsrFflags = 0x001,
   kCsrFcsr = 0x003,
   kCsrSstatus = 0x100,
+  kCsrSie = 0x104,
+  kCsrStvec = 0x105,
+  kCsrScounteren = 0x106,
+  kCsrSenvcfg = 0x10a,
+  kCsrSscratch = 0x140,
+  kCsrSepc = 0x141,
+  kCsrScause = 0x142,
+  kCsrStval = 0x143,
+  kCsrSip = 0x144,
   kCsrSatp = 0x180,
   kCsrMstatus = 0x300,
   kCsrMisa = 0x301,
@@ -63,6 +75,10 @@ enum CsrNumber : unsigned {
   kCsrMtval = 0x343,
   kCsrMip = 0x344,
   kCsrPmpcfg0 = 0x3a0,
+  kCsrPmpcfg2 = 0x3a2,
+  kCsrPmpcfg15 = 0x3af,
+  kCsrPmpaddr0 = 0x3b0,
+  kCsrPmpaddr15 = 0x3bf,
   kCsrPmpaddr63 = 0x3ef,
   kCsrMcycle = 0xb00,
   kCsrMinstret = 0xb02,
@@ -71,6 +87,8 @@ enum CsrNumber : unsigned {
   kCsrCycle = 0xc00,
   kCsrTime = 0xc01,
   kCsrInstret = 0xc02,
+  kCsrHpmcounter3 = 0xc03,
+  kCsrHpmcounter31 = 0xc1f,
   kCsrMvendorid = 0xf11,
   kCsrMarchid = 0xf12,
   kCsrMimpid = 0xf13,
@@ -87,12 +105,40 @@ constexpr uint64_t kMipSeip = 1ull << kIrqSupervisorExternal;
 constexpr uint64_t kMipMeip = 1ull << kIrqMachineExternal;
 constexpr uint64_t kMipInputs = kMipMsip | kMipMtip | kMipSeip | kMipMeip;
 
+// mstatus fields
+constexpr uint64_t kStatusSie = 1ull << 1;
+constexpr uint64_t kStatusMie = 1ull << 3;
+constexpr uint64_t kStatusSpie = 1ull << 5;
+constexpr uint64_t kStatusMpie = 1ull << 7;
+constexpr uint64_t kStatusSpp = 1ull << 8;
+constexpr unsigned kStatusMppShift = 11;
+constexpr uint64_t kStatusMpp = 3ull << kStatusMppShift;
+constexpr uint64_t kStatusFs = 3ull << 13;
+constexpr uint64_t kStatusMprv = 1ull << 17;
+constexpr uint64_t kStatusSum = 1ull << 18;
+constexpr uint64_t kStatusMxr = 1ull << 19;
+constexpr uint64_t kStatusTvm = 1ull << 20;
+constexpr uint64_t kStatusTw = 1ull << 21;
+constexpr uint64_t kStatusTsr = 1ull << 22;
+constexpr uint64_t kStatusUxl = 2ull << 32;
+constexpr uint64_t kStatusSxl = 2ull << 34;
+constexpr uint64_t kStatusSd = 1ull << 63;
+
 // Memory map
 constexpr uint64_t kIoLimit = 0x80000000ull;
 constexpr unsigned kPhysicalAddressBits = 40;
 
 inline bool is_io(uint64_t addr) { return addr < kIoLimit; }
 inline bool outside_physical(uint64_t addr) { return (addr >> kPhysicalAddressBits) != 0; }
+
+// Memory access kinds; AMOs, LR's store side and SC count as stores
+enum class Access : unsigned {
+  kFetch,
+  kLoad,
+  kStore,
+};
+
+constexpr unsigned kPmpEntries = 16;
 
 // One commit-trace slot
 struct Slot {
@@ -122,8 +168,10 @@ struct Commit {
   Slot slot;
   unsigned length = 0;
   unsigned priv = kPrivM;
+  uint64_t fetch_paddr[2] = {};
   bool load_valid = false;
   uint64_t load_addr = 0;
+  uint64_t load_paddr = 0;
   unsigned store_size = 0;
   uint64_t store_value = 0;
   std::vector<CsrWrite> csr_writes;
@@ -194,14 +242,27 @@ class Hart {
   void execute_system(uint32_t insn, Commit& commit);
   void execute_csr(uint32_t insn, Commit& commit);
   void execute_mret(Commit& commit);
+  void execute_sret(Commit& commit);
   void floating_point(uint32_t insn);
 
-  uint64_t load_value(uint64_t addr, unsigned size, unsigned rd, Commit& commit);
-  void store_value(uint64_t addr, uint64_t value, unsigned size, Commit& commit);
+  // Translation and physical memory checks
+  unsigned data_priv() const;
+  uint64_t translate(uint64_t vaddr, unsigned size, Access access, unsigned priv) const;
+  uint64_t walk_sv39(uint64_t vaddr, Access access, unsigned priv) const;
+  void check_physical(uint64_t paddr, uint64_t vaddr, unsigned size, Access access, unsigned priv) const;
+  bool pmp_allows(uint64_t paddr, unsigned size, Access access, unsigned priv) const;
+  bool pmp_locked_address(unsigned entry) const;
+  void pmpcfg_write(unsigned number, uint64_t value);
+  void pmpaddr_write(unsigned entry, uint64_t value);
+  uint64_t pmpcfg_read(unsigned number) const;
+
+  uint64_t load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit);
+  void store_value(uint64_t addr, uint64_t paddr, uint64_t value, unsigned size, Commit& commit);
   void write_rd(unsigned rd, uint64_t value, Commit& commit);
   void next_pc(uint64_t target) { pc_next_ = target; }
 
   bool csr_exists(unsigned number) const;
+  bool counter_enabled(unsigned number) const;
   bool csr_known_unimplemented(unsigned number) const;
   uint64_t csr_read(unsigned number) const;
   void csr_write(unsigned number, uint64_t value, Commit& commit);
@@ -234,6 +295,16 @@ class Hart {
   uint64_t mtval_ = 0;
   uint64_t mcycle_ = 0;
   uint64_t minstret_ = 0;
+  uint64_t mcountinhibit_ = 0;
+  uint64_t stvec_ = 0;
+  uint64_t scounteren_ = 0;
+  uint64_t sscratch_ = 0;
+  uint64_t sepc_ = 0;
+  uint64_t scause_ = 0;
+  uint64_t stval_ = 0;
+  uint64_t satp_ = 0;
+  uint8_t pmpcfg_[kPmpEntries] = {};
+  uint64_t pmpaddr_[kPmpEntries] = {};
   bool reservation_valid_ = false;
   uint64_t reservation_addr_ = 0;
 

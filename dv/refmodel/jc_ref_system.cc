@@ -83,7 +83,8 @@ std::string compare_slots(const Slot& expected, const Slot& seen) {
   if (expected.trap != seen.trap || expected.intr != seen.intr) return difference;
   if (expected.trap) {
     if (expected.cause != seen.cause || expected.tval != seen.tval) return difference;
-    if (expected.cause != kCauseFetchAccess && !expected.intr && expected.insn != seen.insn) {
+    const bool fetch_fault = expected.cause == kCauseFetchAccess || expected.cause == kCauseFetchPageFault;
+    if (!fetch_fault && !expected.intr && expected.insn != seen.insn) {
       return "expected insn " + hex(expected.insn) + ", seen insn " + hex(seen.insn);
     }
     if (seen.rd_we || seen.st_valid) return "expected no write in a trap slot, seen " + describe(seen);
@@ -169,16 +170,17 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
   Commit commit;
   hart.step(&seen, commit);
   last_load_valid = commit.load_valid;
-  last_load_addr = commit.load_addr;
+  last_load_addr = commit.load_paddr;
   if (commit.unimplemented) {
     error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
     return 2;
   }
   if (bus_fault && !commit.slot.trap) {
     // With the failing windows known, tval is the first part of the instruction whose line fails
-    uint64_t fault_part = commit.slot.pc;
-    if (!read_error_windows.empty() && !line_read_fails(commit.slot.pc) && commit.length == 4) fault_part += 2;
-    const bool part_known = !read_error_windows.empty() && line_read_fails(fault_part);
+    const bool upper_fails = commit.length == 4 && line_read_fails(commit.fetch_paddr[1]);
+    const bool lower_fails = line_read_fails(commit.fetch_paddr[0]);
+    const uint64_t fault_part = lower_fails ? commit.slot.pc : commit.slot.pc + 2;
+    const bool part_known = !read_error_windows.empty() && (lower_fails || upper_fails);
     const bool fetch_fault =
         seen.cause == kCauseFetchAccess &&
         (part_known ? seen.tval == fault_part

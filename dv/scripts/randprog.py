@@ -21,11 +21,30 @@ CORNER_VALUES = [0, 1, -1, 0x7FFFFFFFFFFFFFFF, -0x8000000000000000, 0x7FFFFFFF, 
                  0xFFFFFFFF, 31, 32, 63, 64]
 
 
+# Privilege programs: the handler's switch request, page-table bits and CSRs each mode may touch
+SWITCH_MAGIC = 0x5A5
+PTE_RWX_AD = 0xCF
+PTE_U = 0x10
+PAGES = 512
+CSR_READS = {
+    "m": ["mstatus", "misa", "mhartid", "mtvec", "medeleg", "sstatus", "satp", "sscratch"],
+    "s": ["sstatus", "sie", "sip", "stvec", "sscratch", "scounteren", "satp", "cycle", "time", "instret",
+          "mstatus", "mscratch"],
+    "u": ["cycle", "time", "instret", "sscratch", "sstatus"],
+}
+COUNTERS = {"cycle", "time", "instret"}
+CSR_WRITES = {"m": "mscratch", "s": "sscratch", "u": "sscratch"}
+DELEGABLE = [2, 3, 4, 6, 13, 15]
+
+
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, privileged=False):
         self.rng = random.Random(seed)
         self.lines = []
         self.label = 0
+        self.privileged = privileged
+        self.mode = "m"
+        self.translated = False
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -69,12 +88,22 @@ class Generator:
             self.emit(f"{op} {self.reg()}, {rng.randrange(0, DATA_BYTES, size)}(x3)")
         elif kind == "rvc":
             self.compressed(avoid)
+        elif kind == "csr" and self.privileged:
+            if rng.random() < 0.5:
+                op = rng.choice(["csrrw", "csrrs", "csrrc"])
+                self.emit(f"{op} {rd}, {CSR_WRITES[self.mode]}, {self.reg()}")
+            else:
+                # Counter values differ between machines, so their reads go to x0
+                csr = rng.choice(CSR_READS[self.mode])
+                self.emit(f"csrr {'x0' if csr in COUNTERS else rd}, {csr}")
         elif kind == "csr":
             op = rng.choice(["csrrw", "csrrs", "csrrc"])
             if rng.random() < 0.5:
                 self.emit(f"{op} {rd}, mscratch, {self.reg()}")
             else:
                 self.emit(f"csrr {rd}, {rng.choice(['mstatus', 'misa', 'mhartid', 'mscratch', 'mtvec'])}")
+        elif self.privileged and rng.random() < 0.5:
+            self.privilege_trap(rd)
         else:
             self.trap()
 
@@ -136,6 +165,41 @@ class Generator:
         else:
             self.emit(kind)
 
+    def privilege_trap(self, rd):
+        """Emit an instruction that traps for privilege, translation or delegation reasons."""
+        rng = self.rng
+        kinds = ["mret", "csr_m", "illegal_csr"]
+        if self.mode == "u":
+            kinds += ["sret", "wfi", "sfence", "csr_s"]
+        if self.translated and self.mode != "m":
+            kinds += ["unmapped_load", "unmapped_store"]
+        if self.translated and self.mode == "u":
+            kinds += ["supervisor_load"]
+        if self.mode == "m":
+            kinds = ["illegal_csr", "ecall"]
+        kind = rng.choice(kinds)
+        if kind in ("mret", "sret", "wfi"):
+            self.emit(kind)
+        elif kind == "sfence":
+            self.emit("sfence.vma")
+        elif kind == "csr_m":
+            self.emit(f"csrr {rd}, {rng.choice(['mstatus', 'mscratch', 'mepc', 'pmpcfg0'])}")
+        elif kind == "csr_s":
+            self.emit(f"csrr {rd}, {rng.choice(['sstatus', 'stvec', 'satp', 'sscratch'])}")
+        elif kind == "illegal_csr":
+            self.emit(f"csrw {rng.choice(['cycle', 'mhartid', 'mvendorid'])}, {self.reg()}")
+        elif kind == "ecall":
+            self.emit("ecall")
+        elif kind == "unmapped_load":
+            self.emit(f"li {rd}, {rng.randrange(0x1000, 0x40000000, 8)}")
+            self.emit(f"ld {self.reg()}, 0({rd})")
+        elif kind == "unmapped_store":
+            self.emit(f"li {rd}, {rng.randrange(0x1000, 0x40000000, 8)}")
+            self.emit(f"sd {self.reg()}, 0({rd})")
+        else:
+            self.emit(f"la {rd}, rand_trap")
+            self.emit(f"lw {self.reg()}, 0({rd})")
+
     def straight(self, avoid, count):
         for _ in range(count):
             if self.rng.random() < 0.12:
@@ -157,16 +221,132 @@ class Generator:
         self.emit(f"addi {counter}, {counter}, -1")
         self.emit(f"bnez {counter}, {label}")
 
+    def segments(self, blocks):
+        """Run the blocks in M, S and U mode segments; S and U segments return to M through the handler."""
+        rng = self.rng
+        user_lines = []
+        super_lines = []
+        main_lines = self.lines
+        remaining = blocks
+        segment = 0
+        while remaining > 0:
+            count = min(remaining, rng.randint(2, 6))
+            remaining -= count
+            self.mode = rng.choice(["m", "s", "u", "u"])
+            segment += 1
+            if self.mode == "m":
+                self.lines = main_lines
+                for _ in range(count):
+                    self.block()
+                continue
+
+            # Enter the segment through MRET, naming the return point in mscratch
+            self.lines = main_lines
+            mpp = {"s": 1, "u": 0}[self.mode]
+            self.emit(f"la x4, rand_back{segment}")
+            self.emit("csrw mscratch, x4")
+            self.emit(f"la x4, rand_segment{segment}")
+            self.emit("csrw mepc, x4")
+            self.emit("li x4, 0x1800")
+            self.emit("csrc mstatus, x4")
+            if mpp:
+                self.emit(f"li x4, {mpp << 11}")
+                self.emit("csrs mstatus, x4")
+            self.emit("mret")
+            self.lines.append(f"rand_back{segment}:")
+
+            self.lines = user_lines if self.mode == "u" else super_lines
+            self.lines.append(f"rand_segment{segment}:")
+            for _ in range(count):
+                self.block()
+            self.emit(f"li x31, {SWITCH_MAGIC}")
+            self.emit("ecall")
+        self.mode = "m"
+        self.lines = main_lines
+        return user_lines, super_lines
+
+    def block(self):
+        if self.rng.random() < 0.3:
+            self.loop()
+        else:
+            self.straight(set(), self.rng.randint(5, 20))
+
+    def privileged_setup(self):
+        """Open memory to S and U mode, delegate some exceptions and build the Sv39 tables."""
+        rng = self.rng
+        delegated = sum(1 << cause for cause in DELEGABLE if rng.random() < 0.5)
+        self.emit("la t0, rand_strap")
+        self.emit("csrw stvec, t0")
+        self.emit("li t0, 0x3fffffffff")
+        self.emit("csrw pmpaddr0, t0")
+        self.emit("li t0, 0x1f")
+        self.emit("csrw pmpcfg0, t0")
+        self.emit(f"li t0, {delegated:#x}")
+        self.emit("csrw medeleg, t0")
+        self.emit("li t0, 7")
+        self.emit("csrw mcounteren, t0")
+        self.emit(f"li t0, {rng.choice([0, 1, 5, 7])}")
+        self.emit("csrw scounteren, t0")
+        self.emit("li t0, 0x40000")
+        self.emit("csrs mstatus, t0")
+        if not self.translated:
+            return
+
+        # Identity map the first 2 MiB with 4 KiB pages, user pages for U code and the data
+        self.emit("la t0, rand_root")
+        self.emit("la t1, rand_l1")
+        self.emit("srli t2, t1, 12")
+        self.emit("slli t2, t2, 10")
+        self.emit("ori t2, t2, 1")
+        self.emit("sd t2, 16(t0)")
+        self.emit("la t0, rand_l0")
+        self.emit("srli t2, t0, 12")
+        self.emit("slli t2, t2, 10")
+        self.emit("ori t2, t2, 1")
+        self.emit("sd t2, 0(t1)")
+        self.emit("li t1, 0x80000000")
+        self.emit(f"li t2, {PAGES}")
+        self.lines.append("1:")
+        self.emit("srli t3, t1, 12")
+        self.emit("slli t3, t3, 10")
+        self.emit(f"ori t3, t3, {PTE_RWX_AD}")
+        for low, high in (("rand_user_start", "rand_user_end"), ("rand_data", "rand_data_end")):
+            self.emit(f"la t4, {low}")
+            self.emit("bltu t1, t4, 2f")
+            self.emit(f"la t4, {high}")
+            self.emit("bgeu t1, t4, 2f")
+            self.emit(f"ori t3, t3, {PTE_U}")
+            self.lines.append("2:")
+        self.emit("sd t3, 0(t0)")
+        self.emit("addi t0, t0, 8")
+        self.emit("li t4, 4096")
+        self.emit("add t1, t1, t4")
+        self.emit("addi t2, t2, -1")
+        self.emit("bnez t2, 1b")
+        self.emit("la t0, rand_root")
+        self.emit("srli t0, t0, 12")
+        self.emit("li t1, 0x8000000000000000")
+        self.emit("or t0, t0, t1")
+        self.emit("csrw satp, t0")
+        self.emit("sfence.vma")
+
     def program(self, blocks):
+        if self.privileged:
+            self.translated = self.rng.random() < 0.7
+        title = "RV64IMC program with S and U mode segments" if self.privileged else "RV64IMC program"
         head = [
-            "// Random RV64IMC program, written by dv/scripts/randprog.py",
+            f"// Random {title}, written by dv/scripts/randprog.py",
             '#include "jc_test.h"',
             "",
             "  .data",
-            "  .align 6",
+            "  .align 12" if self.privileged else "  .align 6",
             "rand_data:",
         ]
         head += ["  .dword 0x%016x" % self.rng.getrandbits(64) for _ in range(DATA_BYTES // 8)]
+        if self.privileged:
+            head += ["  .align 12", "rand_data_end:"]
+            if self.translated:
+                head += ["rand_root:", "  .zero 4096", "rand_l1:", "  .zero 4096", "rand_l0:", "  .zero 4096"]
         head += [
             "",
             "  .text",
@@ -174,17 +354,20 @@ class Generator:
             "main:",
             "  la t0, rand_trap",
             "  csrw mtvec, t0",
-            "  la x3, rand_data",
-            "  addi x2, x3, 256",
         ]
         self.lines = head
+        if self.privileged:
+            self.privileged_setup()
+        self.emit("la x3, rand_data")
+        self.emit("addi x2, x3, 256")
         for register in REGS:
             self.emit(f"li x{register}, {self.value()}")
-        for _ in range(blocks):
-            if self.rng.random() < 0.3:
-                self.loop()
-            else:
-                self.straight(set(), self.rng.randint(5, 20))
+        user_lines, super_lines = [], []
+        if self.privileged:
+            user_lines, super_lines = self.segments(blocks)
+        else:
+            for _ in range(blocks):
+                self.block()
         self.emit("PASS")
         self.lines += [
             "",
@@ -192,6 +375,24 @@ class Generator:
             "  .align 2",
             "rand_trap:",
             "  csrr x4, mcause",
+        ]
+        if self.privileged:
+            self.lines += [
+                "  // An ECALL with the switch request returns to M mode at the point in mscratch",
+                "  addi x4, x4, -8",
+                "  bltz x4, 3f",
+                "  addi x4, x4, -1",
+                "  bgtz x4, 3f",
+                f"  addi x31, x31, -{SWITCH_MAGIC}",
+                "  bnez x31, 3f",
+                "  csrr x4, mscratch",
+                "  csrw mepc, x4",
+                "  li x4, 0x1800",
+                "  csrs mstatus, x4",
+                "  mret",
+                "3:",
+            ]
+        self.lines += [
             "  csrr x4, mtval",
             "  csrr x4, mepc",
             "  lhu x31, 0(x4)",
@@ -204,6 +405,37 @@ class Generator:
             "  csrw mepc, x4",
             "  mret",
         ]
+        if self.privileged:
+            self.lines += [
+                "",
+                "  // Step over an exception delegated to S mode",
+                "  .align 2",
+                "rand_strap:",
+                "  csrr x4, scause",
+                "  csrr x4, stval",
+                "  csrr x4, sepc",
+                "  lhu x31, 0(x4)",
+                "  andi x31, x31, 3",
+                "  xori x31, x31, 3",
+                "  addi x4, x4, 2",
+                "  bnez x31, 1f",
+                "  addi x4, x4, 2",
+                "1:",
+                "  csrw sepc, x4",
+                "  sret",
+                "",
+                "  // S-mode segments",
+            ]
+            self.lines += super_lines
+            self.lines += [
+                "",
+                "  // U-mode segments, on pages of their own",
+                '  .section .text.user, "ax"',
+                "  .align 12",
+                "rand_user_start:",
+            ]
+            self.lines += user_lines
+            self.lines += ["  .align 12", "rand_user_end:"]
         return "\n".join(self.lines) + "\n"
 
 
@@ -212,8 +444,9 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--blocks", type=int, default=60)
     parser.add_argument("--output", required=True)
+    parser.add_argument("--priv", action="store_true", help="run blocks in M, S and U mode segments")
     options = parser.parse_args()
-    text = Generator(options.seed).program(options.blocks)
+    text = Generator(options.seed, options.priv).program(options.blocks)
     with open(options.output, "w") as handle:
         handle.write(text)
     print(f"randprog: seed {options.seed} written to {options.output}")

@@ -14,6 +14,21 @@ import commitlog  # noqa: E402
 
 SPIKE_SLACK = 1000
 
+# Supervisor, envcfg and counter-inhibit CSRs, whose logged writes are compared as well
+EXTRA_CSRS = {0x105, 0x106, 0x10A, 0x140, 0x141, 0x142, 0x143, 0x180, 0x30A, 0x320}
+
+
+def compare_extra_csrs(expected, seen):
+    """Describe a difference in the writes of EXTRA_CSRS; empty when they match."""
+    if expected.kind != "commit" or expected.text == seen.text:
+        return ""
+    written = [[(number, value) for number, value in record.fields()[4] if number in EXTRA_CSRS]
+               for record in (expected, seen)]
+    if written[0] == written[1]:
+        return ""
+    show = lambda entries: " ".join(f"c{n:03x}=0x{v:016x}" for n, v in entries) or "none"
+    return f"expected CSR writes {show(written[0])}, seen {show(written[1])} at pc 0x{seen.pc:016x}"
+
 
 def run_one(job):
     elf, hart_id, options = job
@@ -65,7 +80,7 @@ def compare_program(elf, hart_id, name, options):
             if seen is None:
                 difference = f"the model's log ends after {count} records, Spike continues with {expected.describe()}"
                 break
-            difference = commitlog.compare_records(expected, seen, strict=True)
+            difference = commitlog.compare_records(expected, seen, strict=True) or compare_extra_csrs(expected, seen)
             if difference:
                 break
             count += 1
