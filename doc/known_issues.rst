@@ -25,8 +25,8 @@ Features not built yet
   at least 75% of single-hart IPC for a compute kernel beside hash-probe is not measured.
 * The top-level testbench runs on Verilator only. The simulator runs its self-test
   (make test-tb) but not the core.
-* The reference model does not implement F and D, S and U modes, Sv39, SFENCE.VMA, satp,
-  PMP, menvcfg or mcountinhibit. It reports such an instruction as unimplemented, and the
+* The reference model does not implement F and D, and it has no TLB (see the reference
+  model document, Known limits). It reports an F or D instruction as unimplemented, and the
   sgemm kernel is built but not run.
 * jc_ren takes one cap for queues A and B together. jc_core gives it the sum of the two APB
   caps, so one hart can exceed its cap in one queue while it is under it in the other.
@@ -134,9 +134,11 @@ Weaknesses found
   and does not fail on it.
 * An SC or AMO whose write has a zero mask leaves a single-bit data error in the array until
   the next access to the word corrects it.
-* jc_biu keeps other requesters' read data flowing only while at most one line of L1D or
-  L1I data waits behind a held fill ready. More stalls all read data. The core's caches
-  never hold it low.
+* jc_biu stalls all read data while a requester holds its fill ready low with more than one
+  line of its data arriving, until the ready returns. No cycle of waits can form, because no
+  requester's fill ready waits on another read (jc_biu unit document, Read path), and the
+  core's caches never hold it low. make test-jc_biu holds four L1D lines behind a held ready
+  for 400 cycles and checks that every read completes after the release.
 * jc_bp's return stack is not repaired exactly when a wrong path returns twice and then
   calls, and its BTB, shared by the harts with 12-bit partial tags, can hit falsely.
 * The unit tests of jc_ex, jc_bp, jc_ren, jc_rob, jc_mmu, jc_ra, jc_biu, jc_lsu and jc_fe's
