@@ -40,7 +40,7 @@ Pipeline
    * - Walk
      - Each level checks the PTE address against PMA and PMP (one shared checker), reads the
        PTE through jc_dc's third port and checks it. A non-leaf PTE is put into the walk
-       cache. A leaf fills the L2 TLB and the L1 TLBs that asked for it, all in one cycle.
+       cache. A leaf fills the L2 TLB and the L1 TLBs that still want it, all in one cycle.
    * - Answer
      - Waiters of the walk are answered one a cycle, at the earliest in the cycle after the
        fill, so that a replay hits.
@@ -133,12 +133,14 @@ Walks, kills and answers
 ------------------------
 
 The waiter table has eight data slots and one fetch slot per hart. A data slot holds the
-requester's hart, ROB ID, branch mask and access type. Both kills apply to the slots in the
-cycle they arrive: a mispredict kills the slots whose mask has the tag, a correctly
-predicted branch clears the tag from every mask, and a hart flush frees the hart's data and
-fetch slots. ``itw_cancel_i`` frees a fetch slot. A killed requester is never answered, but
-its walk is never cancelled: it completes, fills the TLBs it was started for, and answers
-only the requesters still waiting.
+requester's hart, ROB ID, branch mask and access type. A data slot that is answered RETRY
+after a fill stays taken (parked) until its requester replays, as described below. Both
+kills apply to the slots in the cycle they arrive: a mispredict kills the slots whose mask
+has the tag, a correctly predicted branch clears the tag from every mask, and a hart flush
+frees the hart's data and fetch slots. ``itw_cancel_i`` frees a fetch slot. A killed
+requester is never answered, but its walk is never cancelled: it completes, fills the L2 TLB
+and, when data requesters asked for it, the DTLB, and answers only the requesters still
+waiting.
 
 .. list-table:: Answers on dans_kind_o
    :header-rows: 1
@@ -147,7 +149,8 @@ only the requesters still waiting.
    * - Kind
      - Meaning
    * - 0 RETRY
-     - The translation is in the DTLB (or the walk was stale). Replay the access.
+     - The translation is in the DTLB and stays there until the replay (or the walk was
+       stale). Replay the access.
    * - 1 FAULT
      - The walk ended in a fault. ``dans_cause_o`` holds 5, 7, 13 or 15.
    * - 2 INV
@@ -158,15 +161,26 @@ A requester that misses the L2 TLB joins a walk in flight of the same hart, ASID
 4 KiB page, unless that walk is stale. Pages of one superpage can walk at once and fill the
 same translation twice, and the L1 TLB then replaces the older entry.
 
-A RETRY answer promises that the replay finds its translation. Every entry that a fill
-writes into an L1 TLB is therefore kept from replacement for 127 cycles, so that fills for
-other requesters cannot evict it before the requesters it answers replay. A hit shortens the
-rest of the keep to at most 64 cycles, which still covers the other requesters of the same
-walk, because they are answered within a few cycles of the first. A later fill picks its
-victim among the entries that are not kept, and among those it prefers one not recently
-used. Only when all 32 entries are kept does a fill evict a kept entry. A fill of the same
-translation, a fence and a parity error still remove a kept entry. The limits of this rule
-are listed under `Known issues`_. The ITLB instance in jc_fe keeps its fills in the same way.
+A RETRY answer promises that the replay finds its translation. When a fill answers a data
+requester, the requester's slot records the DTLB entry that the fill wrote, and that entry is
+pinned: no later fill takes it as its victim. After the answer the slot is parked. It is freed
+when a lookup with the requester's hart and ROB ID reaches TG without ``dtlb_cross_o``, or when
+the requester is killed. Every access that jc_lsu receives a RETRY for must therefore replay
+or be killed on the kill bus, and until then it holds its slot. Several slots can pin one
+entry.
+
+The L1 TLB also pins the last entry that it filled for each hart, until a lookup of that hart
+hits it. In the ITLB this entry belongs to the fetch that waits for it, because jc_mmu fills
+the ITLB from a walk only while a fetch of that walk still waits. A walk whose fetch was
+cancelled fills the L2 TLB, and the DTLB when data requesters joined it.
+
+A fill picks its victim in this order: an entry that the same lookup could hit, a free entry,
+an entry neither pinned nor recently used, an entry not pinned. At most ten entries are
+pinned (eight slots and two harts), so the last choice always exists. An overlapping fill
+replaces its entry in place and so keeps the pin. A fence or a parity error still removes a
+pinned entry. The hart is flushed with every fence, and a parity error costs its access one
+more answer. A PTE changed without the fence that the specification requires can give an
+overlapping fill of another page size, and the replay may then miss again.
 
 Translation generations
 -----------------------
@@ -232,8 +246,15 @@ the hart. The L2 TLB, DTLB port 0 and DTLB port 1 are three sources of events, a
 is reported a cycle. Events found in one cycle go out in that order, one a cycle, and an event
 that is not reported in its cycle waits in a register of its source. Waiting events go out
 before new ones. A bad entry that both DTLB ports find in one cycle is one error and is
-reported once, on port 0. A new error of a source whose previous event still waits is not
-reported, but its entry is invalidated and its access retried all the same. jc_fe reports
+reported once, on port 0.
+
+A source whose register still holds an event cannot record another. Its next error is held:
+the bad entry stays valid and no event is made, a DTLB access gets REPLAY instead of a miss,
+and an L2 TLB result is looked up again. The error is recorded when a later lookup finds the
+entry while the register is free. For the DTLB this is decided in EX from the registers as they
+will be in TG, so that the entry is invalidated only when its event is taken. An error in an
+entry that a fill replaces or evicts before a lookup records it is not reported, as with an
+entry that is never looked up. jc_fe reports
 ITLB errors from ``rs_perr_o`` of its instance. A double-bit error in a TLB entry is outside
 the parity scheme. The entry can then hit and return a wrong translation, and only a fence or a
 replacement removes it.
@@ -312,6 +333,9 @@ Where requests meet
        0 first, in consecutive cycles.
    * - Both DTLB ports find the same bad entry
      - The entry is invalidated, both accesses miss, and one event is reported.
+   * - A DTLB port finds a parity error while its previous event waits
+     - The entry stays, the access gets REPLAY, and the error is reported when a lookup finds
+       it again.
    * - Fetch request and ``itw_cancel_i`` of that hart
      - The cancel applies to the request already waiting, and the new request is taken if
        the slot is free.
@@ -430,7 +454,8 @@ bits.
      - out
      - 2 per port
      - TG result of the request presented in the cycle before: 0 OK, 1 FAULT, 2 WAIT for an
-       answer, 3 REPLAY later. Meaningless for a request killed on the way.
+       answer, 3 REPLAY later (no free waiter slot, or a held parity error). Meaningless for
+       a request killed on the way.
    * - dtlb_cause_o
      - out
      - 6 per port
@@ -589,14 +614,27 @@ rtl/jc_mmu/jc_mmu_tlb.v and the include directory rtl/jc_mmu.
    * - rs_perr_o
      - out
      - 1 per port
-     - The lookup found a parity error. It reports a miss and the entry is invalidated. A
-       bad entry that several ports find in one cycle sets the bit of the lowest port only.
+     - The lookup found a parity error. It reports a miss and the entry is invalidated,
+       unless the port's ``perr_hold_i`` was set. A bad entry that several ports find in one
+       cycle sets the bit of the lowest port that does not hold, and of every holding port
+       below it.
+   * - perr_hold_i
+     - in
+     - 1 per port
+     - Leave a bad entry that the port finds in place (tie to 0 in the ITLB).
    * - fill_valid_i, fill_entry_i
      - in
      - 1, 82
-     - Fill, replacing an entry that the same lookup could hit, else a free entry, else
-       one neither kept nor recently used, else one not kept, else one not recently used.
-       The filled entry is kept for 127 cycles, and for at most 64 after a hit.
+     - Fill, with the victim chosen as in `Walks, kills and answers`_.
+   * - fill_idx_o
+     - out
+     - 5
+     - Entry that a fill in this cycle writes, combinational.
+   * - pin_i
+     - in
+     - 32
+     - Entries that no fill may take as victims, besides the TLB's own pins (tie to 0 in the
+       ITLB).
    * - sf_valid_i, sf_hart_i, sf_addr_valid_i, sf_vpn_i, sf_asid_valid_i, sf_asid_i
      - in
      - 1, 1, 1, 27, 1, 16
@@ -632,24 +670,39 @@ still fills the DTLB, that a runahead walk answers INV and goes on to fill, and 
 flips in the DTLB, the L2 TLB and the ITLB are caught and refetched. A double flip is only
 checked for being applied and for the recovery after a fence.
 
-Two further directed sequences check the forward-progress and error rules. In the DTLB
-thrash, the harts (one in st1) keep 12 loads in flight over 48 fresh 4 KiB pages, more than
-the 32 DTLB entries hold, for 1,200 loads, and each answered load replays 0 to 60 cycles
-after its answer. Every load must end translated, after at most one RETRY answer, and within
-400 cycles of its first lookup. A load that misses again after its RETRY answer is a known
-issue (see `Known issues`_) and is counted but not failed. The DTLB is fully associative, so
-its one set is the one that thrashes. In the parity pair, two DTLB entries of different
-pages (of both harts in smt2) are filled with one flipped bit each by walks whose requesters
-were flushed, and then looked up on port 0 and port 1 in the same cycle. Both loads must miss,
-end translated, and give exactly two events with the right hart and page. The same sequence
-then has both ports find one bad entry in one cycle and expects one event.
+A privilege sequence runs for every hart with pages built for each rule and checks the cause
+of every outcome directly, besides the model: a clear A on loads, stores and fetches, a clear
+D on stores only, stores to read-only pages, fetches without X, U pages from U and S mode
+with and without SUM (S-mode fetches from U pages always fault), MXR on execute-only pages,
+MPRV with MPP of S, U and M, aligned and misaligned 2 MiB and 1 GiB pages, leaves and table
+pointers above bit 39 of the physical address (a page fault still comes first), a satp root
+above it, PTE reads that PMP denies (access faults for loads, stores and fetches), a leaf
+page that PMP lets S mode read only, and addresses that are not canonical.
 
-The bound checker
-dv/sva/jc_mmu_checker.sv checks the PTE port handshake, one read per walker, the no-miss
-flag, answers only to live requesters, fills never in their hart's fence cycle, at most one
-good DTLB hit per lookup, that a DTLB fill evicts a kept entry of another translation only
-when every entry is kept, error events and a bound on every waiter's
-stay.
+Three further directed sequences check the forward-progress and error rules. In the DTLB
+thrash, the harts (one in st1) keep 16 loads in flight over 48 fresh 4 KiB pages, more than
+the 32 DTLB entries hold, for 1,200 loads, and each answered load replays 0 to 60 cycles
+after its answer. Beside them every hart keeps one fetch going over its own pages of the
+pool, so that the ITLB thrashes as well. Every load must end translated, after at most one
+RETRY answer, and within 400 cycles of its first lookup. The DTLB is fully associative, so its
+one set is the one that thrashes. In the parity pair, two DTLB entries of different pages
+(of both harts in smt2) are filled with one flipped bit each by walks whose requesters were
+flushed, and then looked up on port 0 and port 1 in the same cycle. Both loads must miss, end
+translated, and give exactly two events with the right hart and page. The same sequence then
+has both ports find one bad entry in one cycle and expects one event. Last, port 1 finds a
+third bad entry in the cycle after the pair, while its first event still waits. That load must
+get REPLAY, and the three errors must give three events.
+
+The bound on retries holds for all traffic, random and directed: an access may be answered
+RETRY a second time only after an injected flip or a parity event since its issue (a flip in
+the page or context fields hides an entry without an event), or for a page with a double flip.
+Fetches are held to the same bound.
+
+The bound checker dv/sva/jc_mmu_checker.sv checks the PTE port handshake, one read per walker,
+the no-miss flag, answers only to live requesters, fills never in their hart's fence cycle, at
+most one good DTLB hit per lookup, that a DTLB fill never evicts a pinned entry of another
+translation, that no parity error is found by a source whose event still waits, error events
+and a bound on every waiter's stay, parked slots included.
 
 .. list-table:: Results of make test-jc_mmu
    :header-rows: 1
@@ -660,34 +713,31 @@ stay.
      - Checks passed
      - Failed
    * - Verilator, smt2 and st1
-     - 31,666
-     - 92,531
+     - 34,462
+     - 108,919
      - 0
    * - Simulator, smt2 and st1
-     - 31,666
-     - 92,531
+     - 34,462
+     - 108,919
      - 0
 
 Both simulators draw the same stimulus from the bench's own generator, so their counts
-agree. In that run the two builds together gave 4,612 translated DTLB results, 3,237 TG
-faults, 6,799 misses handed to the waiter table, 2,497 walk faults, 389 INV answers, 3,971
-PTE reads (704 of them no-miss reads) and 17 parity events from 27 injections. The DTLB
-thrash listed 8 known issues (2 in st1, 6 in smt2), loads that missed again after one RETRY
-answer, and its slowest load took 245 cycles against the bound of 400.
+agree. In that run the two builds together gave 4,540 translated DTLB results, 3,099 TG
+faults, 8,634 misses handed to the waiter table, 4,814 walk faults, 381 INV answers, 4,001
+PTE reads (896 of them no-miss reads) and 22 parity events from 33 injections. No access
+was answered RETRY more than twice, and every second answer came after an injected flip or a
+parity event, as the bench requires.
+In the DTLB thrash no load was answered RETRY twice (348 of 1,200 loads in st1 and 349 in
+smt2 went through one RETRY), and the slowest load took 260 cycles against the bound of 400.
+The fetches beside it were answered RETRY 118 times in st1 and 200 times in smt2, never twice
+for one fetch.
 
 Known issues
 ------------
 
-* Forward progress is not guaranteed. The keep rule covers a replay only while fewer than 32
-  entries are kept and within the keep time, and the specification bounds neither the replay
-  delay of jc_lsu nor the answer order (one a cycle, lowest slot first). Under the DTLB thrash,
-  a few loads still miss again after their RETRY answer (8 of 2,400 in the run below, and
-  106 with the same sequence before the keep rule). The bench lists each one as a known issue and does not
-  fail on it, and no load has yet exceeded the 400-cycle bound. A full guarantee needs the
-  walk result handed to the waiting access, or a keep tied to the waiter table, which changes
-  the port list of jc_mmu_tlb (and so jc_fe).
-* A parity error that a source finds while an earlier event of that source still waits is not
-  reported. Its entry is still invalidated and its access retried.
-* The ITLB keeps its fills in the same way, but no test thrashes the ITLB.
+* A held parity error waits only while its own source's register is full, which empties
+  within three cycles. Under an unbroken stream of errors found by other lookups of the same
+  source, one access can still find its error held again at every replay, until the stream
+  stops. No test makes such a stream.
 * The unit test was written by the unit's designer from the specification. No second
   engineer has checked jc_mmu.

@@ -47,8 +47,10 @@ module jc_mmu_checker #(
     input logic [63:0] dtlb_cmp,
     input logic dtlb_fill_go,
     input logic [4:0] dtlb_victim,
-    input logic [31:0] dtlb_kept,
+    input logic [31:0] dtlb_pinned,
     input logic [31:0] dtlb_conflict,
+    input logic [2:0] perr_new,
+    input logic [2:0] perr_wait,
     input logic [8+NUM_HARTS-1:0] wait_busy,
     input logic inj_arm_i,
     input logic [2:0] inj_target_i,
@@ -157,14 +159,17 @@ module jc_mmu_checker #(
   `JC_MMU_ASSERT(a_dtlb_unique, $onehot0(dtlb_valid & dtlb_cmp[31:0] & ~dtlb_perr) && $onehot0
                  (dtlb_valid & dtlb_cmp[63:32] & ~dtlb_perr), "two DTLB entries answer one lookup")
 
-  // A fill evicts a kept entry of another translation only when every entry is kept
-  `JC_MMU_ASSERT(a_dtlb_keep,
-                 dtlb_fill_go && !(|dtlb_conflict) && !(&dtlb_kept) |-> !dtlb_kept[dtlb_victim],
-                 "DTLB fill evicted a kept entry")
+  // A fill never evicts a pinned entry of another translation
+  `JC_MMU_ASSERT(
+      a_dtlb_pin,
+      dtlb_fill_go && !(|dtlb_conflict) && dtlb_valid[dtlb_victim] |-> !dtlb_pinned[dtlb_victim],
+      "DTLB fill evicted a pinned entry")
 
   // Injection and error events
   `JC_MMU_ASSERT(a_inj, inj_done_o |-> inj_arm_i && inj_target_i inside {3'd5, 3'd6},
                  "injection applied while not armed for the unit")
+  `JC_MMU_ASSERT(a_evt_kept, (perr_new & perr_wait) == 3'b000,
+                 "parity error found while its source's event waits")
   `JC_MMU_ASSERT(a_evt,
                  err_evt_valid_o |-> err_evt_code_o == 4'd2 && err_evt_array_o inside {3'd5, 3'd6},
                  "error event of a wrong kind")

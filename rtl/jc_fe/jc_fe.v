@@ -270,6 +270,7 @@ module jc_fe #(
   wire [PPN_W-1:0] tlb_ppn;
   wire tlb_perr;
   wire tlb_inj_done;
+  wire [$clog2(L1TLB_N)-1:0] unused_tlb_fill_idx;
 
   jc_mmu_tlb #(
       .NUM_HARTS(NUM_HARTS),
@@ -294,8 +295,11 @@ module jc_fe #(
       .rs_afault_o    (tlb_afault),
       .rs_ppn_o       (tlb_ppn),
       .rs_perr_o      (tlb_perr),
+      .perr_hold_i    (1'b0),
       .fill_valid_i   (itlb_fill_valid_i),
       .fill_entry_i   (itlb_fill_entry_i),
+      .fill_idx_o     (unused_tlb_fill_idx),
+      .pin_i          ({L1TLB_N{1'b0}}),
       .sf_valid_i     (sf_valid_i),
       .sf_hart_i      (sf_hart_i),
       .sf_addr_valid_i(sf_addr_valid_i),

@@ -260,6 +260,10 @@ module jc_mmu #(
   wire [TE_DATA_W-1:0] dtlb_fill_entry;
   wire dtlb_inj_done;
   wire [DPORTS*ACC_W-1:0] dtlb_acc;
+  wire [L1_IDX_W-1:0] dtlb_fill_idx;
+  wire [L1TLB_N-1:0] dtlb_pin;
+  wire [DPORTS-1:0] dtlb_hold;
+  reg [DPORTS-1:0] dtlb_held_q;
   genvar g;
 
   generate
@@ -291,8 +295,11 @@ module jc_mmu #(
       .rs_afault_o    (tlb_afault),
       .rs_ppn_o       (tlb_ppn),
       .rs_perr_o      (tlb_perr),
+      .perr_hold_i    (dtlb_hold),
       .fill_valid_i   (dtlb_fill_valid),
       .fill_entry_i   (dtlb_fill_entry),
+      .fill_idx_o     (dtlb_fill_idx),
+      .pin_i          (dtlb_pin),
       .sf_valid_i     (sfence_valid_i),
       .sf_hart_i      (sfence_hart_i),
       .sf_addr_valid_i(sfence_addr_valid_i),
@@ -317,6 +324,7 @@ module jc_mmu #(
   wire [DPORTS-1:0] dtlb_perr;
   wire [DPORTS*HART_W-1:0] dtlb_perr_hart;
   wire [DPORTS*VPN_W-1:0] dtlb_perr_vpn;
+  wire [DPORTS-1:0] tg_seen;
 
   jc_mmu_dtg #(
       .NUM_HARTS(NUM_HARTS)
@@ -344,6 +352,7 @@ module jc_mmu #(
       .tlb_afault_i    (tlb_afault),
       .tlb_ppn_i       (tlb_ppn),
       .tlb_perr_i      (tlb_perr),
+      .perr_held_i     (dtlb_held_q),
       .al_valid_o      (al_valid),
       .al_hart_o       (al_hart),
       .al_vpn_o        (al_vpn),
@@ -356,6 +365,7 @@ module jc_mmu #(
       .tg_paddr_o      (dtlb_paddr_o),
       .tg_io_o         (dtlb_io_o),
       .tg_cross_o      (dtlb_cross_o),
+      .tg_seen_o       (tg_seen),
       .perr_o          (dtlb_perr),
       .perr_hart_o     (dtlb_perr_hart),
       .perr_vpn_o      (dtlb_perr_vpn)
@@ -390,6 +400,7 @@ module jc_mmu #(
   reg [VPN_W-1:0] l2p_vpn_q;
   reg [ASID_W-1:0] l2p_asid_q;
   reg [PTE_PPN_W-1:0] l2p_root_q;
+  wire dtlb_fill_go;
 
   jc_mmu_wait #(
       .NUM_HARTS(NUM_HARTS)
@@ -409,6 +420,7 @@ module jc_mmu #(
       .al_rob_id_i        (al_rob_id),
       .al_br_mask_i       (al_br_mask),
       .al_ok_o            (al_ok),
+      .tg_seen_i          (tg_seen),
       .itw_req_valid_i    (itw_req_valid_i),
       .itw_req_ready_o    (itw_req_ready_o),
       .itw_req_hart_i     (itw_req_hart_i),
@@ -431,6 +443,9 @@ module jc_mmu #(
       .walker_fk_i        (wk_fk),
       .walker_stale_i     (wk_done_stale),
       .walker_live_fetch_o(wk_live_fetch),
+      .fill_dtlb_i        (dtlb_fill_go),
+      .fill_idx_i         (dtlb_fill_idx),
+      .pin_o              (dtlb_pin),
       .ans_valid_o        (dans_valid_o),
       .ans_hart_o         (dans_hart_o),
       .ans_rob_id_o       (dans_rob_id_o),
@@ -477,6 +492,7 @@ module jc_mmu #(
   wire l2_wr_valid;
   wire [TE_DATA_W-1:0] l2_wr_entry;
   wire l2_inj_done;
+  wire l2_hold;
 
   jc_mmu_l2tlb #(
       .NUM_HARTS(NUM_HARTS)
@@ -492,6 +508,7 @@ module jc_mmu #(
       .rs_hit_o       (l2_hit),
       .rs_entry_o     (l2_entry),
       .rs_perr_o      (l2_perr),
+      .perr_hold_i    (l2_hold),
       .wr_valid_i     (l2_wr_valid),
       .wr_entry_i     (l2_wr_entry),
       .sf_valid_i     (sfence_valid_i),
@@ -547,7 +564,7 @@ module jc_mmu #(
     res_walker = join_found ? join_idx : idle_idx;
     wk_join = {WALKERS{1'b0}};
     wk_start = {WALKERS{1'b0}};
-    if (l2p_stale) begin
+    if (l2p_stale || (l2_perr && l2_hold && !l2_hit)) begin
       res_state = WS_LOOK;
     end else if (l2_hit) begin
       res_state = WS_ANS;
@@ -645,9 +662,14 @@ module jc_mmu #(
     end
   end
 
+  // The ITLB takes a walk's leaf only while a fetch still waits for it, so that its own pin
+  // of the hart's last fill belongs to that fetch
   assign dtlb_fill_valid = (l2_fill_now && !l2p_fetch_q) || (wk_fill_go && wk_fill_dtlb[fill_pick]);
   assign dtlb_fill_entry = l2_fill_now ? l2_entry : wk_entry;
-  assign itlb_fill_valid_o = (l2_fill_now && l2p_fetch_q) || (wk_fill_go && wk_fill_itlb[fill_pick]);
+  assign dtlb_fill_go = dtlb_fill_valid &&
+      !(sfence_valid_i && sfence_hart_i == dtlb_fill_entry[TE_HART_LSB+:HART_W]);
+  assign itlb_fill_valid_o = (l2_fill_now && l2p_fetch_q) ||
+      (wk_fill_go && wk_fill_itlb[fill_pick] && wk_live_fetch[fill_pick]);
   assign itlb_fill_entry_o = l2_fill_now ? l2_entry : wk_entry;
   assign l2_wr_valid = wk_fill_go;
   assign l2_wr_entry = wk_entry;
@@ -676,18 +698,17 @@ module jc_mmu #(
 
   // Parity event sources: L2 TLB, DTLB port 0, DTLB port 1
   localparam PERR_SRC_N = 3;
-  wire [PERR_SRC_N-1:0] perr_new = {dtlb_perr[1], dtlb_perr[0], l2_perr};
+  wire [PERR_SRC_N-1:0] perr_new = {dtlb_perr[1], dtlb_perr[0], l2_perr && !l2_hold};
   wire [PERR_SRC_N*HART_W-1:0] perr_new_hart = {dtlb_perr_hart, l2p_hart_q};
   wire [PERR_SRC_N*VPN_W-1:0] perr_new_vpn = {dtlb_perr_vpn, l2p_vpn_q};
   reg [PERR_SRC_N-1:0] perr_wait_q;
   reg [PERR_SRC_N*HART_W-1:0] perr_hart_q;
   reg [PERR_SRC_N*VPN_W-1:0] perr_vpn_q;
 
-  // Pick waiting events before new ones. A new event of a source whose last event still waits
-  // cannot be held and is not reported, but its entry is invalidated all the same.
+  // Pick waiting events before new ones. A source whose register is full holds its next error
+  // instead: the bad entry stays, and the access looks it up again later.
   wire perr_any_wait = |perr_wait_q;
   wire [PERR_SRC_N-1:0] perr_pool = perr_any_wait ? perr_wait_q : perr_new;
-  wire [PERR_SRC_N-1:0] perr_take = perr_new & ~perr_wait_q;
   reg [PERR_SRC_N-1:0] perr_pick;
   reg [HART_W-1:0] perr_pick_hart;
   reg [VPN_W-1:0] perr_pick_vpn;
@@ -711,26 +732,33 @@ module jc_mmu #(
     end
 
     // Hold every event not reported now
-    perr_wait_d = (perr_wait_q | perr_take) & ~perr_pick;
+    perr_wait_d = (perr_wait_q | perr_new) & ~perr_pick;
     perr_hart_d = perr_hart_q;
     perr_vpn_d  = perr_vpn_q;
     for (e = 0; e < PERR_SRC_N; e = e + 1) begin
-      if (perr_take[e]) begin
+      if (perr_new[e]) begin
         perr_hart_d[e*HART_W+:HART_W] = perr_new_hart[e*HART_W+:HART_W];
         perr_vpn_d[e*VPN_W+:VPN_W] = perr_new_vpn[e*VPN_W+:VPN_W];
       end
     end
   end
 
+  // Hold the L2 TLB while its register is full, and a DTLB port when its register will be full
+  // in the cycle its lookup reaches TG
+  assign l2_hold   = perr_wait_q[0];
+  assign dtlb_hold = perr_wait_d[PERR_SRC_N-1:1];
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perr_wait_q <= {PERR_SRC_N{1'b0}};
       perr_hart_q <= {PERR_SRC_N * HART_W{1'b0}};
       perr_vpn_q  <= {PERR_SRC_N * VPN_W{1'b0}};
+      dtlb_held_q <= {DPORTS{1'b0}};
     end else begin
       perr_wait_q <= perr_wait_d;
       perr_hart_q <= perr_hart_d;
       perr_vpn_q  <= perr_vpn_d;
+      dtlb_held_q <= dtlb_hold;
     end
   end
 
@@ -744,10 +772,12 @@ module jc_mmu #(
       err_evt_addr_o  <= {PADDR_W{1'b0}};
     end else begin
       err_evt_valid_o <= |perr_pool;
-      err_evt_code_o  <= APB_ERR_EVT_REFETCHED;
+      err_evt_code_o <= APB_ERR_EVT_REFETCHED;
       err_evt_array_o <= perr_pick[0] ? APB_ARRAY_L2TLB : APB_ARRAY_DTLB;
-      err_evt_hart_o  <= perr_pick_hart;
-      err_evt_addr_o  <= {{(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, perr_pick_vpn, {PAGE_OFF_W{1'b0}}};
+      err_evt_hart_o <= perr_pick_hart;
+      err_evt_addr_o <= {
+        {(PADDR_W - VPN_W - PAGE_OFF_W) {1'b0}}, perr_pick_vpn, {PAGE_OFF_W{1'b0}}
+      };
     end
   end
 

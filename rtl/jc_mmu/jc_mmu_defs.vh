@@ -48,10 +48,8 @@ localparam TE_DATA_W = TE_WIDE_BIT + 1;
 localparam TE_PAR_BIT = TE_DATA_W;
 localparam TE_W = TE_DATA_W + 1;
 
-// Cycles a filled L1 TLB entry is kept from replacement, and at most after its first hit
-localparam L1_KEEP_CYCLES = 127;
-localparam L1_KEEP_HIT_CYCLES = 64;
-localparam L1_KEEP_W = 7;
+// Entry number of an L1 TLB
+localparam L1_IDX_W = 5;
 
 // L2 TLB sets and RAM word
 localparam L2_SETS = L2TLB_N / L2TLB_WAYS;
@@ -87,6 +85,7 @@ localparam [WS_W-1:0] WS_L2 = 3'd2;
 localparam [WS_W-1:0] WS_WAITW = 3'd3;
 localparam [WS_W-1:0] WS_WALK = 3'd4;
 localparam [WS_W-1:0] WS_ANS = 3'd5;
+localparam [WS_W-1:0] WS_PARK = 3'd6;
 
 // Walk outcomes
 localparam FK_W = 2;

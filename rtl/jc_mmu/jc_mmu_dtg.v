@@ -26,6 +26,7 @@ module jc_mmu_dtg #(
     tlb_afault_i,
     tlb_ppn_i,
     tlb_perr_i,
+    perr_held_i,
     al_valid_o,
     al_hart_o,
     al_vpn_o,
@@ -38,6 +39,7 @@ module jc_mmu_dtg #(
     tg_paddr_o,
     tg_io_o,
     tg_cross_o,
+    tg_seen_o,
     perr_o,
     perr_hart_o,
     perr_vpn_o
@@ -83,6 +85,9 @@ module jc_mmu_dtg #(
   input wire [PORTS*PPN_W-1:0] tlb_ppn_i;
   input wire [PORTS-1:0] tlb_perr_i;
 
+  // The lookup's parity error could not be recorded, and its entry stays
+  input wire [PORTS-1:0] perr_held_i;
+
   // Misses handed to the waiter table
   output reg [PORTS-1:0] al_valid_o;
   output wire [PORTS*HART_W-1:0] al_hart_o;
@@ -98,6 +103,7 @@ module jc_mmu_dtg #(
   output wire [PORTS*PADDR_W-1:0] tg_paddr_o;
   output wire [PORTS-1:0] tg_io_o;
   output wire [PORTS-1:0] tg_cross_o;
+  output wire [PORTS-1:0] tg_seen_o;
 
   // Parity errors found by the DTLB
   output wire [PORTS-1:0] perr_o;
@@ -192,7 +198,8 @@ module jc_mmu_dtg #(
       assign tg_paddr_o[g*PADDR_W+:PADDR_W] = paddr;
       assign tg_io_o[g] = (paddr < IO_LIMIT);
       assign tg_cross_o[g] = (addr[PC_W-1:PAGE_OFF_W] != tg_vpage_q[g*VPAGE_W+:VPAGE_W]);
-      assign perr_o[g] = tg_valid_q[g] && tlb_perr_i[g];
+      assign tg_seen_o[g] = tg_valid_q[g] && !tg_cross_o[g];
+      assign perr_o[g] = tg_valid_q[g] && tlb_perr_i[g] && !perr_held_i[g];
       assign perr_hart_o[g*HART_W+:HART_W] = hart;
       assign perr_vpn_o[g*VPN_W+:VPN_W] = tg_vpage_q[g*VPAGE_W+:VPN_W];
     end
@@ -201,7 +208,8 @@ module jc_mmu_dtg #(
   // Miss hand-off, with this cycle's branch resolution applied
   always @(*) begin
     for (p = 0; p < PORTS; p = p + 1) begin
-      al_valid_o[p] = tg_alive[p] && tlb_miss_i[p] && !tg_cross_o[p];
+      al_valid_o[p] = tg_alive[p] && tlb_miss_i[p] && !tg_cross_o[p] &&
+          !(tlb_perr_i[p] && perr_held_i[p]);
     end
   end
 
@@ -231,6 +239,8 @@ module jc_mmu_dtg #(
         end else begin
           tg_status_o[p*DST_W+:DST_W] = DST_OK;
         end
+      end else if (tlb_perr_i[p] && perr_held_i[p]) begin
+        tg_status_o[p*DST_W+:DST_W] = DST_REPLAY;
       end else if (al_ok_i[p]) begin
         tg_status_o[p*DST_W+:DST_W] = DST_WAIT;
       end else begin

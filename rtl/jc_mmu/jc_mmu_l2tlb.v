@@ -14,6 +14,7 @@ module jc_mmu_l2tlb #(
     rs_hit_o,
     rs_entry_o,
     rs_perr_o,
+    perr_hold_i,
     wr_valid_i,
     wr_entry_i,
     sf_valid_i,
@@ -49,6 +50,9 @@ module jc_mmu_l2tlb #(
   output reg rs_hit_o;
   output reg [TE_DATA_W-1:0] rs_entry_o;
   output reg rs_perr_o;
+
+  // The result's parity error cannot be recorded this cycle: the bad entry stays
+  input wire perr_hold_i;
 
   // Write of a walk's leaf
   input wire wr_valid_i;
@@ -203,6 +207,7 @@ module jc_mmu_l2tlb #(
   end
 
   wire rs_hit = lk_q && (|rs_good);
+  wire [L2TLB_WAYS-1:0] rs_drop = rs_bad & {L2TLB_WAYS{lk_q && !perr_hold_i}};
   wire [PPN_W-1:0] rs_ppn = rs_sel[L2E_PPN_LSB+:PPN_W];
 
   always @(*) begin
@@ -269,7 +274,7 @@ module jc_mmu_l2tlb #(
         lk_set_q  <= lk_set;
         lk_hide_q <= lk_hide;
       end
-      valid_q <= valid_q & ~sf_clear & ~({{(L2TLB_N - L2TLB_WAYS) {1'b0}}, rs_bad & {L2TLB_WAYS{lk_q}}}
+      valid_q <= valid_q & ~sf_clear & ~({{(L2TLB_N - L2TLB_WAYS) {1'b0}}, rs_drop}
           << (lk_set_q * L2TLB_WAYS));
       if (rs_hit) begin
         plru_q[lk_set_q*PLRU_W+:PLRU_W] <= plru_touch(plru_q[lk_set_q*PLRU_W+:PLRU_W], rs_way);

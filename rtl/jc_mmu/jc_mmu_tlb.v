@@ -23,8 +23,11 @@ module jc_mmu_tlb #(
     rs_afault_o,
     rs_ppn_o,
     rs_perr_o,
+    perr_hold_i,
     fill_valid_i,
     fill_entry_i,
+    fill_idx_o,
+    pin_i,
     sf_valid_i,
     sf_hart_i,
     sf_addr_valid_i,
@@ -70,9 +73,16 @@ module jc_mmu_tlb #(
   output reg [PORTS*PPN_W-1:0] rs_ppn_o;
   output reg [PORTS-1:0] rs_perr_o;
 
-  // Fill
+  // Ports whose parity errors cannot be recorded this cycle: the bad entry stays
+  input wire [PORTS-1:0] perr_hold_i;
+
+  // Fill and the entry it writes
   input wire fill_valid_i;
   input wire [TE_DATA_W-1:0] fill_entry_i;
+  output wire [IDX_W-1:0] fill_idx_o;
+
+  // Entries that answered requesters have yet to use
+  input wire [ENTRIES-1:0] pin_i;
 
   // SFENCE.VMA of one hart
   input wire sf_valid_i;
@@ -98,7 +108,8 @@ module jc_mmu_tlb #(
 
   reg [ENTRIES-1:0] valid_q;
   reg [ENTRIES-1:0] used_q;
-  reg [ENTRIES*L1_KEEP_W-1:0] keep_q;
+  reg [MAX_HARTS-1:0] own_pin_q;
+  reg [MAX_HARTS*IDX_W-1:0] own_idx_q;
 
   // Sv39 permission, Svade and U-bit check of a leaf
   function perm_ok;
@@ -291,34 +302,36 @@ module jc_mmu_tlb #(
       end else begin
         lk_miss[p] = 1'b1;
       end
-      // Report a bad entry once, on the lowest port that matches it this cycle
+      // Report a bad entry once, on the lowest port that matches it this cycle and may record
+      // it. A held port leaves the entry in place for a later lookup to record.
       if (lk_valid_i[p] && p_translate && p_canon) begin
         lk_perr[p]  = |(p_match & ent_perr & ~lk_bad_all);
         lk_good_all = lk_good_all | p_good;
+        p_match     = p_match & {ENTRIES{!perr_hold_i[p]}};
         lk_bad_all  = lk_bad_all | (p_match & ent_perr);
       end
     end
   end
 
-  // Entries still kept after their fill
-  reg [ENTRIES-1:0] kept;
+  // Pins: the last fill of every hart until that hart's first hit on it, and the entries of
+  // answered requesters. At most NUM_HARTS plus the waiters are pinned, far fewer than ENTRIES.
+  reg [ENTRIES-1:0] pinned;
   integer c;
 
   always @(*) begin
-    for (c = 0; c < ENTRIES; c = c + 1) begin
-      kept[c] = |keep_q[c*L1_KEEP_W+:L1_KEEP_W];
+    pinned = pin_i;
+    for (c = 0; c < MAX_HARTS; c = c + 1) begin
+      if (own_pin_q[c]) pinned[own_idx_q[c*IDX_W+:IDX_W]] = 1'b1;
     end
   end
 
-  // Victim: an overlapping entry, else a free one, else one neither kept nor recently used,
-  // else one not kept, else one not recently used. A fill evicts a kept entry of another
-  // translation only when every entry is kept.
+  // Victim: an overlapping entry, else a free one, else one neither pinned nor recently used,
+  // else one not pinned
   wire [ENTRIES-1:0] f_conflict = valid_q & f_cmp;
   reg [IDX_W-1:0] f_conflict_idx;
   reg [IDX_W-1:0] f_free_idx;
   reg [IDX_W-1:0] f_old_idx;
   reg [IDX_W-1:0] f_loose_idx;
-  reg [IDX_W-1:0] f_unused_idx;
   reg f_old_found;
   integer v;
 
@@ -327,24 +340,23 @@ module jc_mmu_tlb #(
     f_free_idx = {IDX_W{1'b0}};
     f_old_idx = {IDX_W{1'b0}};
     f_loose_idx = {IDX_W{1'b0}};
-    f_unused_idx = {IDX_W{1'b0}};
     f_old_found = 1'b0;
     for (v = ENTRIES - 1; v >= 0; v = v - 1) begin
       if (f_conflict[v]) f_conflict_idx = v[IDX_W-1:0];
       if (!valid_q[v]) f_free_idx = v[IDX_W-1:0];
-      if (!used_q[v] && !kept[v]) begin
+      if (!used_q[v] && !pinned[v]) begin
         f_old_idx   = v[IDX_W-1:0];
         f_old_found = 1'b1;
       end
-      if (!kept[v]) f_loose_idx = v[IDX_W-1:0];
-      if (!used_q[v]) f_unused_idx = v[IDX_W-1:0];
+      if (!pinned[v]) f_loose_idx = v[IDX_W-1:0];
     end
     if (|f_conflict) f_victim = f_conflict_idx;
     else if (!(&valid_q)) f_victim = f_free_idx;
     else if (f_old_found) f_victim = f_old_idx;
-    else if (!(&kept)) f_victim = f_loose_idx;
-    else f_victim = f_unused_idx;
+    else f_victim = f_loose_idx;
   end
+
+  assign fill_idx_o = f_victim;
 
   wire [ENTRIES-1:0] sf_hit = {ENTRIES{sf_valid_i}} & valid_q & sf_cmp;
 
@@ -365,20 +377,22 @@ module jc_mmu_tlb #(
     if (&used_d) used_d = touch;
   end
 
-  // Keep counters: load on fill, shorten on a hit, clear with the entry, else count down.
-  // A hit does not end the keep, because other requesters of the same walk may still replay.
-  reg [ENTRIES*L1_KEEP_W-1:0] keep_d;
-  integer e;
+  // Own pins: set by a fill of the hart, cleared by a hit on the entry or its removal
+  reg [MAX_HARTS-1:0] own_pin_d;
+  reg [MAX_HARTS*IDX_W-1:0] own_idx_d;
+  reg [IDX_W-1:0] own_idx;
+  integer o;
 
   always @(*) begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (!valid_d[e]) keep_d[e*L1_KEEP_W+:L1_KEEP_W] = {L1_KEEP_W{1'b0}};
-      else if (fill_go && f_victim == e[IDX_W-1:0])
-        keep_d[e*L1_KEEP_W+:L1_KEEP_W] = L1_KEEP_CYCLES[L1_KEEP_W-1:0];
-      else if (lk_good_all[e] && keep_q[e*L1_KEEP_W+:L1_KEEP_W] > L1_KEEP_HIT_CYCLES)
-        keep_d[e*L1_KEEP_W+:L1_KEEP_W] = L1_KEEP_HIT_CYCLES[L1_KEEP_W-1:0];
-      else if (kept[e]) keep_d[e*L1_KEEP_W+:L1_KEEP_W] = keep_q[e*L1_KEEP_W+:L1_KEEP_W] - 1'b1;
-      else keep_d[e*L1_KEEP_W+:L1_KEEP_W] = {L1_KEEP_W{1'b0}};
+    own_pin_d = own_pin_q;
+    own_idx_d = own_idx_q;
+    for (o = 0; o < MAX_HARTS; o = o + 1) begin
+      own_idx = own_idx_q[o*IDX_W+:IDX_W];
+      if (lk_good_all[own_idx] || !valid_d[own_idx]) own_pin_d[o] = 1'b0;
+      if (fill_go && f_hart == o[HART_W-1:0]) begin
+        own_pin_d[o] = 1'b1;
+        own_idx_d[o*IDX_W+:IDX_W] = f_victim;
+      end
     end
   end
 
@@ -387,7 +401,8 @@ module jc_mmu_tlb #(
     if (!rst_ni) begin
       valid_q <= {ENTRIES{1'b0}};
       used_q <= {ENTRIES{1'b0}};
-      keep_q <= {ENTRIES * L1_KEEP_W{1'b0}};
+      own_pin_q <= {MAX_HARTS{1'b0}};
+      own_idx_q <= {MAX_HARTS * IDX_W{1'b0}};
       rs_valid_o <= {PORTS{1'b0}};
       rs_hit_o <= {PORTS{1'b0}};
       rs_miss_o <= {PORTS{1'b0}};
@@ -398,7 +413,8 @@ module jc_mmu_tlb #(
     end else begin
       valid_q <= valid_d;
       used_q <= used_d;
-      keep_q <= keep_d;
+      own_pin_q <= own_pin_d;
+      own_idx_q <= own_idx_d;
       rs_valid_o <= lk_valid_i;
       rs_hit_o <= lk_hit & lk_valid_i;
       rs_miss_o <= lk_miss & lk_valid_i;

@@ -18,6 +18,7 @@ module jc_mmu_wait #(
     al_rob_id_i,
     al_br_mask_i,
     al_ok_o,
+    tg_seen_i,
     itw_req_valid_i,
     itw_req_ready_o,
     itw_req_hart_i,
@@ -40,6 +41,9 @@ module jc_mmu_wait #(
     walker_fk_i,
     walker_stale_i,
     walker_live_fetch_o,
+    fill_dtlb_i,
+    fill_idx_i,
+    pin_o,
     ans_valid_o,
     ans_hart_o,
     ans_rob_id_o,
@@ -81,6 +85,9 @@ module jc_mmu_wait #(
   input wire [DTG_PORTS*BR_MASK_W-1:0] al_br_mask_i;
   output reg [DTG_PORTS-1:0] al_ok_o;
 
+  // Lookups in TG that may be the replay of an answered requester (hart and ROB ID as above)
+  input wire [DTG_PORTS-1:0] tg_seen_i;
+
   // ITLB misses, one per hart
   input wire itw_req_valid_i;
   output wire itw_req_ready_o;
@@ -111,6 +118,11 @@ module jc_mmu_wait #(
   input wire [WALKERS-1:0] walker_stale_i;
   output reg [WALKERS-1:0] walker_live_fetch_o;
 
+  // DTLB fill of this cycle, and the entries that answered requesters have yet to use
+  input wire fill_dtlb_i;
+  input wire [L1_IDX_W-1:0] fill_idx_i;
+  output reg [L1TLB_N-1:0] pin_o;
+
   // Answer to a data requester
   output wire ans_valid_o;
   output wire [HART_W-1:0] ans_hart_o;
@@ -133,6 +145,8 @@ module jc_mmu_wait #(
   reg [WAIT_N*WALKER_W-1:0] walker_q;
   reg [WAIT_N*ANS_W-1:0] kind_q;
   reg [WAIT_N*FK_W-1:0] fk_q;
+  reg [WAIT_N-1:0] pin_q;
+  reg [WAIT_N*L1_IDX_W-1:0] pin_idx_q;
   reg [WAIT_IDX_W-1:0] rr_q;
 
   // Cause of a fault for the access kind
@@ -300,20 +314,51 @@ module jc_mmu_wait #(
     end
   end
 
+  // Replays of parked requesters reaching TG
+  reg [WAIT_N-1:0] replayed;
+  integer r;
+  integer rp;
+
+  always @(*) begin
+    replayed = {WAIT_N{1'b0}};
+    for (r = 0; r < WAIT_DATA_N; r = r + 1) begin
+      for (rp = 0; rp < DTG_PORTS; rp = rp + 1) begin
+        if (tg_seen_i[rp] && al_hart_i[rp*HART_W+:HART_W] == hart_q[r*HART_W+:HART_W] &&
+            al_rob_id_i[rp*ROB_ID_W+:ROB_ID_W] == rob_q[r*ROB_ID_W+:ROB_ID_W]) begin
+          replayed[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // DTLB entries pinned by answered data requesters
+  integer pn;
+
+  always @(*) begin
+    pin_o = {L1TLB_N{1'b0}};
+    for (pn = 0; pn < WAIT_DATA_N; pn = pn + 1) begin
+      if (pin_q[pn]) pin_o[pin_idx_q[pn*L1_IDX_W+:L1_IDX_W]] = 1'b1;
+    end
+  end
+
   // Next state of every waiter
   reg [WAIT_N*WS_W-1:0] state_d;
   reg [WAIT_N*ANS_W-1:0] kind_d;
   reg [WAIT_N*FK_W-1:0] fk_d;
   reg [WAIT_N*WALKER_W-1:0] walker_d;
+  reg [WAIT_N-1:0] pin_d;
+  reg [WAIT_N*L1_IDX_W-1:0] pin_idx_d;
   reg [WS_W-1:0] st;
   reg [WALKER_W-1:0] w;
   integer n;
 
   always @(*) begin
-    state_d  = state_q;
-    kind_d   = kind_q;
-    fk_d     = fk_q;
-    walker_d = walker_q;
+    state_d   = state_q;
+    kind_d    = kind_q;
+    fk_d      = fk_q;
+    walker_d  = walker_q;
+    pin_d     = pin_q;
+    pin_idx_d = pin_idx_q;
     for (n = 0; n < WAIT_N; n = n + 1) begin
       st = state_q[n*WS_W+:WS_W];
       w  = walker_q[n*WALKER_W+:WALKER_W];
@@ -327,6 +372,11 @@ module jc_mmu_wait #(
             walker_d[n*WALKER_W+:WALKER_W] = res_walker_i;
             kind_d[n*ANS_W+:ANS_W] = ANS_RETRY;
             fk_d[n*FK_W+:FK_W] = FK_NONE;
+            // Pin the entry that an L2 TLB hit fills for a data requester
+            if (res_state_i == WS_ANS && n < WAIT_DATA_N && fill_dtlb_i) begin
+              pin_d[n] = 1'b1;
+              pin_idx_d[n*L1_IDX_W+:L1_IDX_W] = fill_idx_i;
+            end
           end
         end
         WS_WAITW: begin
@@ -341,6 +391,12 @@ module jc_mmu_wait #(
               kind_d[n*ANS_W+:ANS_W] = ANS_FAULT;
               fk_d[n*FK_W+:FK_W] = walker_fk_i[w*FK_W+:FK_W];
             end
+            // A walk that ends without a fault or a fence fills in this very cycle
+            if (n < WAIT_DATA_N && !walker_stale_i[w] && walker_fk_i[w*FK_W+:FK_W] == FK_NONE &&
+                fill_dtlb_i) begin
+              pin_d[n] = 1'b1;
+              pin_idx_d[n*L1_IDX_W+:L1_IDX_W] = fill_idx_i;
+            end
           end else if (n < WAIT_DATA_N && walker_missed_i[w] && ra_all[hart_q[n*HART_W+:HART_W]]) begin
             state_d[n*WS_W+:WS_W]  = WS_ANS;
             kind_d[n*ANS_W+:ANS_W] = ANS_INV;
@@ -348,12 +404,16 @@ module jc_mmu_wait #(
         end
         WS_ANS: begin
           if ((n < WAIT_DATA_N) ? (ans_pick == n[WAIT_IDX_W-1:0]) : (fa_pick == n[WAIT_IDX_W-1:0])) begin
-            state_d[n*WS_W+:WS_W] = WS_IDLE;
+            state_d[n*WS_W+:WS_W] = pin_q[n] ? WS_PARK : WS_IDLE;
           end
+        end
+        WS_PARK: begin
+          if (replayed[n]) state_d[n*WS_W+:WS_W] = WS_IDLE;
         end
         default: ;
       endcase
       if (killed[n]) state_d[n*WS_W+:WS_W] = WS_IDLE;
+      if (state_d[n*WS_W+:WS_W] == WS_IDLE) pin_d[n] = 1'b0;
     end
 
     // New requesters
@@ -377,13 +437,17 @@ module jc_mmu_wait #(
       walker_q <= {WAIT_N * WALKER_W{1'b0}};
       kind_q <= {WAIT_N * ANS_W{1'b0}};
       fk_q <= {WAIT_N * FK_W{1'b0}};
+      pin_q <= {WAIT_N{1'b0}};
+      pin_idx_q <= {WAIT_N * L1_IDX_W{1'b0}};
       rr_q <= {WAIT_IDX_W{1'b0}};
     end else begin
-      state_q  <= state_d;
-      kind_q   <= kind_d;
-      fk_q     <= fk_d;
-      walker_q <= walker_d;
-      mask_q   <= mask_q & ~{WAIT_N{brk_clear}};
+      state_q   <= state_d;
+      kind_q    <= kind_d;
+      fk_q      <= fk_d;
+      walker_q  <= walker_d;
+      pin_q     <= pin_d;
+      pin_idx_q <= pin_idx_d;
+      mask_q    <= mask_q & ~{WAIT_N{brk_clear}};
       if (lk_take) rr_q <= (lk_pick == LAST) ? {WAIT_IDX_W{1'b0}} : lk_pick + 1'b1;
       if (al_ok_o[0]) begin
         hart_q[free0*HART_W+:HART_W] <= al_hart_i[0+:HART_W];

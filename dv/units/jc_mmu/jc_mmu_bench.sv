@@ -122,6 +122,7 @@ module jc_mmu_bench #(
   logic [27:0] it_rs_ppn;
   logic it_rs_perr;
   logic it_inj_done;
+  logic [4:0] it_fill_idx;
 
   jc_mmu #(
       .NUM_HARTS(NUM_HARTS)
@@ -235,8 +236,11 @@ module jc_mmu_bench #(
       .rs_afault_o    (it_rs_afault),
       .rs_ppn_o       (it_rs_ppn),
       .rs_perr_o      (it_rs_perr),
+      .perr_hold_i    (1'b0),
       .fill_valid_i   (itlb_fill_valid),
       .fill_entry_i   (itlb_fill_entry),
+      .fill_idx_o     (it_fill_idx),
+      .pin_i          (32'd0),
       .sf_valid_i     (sf_valid),
       .sf_hart_i      (sf_hart),
       .sf_addr_valid_i(sf_addr_valid),
@@ -286,16 +290,6 @@ module jc_mmu_bench #(
     if (!ok) fail(msg);
   endfunction
 
-  // A listed known issue: reported and counted, but not a failure
-  int unsigned known_issues;
-
-  function automatic void known(bit ok, string msg);
-    if (!ok) begin
-      known_issues++;
-      $display("%s: known issue at cycle %0d: %s", NAME, cyc, msg);
-    end
-  endfunction
-
   // Data requests as the load/store unit would hold them
   localparam int S_READY = 0;
   localparam int S_EX = 1;
@@ -315,6 +309,7 @@ module jc_mmu_bench #(
     int retries;
     int delay;
     bit directed;
+    int flips_born;
   } dop_t;
 
   typedef struct {
@@ -354,6 +349,8 @@ module jc_mmu_bench #(
     bit directed;
     int result;
     bit perr_seen;
+    int flips_born;
+    int cause;
   } fop_t;
 
   fop_t fops[2];
@@ -399,6 +396,8 @@ module jc_mmu_bench #(
   int unsigned tg_fault;
   int unsigned tg_wait;
   int unsigned kills_waiting;
+  int worst_retries;
+  int unsigned fetch_retry_n;
 
   // Pending actions for the next cycle
   int act_flush;
@@ -530,6 +529,7 @@ module jc_mmu_bench #(
     o.retries = 0;
     o.delay = 0;
     o.directed = directed;
+    o.flips_born = evts.size() + inj_dones;
     if (directed) begin
       dres[o.id].first = -1;
       dres[o.id].last  = -1;
@@ -576,6 +576,8 @@ module jc_mmu_bench #(
         fops[f].retries = 0;
         fops[f].since = cyc;
         fops[f].directed = 1'b0;
+        fops[f].perr_seen = 1'b0;
+        fops[f].flips_born = evts.size() + inj_dones;
       end
     end
   endfunction
@@ -859,10 +861,22 @@ module jc_mmu_bench #(
     checks++;
     case (dans_kind)
       ANS_RETRY: begin
+        // A RETRY promises a translation to the replay. Only an injected flip or a parity
+        // event since the issue may cost another one: a flip in the page or context fields
+        // hides the entry without a parity event.
         ans_retry++;
         dops[i].retries++;
-        pass(dops[i].retries < 40, $sformatf(
-             "hart %0d va %h retried %0d times", dops[i].hart, dops[i].va, dops[i].retries));
+        pass(
+            dops[i].retries <= 1 + evts.size() + inj_dones - dops[i].flips_born ||
+                 corrupt_page.exists(
+            {dops[i].hart[0], dops[i].va[38:12]}), $sformatf(
+            "hart %0d va %h answered RETRY %0d times with %0d flips and events since its issue",
+            dops[i].hart,
+            dops[i].va,
+            dops[i].retries,
+            evts.size() + inj_dones - dops[i].flips_born
+            ));
+        if (dops[i].retries > worst_retries) worst_retries = dops[i].retries;
         dops[i].st = S_READY;
         dops[i].delay = rng.range(0, replay_max);
       end
@@ -929,6 +943,7 @@ module jc_mmu_bench #(
           fops[f].va = {1'b0, r.pa[39:0]};
         end else begin
           fops[f].st = F_IDLE;
+          fops[f].cause = it_rs_pfault ? 12 : (it_rs_afault ? 1 : 0);
           if (fops[f].directed) fops[f].result = 2;
         end
       end
@@ -952,10 +967,17 @@ module jc_mmu_bench #(
              r.kind
              ));
         fops[f].st = F_IDLE;
+        fops[f].cause = itw_rsp_cause;
         if (fops[f].directed) fops[f].result = 2;
       end else begin
+        fetch_retry_n++;
         fops[f].retries++;
-        pass(fops[f].retries < 40, "fetch retried too often");
+        pass(
+            fops[f].retries <= 1 + evts.size() + inj_dones - fops[f].flips_born + fops[f].perr_seen,
+            $sformatf(
+            "hart %0d fetch %h answered %0d times without a fault", f, fops[f].va, fops[f].retries
+            ));
+        if (fops[f].retries > worst_retries) worst_retries = fops[f].retries;
         fops[f].st = F_LOOK;
       end
     end
@@ -1339,6 +1361,7 @@ module jc_mmu_bench #(
   endtask
 
   task automatic run_fetch(int h, bit [40:0] va, output int result, output bit perr);
+    fops[h].cause = 0;
     fops[h].st = F_LOOK;
     fops[h].va = va & ~41'hF;
     fops[h].retries = 0;
@@ -1346,6 +1369,7 @@ module jc_mmu_bench #(
     fops[h].directed = 1'b1;
     fops[h].result = 0;
     fops[h].perr_seen = 1'b0;
+    fops[h].flips_born = evts.size() + inj_dones;
     for (int n = 0; n < 6000 && fops[h].st != F_IDLE; n++) cycle();
     result = fops[h].result;
     perr = fops[h].perr_seen;
@@ -1828,6 +1852,284 @@ module jc_mmu_bench #(
     cycle();
   endtask
 
+  // A page whose leaf has the given low PTE bits and PPN, at level 0 (4 KiB), 1 (2 MiB) or
+  // 2 (1 GiB), in a root slot that maps nothing yet, with its path held by the L1D
+  function automatic bit custom_page(int h, int a, int level, bit [9:0] flags, bit [43:0] ppn,
+                                     output bit [40:0] va);
+    longint unsigned root = longint'(pt.roots[h][a]) << 12;
+    longint unsigned path[$];
+    longint unsigned t1;
+    longint unsigned t0;
+    bit [63:0] p = 64'd0;
+    int v2 = -1;
+    int v1 = rng.range(0, 511);
+    int v0 = rng.range(0, 511);
+    for (int k = 0; k < 512 && v2 < 0; k++) begin
+      int c = rng.range(0, 511);
+      if (c != gvpn2[h] && mem.rd(root + c * 8) == 0) v2 = c;
+    end
+    if (v2 < 0) return 1'b0;
+    p[53:10] = ppn;
+    p[9:0]   = flags;
+    if (level == 2) begin
+      mem.wr(root + v2 * 8, p);
+    end else begin
+      t1 = pt.alloc_table();
+      mem.wr(root + v2 * 8, pt.pointer(t1, 1'b0));
+      if (level == 1) begin
+        mem.wr(t1 + v1 * 8, p);
+      end else begin
+        t0 = pt.alloc_table();
+        mem.wr(t1 + v1 * 8, pt.pointer(t0, 1'b0));
+        mem.wr(t0 + v0 * 8, p);
+      end
+    end
+    va = pt.va_of(v2, v1, v0);
+    pt.walk_path(h, pt.roots[h][a], va, path);
+    foreach (path[k]) mem.cold_line.delete(path[k] >> 6);
+    return 1'b1;
+  endfunction
+
+  // Privilege state of one directed case
+  function automatic void set_priv(int h, int priv, bit sum, bit mxr, bit mprv, int mpp);
+    ctx[h].priv = priv;
+    ctx[h].sum  = sum;
+    ctx[h].mxr  = mxr;
+    ctx[h].mprv = mprv;
+    ctx[h].mpp  = mpp;
+    act_flush   = h;
+  endfunction
+
+  // Run one data access and compare its cause (0 for a translation) with the expected one
+  task automatic expect_data(int h, bit [40:0] va, bit store, int want, string name);
+    dres_t r;
+    run_op(h, va, store, r);
+    if (want == 0) begin
+      pass(r.last == DST_OK, $sformatf(
+           "%s: hart %0d va %h store %0b ended with %0d, cause %0d",
+           name,
+           h,
+           va,
+           store,
+           r.last,
+           r.cause
+           ));
+    end else begin
+      pass(r.last == DST_FAULT && r.cause == want, $sformatf(
+           "%s: hart %0d va %h store %0b ended with %0d, cause %0d, expected cause %0d",
+           name,
+           h,
+           va,
+           store,
+           r.last,
+           r.cause,
+           want
+           ));
+    end
+  endtask
+
+  task automatic expect_fetch(int h, bit [40:0] va, int want, string name);
+    int result;
+    bit perr;
+    run_fetch(h, va, result, perr);
+    if (want == 0) begin
+      pass(result == 1, $sformatf("%s: hart %0d fetch %h ended with %0d", name, h, va, result));
+    end else begin
+      pass(result == 2 && fops[h].cause == want, $sformatf(
+           "%s: hart %0d fetch %h ended with %0d, cause %0d, expected cause %0d",
+           name,
+           h,
+           va,
+           result,
+           fops[h].cause,
+           want
+           ));
+    end
+  endtask
+
+  // One directed case per rule of S and U translation: Svade, U pages and SUM, MXR, MPRV,
+  // superpage alignment, the 40-bit physical address and PMP on the walk's PTE reads
+  localparam bit [9:0] PTE_VRWXAD = 10'h0CF;
+  localparam bit [9:0] PTE_BIT_R = 10'h002;
+  localparam bit [9:0] PTE_BIT_W = 10'h004;
+  localparam bit [9:0] PTE_BIT_X = 10'h008;
+  localparam bit [9:0] PTE_BIT_U = 10'h010;
+  localparam bit [9:0] PTE_BIT_A = 10'h040;
+  localparam bit [9:0] PTE_BIT_D = 10'h080;
+
+  task automatic priv_checks(int h);
+    int a = cur_as[h];
+    bit [40:0] va;
+    bit [43:0] ppn = 44'h0C_0000 + rng.range(0, 'hFFFF);
+    bit g_on = gen_on;
+    bit f_on = fetch_on;
+    bit k_on = kills_on;
+    bit ok = 1'b1;
+
+    quiesce();
+    gen_on   = 1'b0;
+    fetch_on = 1'b0;
+    kills_on = 1'b0;
+    prepare(h);
+    $display("%s: privilege checks of hart %0d at cycle %0d", NAME, h, cyc);
+
+    // Svade: a clear A faults every access, a clear D faults stores only
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_A, ppn, va);
+    expect_data(h, va, 1'b0, 13, "load with A clear");
+    expect_data(h, va, 1'b1, 15, "store with A clear");
+    expect_fetch(h, va, 12, "fetch with A clear");
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_D, ppn, va);
+    expect_data(h, va, 1'b0, 0, "load with D clear");
+    expect_data(h, va, 1'b1, 15, "store with D clear");
+    expect_fetch(h, va, 0, "fetch with D clear");
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_W, ppn, va);
+    expect_data(h, va, 1'b1, 15, "store to a read-only page");
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_X, ppn, va);
+    expect_fetch(h, va, 12, "fetch from a page without X");
+
+    // U pages: U mode needs U, S mode reaches them only for data and only with SUM
+    ok &= custom_page(h, a, 0, PTE_VRWXAD | PTE_BIT_U, ppn, va);
+    expect_data(h, va, 1'b0, 13, "S load from a U page without SUM");
+    expect_data(h, va, 1'b1, 15, "S store to a U page without SUM");
+    set_priv(h, PRV_S, 1'b1, 1'b0, 1'b0, PRV_U);
+    cycle();
+    expect_data(h, va, 1'b0, 0, "S load from a U page with SUM");
+    expect_data(h, va, 1'b1, 0, "S store to a U page with SUM");
+    expect_fetch(h, va, 12, "S fetch from a U page with SUM");
+    set_priv(h, PRV_U, 1'b0, 1'b0, 1'b0, PRV_U);
+    cycle();
+    expect_data(h, va, 1'b0, 0, "U load from a U page");
+    expect_fetch(h, va, 0, "U fetch from a U page");
+    ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+    expect_data(h, va, 1'b0, 13, "U load from an S page");
+    expect_data(h, va, 1'b1, 15, "U store to an S page");
+    expect_fetch(h, va, 12, "U fetch from an S page");
+
+    // MXR lets loads read pages that are only executable
+    set_priv(h, PRV_S, 1'b0, 1'b0, 1'b0, PRV_U);
+    cycle();
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~(PTE_BIT_R | PTE_BIT_W), ppn, va);
+    expect_data(h, va, 1'b0, 13, "load from an execute-only page without MXR");
+    expect_fetch(h, va, 0, "fetch from an execute-only page");
+    set_priv(h, PRV_S, 1'b0, 1'b1, 1'b0, PRV_U);
+    cycle();
+    expect_data(h, va, 1'b0, 0, "load from an execute-only page with MXR");
+    expect_data(h, va, 1'b1, 15, "store to an execute-only page with MXR");
+
+    // MPRV: M-mode loads and stores translate with MPP, fetches stay bare
+    set_priv(h, PRV_M, 1'b0, 1'b0, 1'b1, PRV_S);
+    cycle();
+    ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+    expect_data(h, va, 1'b0, 0, "M load with MPRV and MPP S");
+    set_priv(h, PRV_M, 1'b0, 1'b0, 1'b1, PRV_U);
+    cycle();
+    expect_data(h, va, 1'b0, 13, "M load with MPRV and MPP U from an S page");
+    set_priv(h, PRV_M, 1'b0, 1'b0, 1'b1, PRV_M);
+    cycle();
+    expect_data(h, {1'b0, 40'h00_9000_0010}, 1'b0, 0, "M load with MPRV and MPP M is bare");
+    expect_data(h, {1'b1, 40'h00_9000_0010}, 1'b0, 5, "bare load above the physical address");
+    set_priv(h, PRV_S, 1'b0, 1'b0, 1'b0, PRV_U);
+    cycle();
+
+    // Superpages: aligned ones translate, misaligned ones fault
+    ok &= custom_page(h, a, 1, PTE_VRWXAD, ppn & ~44'h1FF, va);
+    expect_data(h, va, 1'b0, 0, "aligned 2 MiB page");
+    ok &= custom_page(h, a, 1, PTE_VRWXAD, (ppn & ~44'h1FF) | 44'h100, va);
+    expect_data(h, va, 1'b0, 13, "misaligned 2 MiB page");
+    expect_fetch(h, va, 12, "fetch from a misaligned 2 MiB page");
+    ok &= custom_page(h, a, 2, PTE_VRWXAD, 44'h40_0000, va);
+    expect_data(h, va, 1'b0, 0, "aligned 1 GiB page");
+    ok &= custom_page(h, a, 2, PTE_VRWXAD, 44'h40_0200, va);
+    expect_data(h, va, 1'b1, 15, "misaligned 1 GiB page");
+
+    // Physical addresses above bit 39: an access fault after the permission checks
+    ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn | 44'h100_0000_0000 >> 12, va);
+    expect_data(h, va, 1'b0, 5, "load from a leaf above the physical address");
+    expect_data(h, va, 1'b1, 7, "store to a leaf above the physical address");
+    expect_fetch(h, va, 1, "fetch from a leaf above the physical address");
+    ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_A, ppn | 44'h100_0000_0000 >> 12, va);
+    expect_data(h, va, 1'b0, 13, "page fault before the access fault of a wide leaf");
+    begin
+      longint unsigned path[$];
+      bit [63:0] p;
+      ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+      pt.walk_path(h, pt.roots[h][a], va, path);
+      p = mem.rd(path[1]);
+      p[53:10] = p[53:10] | 44'h10_0000_0000;
+      mem.wr(path[1], p);
+      expect_data(h, va, 1'b0, 5, "table pointer above the physical address");
+      expect_fetch(h, va, 1, "fetch through a table pointer above the physical address");
+    end
+
+    // PMP on the walk: PTE reads are S-mode loads, and the leaf's page is checked at TG
+    begin
+      longint unsigned path[$];
+      longint unsigned table_pa;
+      ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+      pt.walk_path(h, pt.roots[h][a], va, path);
+      table_pa = path[2] & ~64'hFFF;
+      wait_walks(h);
+      act_pmp = 1'b1;
+      act_pmp_hart = h;
+      act_pmp_csr = 'h3B0;
+      act_pmp_data = (table_pa >> 2) | 'h1FF;
+      cycle();
+      act_pmp = 1'b1;
+      act_pmp_hart = h;
+      act_pmp_csr = 'h3A0;
+      act_pmp_data = 64'h18;
+      cycle();
+      act_flush = h;
+      sfence(h, 1'b0, 0, 1'b0, 0);
+      cycle();
+      expect_data(h, va, 1'b0, 5, "load whose PTE read PMP denies");
+      expect_data(h, va, 1'b1, 7, "store whose PTE read PMP denies");
+      expect_fetch(h, va, 1, "fetch whose PTE read PMP denies");
+      wait_walks(h);
+      act_pmp = 1'b1;
+      act_pmp_hart = h;
+      act_pmp_csr = 'h3B0;
+      act_pmp_data = ((longint'(ppn) << 12) >> 2) | 'h1FF;
+      cycle();
+      act_pmp = 1'b1;
+      act_pmp_hart = h;
+      act_pmp_csr = 'h3A0;
+      act_pmp_data = 64'h19;
+      cycle();
+      act_flush = h;
+      sfence(h, 1'b0, 0, 1'b0, 0);
+      cycle();
+      expect_data(h, va, 1'b0, 0, "load from a page that PMP lets S read");
+      expect_data(h, va, 1'b1, 7, "store to a page that PMP lets S only read");
+      pmp_open(h);
+    end
+
+    // The root in satp above bit 39, and addresses that are not canonical
+    begin
+      bit [43:0] root = ctx[h].root;
+      ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+      ctx[h].root = root | 44'h1000_0000;
+      act_flush   = h;
+      sfence(h, 1'b0, 0, 1'b0, 0);
+      cycle();
+      expect_data(h, va, 1'b0, 5, "satp root above the physical address");
+      ctx[h].root = root;
+      act_flush   = h;
+      sfence(h, 1'b0, 0, 1'b0, 0);
+      cycle();
+      expect_data(h, va, 1'b0, 0, "satp root restored");
+      va[40:39] = ~{2{va[38]}};
+      expect_data(h, va, 1'b0, 13, "address that is not canonical");
+      expect_fetch(h, va, 12, "fetch from an address that is not canonical");
+    end
+
+    pass(ok, $sformatf("privilege checks of hart %0d found no room for their pages", h));
+    $display("%s: privilege checks of hart %0d done at cycle %0d", NAME, h, cyc);
+    gen_on   = g_on;
+    fetch_on = f_on;
+    kills_on = k_on;
+  endtask
+
   // Wait for a set of directed requests to end
   task automatic wait_ops(int ids[$], int limit);
     for (int n = 0; n < limit; n++) begin
@@ -1857,7 +2159,9 @@ module jc_mmu_bench #(
     int late = 0;
     int retried = 0;
     int worst = 0;
-    int worst_retries = 0;
+    int most_retries = 0;
+    int fetches = 0;
+    int unsigned fetch_retries = fetch_retry_n;
     bit g_on = gen_on;
     bit f_on = fetch_on;
     bit k_on = kills_on;
@@ -1876,12 +2180,27 @@ module jc_mmu_bench #(
         page_hart.push_back(h);
       end
     end
-    pass(pages.size() == THRASH_PAGES, $sformatf("thrash found %0d of %0d pages", pages.size(),
-                                                 THRASH_PAGES));
-    $display("%s: DTLB thrash over %0d pages of %0d harts at cycle %0d", NAME, pages.size(), NH, cyc);
+    pass(pages.size() == THRASH_PAGES, $sformatf(
+         "thrash found %0d of %0d pages", pages.size(), THRASH_PAGES));
+    $display("%s: DTLB thrash over %0d pages of %0d harts at cycle %0d", NAME, pages.size(), NH,
+             cyc);
 
-    // Keep THRASH_LIVE loads in flight, each to a random page of the pool
+    // Keep THRASH_LIVE loads in flight, each to a random page of the pool, and a fetch of
+    // every hart to a page of its own
     for (int n = 0; n < 40 * THRASH_LOADS && (issued < THRASH_LOADS || live.size() != 0); n++) begin
+      for (int f = 0; f < NH; f++) begin
+        if (issued < THRASH_LOADS && fops[f].st == F_IDLE) begin
+          automatic int pick = rng.range(0, THRASH_PAGES / NH - 1) * NH + f;
+          fops[f].st = F_LOOK;
+          fops[f].va = pages[pick] + 16 * rng.range(0, 255);
+          fops[f].retries = 0;
+          fops[f].since = cyc;
+          fops[f].directed = 1'b0;
+          fops[f].perr_seen = 1'b0;
+          fops[f].flips_born = evts.size() + inj_dones;
+          fetches++;
+        end
+      end
       for (int k = live.size() - 1; k >= 0; k--) begin
         if (find_op(live[k]) < 0) begin
           done_ids.push_back(live[k]);
@@ -1890,8 +2209,11 @@ module jc_mmu_bench #(
       end
       while (issued < THRASH_LOADS && live.size() < THRASH_LIVE) begin
         automatic int pick = rng.range(0, pages.size() - 1);
-        automatic int id = add_op(page_hart[pick], pages[pick] + 8 * rng.range(0, 511), 1'b0, 3,
-                                  1'b1, 16'd0);
+        automatic
+        int
+        id = add_op(
+            page_hart[pick], pages[pick] + 8 * rng.range(0, 511), 1'b0, 3, 1'b1, 16'd0
+        );
         if (id < 0) break;
         live.push_back(id);
         issued++;
@@ -1902,8 +2224,12 @@ module jc_mmu_bench #(
     foreach (live[k]) begin
       automatic int i = find_op(live[k]);
       if (i >= 0) begin
-        fail($sformatf("thrash: hart %0d va %h issued at cycle %0d never ended", dops[i].hart,
-                       dops[i].va, dres[live[k]].born));
+        fail($sformatf(
+             "thrash: hart %0d va %h issued at cycle %0d never ended",
+             dops[i].hart,
+             dops[i].va,
+             dres[live[k]].born
+             ));
         retire_op(i, -2, -2, 0, 0);
       end
     end
@@ -1912,26 +2238,36 @@ module jc_mmu_bench #(
     foreach (done_ids[k]) begin
       automatic dres_t r = dres[done_ids[k]];
       automatic int wait_cycles = int'(r.ended - r.born);
-      pass(r.last == DST_OK, $sformatf("thrash: load %0d ended with %0d, cause %0d", done_ids[k],
-                                       r.last, r.cause));
-      // A replay later than the keep rule covers can still miss again (unit document, Known
-      // issues), so a second RETRY is listed, not failed
-      known(r.retries <= 1, $sformatf(
-            "thrash: load %0d issued at cycle %0d missed again after %0d RETRY answers",
-            done_ids[k], r.born, r.retries));
+      pass(r.last == DST_OK, $sformatf(
+           "thrash: load %0d ended with %0d, cause %0d", done_ids[k], r.last, r.cause));
+      pass(r.retries <= 1, $sformatf(
+           "thrash: load %0d issued at cycle %0d missed again after %0d RETRY answers",
+           done_ids[k],
+           r.born,
+           r.retries
+           ));
       pass(wait_cycles <= THRASH_BOUND, $sformatf(
            "thrash: load %0d issued at cycle %0d waited %0d cycles, bound %0d",
-           done_ids[k], r.born, wait_cycles, THRASH_BOUND));
+           done_ids[k],
+           r.born,
+           wait_cycles,
+           THRASH_BOUND
+           ));
       if (wait_cycles > THRASH_BOUND) late++;
       if (r.retries > 0) retried++;
       if (wait_cycles > worst) worst = wait_cycles;
-      if (r.retries > worst_retries) worst_retries = r.retries;
+      if (r.retries > most_retries) most_retries = r.retries;
     end
-    $display("%s: DTLB thrash ended at cycle %0d: %0d loads, %0d answered RETRY, at most %0d RETRY answers and %0d cycles for one load, %0d over the bound, %0d known issues",
-             NAME, cyc, done_ids.size(), retried, worst_retries, worst, late, known_issues);
+    $display(
+        "%s: DTLB thrash ended at cycle %0d: %0d loads, %0d answered RETRY, at most %0d RETRY answers and %0d cycles for one load, %0d over the bound",
+        NAME, cyc, done_ids.size(), retried, most_retries, worst, late);
+    $display("%s: ITLB beside it: %0d fetches, %0d answered RETRY", NAME, fetches,
+             fetch_retry_n - fetch_retries);
+    pass(fetch_retry_n - fetch_retries > THRASH_LOADS / 20,
+         "thrash: too few fetches went through a walk or the L2 TLB");
     pass(retried > THRASH_LOADS / 4, "thrash: too few loads went through a walk or the L2 TLB");
     replay_max = 3;
-    gen_on   = g_on;
+    gen_on = g_on;
     fetch_on = f_on;
     kills_on = k_on;
   endtask
@@ -1953,7 +2289,8 @@ module jc_mmu_bench #(
       cycle();
     end
     i = find_op(id);
-    pass(i >= 0 && dops[i].st == S_WAIT, $sformatf("hart %0d va %h did not wait for a walk", h, va));
+    pass(i >= 0 && dops[i].st == S_WAIT, $sformatf("hart %0d va %h did not wait for a walk", h, va
+         ));
 
     // Flush once the walk has read its first PTE
     for (int n = 0; n < 200; n++) begin
@@ -1961,7 +2298,8 @@ module jc_mmu_bench #(
         break;
       cycle();
     end
-    pass(inj_arm && find_op(id) >= 0, $sformatf("hart %0d va %h: walk ended before the flush", h, va));
+    pass(inj_arm && find_op(id) >= 0, $sformatf("hart %0d va %h: walk ended before the flush", h, va
+         ));
     act_flush = h;
     cycle();
     for (int n = 0; n < 500 && inj_arm; n++) cycle();
@@ -2015,8 +2353,10 @@ module jc_mmu_bench #(
     ids.push_back(add_op(hs[1], va[1], 1'b0, 3, 1'b1, 16'd0));
     wait_ops(ids, 3000);
     cycles(4);
-    pass(dres[ids[0]].first_cyc == dres[ids[1]].first_cyc && dres[ids[0]].first != DST_OK &&
-         dres[ids[1]].first != DST_OK, "parity pair: the two lookups did not miss in one cycle");
+    pass(
+        dres[ids[0]].first_cyc == dres[ids[1]].first_cyc && dres[ids[0]].first != DST_OK &&
+         dres[ids[1]].first != DST_OK,
+        "parity pair: the two lookups did not miss in one cycle");
     pass(dres[ids[0]].last == DST_OK && dres[ids[1]].last == DST_OK,
          "parity pair: a load with a parity error was not retried to a translation");
     pass(evts.size() - n_evt == 2, $sformatf(
@@ -2036,12 +2376,53 @@ module jc_mmu_bench #(
     ids.push_back(add_op(hs[0], va[0] + 8, 1'b0, 3, 1'b1, 16'd0));
     wait_ops(ids, 3000);
     cycles(4);
-    pass(dres[ids[0]].first_cyc == dres[ids[1]].first_cyc &&
+    pass(
+        dres[ids[0]].first_cyc == dres[ids[1]].first_cyc &&
          dres[ids[0]].last == DST_OK && dres[ids[1]].last == DST_OK,
-         "parity pair: a bad entry found by both ports was not retried to a translation");
+        "parity pair: a bad entry found by both ports was not retried to a translation");
     pass(evts.size() - n_evt == 1 && has_evt(hs[0], va[0], n_evt), $sformatf(
-         "parity pair: %0d parity events for one bad entry found by both ports",
-         evts.size() - n_evt));
+         "parity pair: %0d parity events for one bad entry found by both ports", evts.size() - n_evt
+         ));
+
+    // Port 1 finds a third error in the next cycle, while its first event still waits: the
+    // error is held, its load replays, and the event goes out when the lookup comes again
+    begin
+      bit [40:0] vh[3];
+      bit [40:0] vd;
+      int hh[3];
+      dres_t r;
+      for (int k = 0; k < 3; k++) begin
+        hh[k] = k % NH;
+        if (!good_page(hh[k], cur_as[hh[k]], 1'b0, vh[k])) fail("parity hold found no pages");
+        vh[k][11:0] = 12'd0;
+      end
+      if (!good_page(0, cur_as[0], 1'b0, vd)) fail("parity hold found no pages");
+      run_op(0, vd, 1'b0, r);
+      for (int k = 0; k < 3; k++) plant_flip(hh[k], vh[k]);
+      n_evt = evts.size();
+      ids.delete();
+      ids.push_back(add_op(hh[0], vh[0], 1'b0, 3, 1'b1, 16'd0));
+      ids.push_back(add_op(hh[1], vh[1], 1'b0, 3, 1'b1, 16'd0));
+      ids.push_back(add_op(0, vd, 1'b0, 3, 1'b1, 16'd0));
+      ids.push_back(add_op(hh[2], vh[2], 1'b0, 3, 1'b1, 16'd0));
+      wait_ops(ids, 3000);
+      cycles(4);
+      pass(
+          dres[ids[0]].first_cyc == dres[ids[1]].first_cyc &&
+           dres[ids[3]].first_cyc == dres[ids[0]].first_cyc + 1 && dres[ids[2]].first == DST_OK,
+          "parity hold: the lookups did not meet as planned");
+      pass(dres[ids[3]].first == DST_REPLAY, $sformatf(
+           "parity hold: the third error gave status %0d, not a replay", dres[ids[3]].first));
+      foreach (ids[k]) begin
+        pass(dres[ids[k]].last == DST_OK, $sformatf(
+             "parity hold: load %0d ended with %0d", k, dres[ids[k]].last));
+      end
+      pass(evts.size() - n_evt == 3 && has_evt(hh[0], vh[0], n_evt) && has_evt(hh[1], vh[1], n_evt
+           ) && has_evt(hh[2], vh[2], n_evt), $sformatf(
+           "parity hold: %0d parity events for three errors", evts.size() - n_evt));
+      $display("%s: three DTLB parity errors over two cycles gave %0d events", NAME,
+               evts.size() - n_evt);
+    end
     gen_on   = g_on;
     fetch_on = f_on;
     kills_on = k_on;
@@ -2094,7 +2475,8 @@ module jc_mmu_bench #(
     done_o = 1'b0;
     checks = 0;
     errors = 0;
-    known_issues = 0;
+    worst_retries = 0;
+    fetch_retry_n = 0;
     cyc = 0;
     next_id = 0;
     rng = new(SEED);
@@ -2155,6 +2537,7 @@ module jc_mmu_bench #(
       automatic int pick = rng.range(0, 99);
       if (e == EPOCHS / 3) begin
         for (int d = 0; d < NH; d++) directed(d);
+        for (int d = 0; d < NH; d++) priv_checks(d);
         thrash();
         parity_pair();
       end
@@ -2199,6 +2582,7 @@ module jc_mmu_bench #(
     $display(
         "%s: %0d PTE reads (%0d no-miss), %0d waiting requests killed, %0d injections, %0d parity events",
         NAME, ptw_reads, ptw_reads_nomiss, kills_waiting, inj_dones, evts.size());
+    $display("%s: at most %0d RETRY answers for one access", NAME, worst_retries);
     pass(tg_ok > 100 && tg_fault > 100 && ans_fault > 20 && ans_retry > 100 && kills_waiting > 5,
          "traffic too thin");
     done_o = 1'b1;
