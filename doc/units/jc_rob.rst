@@ -144,8 +144,8 @@ Interrupts
 
 mip.MEIP, MTIP and MSIP follow the inputs, registered once. mip.SEIP reads as the OR of its
 software bit and ``irq_seip_i``, and CSRRS and CSRRC on mip start from the software bit only.
-An interrupt of mip and mie that mideleg does not delegate is taken when mstatus.MIE is set
-(the hart is always in M mode), in the order MEI, MSI, MTI, SEI, SSI, STI. It is taken at the
+An interrupt of mip and mie that mideleg does not delegate is taken below M mode, and in M
+mode when mstatus.MIE is set, in the order MEI, MSI, MTI, SEI, SSI, STI. It is taken at the
 head instruction, complete or not, with mepc pointing to it. When the hart holds no rows and
 nothing of it is in the commit pipeline, it is taken at once with mepc set to the PC that the
 hart will fetch next: the PC after its last commit, or the PC of its last redirect.
@@ -164,8 +164,9 @@ runahead controller, nor in runahead.
 MRET, WFI and fences
 --------------------
 
-MRET commits, sets MIE to MPIE and MPIE to one, leaves MPP at M, and flushes the hart to
-mepc.
+MRET commits, sets MIE to MPIE and MPIE to one, moves the hart to the mode in MPP, sets MPP
+to U, and flushes the hart to mepc. MRET outside M mode, and WFI and SFENCE.VMA in U mode,
+raise an illegal instruction exception at dispatch.
 
 WFI commits, flushes the hart to the next instruction and raises ``sleep_o`` of the hart
 from the flush. The front end must not fetch for the hart while ``sleep_o`` is high. It
@@ -250,9 +251,10 @@ zero.
      - read as zero
    * - mstatus
      - RW
-     - MPP=M, others 0
-     - MIE, MPIE and FS writable; MPP reads M; UXL and SXL read 2; SD is FS Dirty; the other
-       fields read zero
+     - MPP=U, others 0
+     - MIE, MPIE, MPP and FS writable; a write of 2 to MPP leaves it unchanged; a trap
+       sets MPP to the mode it was taken from; UXL and SXL read 2; SD is FS Dirty; the
+       other fields read zero
    * - misa
      - RW, writes ignored
      - 0x8000_0000_0014_112D

@@ -67,7 +67,7 @@ module jc_rob_alloc (
       fu = uop[DU_FU_LSB+:DU_FU_W];
       op = uop[DU_OP_LSB+:DU_OP_W];
 
-      // ECALL, EBREAK and SRET trap at the head
+      // ECALL, EBREAK, SRET and system instructions above the hart's mode trap at the head
       sys_trap = 1'b0;
       sys_cause = CAUSE_ILLEGAL;
       sys_tsrc = TSRC_INSN;
@@ -88,11 +88,20 @@ module jc_rob_alloc (
               sys_cause = CAUSE_BREAKPOINT;
               sys_tsrc  = TSRC_PC;
             end
-            OP_SYS_MRET: kind = KIND_MRET;
-            OP_SYS_WFI: kind = KIND_WFI;
+            OP_SYS_MRET: begin
+              kind = KIND_MRET;
+              sys_trap = (priv_i != PRIV_M);
+            end
+            OP_SYS_WFI: begin
+              kind = KIND_WFI;
+              sys_trap = (priv_i == PRIV_U);
+            end
             OP_SYS_FENCE: kind = KIND_FENCE;
             OP_SYS_FENCE_I: kind = KIND_FENCE_I;
-            OP_SYS_SFENCE_VMA: kind = KIND_SFENCE;
+            OP_SYS_SFENCE_VMA: begin
+              kind = KIND_SFENCE;
+              sys_trap = (priv_i == PRIV_U);
+            end
             default: sys_trap = 1'b1;
           endcase
         end
@@ -101,6 +110,8 @@ module jc_rob_alloc (
       if (uop[DU_EXC_BIT]) begin
         kind = KIND_PLAIN;
         sys_trap = 1'b0;
+      end else if (sys_trap) begin
+        kind = KIND_PLAIN;
       end
 
       al_kind_o[s*ROB_KIND_W+:ROB_KIND_W] = kind;

@@ -1,4 +1,4 @@
-// Machine-mode CSRs of one hart
+// CSRs and privilege of one hart
 
 module jc_rob_csr (
     clk_i,
@@ -98,6 +98,7 @@ module jc_rob_csr (
   output wire wake_o;
 
   reg [1:0] priv_q;
+  reg [1:0] mpp_q;
   reg mie_bit_q;
   reg mpie_q;
   reg [1:0] fs_q;
@@ -124,7 +125,7 @@ module jc_rob_csr (
     2'b10,
     17'd0,
     fs_q,
-    PRIV_M,
+    mpp_q,
     3'd0,
     mpie_q,
     3'd0,
@@ -203,9 +204,14 @@ module jc_rob_csr (
   wire [FFLAGS_W-1:0] wr_fflags_value = wr_data_i[FFLAGS_W-1:0];
   wire [2:0] wr_frm_value = (wr_addr_i == CSR_FCSR) ? wr_data_i[7:5] : wr_data_i[2:0];
 
+  // Keep MPP when a write names the reserved mode
+  wire [1:0] wr_mpp = wr_data_i[MS_MPP_LSB+:2];
+  wire wr_mpp_ok = (wr_mpp != PRIV_RESERVED);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       priv_q <= PRIV_M;
+      mpp_q <= PRIV_U;
       mie_bit_q <= 1'b0;
       mpie_q <= 1'b0;
       fs_q <= FS_OFF;
@@ -254,13 +260,15 @@ module jc_rob_csr (
       // Trap entry, return and plain writes
       if (trap_i) begin
         priv_q <= PRIV_M;
+        mpp_q <= priv_q;
         mpie_q <= mie_bit_q;
         mie_bit_q <= 1'b0;
         mepc_q <= trap_epc_i;
         mcause_q <= {trap_intr_i, {(XLEN - 1 - CAUSE_W) {1'b0}}, trap_cause_i};
         mtval_q <= trap_tval_i;
       end else if (mret_i) begin
-        priv_q <= PRIV_M;
+        priv_q <= mpp_q;
+        mpp_q <= PRIV_U;
         mie_bit_q <= mpie_q;
         mpie_q <= 1'b1;
       end else if (wr_valid_i) begin
@@ -268,6 +276,9 @@ module jc_rob_csr (
           CSR_MSTATUS: begin
             mie_bit_q <= wr_data_i[MS_MIE];
             mpie_q <= wr_data_i[MS_MPIE];
+            if (wr_mpp_ok) begin
+              mpp_q <= wr_mpp;
+            end
           end
           CSR_MEDELEG: medeleg_q <= wr_data_i[15:0] & MEDELEG_MASK;
           CSR_MIDELEG: mideleg_q <= wr_data_i[IRQ_BITS_W-1:0] & MIDELEG_MASK;
@@ -301,7 +312,7 @@ module jc_rob_csr (
   assign irq_take_o = m_enabled && (to_m != {IRQ_BITS_W{1'b0}});
   assign wake_o = (pending != {IRQ_BITS_W{1'b0}});
   assign priv_o = priv_q;
-  assign mpp_o = PRIV_M;
+  assign mpp_o = mpp_q;
   assign fs_off_o = (fs_q == FS_OFF);
   assign frm_o = frm_q;
   assign frm_bad_o = (frm_q == 3'd5) || (frm_q == 3'd6) || (frm_q == 3'd7);

@@ -84,6 +84,7 @@ localparam MS_FS_LSB = 13;
 localparam MS_UXL_LSB = 32;
 localparam MS_SXL_LSB = 34;
 localparam MS_SD = 63;
+localparam [1:0] PRIV_RESERVED = 2'd2;
 localparam [1:0] FS_OFF = 2'd0;
 localparam [1:0] FS_DIRTY = 2'd3;
 

@@ -69,7 +69,9 @@ package tb_jc_rob_pkg;
     localparam int C_MEXC_OOO = 21;
     localparam int C_HOLD_RACE = 22;
     localparam int C_FENCE_IRQ = 23;
-    localparam int C_N = 24;
+    localparam int C_MRET_LOW = 24;
+    localparam int C_TRAP_LOW = 25;
+    localparam int C_N = 26;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -348,6 +350,8 @@ package tb_jc_rob_pkg;
 
     // Architectural model of each hart
     typedef struct {
+      bit [1:0] priv;
+      bit [1:0] mpp;
       bit mie;
       bit mpie;
       bit [1:0] fs;
@@ -488,6 +492,19 @@ package tb_jc_rob_pkg;
           k == K_FENCE || k == K_FENCEI || k == K_SFENCE;
     endfunction
 
+    // Machine interrupts are enabled below M mode, and in M mode by mstatus.MIE
+    function bit m_on(int h);
+      return arch[h].mie || (arch[h].priv != 2'd3);
+    endfunction
+
+    // System instructions that trap at dispatch in the hart's mode
+    function bit traps_at_ds(int h, ins_t x);
+      if (x.kind == K_ECALL || x.kind == K_EBREAK || x.kind == K_SRET) return 1;
+      if (x.kind == K_MRET) return arch[h].priv != 2'd3;
+      if (x.kind == K_WFI || x.kind == K_SFENCE) return arch[h].priv == 2'd0;
+      return 0;
+    endfunction
+
     function bit is_mem(int k);
       return k == K_LOAD || k == K_STORE || k == K_AMO || k == K_IOLD || k == K_FPLD || k == K_FPST;
     endfunction
@@ -516,7 +533,7 @@ package tb_jc_rob_pkg;
       bit [63:0] v = 0;
       v[3] = arch[h].mie;
       v[7] = arch[h].mpie;
-      v[12:11] = 2'b11;
+      v[12:11] = arch[h].mpp;
       v[14:13] = arch[h].fs;
       v[33:32] = 2'b10;
       v[35:34] = 2'b10;
@@ -1149,13 +1166,13 @@ package tb_jc_rob_pkg;
         if (cm_ra_o[j] != ra_lane)
           fail($sformatf("uid %0d commit lane runahead flag %0d", uid, cm_ra_o[j]));
         if (x.wrong && !cm_ra_o[j]) fail($sformatf("uid %0d on a wrong path committed", uid));
-        if (!x.completed && !x.ds_done && !x.exc && x.kind != K_ECALL && x.kind != K_EBREAK && x.kind != K_SRET)
+        if (!x.completed && !x.ds_done && !x.exc && !traps_at_ds(h, x))
           fail($sformatf("uid %0d committed before it completed", uid));
         if (!cm_ra_o[j] && (x.replay || x.inv))
           fail($sformatf("uid %0d committed with a replay or INV mark", uid));
         if (!cm_ra_o[j] && x.exc)
           fail($sformatf("uid %0d committed although it has an exception", uid));
-        if (!cm_ra_o[j] && (x.kind == K_ECALL || x.kind == K_EBREAK || x.kind == K_SRET))
+        if (!cm_ra_o[j] && traps_at_ds(h, x))
           fail($sformatf("uid %0d committed a trapping system instruction", uid));
         if (cm_pdst_we_o[j] != x.rd_we)
           fail($sformatf("uid %0d pdst_we %0d", uid, cm_pdst_we_o[j]));
@@ -1365,7 +1382,7 @@ package tb_jc_rob_pkg;
         bit legal;
         bit fuzzy;
         bit [63:0] v, lo, hi, mask, base, nv;
-        legal = csr_exists(a) && !(writes && a[11:10] == 2'b11) &&
+        legal = csr_exists(a) && (a[9:8] <= arch[h].priv) && !(writes && a[11:10] == 2'b11) &&
             !((a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR) && arch[h].fs == 0);
         if (!legal) fail($sformatf("uid %0d: illegal CSR access 0x%03h committed", x.uid, a));
         count[C_CSR]++;
@@ -1393,6 +1410,7 @@ package tb_jc_rob_pkg;
             CSR_MSTATUS: begin
               arch[h].mie = nv[3];
               arch[h].mpie = nv[7];
+              if (nv[12:11] != 2'd2) arch[h].mpp = nv[12:11];
               arch[h].fs = nv[14:13];
               flush_exp = 1;
             end
@@ -1442,6 +1460,9 @@ package tb_jc_rob_pkg;
         flush_pc = to_pc(arch[h].mepc);
         arch[h].mie = arch[h].mpie;
         arch[h].mpie = 1;
+        if (arch[h].mpp != 2'd3) count[C_MRET_LOW]++;
+        arch[h].priv = arch[h].mpp;
+        arch[h].mpp = 2'd0;
       end else if (x.kind == K_WFI || x.kind == K_FENCE || x.kind == K_FENCEI || x.kind == K_SFENCE) begin
         bit [3:0] need = (x.kind == K_FENCE) ? 4'b0001 : (x.kind == K_FENCEI) ? 4'b0111 :
             (x.kind == K_SFENCE) ? 4'b1001 : 4'b0000;
@@ -1506,11 +1527,11 @@ package tb_jc_rob_pkg;
         cause = x.cause;
         tval  = sext(x.pc + 41'(x.insn[1] ? 2 : 0));
       end else if (x.kind == K_ECALL) begin
-        cause = CAUSE_ECALL_M;
+        cause = CAUSE_ECALL_U + int'(arch[h].priv);
       end else if (x.kind == K_EBREAK) begin
         cause = CAUSE_BREAKPOINT;
         tval  = sext(x.pc);
-      end else if (x.kind == K_SRET) begin
+      end else if (x.kind == K_SRET || traps_at_ds(h, x)) begin
         cause = CAUSE_ILLEGAL;
         tval  = {32'd0, x.insn};
       end else if (x.replay) begin
@@ -1530,7 +1551,7 @@ package tb_jc_rob_pkg;
         bit writes = (f3[1:0] == 2'b01) || (x.insn[19:15] != 0);
         bit legal = csr_exists(
             a
-        ) && !(writes && a[11:10] == 2'b11) &&
+        ) && (a[9:8] <= arch[h].priv) && !(writes && a[11:10] == 2'b11) &&
             !((a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR) && arch[h].fs == 0);
         trap  = !legal;
         cause = CAUSE_ILLEGAL;
@@ -1591,7 +1612,7 @@ package tb_jc_rob_pkg;
           if (cause == 7) irq_line[h][2] = 1'b0;
           if (cause == 3) irq_line[h][3] = 1'b0;
         end
-        if (!arch[h].mie) fail($sformatf("hart %0d: interrupt taken with mstatus.MIE clear", h));
+        if (!m_on(h)) fail($sformatf("hart %0d: interrupt taken in M mode with mstatus.MIE clear", h));
         if (ffs12(pend) != cause)
           fail($sformatf("hart %0d: interrupt cause %0d, pending and enabled %03h", h, cause, pend
                ));
@@ -1628,6 +1649,9 @@ package tb_jc_rob_pkg;
       arch[h].mtval = tval;
       arch[h].mpie = arch[h].mie;
       arch[h].mie = 0;
+      if (arch[h].priv != 2'd3) count[C_TRAP_LOW]++;
+      arch[h].mpp = arch[h].priv;
+      arch[h].priv = 2'd3;
       arch[h].next_pc = e.flush_pc;
       arch[h].after_commit = 0;
       if (has_x) db.delete(e.uid);
@@ -1815,7 +1839,7 @@ package tb_jc_rob_pkg;
       bit [3:0] l = irq_line[h];
       bit [11:0] mip = arch[h].mip_sw | {l[0], 1'b0, l[1], 1'b0, l[2], 3'd0, l[3], 3'd0};
       int pick = -1;
-      if (!arch[h].mie || (mip & arch[h].mie_r & ~arch[h].mideleg) != 0) return 0;
+      if (!m_on(h) || (mip & arch[h].mie_r & ~arch[h].mideleg) != 0) return 0;
       for (int k = 0; k < 4; k++)
       if (!l[k] && arch[h].mie_r[lbit[k]] && !arch[h].mideleg[lbit[k]]) pick = k;
       if (pick < 0) return 0;
@@ -2305,7 +2329,7 @@ package tb_jc_rob_pkg;
       for (int h = 0; h < NH; h++) begin
         bit [3:0] l = irq_line[h];
         bit [11:0] mip = arch[h].mip_sw | {l[0], 1'b0, l[1], 1'b0, l[2], 3'd0, l[3], 3'd0};
-        bit pend = arch[h].mie && ((mip & arch[h].mie_r & ~arch[h].mideleg) != 0);
+        bit pend = m_on(h) && ((mip & arch[h].mie_r & ~arch[h].mideleg) != 0);
         // Count holds that an enabled interrupt met
         if (pend && hold_uid[h] >= 0 && db.exists(
                 hold_uid[h]
@@ -2356,6 +2380,7 @@ package tb_jc_rob_pkg;
         infl[h].delete();
         evq[h].delete();
         arch[h] = '{default: 0};
+        arch[h].priv = 2'd3;
         arch[h].next_pc = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         arch[h].mcycle_at = 0;
         gen_pc[h] = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
@@ -2440,7 +2465,9 @@ package tb_jc_rob_pkg;
           "interrupts with an empty ROB after a commit",
           "memory exceptions completed before a younger one",
           "hold requests raced by an interrupt line",
-          "interrupt lines during fence cache or TLB steps"
+          "interrupt lines during fence cache or TLB steps",
+          "MRET to S or U mode",
+          "traps taken from S or U mode"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -2530,7 +2557,7 @@ package tb_jc_rob_pkg;
         end
         // Once the stalled hart has drained, with interrupts enabled, an interrupt line rises
         if (stall_irq[h] && cyc < stall_until[h] && infl[h].size() == 0 && evq[h].size() == 0 &&
-            arch[h].mie && irq_line[h] == 0 && (!quiet[h] || stall_scene[h])) begin
+            m_on(h) && irq_line[h] == 0 && (!quiet[h] || stall_scene[h])) begin
           irq_line[h][2] = 1'b1;
           stall_irq[h] = 0;
           stall_scene[h] = 0;
