@@ -325,11 +325,24 @@ The unit is built for the 2.78 ns cycle. R1 classifies the head entries of both 
 hart's use, in-flight groups and new need for the cap checks, picks a hart, reads the map tables with
 a 32-to-1 multiplexer per operand, and compares the group's operands with older lanes and with the
 group in R2. R2 reads registered pool entries and registered map values, so allocation is a
-multiplexer and the map write a decoder. Its longest path reads a ready and INV bit through a
-192-to-1 multiplexer, carries INV through four lanes, and from there sets the snapshot takes and the
-masks. DS compares small counts. The stall that DS raises from its room inputs reaches the stage
-enables of R2 and R1 and ``inq_pop_o`` in the same cycle. The synthesis timing of the unit has not
-been run yet.
+multiplexer and the map write a decoder. Its longest path reads a ready and INV bit, carries INV
+through four lanes, and from there sets the snapshot takes and the masks. DS compares small counts.
+The stall that DS raises from its room inputs reaches the stage enables of R2 and R1 and
+``inq_pop_o`` in the same cycle.
+
+R2 and DS read the stored ready and INV bits through a multiplexer on the register number and
+compare the same number with every writeback port beside it. The writebacks of the cycle therefore
+pass through one comparator and an OR gate, not through the multiplexer. This matters because in
+the core the writeback ports depend on the hart flush of the same cycle and arrive late.
+
+=======================================================  =========  ============  ==============
+run                                                      harts      slack (ps)    cells
+=======================================================  =========  ============  ==============
+unit, ``make synth UNITS=jc_ren HARTED_UNITS=jc_ren``    2          +18           141,703
+=======================================================  =========  ============  ==============
+
+Unit synthesis trades spare time for area, so its slack is what is left after area recovery and not
+the speed the logic could reach.
 
 Verification
 ------------
@@ -354,9 +367,9 @@ run (make test-jc_ren)       harts   CYCLES    groups  mispredict  other hart   
                                                        recoveries  re-owned a     passed,
                                                                    freed reg.     failed
 ===========================  ======  ========  ======  ==========  =============  ========
-simulator                    2       30,000    22,825  1,288       70             85,425, 0
+simulator                    2       30,000    22,786  1,289       88             85,386, 0
 simulator                    1       30,000    12,492  627         0              75,092, 0
-Verilator                    2       16,000    11,504  653         27             46,104, 0
+Verilator                    2       16,000    12,348  696         37             46,948, 0
 Verilator                    1       16,000    8,049   415         0              42,649, 0
 ===========================  ======  ========  ======  ==========  =============  ========
 
@@ -401,7 +414,6 @@ Known issues
 ================================================  ================================================
 issue                                             reason
 ================================================  ================================================
-synthesis timing of the unit not measured         the flow has not been run on the unit yet
 the proof does not cover R1, R2 and DS            only the bookkeeping is small enough to prove,
                                                   the stages are covered by the unit test
 a hart may exceed a cap by one group when it      the rule keeps a hart with a cap below one group

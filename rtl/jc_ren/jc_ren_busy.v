@@ -94,7 +94,8 @@ module jc_ren_busy #(
     end
   end
 
-  assign ready_o = ready_q | wb_vec | FIXED;
-  assign inv_o   = (inv_q | wb_inv_vec) & ~FIXED;
+  // Leave this cycle's writebacks to the readers, which compare register numbers instead
+  assign ready_o = ready_q | FIXED;
+  assign inv_o   = inv_q & ~FIXED;
 
 endmodule

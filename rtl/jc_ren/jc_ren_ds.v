@@ -37,6 +37,12 @@ module jc_ren_ds #(
     int_inv_i,
     fp_busy_i,
     fp_inv_i,
+    wb_int_valid_i,
+    wb_int_preg_i,
+    wb_int_inv_i,
+    wb_fp_valid_i,
+    wb_fp_preg_i,
+    wb_fp_inv_i,
     rob_row_valid_i,
     rob_row_i,
     iqa_free_i,
@@ -122,6 +128,12 @@ module jc_ren_ds #(
   input wire [PREG_INT_N-1:0] int_inv_i;
   input wire [PREG_FP_N-1:0] fp_busy_i;
   input wire [PREG_FP_N-1:0] fp_inv_i;
+  input wire [INT_WB_PORTS-1:0] wb_int_valid_i;
+  input wire [INT_WB_PORTS*PREG_W-1:0] wb_int_preg_i;
+  input wire [INT_WB_PORTS-1:0] wb_int_inv_i;
+  input wire [FP_WB_PORTS-1:0] wb_fp_valid_i;
+  input wire [FP_WB_PORTS*PREG_W-1:0] wb_fp_preg_i;
+  input wire [FP_WB_PORTS-1:0] wb_fp_inv_i;
   input wire rob_row_valid_i;
   input wire [ROB_ROW_W-1:0] rob_row_i;
   input wire [REN_CNT_W-1:0] iqa_free_i;
@@ -164,12 +176,41 @@ module jc_ren_ds #(
   function int_bit;
     input [PREG_INT_N-1:0] vec;
     input [PREG_W-1:0] index;
-    integer p;
+    reg [(1<<PREG_W)-1:0] padded;
     begin
-      int_bit = 1'b0;
-      for (p = 0; p < PREG_INT_N; p = p + 1) begin
-        if (index == p[PREG_W-1:0]) begin
-          int_bit = vec[p];
+      padded = {(1 << PREG_W) {1'b0}};
+      padded[PREG_INT_N-1:0] = vec;
+      int_bit = padded[index];
+    end
+  endfunction
+
+  // Match a register against this cycle's integer writebacks
+  function int_wb_hit;
+    input [INT_WB_PORTS-1:0] valid;
+    input [INT_WB_PORTS*PREG_W-1:0] pregs;
+    input [PREG_W-1:0] index;
+    integer w;
+    begin
+      int_wb_hit = 1'b0;
+      for (w = 0; w < INT_WB_PORTS; w = w + 1) begin
+        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
+          int_wb_hit = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Match a register against this cycle's FP writebacks
+  function fp_wb_hit;
+    input [FP_WB_PORTS-1:0] valid;
+    input [FP_WB_PORTS*PREG_W-1:0] pregs;
+    input [PREG_W-1:0] index;
+    integer w;
+    begin
+      fp_wb_hit = 1'b0;
+      for (w = 0; w < FP_WB_PORTS; w = w + 1) begin
+        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
+          fp_wb_hit = 1'b1;
         end
       end
     end
@@ -302,6 +343,8 @@ module jc_ren_ds #(
   reg [PREG_W-1:0] preg;
   reg src_fp;
   reg src_en;
+  reg bit_ready;
+  reg bit_inv;
   integer s;
   always @* begin
     for (k = 0; k < LANES; k = k + 1) begin
@@ -322,10 +365,18 @@ module jc_ren_ds #(
             src_en = uop_q[k*DU_W+DU_RS3_EN_BIT];
           end
         endcase
-        src_ready[k*REN_OPND_N+s] = ready_q[k*REN_OPND_N+s] ||
-            (src_fp ? fp_busy_i[preg[FP_IDX_W-1:0]] : int_bit(int_busy_i, preg));
-        src_inv[k*REN_OPND_N+s] = inv_q[k*REN_OPND_N+s] ||
-            (src_en && (src_fp ? fp_inv_i[preg[FP_IDX_W-1:0]] : int_bit(int_inv_i, preg)));
+        if (src_fp) begin
+          bit_ready = fp_busy_i[preg[FP_IDX_W-1:0]] ||
+              fp_wb_hit(wb_fp_valid_i, wb_fp_preg_i, preg);
+          bit_inv = fp_inv_i[preg[FP_IDX_W-1:0]] ||
+              fp_wb_hit(wb_fp_valid_i & wb_fp_inv_i, wb_fp_preg_i, preg);
+        end else begin
+          bit_ready = int_bit(int_busy_i, preg) || int_wb_hit(wb_int_valid_i, wb_int_preg_i, preg);
+          bit_inv = int_bit(int_inv_i, preg) || (preg != {PREG_W{1'b0}} &&
+              int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, preg));
+        end
+        src_ready[k*REN_OPND_N+s] = ready_q[k*REN_OPND_N+s] || bit_ready;
+        src_inv[k*REN_OPND_N+s] = inv_q[k*REN_OPND_N+s] || (src_en && bit_inv);
       end
     end
   end

@@ -36,6 +36,12 @@ module jc_ren_r2 #(
     int_inv_i,
     fp_busy_i,
     fp_inv_i,
+    wb_int_valid_i,
+    wb_int_preg_i,
+    wb_int_inv_i,
+    wb_fp_valid_i,
+    wb_fp_preg_i,
+    wb_fp_inv_i,
     iqa_free_i,
     iqb_free_i,
     r2_ready_o,
@@ -119,6 +125,12 @@ module jc_ren_r2 #(
   input wire [PREG_INT_N-1:0] int_inv_i;
   input wire [PREG_FP_N-1:0] fp_busy_i;
   input wire [PREG_FP_N-1:0] fp_inv_i;
+  input wire [INT_WB_PORTS-1:0] wb_int_valid_i;
+  input wire [INT_WB_PORTS*PREG_W-1:0] wb_int_preg_i;
+  input wire [INT_WB_PORTS-1:0] wb_int_inv_i;
+  input wire [FP_WB_PORTS-1:0] wb_fp_valid_i;
+  input wire [FP_WB_PORTS*PREG_W-1:0] wb_fp_preg_i;
+  input wire [FP_WB_PORTS-1:0] wb_fp_inv_i;
   input wire [REN_CNT_W-1:0] iqa_free_i;
   input wire [REN_CNT_W-1:0] iqb_free_i;
   output wire r2_ready_o;
@@ -161,12 +173,41 @@ module jc_ren_r2 #(
   function int_bit;
     input [PREG_INT_N-1:0] vec;
     input [PREG_W-1:0] index;
-    integer p;
+    reg [(1<<PREG_W)-1:0] padded;
     begin
-      int_bit = 1'b0;
-      for (p = 0; p < PREG_INT_N; p = p + 1) begin
-        if (index == p[PREG_W-1:0]) begin
-          int_bit = vec[p];
+      padded = {(1 << PREG_W) {1'b0}};
+      padded[PREG_INT_N-1:0] = vec;
+      int_bit = padded[index];
+    end
+  endfunction
+
+  // Match a register against this cycle's integer writebacks
+  function int_wb_hit;
+    input [INT_WB_PORTS-1:0] valid;
+    input [INT_WB_PORTS*PREG_W-1:0] pregs;
+    input [PREG_W-1:0] index;
+    integer w;
+    begin
+      int_wb_hit = 1'b0;
+      for (w = 0; w < INT_WB_PORTS; w = w + 1) begin
+        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
+          int_wb_hit = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Match a register against this cycle's FP writebacks
+  function fp_wb_hit;
+    input [FP_WB_PORTS-1:0] valid;
+    input [FP_WB_PORTS*PREG_W-1:0] pregs;
+    input [PREG_W-1:0] index;
+    integer w;
+    begin
+      fp_wb_hit = 1'b0;
+      for (w = 0; w < FP_WB_PORTS; w = w + 1) begin
+        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
+          fp_wb_hit = 1'b1;
         end
       end
     end
@@ -283,9 +324,17 @@ module jc_ren_r2 #(
         map_preg = prev_hit_q[i] ? ds_pdst_i[prev_from*PREG_W+:PREG_W] :
             src_map_q[i*PREG_W+:PREG_W];
         psrc[i*PREG_W+:PREG_W] = map_preg;
-        src_ready[i] = src_fp_q[i] ? fp_busy_i[map_preg[FP_IDX_W-1:0]] :
-            int_bit(int_busy_i, map_preg);
-        src_inv[i] = src_fp_q[i] ? fp_inv_i[map_preg[FP_IDX_W-1:0]] : int_bit(int_inv_i, map_preg);
+        if (src_fp_q[i]) begin
+          src_ready[i] = fp_busy_i[map_preg[FP_IDX_W-1:0]] ||
+              fp_wb_hit(wb_fp_valid_i, wb_fp_preg_i, map_preg);
+          src_inv[i] = fp_inv_i[map_preg[FP_IDX_W-1:0]] ||
+              fp_wb_hit(wb_fp_valid_i & wb_fp_inv_i, wb_fp_preg_i, map_preg);
+        end else begin
+          src_ready[i] = int_bit(int_busy_i, map_preg) ||
+              int_wb_hit(wb_int_valid_i, wb_int_preg_i, map_preg);
+          src_inv[i] = int_bit(int_inv_i, map_preg) || (map_preg != {PREG_W{1'b0}} &&
+              int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, map_preg));
+        end
         if (in_hit_q[i]) begin
           psrc[i*PREG_W+:PREG_W] = pdst[in_from*PREG_W+:PREG_W];
           src_ready[i] = inv_dest[in_from];
