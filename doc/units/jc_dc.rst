@@ -229,6 +229,31 @@ an MSHR whose fill pulse has already come when the load joined an MSHR whose lin
 arrived. The load is then served from the MSHR's buffer within a few cycles, and jc_ra does
 not count it as waiting.
 
+A load counts as a runahead load for its MSHR request in its DA cycle, where a miss looks
+up the MSHRs: ``ld_ra_i`` of the load, or ``ra_active_i`` or ``ra_enter_i`` of its hart in
+that cycle. An MSHR is a prefetch MSHR when a runahead load allocated it and no demand
+request joined it in the same cycle or later. The flag never changes in any other way. The
+following cases settle it on one MSHR:
+
+.. list-table:: Prefetch flag of an MSHR
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Requests
+     - Flag
+   * - A demand and a runahead request of one line in the same cycle
+     - Demand, whichever comes first. A runahead request after a demand one in that cycle
+       is dropped uncounted.
+   * - A demand request joins a prefetch MSHR before its read is loaded into the request
+       register
+     - The read goes out as demand.
+   * - A demand request joins a prefetch MSHR whose read waits in the request register for
+       ``dc_rd_req_ready_i``
+     - The MSHR turns demand, but ``dc_rd_req_pf_o`` keeps the value that was loaded with
+       the read, so that read goes out as a prefetch.
+   * - ``ra_enter_i`` detaches every demand waiter of an MSHR before its read is requested
+     - The MSHR stays demand, and so does its read and its error report.
+
 .. list-table:: Outcome of a fill
    :header-rows: 1
    :widths: 34 66
@@ -296,8 +321,10 @@ locked, no fill evicts it, drains into it retry and a back-invalidate of it wait
 response carries the old word. An LR unlocks the line with its response. For an SC or AMO,
 jc_lsu computes the new value and sends it on ``lk_wr_*`` in the cycle after the response,
 and jc_dc merges the masked bytes into the word, writes it and unlocks the line. A zero mask
-(a failed SC, an error, a poisoned AMO or a killed access) unlocks the line without a
-write. A load of the locked line's set replays in TG until the line is unlocked, because
+(a failed SC, an error, a poisoned AMO or a killed access) writes back the word as it was
+read, so that a single-bit error corrected by the read leaves the array and a poisoned word
+stays poisoned. An access that holds no lock (an SC that failed before its read, or a
+failed fill) ends without a write. A load of the locked line's set replays in TG until the line is unlocked, because
 jc_lsu may already have completed the access and let younger loads of the hart issue.
 
 Each hart has one reservation: the LR's address, its line and the way it occupies. An LR
@@ -339,9 +366,8 @@ Errors
      - The access replays. A repair reads the word, corrects it and writes it back
        (CORRECTED).
    * - Data single-bit, drain, SC or AMO
-     - The corrected word is merged and written by the access itself (CORRECTED). An SC or
-       AMO whose write has a zero mask leaves the error in the array, and the next access
-       to the word corrects it.
+     - The corrected word is merged and written by the access itself (CORRECTED). A zero
+       mask writes the corrected word unchanged.
    * - Data double-bit, clean line
      - The access replays or retries and a repair invalidates the line, which is then
        fetched again (REFETCHED).
@@ -696,8 +722,8 @@ valid and ready are both high, and a valid is held with its payload until then.
      - in
      - 1, 64, 8
      - The write of an SC or AMO, exactly one cycle after its response, in the lanes of the
-       word. A zero mask writes nothing. The line stays locked from the read to this write,
-       and no write follows an LR.
+       word. A zero mask writes back the word that was read. The line stays locked from the
+       read to this write, and no write follows an LR.
 
 .. list-table:: Page-table reads, to and from jc_mmu
    :header-rows: 1
@@ -889,7 +915,5 @@ Known issues
 * The memory protocol models in the project still check the earlier form of the rules that
   changed after them (section "Rules for the specification", part "Changes after the
   models").
-* An SC or AMO whose write has a zero mask after a single-bit error in its read leaves the
-  error in the array until the next access to the word corrects it.
 * A load of a set that holds a locked line replays for the few cycles of the lock, which
   costs time for loads of other lines of that set.

@@ -287,9 +287,10 @@ module jc_dc_lock #(
           end
         end
         ST_LKW: begin
-          // A zero mask, or a write without the lock, only ends the access
+          // Write back the word that was read even under a zero mask, so that a single-bit
+          // error corrected by that read leaves the array. Without the lock, only end.
           if (lk_wr_valid_i) begin
-            if (lock_valid_o && (lk_wr_mask_i != {DC_WORD_BYTES{1'b0}})) begin
+            if (lock_valid_o) begin
               new_q <= merged;
               keep_poison_q <= poison_q && (lk_wr_mask_i != {DC_WORD_BYTES{1'b1}});
               state_q <= ST_WR;
