@@ -124,16 +124,15 @@ Weaknesses found
   register, completes with a replay mark, and the hart flush at the ROB head removes them.
 * jc_lsu cancels every runahead load, so the dependents of runahead loads lose the 4-cycle
   load-to-use and wait for the write-back.
-* jc_mmu keeps a filled L1 TLB entry from replacement for 127 cycles (64 after a hit), so a
-  replay rarely misses again, but forward progress is not guaranteed: the DTLB thrash of
-  make test-jc_mmu still shows a few loads that miss again after their retry answer. A
-  parity error found while an earlier event of the same source waits is not reported,
-  although the entry is still invalidated.
+* jc_mmu's forward progress rests on pinning the DTLB entry that a walk answered until its
+  access replays (jc_mmu unit document, Walks, kills and answers). A PTE changed without the SFENCE.VMA that the
+  privileged specification requires can give an overlapping fill of another page size, and
+  the replay may then miss again. The two-hart thrash of make test-jc_mmu is written by the
+  unit's designer, and no top-level test thrashes the DTLB, because no top-level program
+  runs with translation yet.
 * jc_dc marks some demand line reads as runahead prefetches (dc_rd_req_pf_o on a read of an
   MSHR that a normal load allocated). make test-jc_dc reports it as a known-issue failure
   and does not fail on it.
-* An SC or AMO whose write has a zero mask leaves a single-bit data error in the array until
-  the next access to the word corrects it.
 * jc_biu stalls all read data while a requester holds its fill ready low with more than one
   line of its data arriving, until the ready returns. No cycle of waits can form, because no
   requester's fill ready waits on another read (jc_biu unit document, Read path), and the
