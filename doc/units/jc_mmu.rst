@@ -679,13 +679,16 @@ pointers above bit 39 of the physical address (a page fault still comes first), 
 above it, PTE reads that PMP denies (access faults for loads, stores and fetches), a leaf
 page that PMP lets S mode read only, and addresses that are not canonical.
 
-Three further directed sequences check the forward-progress and error rules. In the DTLB
+Four further directed sequences check the forward-progress and error rules. In the DTLB
 thrash, the harts (one in st1) keep 16 loads in flight over 48 fresh 4 KiB pages, more than
 the 32 DTLB entries hold, for 1,200 loads, and each answered load replays 0 to 60 cycles
 after its answer. Beside them every hart keeps one fetch going over its own pages of the
-pool, so that the ITLB thrashes as well. Every load must end translated, after at most one
-RETRY answer, and within 400 cycles of its first lookup. The DTLB is fully associative, so its
-one set is the one that thrashes. In the parity pair, two DTLB entries of different pages
+pool, which looks again 0 to 60 cycles after its answer, so that the ITLB thrashes as well.
+Every load must end translated, after at most one RETRY answer, and within 400 cycles of its
+first lookup. The DTLB is fully associative, so its one set is the one that thrashes. In the
+ITLB pin check (smt2 only, because it needs a second hart to fill the ITLB), hart 0's fetch
+holds its second lookup after its RETRY answer while hart 1 makes 96 fetches over 40 pages,
+and the held fetch must then hit. In the parity pair, two DTLB entries of different pages
 (of both harts in smt2) are filled with one flipped bit each by walks whose requesters were
 flushed, and then looked up on port 0 and port 1 in the same cycle. Both loads must miss, end
 translated, and give exactly two events with the right hart and page. The same sequence then
@@ -713,24 +716,24 @@ and a bound on every waiter's stay, parked slots included.
      - Checks passed
      - Failed
    * - Verilator, smt2 and st1
-     - 34,462
-     - 108,919
+     - 37,315
+     - 117,561
      - 0
    * - Simulator, smt2 and st1
-     - 34,462
-     - 108,919
+     - 37,315
+     - 117,561
      - 0
 
 Both simulators draw the same stimulus from the bench's own generator, so their counts
-agree. In that run the two builds together gave 4,540 translated DTLB results, 3,099 TG
-faults, 8,634 misses handed to the waiter table, 4,814 walk faults, 381 INV answers, 4,001
-PTE reads (896 of them no-miss reads) and 22 parity events from 33 injections. No access
+agree. In that run the two builds together gave 5,234 translated DTLB results, 3,774 TG
+faults, 6,495 misses handed to the waiter table, 2,019 walk faults, 499 INV answers, 5,075
+PTE reads (1,233 of them no-miss reads) and 23 parity events from 33 injections. No access
 was answered RETRY more than twice, and every second answer came after an injected flip or a
-parity event, as the bench requires.
-In the DTLB thrash no load was answered RETRY twice (348 of 1,200 loads in st1 and 349 in
-smt2 went through one RETRY), and the slowest load took 260 cycles against the bound of 400.
-The fetches beside it were answered RETRY 118 times in st1 and 200 times in smt2, never twice
-for one fetch.
+parity event, as the bench requires. In the DTLB thrash no load was answered RETRY twice (343
+of 1,200 loads in st1 and 350 in smt2 went through one RETRY), and the slowest load took 343
+cycles against the bound of 400. The fetches beside it were answered RETRY 39 times in st1
+and 72 times in smt2, never twice for one fetch. In the ITLB pin check hart 1 made 69 fills
+while hart 0's entry stayed.
 
 Known issues
 ------------

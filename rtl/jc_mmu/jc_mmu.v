@@ -706,7 +706,7 @@ module jc_mmu #(
   reg [PERR_SRC_N*VPN_W-1:0] perr_vpn_q;
 
   // Pick waiting events before new ones. A source whose register is full holds its next error
-  // instead: the bad entry stays, and the access looks it up again later.
+  // instead, so the bad entry stays and the access looks it up again later.
   wire perr_any_wait = |perr_wait_q;
   wire [PERR_SRC_N-1:0] perr_pool = perr_any_wait ? perr_wait_q : perr_new;
   reg [PERR_SRC_N-1:0] perr_pick;

@@ -51,7 +51,7 @@ module jc_mmu_l2tlb #(
   output reg [TE_DATA_W-1:0] rs_entry_o;
   output reg rs_perr_o;
 
-  // The result's parity error cannot be recorded this cycle: the bad entry stays
+  // Leave a bad entry in place, because its error cannot be recorded this cycle
   input wire perr_hold_i;
 
   // Write of a walk's leaf

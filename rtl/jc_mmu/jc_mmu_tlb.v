@@ -73,7 +73,7 @@ module jc_mmu_tlb #(
   output reg [PORTS*PPN_W-1:0] rs_ppn_o;
   output reg [PORTS-1:0] rs_perr_o;
 
-  // Ports whose parity errors cannot be recorded this cycle: the bad entry stays
+  // Ports that must leave a bad entry in place this cycle
   input wire [PORTS-1:0] perr_hold_i;
 
   // Fill and the entry it writes
@@ -313,8 +313,8 @@ module jc_mmu_tlb #(
     end
   end
 
-  // Pins: the last fill of every hart until that hart's first hit on it, and the entries of
-  // answered requesters. At most NUM_HARTS plus the waiters are pinned, far fewer than ENTRIES.
+  // Pin each hart's last fill until that hart hits it, and the entries of answered requesters.
+  // No more than ten entries are pinned, so a fill always finds a victim.
   reg [ENTRIES-1:0] pinned;
   integer c;
 
@@ -377,7 +377,7 @@ module jc_mmu_tlb #(
     if (&used_d) used_d = touch;
   end
 
-  // Own pins: set by a fill of the hart, cleared by a hit on the entry or its removal
+  // Move a hart's own pin to its fill, and drop it on a hit or a removal
   reg [MAX_HARTS-1:0] own_pin_d;
   reg [MAX_HARTS*IDX_W-1:0] own_idx_d;
   reg [IDX_W-1:0] own_idx;

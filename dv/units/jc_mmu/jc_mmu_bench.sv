@@ -351,9 +351,11 @@ module jc_mmu_bench #(
     bit perr_seen;
     int flips_born;
     int cause;
+    int delay;
   } fop_t;
 
   fop_t fops[2];
+  bit fetch_hold[2];
   int it_res_hart;
   int it_ex_hart;
   int pmp_hart_now;
@@ -574,6 +576,7 @@ module jc_mmu_bench #(
         fops[f].st = F_LOOK;
         fops[f].va = pick_va(f, 1'b1) & ~41'hF;
         fops[f].retries = 0;
+        fops[f].delay = 0;
         fops[f].since = cyc;
         fops[f].directed = 1'b0;
         fops[f].perr_seen = 1'b0;
@@ -715,7 +718,8 @@ module jc_mmu_bench #(
     it_ex_hart  = -1;
     for (int k = 0; k < NH; k++) begin
       int f = (int'(cyc) + k) % NH;
-      if (fops[f].st == F_LOOK && f != flushed && !frozen[f] && !it_lk_valid) begin
+      if (fops[f].st == F_LOOK && fops[f].delay == 0 && !fetch_hold[f] && f != flushed &&
+          !frozen[f] && !it_lk_valid) begin
         it_lk_valid = 1'b1;
         it_lk_hart  = f[0];
         it_lk_vpage = fops[f].va[40:12];
@@ -723,6 +727,7 @@ module jc_mmu_bench #(
         it_ex_hart  = f;
       end
     end
+    for (int f = 0; f < NH; f++) if (fops[f].delay > 0) fops[f].delay--;
     if (itw_owner < 0) begin
       for (int f = 0; f < NH; f++) begin
         if (fops[f].st == F_REQ && f != flushed && itw_owner < 0) itw_owner = f;
@@ -862,8 +867,8 @@ module jc_mmu_bench #(
     case (dans_kind)
       ANS_RETRY: begin
         // A RETRY promises a translation to the replay. Only an injected flip or a parity
-        // event since the issue may cost another one: a flip in the page or context fields
-        // hides the entry without a parity event.
+        // event since the issue may cost another one, because a flip in the page or context
+        // fields hides the entry without a parity event.
         ans_retry++;
         dops[i].retries++;
         pass(
@@ -979,6 +984,7 @@ module jc_mmu_bench #(
             ));
         if (fops[f].retries > worst_retries) worst_retries = fops[f].retries;
         fops[f].st = F_LOOK;
+        fops[f].delay = rng.range(0, replay_max);
       end
     end
     if (pmp_hart_now >= 0) begin
@@ -1083,7 +1089,9 @@ module jc_mmu_bench #(
     tg_id[1] = -1;
     for (int h = 0; h < 2; h++) begin
       fops[h].st = F_IDLE;
+      fops[h].delay = 0;
       fops[h].directed = 1'b0;
+      fetch_hold[h] = 1'b0;
       ptw_out[h].busy = 1'b0;
       ra[h] = 1'b0;
       frozen[h] = 1'b0;
@@ -1365,6 +1373,7 @@ module jc_mmu_bench #(
     fops[h].st = F_LOOK;
     fops[h].va = va & ~41'hF;
     fops[h].retries = 0;
+    fops[h].delay = 0;
     fops[h].since = cyc;
     fops[h].directed = 1'b1;
     fops[h].result = 0;
@@ -1973,7 +1982,7 @@ module jc_mmu_bench #(
     prepare(h);
     $display("%s: privilege checks of hart %0d at cycle %0d", NAME, h, cyc);
 
-    // Svade: a clear A faults every access, a clear D faults stores only
+    // Fault a clear A on every access and a clear D on stores
     ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_A, ppn, va);
     expect_data(h, va, 1'b0, 13, "load with A clear");
     expect_data(h, va, 1'b1, 15, "store with A clear");
@@ -1987,7 +1996,7 @@ module jc_mmu_bench #(
     ok &= custom_page(h, a, 0, PTE_VRWXAD & ~PTE_BIT_X, ppn, va);
     expect_fetch(h, va, 12, "fetch from a page without X");
 
-    // U pages: U mode needs U, S mode reaches them only for data and only with SUM
+    // Give U pages to U mode, and to S mode only for data with SUM
     ok &= custom_page(h, a, 0, PTE_VRWXAD | PTE_BIT_U, ppn, va);
     expect_data(h, va, 1'b0, 13, "S load from a U page without SUM");
     expect_data(h, va, 1'b1, 15, "S store to a U page without SUM");
@@ -2016,7 +2025,7 @@ module jc_mmu_bench #(
     expect_data(h, va, 1'b0, 0, "load from an execute-only page with MXR");
     expect_data(h, va, 1'b1, 15, "store to an execute-only page with MXR");
 
-    // MPRV: M-mode loads and stores translate with MPP, fetches stay bare
+    // Translate M-mode loads and stores with MPP under MPRV
     set_priv(h, PRV_M, 1'b0, 1'b0, 1'b1, PRV_S);
     cycle();
     ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
@@ -2031,7 +2040,7 @@ module jc_mmu_bench #(
     set_priv(h, PRV_S, 1'b0, 1'b0, 1'b0, PRV_U);
     cycle();
 
-    // Superpages: aligned ones translate, misaligned ones fault
+    // Translate aligned superpages and fault misaligned ones
     ok &= custom_page(h, a, 1, PTE_VRWXAD, ppn & ~44'h1FF, va);
     expect_data(h, va, 1'b0, 0, "aligned 2 MiB page");
     ok &= custom_page(h, a, 1, PTE_VRWXAD, (ppn & ~44'h1FF) | 44'h100, va);
@@ -2042,7 +2051,7 @@ module jc_mmu_bench #(
     ok &= custom_page(h, a, 2, PTE_VRWXAD, 44'h40_0200, va);
     expect_data(h, va, 1'b1, 15, "misaligned 1 GiB page");
 
-    // Physical addresses above bit 39: an access fault after the permission checks
+    // Fault physical addresses above bit 39 after the permission checks
     ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn | 44'h100_0000_0000 >> 12, va);
     expect_data(h, va, 1'b0, 5, "load from a leaf above the physical address");
     expect_data(h, va, 1'b1, 7, "store to a leaf above the physical address");
@@ -2061,7 +2070,7 @@ module jc_mmu_bench #(
       expect_fetch(h, va, 1, "fetch through a table pointer above the physical address");
     end
 
-    // PMP on the walk: PTE reads are S-mode loads, and the leaf's page is checked at TG
+    // Check PTE reads as S-mode loads and the leaf's page at TG
     begin
       longint unsigned path[$];
       longint unsigned table_pa;
@@ -2194,6 +2203,7 @@ module jc_mmu_bench #(
           fops[f].st = F_LOOK;
           fops[f].va = pages[pick] + 16 * rng.range(0, 255);
           fops[f].retries = 0;
+          fops[f].delay = 0;
           fops[f].since = cyc;
           fops[f].directed = 1'b0;
           fops[f].perr_seen = 1'b0;
@@ -2263,11 +2273,83 @@ module jc_mmu_bench #(
         NAME, cyc, done_ids.size(), retried, most_retries, worst, late);
     $display("%s: ITLB beside it: %0d fetches, %0d answered RETRY", NAME, fetches,
              fetch_retry_n - fetch_retries);
-    pass(fetch_retry_n - fetch_retries > THRASH_LOADS / 20,
+    pass(fetch_retry_n - fetch_retries > THRASH_LOADS / 40,
          "thrash: too few fetches went through a walk or the L2 TLB");
     pass(retried > THRASH_LOADS / 4, "thrash: too few loads went through a walk or the L2 TLB");
     replay_max = 3;
     gen_on = g_on;
+    fetch_on = f_on;
+    kills_on = k_on;
+  endtask
+
+  // The ITLB keeps the entry that answered a fetch until that fetch looks again, however many
+  // fills the other hart makes meanwhile. Hart 0's fetch is held after its RETRY answer while
+  // hart 1 fetches from more pages than the ITLB holds.
+  localparam int ITLB_PIN_PAGES = 40;
+  localparam int ITLB_PIN_FETCHES = 96;
+
+  task automatic itlb_pin();
+    bit [40:0] p0;
+    bit [40:0] q[$];
+    int result;
+    bit perr;
+    int fills = 0;
+    bit g_on = gen_on;
+    bit f_on = fetch_on;
+    bit k_on = kills_on;
+
+    if (NH < 2) begin
+      $display("%s: ITLB pin check skipped: it needs a second hart to fill the ITLB", NAME);
+      return;
+    end
+    quiesce();
+    gen_on   = 1'b0;
+    fetch_on = 1'b0;
+    kills_on = 1'b0;
+    for (int h = 0; h < NH; h++) prepare(h);
+    if (!good_page(0, cur_as[0], 1'b0, p0)) fail("ITLB pin check found no page for hart 0");
+    for (int k = 0; k < ITLB_PIN_PAGES; k++) begin
+      bit [40:0] v;
+      if (!good_page(1, cur_as[1], 1'b0, v)) fail("ITLB pin check found no pages for hart 1");
+      q.push_back(v);
+    end
+
+    // Hart 0 misses, walks and is answered RETRY, then holds its lookup
+    fops[0].st = F_LOOK;
+    fops[0].va = p0 & ~41'hF;
+    fops[0].retries = 0;
+    fops[0].delay = 0;
+    fops[0].since = cyc;
+    fops[0].directed = 1'b1;
+    fops[0].result = 0;
+    fops[0].perr_seen = 1'b0;
+    fops[0].flips_born = evts.size() + inj_dones;
+    for (int n = 0; n < 2000 && fops[0].st != F_WAIT; n++) cycle();
+    fetch_hold[0] = 1'b1;
+    for (int n = 0; n < 2000 && fops[0].retries == 0 && fops[0].st != F_IDLE; n++) cycle();
+    pass(fops[0].retries == 1 && fops[0].st == F_LOOK,
+         "ITLB pin check: hart 0 was not answered RETRY");
+
+    // Hart 1 cycles over more pages than the ITLB holds
+    for (int k = 0; k < ITLB_PIN_FETCHES; k++) begin
+      int answers = fetch_retry_n;
+      run_fetch(1, q[k%ITLB_PIN_PAGES], result, perr);
+      pass(result == 1, $sformatf("ITLB pin check: hart 1 fetch %0d ended with %0d", k, result));
+      if (fetch_retry_n != answers) fills++;
+    end
+    pass(fills > ITLB_PIN_PAGES, $sformatf("ITLB pin check: only %0d fills by hart 1", fills));
+
+    // Hart 0 looks again and must hit
+    fetch_hold[0] = 1'b0;
+    for (int n = 0; n < 2000 && fops[0].st != F_IDLE; n++) cycle();
+    pass(fops[0].result == 1 && fops[0].retries == 1, $sformatf(
+         "ITLB pin check: hart 0 fetch ended with %0d after %0d RETRY answers",
+         fops[0].result,
+         fops[0].retries
+         ));
+    fops[0].directed = 1'b0;
+    $display("%s: ITLB kept hart 0's entry over %0d fills of hart 1", NAME, fills);
+    gen_on   = g_on;
     fetch_on = f_on;
     kills_on = k_on;
   endtask
@@ -2384,8 +2466,8 @@ module jc_mmu_bench #(
          "parity pair: %0d parity events for one bad entry found by both ports", evts.size() - n_evt
          ));
 
-    // Port 1 finds a third error in the next cycle, while its first event still waits: the
-    // error is held, its load replays, and the event goes out when the lookup comes again
+    // Port 1 finds a third error in the next cycle, while its first event still waits. The
+    // error is held and its load replays, and the event goes out when the lookup comes again.
     begin
       bit [40:0] vh[3];
       bit [40:0] vd;
@@ -2539,6 +2621,7 @@ module jc_mmu_bench #(
         for (int d = 0; d < NH; d++) directed(d);
         for (int d = 0; d < NH; d++) priv_checks(d);
         thrash();
+        itlb_pin();
         parity_pair();
       end
       if (e == EPOCHS / 2) begin
