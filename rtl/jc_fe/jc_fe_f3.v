@@ -267,7 +267,13 @@ module jc_fe_f3 #(
     end
   end
 
-  wire wide_group = count_all > DECODE_W;
+  // Leftover of the previous block, always the lowest slots of its group
+  wire left_same = left_v_q && (left_hart_q == f3_hart_i);
+  wire [2:0] left_count = !left_v_q ? 3'd0 : left_valid_q[3] ? 3'd4 : left_valid_q[2] ? 3'd3 :
+      left_valid_q[1] ? 3'd2 : {2'b00, left_valid_q[0]};
+  wire [CNT_W-1:0] left_rank = {{(CNT_W - 3) {1'b0}}, left_count};
+  wire left_fit = count_all <= (SLOT_N[CNT_W-1:0] - left_rank);
+  wire wide_group = count_all > (DECODE_W[CNT_W-1:0] - left_rank);
 
   // Count the group in DE too, so that every group in DE fits in the queue
   reg [2:0] de_count;
@@ -279,10 +285,12 @@ module jc_fe_f3 #(
   end
 
   wire [IQ_COUNT_W:0] hart_load = {1'b0, hart_count} +
-      ((de_hart_o == f3_hart_i) ? {{(IQ_COUNT_W - 2) {1'b0}}, de_count} : {(IQ_COUNT_W + 1) {1'b0}});
+      ((de_hart_o == f3_hart_i) ? {{(IQ_COUNT_W - 2) {1'b0}}, de_count} : {(IQ_COUNT_W + 1) {1'b0}}) +
+      {{(IQ_COUNT_W - 2) {1'b0}}, left_count};
   wire room = hart_load <= (wide_group ? {1'b0, WIDE_IQ_LIMIT} : {1'b0, NARROW_IQ_LIMIT});
 
-  assign bp_valid_o = f3_valid_i && !left_v_q && room;
+  // A block of the leftover's hart joins the leftover in DE when both fit in two groups
+  assign bp_valid_o = f3_valid_i && (!left_v_q || (left_same && left_fit)) && room;
   wire deliver = bp_valid_o && !bp_stall_i && !hart_kill;
 
   // Instructions delivered, their order and queue indices
@@ -295,7 +303,7 @@ module jc_fe_f3 #(
 
   always @(*) begin : b_rank_run
     integer q;
-    rank_run  = {CNT_W{1'b0}};
+    rank_run  = left_rank;
     bpq_run   = bp_bpq_i;
     any_fault = 1'b0;
     for (q = 0; q < HW_N; q = q + 1) begin
@@ -378,30 +386,31 @@ module jc_fe_f3 #(
 
   always @(*) begin : b_de_next
     integer d;
+    de_hart_d = left_v_q ? left_hart_q : f3_hart_i;
     for (d = 0; d < DECODE_W; d = d + 1) begin
-      de_pred_target_d[d*PC_W+:PC_W] = left_v_q ? left_pred_target_q[d*PC_W+:PC_W] : bp_npc_i;
-      de_cause_d[d*CAUSE_W+:CAUSE_W] = left_v_q ? left_cause_q[d*CAUSE_W+:CAUSE_W] : f3_cause_i;
-    end
-    if (left_v_q) begin
-      de_valid_d = kill_left ? {DECODE_W{1'b0}} : left_valid_q;
-      de_hart_d = left_hart_q;
-      de_insn_d = left_insn_q;
-      de_rvc_d = left_rvc_q;
-      de_cinsn_d = left_cinsn_q;
-      de_pc_d = left_pc_q;
-      de_exc_d = left_exc_q;
-      de_pred_taken_d = left_pred_taken_q;
-      de_bpq_d = left_bpq_q;
-    end else begin
-      de_valid_d = deliver ? slot_v[DECODE_W-1:0] : {DECODE_W{1'b0}};
-      de_hart_d = f3_hart_i;
-      de_insn_d = slot_insn[DECODE_W*INSN_W-1:0];
-      de_rvc_d = slot_rvc[DECODE_W-1:0];
-      de_cinsn_d = slot_cinsn[DECODE_W*CINSN_W-1:0];
-      de_pc_d = slot_pc[DECODE_W*PC_W-1:0];
-      de_exc_d = slot_exc[DECODE_W-1:0];
-      de_pred_taken_d = slot_taken[DECODE_W-1:0];
-      de_bpq_d = slot_bpq[DECODE_W*BPQ_IDX_W-1:0];
+      if (left_v_q && left_valid_q[d]) begin
+        de_valid_d[d] = !kill_left;
+        de_insn_d[d*INSN_W+:INSN_W] = left_insn_q[d*INSN_W+:INSN_W];
+        de_rvc_d[d] = left_rvc_q[d];
+        de_cinsn_d[d*CINSN_W+:CINSN_W] = left_cinsn_q[d*CINSN_W+:CINSN_W];
+        de_pc_d[d*PC_W+:PC_W] = left_pc_q[d*PC_W+:PC_W];
+        de_exc_d[d] = left_exc_q[d];
+        de_cause_d[d*CAUSE_W+:CAUSE_W] = left_cause_q[d*CAUSE_W+:CAUSE_W];
+        de_pred_taken_d[d] = left_pred_taken_q[d];
+        de_pred_target_d[d*PC_W+:PC_W] = left_pred_target_q[d*PC_W+:PC_W];
+        de_bpq_d[d*BPQ_IDX_W+:BPQ_IDX_W] = left_bpq_q[d*BPQ_IDX_W+:BPQ_IDX_W];
+      end else begin
+        de_valid_d[d] = deliver && slot_v[d];
+        de_insn_d[d*INSN_W+:INSN_W] = slot_insn[d*INSN_W+:INSN_W];
+        de_rvc_d[d] = slot_rvc[d];
+        de_cinsn_d[d*CINSN_W+:CINSN_W] = slot_cinsn[d*CINSN_W+:CINSN_W];
+        de_pc_d[d*PC_W+:PC_W] = slot_pc[d*PC_W+:PC_W];
+        de_exc_d[d] = slot_exc[d];
+        de_cause_d[d*CAUSE_W+:CAUSE_W] = f3_cause_i;
+        de_pred_taken_d[d] = slot_taken[d];
+        de_pred_target_d[d*PC_W+:PC_W] = bp_npc_i;
+        de_bpq_d[d*BPQ_IDX_W+:BPQ_IDX_W] = slot_bpq[d*BPQ_IDX_W+:BPQ_IDX_W];
+      end
     end
   end
 

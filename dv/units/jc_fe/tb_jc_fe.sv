@@ -122,11 +122,31 @@ module tb_jc_fe;
       .bp_init_addr_q  (bp_init_addr_q)
   );
 
+  // Count blocks that joined a leftover group, and blocks refetched behind one
+  int n_joined;
+  int n_behind;
+  always @(posedge clk) begin
+    if (u_env_one.u_fe.u_f3.left_v_q && u_env_one.u_fe.u_f3.f3_valid_i) begin
+      if (u_env_one.u_fe.u_f3.deliver) n_joined++;
+      else n_behind++;
+    end
+    if (u_env_two.u_fe.u_f3.left_v_q && u_env_two.u_fe.u_f3.f3_valid_i) begin
+      if (u_env_two.u_fe.u_f3.deliver) n_joined++;
+      else n_behind++;
+    end
+  end
+
   // Report both environments
   initial begin
     int failed;
     wait (done_one && done_two);
     failed = failed_one + failed_two;
+    $display("tb_jc_fe: blocks joined to a leftover %0d, refetched behind one %0d", n_joined,
+             n_behind);
+    if (n_joined == 0 || n_behind == 0) begin
+      $display("tb_jc_fe: ERROR a block joining a leftover and one refetched behind it were not both reached");
+      failed++;
+    end
 
     // Fault kinds reached by either environment
     if (u_env_one.n_flt_bus + u_env_two.n_flt_bus == 0 ||
