@@ -11,8 +11,7 @@ module jc_dc_bench
     input logic clk,
     output logic done_o,
     output int unsigned checks_o,
-    output int unsigned errors_o,
-    output int unsigned known_o
+    output int unsigned errors_o
 );
 
   // AXI between jc_biu and the L2 model
@@ -683,8 +682,7 @@ module jc_dc_bench
       .pf_busy_i        (pf_busy),
       .pf_cap_i         (smt_pf_cap),
       .checks_o         (sb_checks),
-      .errors_o         (sb_errors),
-      .known_o          (known_o)
+      .errors_o         (sb_errors)
   );
 
   `include "jc_dc_bench_body.svh"

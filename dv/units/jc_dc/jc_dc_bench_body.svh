@@ -192,6 +192,7 @@ typedef struct {
   logic [1:0] size;
   int op;
   logic [63:0] src;
+  bit killed;
 } lk_req_t;
 
 ld_req_t dir_ld_q[$];
@@ -646,7 +647,8 @@ task automatic drive();
     bit word = lk_cur.size == 2'd2;
     lk_wr_valid <= 1'b1;
     lk_wr_data <= '0;
-    if (!lk_rsp_err) begin
+    // An error or a killed access writes with a zero mask
+    if (!lk_rsp_err && !lk_cur.killed) begin
       if (lk_cur.kind == LK_SC && lk_rsp_resv) begin
         lk_wr_mask <= lanes;
         lk_wr_data <= lk_cur.src << (8 * off);
@@ -675,6 +677,7 @@ task automatic drive();
       end
       k.op = int'(rng.below(9));
       k.src = rng.next();
+      k.killed = 1'b0;
     end
     if (dir_lk_q.size() != 0) void'(dir_lk_q.pop_front());
     if (is_dir_lk || (!ra_on[k.hart] && !(flush_now && flush_h == k.hart) && !enter_now[k.hart])) begin
@@ -841,8 +844,26 @@ task automatic do_lock(bit hart, logic [1:0] kind, logic [39:0] a, logic [1:0] s
   k.size = size;
   k.op = op;
   k.src = src;
+  k.killed = 1'b0;
   dir_lk_q.push_back(k);
   while (n_lk_done == prior) tick(1);
+endtask
+
+// Load through pipe 0 once, replay or not
+task automatic load_once(bit hart, logic [39:0] a, logic [1:0] size, output logic [2:0] st, output logic [63:0] d);
+  ld_req_t r;
+  int q;
+  r.hart = hart;
+  r.addr = a;
+  r.size = size;
+  r.id = dir_next++;
+  dir_ld_q.push_back(r);
+  while (!dir_lq.exists(r.id)) tick(1);
+  q = dir_lq[r.id];
+  dir_lq.delete(r.id);
+  while (!lq_final[q]) tick(1);
+  st = lq_status[q];
+  d = lq_data[q];
 endtask
 
 task automatic do_clean();
@@ -947,6 +968,38 @@ task automatic error_cases();
   wait_quiet("double tag error");
   tick(10);
   expect_true(ev_count[EV_TAG_LOSS] > prior, "double tag error on a dirty line gave no TAG_LOSS event");
+
+  // killed_amo_after_corrected_read: the zero-mask write of a killed AMO leaves the word corrected
+  a = {spare(7, 20), 6'h08};
+  install(a, 64'h0123_4567_0000_0001);
+  arm_inj(3, 0, 9, 0);
+  do_store(0, a, 8'hFF, 64'h0123_4567_89AB_CDEF);
+  wait_quiet("killed_amo_after_corrected_read");
+  prior = ev_count[EV_CORRECTED];
+  begin
+    lk_req_t k;
+    int lk_done0 = n_lk_done;
+    k.hart = 0;
+    k.kind = LK_AMO;
+    k.addr = a;
+    k.size = 2'd3;
+    k.op = AMO_ADD;
+    k.src = 64'd1;
+    k.killed = 1'b1;
+    dir_lk_q.push_back(k);
+    while (n_lk_done == lk_done0) tick(1);
+  end
+  wait_quiet("killed_amo_after_corrected_read");
+  expect_true(ev_count[EV_CORRECTED] == prior + 1,
+              $sformatf("killed_amo_after_corrected_read: %0d CORRECTED events for the AMO's read, expected 1",
+                        ev_count[EV_CORRECTED] - prior));
+  prior = ev_count[EV_CORRECTED];
+  load_once(0, a, 2'd3, dst, dv);
+  tick(4);
+  expect_true(dst == ST_HIT && dv == 64'h0123_4567_89AB_CDEF,
+              $sformatf("killed_amo_after_corrected_read: load got status %0d 0x%016h", dst, dv));
+  expect_true(ev_count[EV_CORRECTED] == prior,
+              "killed_amo_after_corrected_read: the load found the error again");
 endtask
 
 task automatic protocol_cases();
@@ -1317,6 +1370,121 @@ task automatic protocol_cases();
   wait_quiet("locked path and runahead");
 endtask
 
+// Count of line reads or write-backs of a line so far
+function automatic int reads_of(logic [33:0] l);
+  return fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0;
+endfunction
+
+function automatic int wbs_of(logic [33:0] l);
+  return wb_of_line.exists(longint'(l)) ? wb_of_line[longint'(l)] : 0;
+endfunction
+
+// Load a line after its back-invalidate: it must miss and return the value
+task automatic expect_refetch(string what, logic [39:0] a, int reads0, bit check_value, logic [63:0] v);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(!from_cache && reads_of(a[39:6]) > reads0,
+              $sformatf("%s: the load after the back-invalidate hit the cache (%0d reads of the line)", what,
+                        reads_of(a[39:6]) - reads0));
+  if (check_value)
+    expect_true(dst == ST_HIT && dv == v, $sformatf("%s: load after the back-invalidate got %0d 0x%016h", what, dst, dv));
+endtask
+
+// Back-invalidate of one line in each state it can hold
+task automatic bi_line_states();
+  logic [33:0] l;
+  logic [39:0] a;
+  int reads0;
+  int wbs0;
+  set_latency(4, 40);
+
+  // Invalid, with no miss: answered without a read or write-back
+  l = spare(0, 58);
+  reads0 = reads_of(l);
+  wbs0 = wbs_of(l);
+  do_bi(l);
+  expect_true(reads_of(l) == reads0 && wbs_of(l) == wbs0, "bi_invalid_line: back-invalidate of an absent line made bus traffic");
+
+  // Clean: invalidated without a write-back
+  l = spare(1, 58);
+  a = {l, 6'h28};
+  do_load(0, a, 2'd3, dst, dv);
+  do_load(0, a, 2'd3, dst, dv);
+  expect_true(from_cache, "bi_clean_line: the line was not installed by its first load");
+  wbs0 = wbs_of(l);
+  reads0 = reads_of(l);
+  do_bi(l);
+  expect_true(wbs_of(l) == wbs0, "bi_clean_line: a clean line was written back");
+  expect_refetch("bi_clean_line", a, reads0, 1'b0, 64'h0);
+
+  // Dirty: one write-back before the response
+  l = spare(2, 58);
+  a = {l, 6'h10};
+  install(a, 64'hD1D1_0000_0000_0058);
+  wbs0 = wbs_of(l);
+  reads0 = reads_of(l);
+  do_bi(l);
+  expect_true(wbs_of(l) == wbs0 + 1, $sformatf("bi_dirty_line: %0d write-backs of the line, expected 1", wbs_of(l) - wbs0));
+  expect_refetch("bi_dirty_line", a, reads0, 1'b1, 64'hD1D1_0000_0000_0058);
+
+  // Dirty, then cleaned by FENCE.I: clean again, so no second write-back
+  l = spare(3, 58);
+  a = {l, 6'h30};
+  install(a, 64'hC1EA_0000_0000_0058);
+  wbs0 = wbs_of(l);
+  do_clean();
+  wait_quiet("bi_cleaned_line");
+  expect_true(wbs_of(l) == wbs0 + 1, "bi_cleaned_line: the clean did not write the line back");
+  wbs0 = wbs_of(l);
+  reads0 = reads_of(l);
+  do_bi(l);
+  expect_true(wbs_of(l) == wbs0, "bi_cleaned_line: a line left clean by FENCE.I was written back again");
+  expect_refetch("bi_cleaned_line", a, reads0, 1'b1, 64'hC1EA_0000_0000_0058);
+
+  // Demand miss in flight: the fill serves the load and is not installed
+  l = spare(4, 58);
+  a = {l, 6'h00};
+  set_latency(60, 60);
+  reads0 = reads_of(l);
+  begin
+    ld_req_t r;
+    r.hart = 0;
+    r.addr = a;
+    r.size = 2'd3;
+    r.id = 0;
+    dir_ld_q.push_back(r);
+  end
+  tick(12);
+  dir_bi_q.push_back(l);
+  wait_quiet("bi_demand_miss");
+  expect_true(reads_of(l) == reads0 + 1, "bi_demand_miss: the miss made no read before the back-invalidate");
+  set_latency(4, 40);
+  expect_refetch("bi_demand_miss", a, reads0 + 1, 1'b0, 64'h0);
+
+  // Runahead prefetch in flight: its fill is dropped
+  l = spare(5, 58);
+  a = {l, 6'h08};
+  set_latency(60, 60);
+  reads0 = reads_of(l);
+  force_ra(1'b0, 1'b1);
+  begin
+    ld_req_t r;
+    r.hart = 0;
+    r.addr = a;
+    r.size = 2'd3;
+    r.id = 0;
+    dir_ld_q.push_back(r);
+  end
+  tick(12);
+  dir_bi_q.push_back(l);
+  while (dir_bi_q.size() != 0 || bi_out != 0) tick(1);
+  force_ra(1'b0, 1'b0);
+  wait_quiet("bi_prefetch");
+  expect_true(reads_of(l) == reads0 + 1, "bi_prefetch: the runahead miss made no prefetch read");
+  set_latency(4, 40);
+  expect_refetch("bi_prefetch", a, reads0 + 1, 1'b0, 64'h0);
+  wait_quiet("back-invalidate line states");
+endtask
+
 task automatic bi_rsp_hold_set(bit v);
   bi_rsp_hold = v;
 endtask
@@ -1376,6 +1544,8 @@ initial begin
   report("error cases");
   protocol_cases();
   report("protocol cases");
+  bi_line_states();
+  report("back-invalidate line states");
 
   // Second random phase: prefetch cap 3, more back-invalidates, kills and cleans, and a reset
   apb_write(12'h010, 32'h0000_0302);

@@ -130,8 +130,7 @@ module jc_dc_scoreboard #(
     input logic [4:0] pf_cap_i,
 
     output int unsigned checks_o,
-    output int unsigned errors_o,
-    output int unsigned known_o
+    output int unsigned errors_o
 );
 
   // Codes of the unit document
@@ -169,19 +168,11 @@ module jc_dc_scoreboard #(
   int unsigned unchecked = 0;
   assign checks_o = checks;
   assign errors_o = errors;
-  assign known_o = known;
 
   function automatic void fail(string msg);
     errors++;
     if (errors <= 30) $display("%s scoreboard: FAIL at cycle %0d: %s", NAME, cyc, msg);
     $fflush();
-  endfunction
-
-  // A failure listed as a known issue is reported and counted apart, so that it does not fail the test
-  int unsigned known = 0;
-  function automatic void known_issue(string msg);
-    known++;
-    if (known <= 10) $display("%s scoreboard: KNOWN ISSUE at cycle %0d: %s", NAME, cyc, msg);
   endfunction
 
   function automatic void pass();
@@ -563,7 +554,7 @@ module jc_dc_scoreboard #(
       // A prefetch read needs a runahead load or walk of its line before it
       if (rd_pf_i) begin
         if (ra_touch_t.exists(longint'(rd_line_i)) && ra_touch_t[longint'(rd_line_i)] + 400 >= cyc) pass();
-        else known_issue($sformatf("read of line 0x%09h marked as a prefetch with no runahead access of the line", rd_line_i));
+        else fail($sformatf("read of line 0x%09h marked as a prefetch with no runahead access of the line", rd_line_i));
       end
       rd_busy[rd_mshr_i] = 1'b1;
       rd_line[rd_mshr_i] = rd_line_i;
@@ -806,6 +797,8 @@ module jc_dc_scoreboard #(
         if (stage[p][s].valid) begin
           if (killed_by(stage[p][s].hart, stage[p][s].mask)) stage[p][s].killed = 1'b1;
           if (ra_active_i[stage[p][s].hart] || ra_enter_i[stage[p][s].hart]) stage[p][s].ra_hart = 1'b1;
+          // A load whose hart is in runahead or enters it in DA, where a miss allocates, is a runahead load
+          if (s == 1 && stage[p][s].ra_hart) ra_touch_t[longint'(stage[p][s].addr[39:6])] = cyc;
           stage[p][s].mask = resolve(stage[p][s].mask);
         end
     end
@@ -1074,8 +1067,8 @@ module jc_dc_scoreboard #(
              n_hit, n_miss, n_served, n_replay, n_inv, n_poison, n_fault);
     $display("%s scoreboard: %0d stores, %0d locked (%0d SC written), %0d walks, %0d fills, %0d write-backs, %0d back-invalidates, %0d cleans",
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
-    $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed, %0d known issues",
-             NAME, unchecked, differ, checks, errors, known);
+    $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed",
+             NAME, unchecked, differ, checks, errors);
   endtask
 
 endmodule

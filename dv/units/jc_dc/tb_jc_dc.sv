@@ -11,8 +11,6 @@ module tb_jc_dc;
   int unsigned checks_st1;
   int unsigned errors_smt2;
   int unsigned errors_st1;
-  int unsigned known_smt2;
-  int unsigned known_st1;
 
   jc_dc_bench #(
       .NUM_HARTS(2),
@@ -22,8 +20,7 @@ module tb_jc_dc;
       .clk     (clk),
       .done_o  (done_smt2),
       .checks_o(checks_smt2),
-      .errors_o(errors_smt2),
-      .known_o (known_smt2)
+      .errors_o(errors_smt2)
   );
 
   jc_dc_bench #(
@@ -34,8 +31,7 @@ module tb_jc_dc;
       .clk     (clk),
       .done_o  (done_st1),
       .checks_o(checks_st1),
-      .errors_o(errors_st1),
-      .known_o (known_st1)
+      .errors_o(errors_st1)
   );
 
   // Cycle watchdog
@@ -53,9 +49,6 @@ module tb_jc_dc;
         failed++;
       end
       $display("tb_jc_dc: %0d assertion failures", jc_sva_pkg::failures);
-      // Known issues (listed in the known issues of the project) are reported and do not fail the test
-      $display("tb_jc_dc: %0d known-issue failures (demand line reads marked as runahead prefetches)",
-               known_smt2 + known_st1);
       $display("tb_jc_dc: %0d passed, %0d failed", passed, failed);
       $fflush();
       if (failed != 0) $fatal(1, "tb_jc_dc: failed");
