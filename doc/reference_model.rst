@@ -467,7 +467,9 @@ and the data, and sets SUM so that S mode reaches the data. A random subset of i
 misaligned load and store and load and store page faults is delegated to an S-mode handler. S and U segments add
 CSR accesses of their own mode, counter reads (to x0, since their values differ between machines), MRET, SRET, WFI
 and SFENCE.VMA where they are illegal, machine CSRs, and, under Sv39, loads and stores to unmapped pages and loads
-of supervisor pages from U mode.
+of supervisor pages from U mode. M segments raise SSIP, STIP or SEIP through mip with its mie bit, a random subset
+of which mideleg delegates, and S segments set and clear SIE, so supervisor interrupts are taken to both handlers.
+A handler clears the enable bit of an interrupt it takes.
 
 Tests
 -----
@@ -491,7 +493,7 @@ Tests
 +------------------------+-----------------------------------------------------------------------------------+
 
 A missing tool, a crash, a time-out, an empty or unreadable log or a program that does not report a pass fails the
-test. The last run of ``make test-refmodel`` compared 877,926 instructions of 59 programs and found no difference.
+test. The last run of ``make test-refmodel`` compared 877,865 instructions of 59 programs and found no difference.
 
 Known limits
 ------------

@@ -35,6 +35,7 @@ CSR_READS = {
 COUNTERS = {"cycle", "time", "instret"}
 CSR_WRITES = {"m": "mscratch", "s": "sscratch", "u": "sscratch"}
 DELEGABLE = [2, 3, 4, 6, 13, 15]
+SUPERVISOR_INTERRUPTS = [0x2, 0x20, 0x200]
 
 
 class Generator:
@@ -175,8 +176,10 @@ class Generator:
             kinds += ["unmapped_load", "unmapped_store"]
         if self.translated and self.mode == "u":
             kinds += ["supervisor_load"]
+        if self.mode == "s":
+            kinds += ["supervisor_enable"]
         if self.mode == "m":
-            kinds = ["illegal_csr", "ecall"]
+            kinds = ["illegal_csr", "ecall", "interrupt"]
         kind = rng.choice(kinds)
         if kind in ("mret", "sret", "wfi"):
             self.emit(kind)
@@ -190,6 +193,13 @@ class Generator:
             self.emit(f"csrw {rng.choice(['cycle', 'mhartid', 'mvendorid'])}, {self.reg()}")
         elif kind == "ecall":
             self.emit("ecall")
+        elif kind == "interrupt":
+            # Raise a supervisor interrupt, taken once a segment below M mode enables it
+            self.emit(f"li x4, {rng.choice(SUPERVISOR_INTERRUPTS):#x}")
+            self.emit("csrs mip, x4")
+            self.emit("csrs mie, x4")
+        elif kind == "supervisor_enable":
+            self.emit(f"{rng.choice(['csrsi', 'csrci'])} sstatus, 2")
         elif kind == "unmapped_load":
             self.emit(f"li {rd}, {rng.randrange(0x1000, 0x40000000, 8)}")
             self.emit(f"ld {self.reg()}, 0({rd})")
@@ -283,6 +293,8 @@ class Generator:
         self.emit("csrw pmpcfg0, t0")
         self.emit(f"li t0, {delegated:#x}")
         self.emit("csrw medeleg, t0")
+        self.emit(f"li t0, {sum(bit for bit in SUPERVISOR_INTERRUPTS if rng.random() < 0.5):#x}")
+        self.emit("csrw mideleg, t0")
         self.emit("li t0, 7")
         self.emit("csrw mcounteren, t0")
         self.emit(f"li t0, {rng.choice([0, 1, 5, 7])}")
@@ -378,6 +390,13 @@ class Generator:
         ]
         if self.privileged:
             self.lines += [
+                "  // An interrupt clears its enable bit and returns",
+                "  bgez x4, 4f",
+                "  li x31, 1",
+                "  sll x31, x31, x4",
+                "  csrc mie, x31",
+                "  mret",
+                "4:",
                 "  // An ECALL with the switch request returns to M mode at the point in mscratch",
                 "  addi x4, x4, -8",
                 "  bltz x4, 3f",
@@ -412,6 +431,12 @@ class Generator:
                 "  .align 2",
                 "rand_strap:",
                 "  csrr x4, scause",
+                "  bgez x4, 4f",
+                "  li x31, 1",
+                "  sll x31, x31, x4",
+                "  csrc sie, x31",
+                "  sret",
+                "4:",
                 "  csrr x4, stval",
                 "  csrr x4, sepc",
                 "  lhu x31, 0(x4)",
