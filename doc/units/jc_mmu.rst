@@ -246,17 +246,17 @@ the hart. The L2 TLB, DTLB port 0 and DTLB port 1 are three sources of events, a
 is reported a cycle. Events found in one cycle go out in that order, one a cycle, and an event
 that is not reported in its cycle waits in a register of its source. Waiting events go out
 before new ones. A bad entry that both DTLB ports find in one cycle is one error and is
-reported once, on port 0.
+reported once, by the lower port that does not hold it (see below).
 
-A source whose register still holds an event cannot record another. Its next error is held:
-the bad entry stays valid and no event is made, a DTLB access gets REPLAY instead of a miss,
-and an L2 TLB result is looked up again. The error is recorded when a later lookup finds the
-entry while the register is free. For the DTLB this is decided in EX from the registers as they
-will be in TG, so that the entry is invalidated only when its event is taken. An error in an
-entry that a fill replaces or evicts before a lookup records it is not reported, as with an
-entry that is never looked up. jc_fe reports
-ITLB errors from ``rs_perr_o`` of its instance. A double-bit error in a TLB entry is outside
-the parity scheme. The entry can then hit and return a wrong translation, and only a fence or a
+A source whose register still holds an event cannot record another, and its next error is
+held instead. The bad entry stays valid and no event is made, a DTLB access gets REPLAY
+instead of a miss, and an L2 TLB result is looked up again. The error is recorded when a
+later lookup finds the entry while the register is free. For the DTLB this is decided in EX
+from the registers as they will be in TG, so that the entry is invalidated only when its
+event is taken. An error in an entry that a fill replaces or evicts before a lookup records
+it is not reported, as with an entry that is never looked up. jc_fe reports ITLB errors from
+``rs_perr_o`` of its instance. A double-bit error in a TLB entry is outside the parity
+scheme. The entry can then hit and return a wrong translation, and only a fence or a
 replacement removes it.
 
 When ``inj_arm_i`` is set and ``inj_target_i`` names the DTLB (5) or the L2 TLB (6), the next
@@ -329,8 +329,8 @@ Where requests meet
    * - Two TG misses and one free slot
      - Port 0 takes the slot, port 1 gets REPLAY.
    * - Parity errors on both DTLB ports
-     - Both entries are invalidated, both accesses miss, and both events are reported, port
-       0 first, in consecutive cycles.
+     - When neither port holds, both entries are invalidated, both accesses miss, and both
+       events are reported, port 0 first, in consecutive cycles.
    * - Both DTLB ports find the same bad entry
      - The entry is invalidated, both accesses miss, and one event is reported.
    * - A DTLB port finds a parity error while its previous event waits
@@ -716,24 +716,27 @@ and a bound on every waiter's stay, parked slots included.
      - Checks passed
      - Failed
    * - Verilator, smt2 and st1
-     - 37,315
-     - 117,561
+     - 36,847
+     - 103,152
      - 0
    * - Simulator, smt2 and st1
-     - 37,315
-     - 117,561
+     - 36,847
+     - 103,152
      - 0
 
 Both simulators draw the same stimulus from the bench's own generator, so their counts
-agree. In that run the two builds together gave 5,234 translated DTLB results, 3,774 TG
-faults, 6,495 misses handed to the waiter table, 2,019 walk faults, 499 INV answers, 5,075
-PTE reads (1,233 of them no-miss reads) and 23 parity events from 33 injections. No access
+agree. In that run the two builds together gave 4,397 translated DTLB results, 2,703 TG
+faults, 7,069 misses handed to the waiter table, 2,583 walk faults, 439 INV answers, 4,868
+PTE reads (1,202 of them no-miss reads) and 23 parity events from 33 injections. No access
 was answered RETRY more than twice, and every second answer came after an injected flip or a
-parity event, as the bench requires. In the DTLB thrash no load was answered RETRY twice (343
-of 1,200 loads in st1 and 350 in smt2 went through one RETRY), and the slowest load took 343
-cycles against the bound of 400. The fetches beside it were answered RETRY 39 times in st1
-and 72 times in smt2, never twice for one fetch. In the ITLB pin check hart 1 made 69 fills
+parity event, as the bench requires. In the DTLB thrash no load was answered RETRY twice (346
+of 1,200 loads in st1 and 333 in smt2 went through one RETRY), and the slowest load took 343
+cycles against the bound of 400. The fetches beside it were answered RETRY 38 times in st1
+and 68 times in smt2, never twice for one fetch. In the ITLB pin check hart 1 made 70 fills
 while hart 0's entry stayed.
+
+make synth UNITS=jc_mmu HARTED_UNITS=jc_mmu meets the 2,780 ps clock with 71 ps to spare by
+the layout estimate (81,462 cells).
 
 Known issues
 ------------
