@@ -130,9 +130,6 @@ Weaknesses found
   the replay may then miss again. The two-hart thrash of make test-jc_mmu is written by the
   unit's designer, and no top-level test thrashes the DTLB, because no top-level program
   runs with translation yet.
-* jc_dc marks some demand line reads as runahead prefetches (dc_rd_req_pf_o on a read of an
-  MSHR that a normal load allocated). make test-jc_dc reports it as a known-issue failure
-  and does not fail on it.
 * jc_biu stalls all read data while a requester holds its fill ready low with more than one
   line of its data arriving, until the ready returns. No cycle of waits can form, because no
   requester's fill ready waits on another read (jc_biu unit document, Read path), and the
