@@ -775,7 +775,8 @@ module jc_core #(
   wire [NUM_HARTS*BE_ICOUNT_W-1:0] core_be_icount;
   wire [NUM_HARTS*ICOUNT_W-1:0] core_icount;
   wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_rob;
-  wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_iqi;
+  wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_iqa;
+  wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_iqb;
   wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_iqm;
   wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_iqf;
   wire [NUM_HARTS*USE_CNT_W-1:0] core_cap_lq;
@@ -833,9 +834,12 @@ module jc_core #(
       assign core_cap_snap[g*USE_CNT_W+:USE_CNT_W] = {
         1'b0, biu_cap_snap[g*APB_CAP_A_SNAP_W+:APB_CAP_A_SNAP_W]
       };
-      assign core_cap_iqi[g*USE_CNT_W+:USE_CNT_W] =
-          {1'b0, biu_cap_iq_a[g*APB_CAP_B_IQ_W+:APB_CAP_B_IQ_W]} +
-          {1'b0, biu_cap_iq_b[g*APB_CAP_B_IQ_W+:APB_CAP_B_IQ_W]};
+      assign core_cap_iqa[g*USE_CNT_W+:USE_CNT_W] = {
+        1'b0, biu_cap_iq_a[g*APB_CAP_B_IQ_W+:APB_CAP_B_IQ_W]
+      };
+      assign core_cap_iqb[g*USE_CNT_W+:USE_CNT_W] = {
+        1'b0, biu_cap_iq_b[g*APB_CAP_B_IQ_W+:APB_CAP_B_IQ_W]
+      };
       assign core_cap_iqm[g*USE_CNT_W+:USE_CNT_W] = {
         1'b0, biu_cap_iq_mem[g*APB_CAP_B_IQ_W+:APB_CAP_B_IQ_W]
       };
@@ -1051,7 +1055,8 @@ module jc_core #(
       .icount_i(core_icount),
       .hart_yield_i(ra_hart_yield),
       .cap_rob_i(core_cap_rob),
-      .cap_iqi_i(core_cap_iqi),
+      .cap_iqa_i(core_cap_iqa),
+      .cap_iqb_i(core_cap_iqb),
       .cap_iqm_i(core_cap_iqm),
       .cap_iqf_i(core_cap_iqf),
       .cap_lq_i(core_cap_lq),

@@ -14,10 +14,11 @@ Pipeline
 =====  =========================================================================================
 stage  work
 =====  =========================================================================================
-R1     pick a hart, take up to four micro-ops from its instruction queue, read its map tables,
-       find the dependences inside the group and on the group ahead in R2
+R1     pick a hart, take up to four micro-ops from its instruction queue, split its ALU work
+       between queues A and B, read its map tables, find the dependences inside the group and
+       on the group ahead in R2
 R2     allocate destination registers, write the map, take branch snapshots, read ready and INV
-       bits, decide which micro-ops complete INV, steer ALU work, build the branch masks
+       bits, decide which micro-ops complete INV, build the branch masks
 DS     check room in the ROB, the issue queues, the LQ and the SQ, then dispatch the group
 =====  =========================================================================================
 
@@ -135,12 +136,13 @@ Every physical register has a ready bit and an INV bit. Allocation clears both. 
 ready, and INV as well when its INV flag is set. A micro-op that completes INV sets both bits of its
 destination in the cycle it is allocated, so that later groups see them.
 
-R2 reads the bits of each source, together with the writebacks of the same cycle. A source produced
-by an older lane of the same group takes that lane's outcome. A micro-op with an enabled source that
-is INV completes INV at dispatch, so INV passes along a chain of dependent lanes in one group. DS
-adds the writebacks of the dispatch cycle, so a source is dispatched ready when its register was
-written back by the end of that cycle. A source that turned INV between R2 and dispatch is sent
-with ``ds_src_inv_o`` high to a queue, which lets the micro-op leave at its next select. jc_iq must
+R2 reads the stored bits of each source, which hold the writebacks of the cycles before. A source
+produced by an older lane of the same group takes that lane's outcome. A micro-op with an enabled
+source that is INV in R2 completes INV at dispatch, so INV passes along a chain of dependent lanes in
+one group. DS reads the bits again and adds the writebacks of the dispatch cycle, so a source is
+dispatched ready when its register was written back by the end of that cycle. A source whose INV
+writeback comes in the R2 cycle or later, up to dispatch, is sent with ``ds_src_inv_o`` high to a
+queue, which lets the micro-op leave at its next select. jc_iq must
 catch its own wakeups that come before the writeback. An unused source is sent ready and not INV,
 and an integer source x0 is p0, ready.
 
@@ -169,8 +171,12 @@ AMO                memory             2 (address and data)    one LQ and one SQ 
 FPU, FDIV          FP                 1                       none
 =================  =================  ======================  ===================================
 
-ALU micro-ops are split between queue A and B so that both keep about the same free space after the
-group, counting the lanes that must go to A or B. Ties go to A.
+R1 decides for each candidate group how many of its ALU micro-ops go to queue A. The first ones in
+program order go to A and the rest to B. R1 aims at equal free space in A and B after the group,
+taking the free counts less what the groups in R2 and DS will put into each queue, and counting the
+lanes that must go to A or B. Ties go to A. It then moves ALU micro-ops from one queue to the other
+as far as needed to keep the hart within both of its caps (see Caps). An ALU micro-op that completes
+at dispatch keeps its place in this order but enters no queue.
 
 The LQ and SQ offer free entries. The j-th lane of the group that takes an LQ entry takes
 ``lq_free_idx_i`` entry j, and likewise for the SQ, and the LSU marks the entries named on
@@ -183,11 +189,13 @@ It does not dispatch a group that is killed in the same cycle.
 Caps
 ~~~~
 
-The caps on ROB rows, integer queue entries (A and B together), memory queue entries, FP queue
-entries, LQ entries, SQ entries and snapshots are inputs per hart. R1 admits a hart's group only if,
-for every resource, the hart's use plus the groups of that hart in R2 and DS plus the new group stay
-within the cap, or the hart holds none of that resource and has no group in R2 or DS. The second
-rule lets a hart whose cap is smaller than one group make progress. The use inputs must count every
+The caps on ROB rows, queue A entries, queue B entries, memory queue entries, FP queue entries, LQ
+entries, SQ entries and snapshots are inputs per hart. R1 admits a hart's group only if, for every
+resource, the hart's use plus the groups of that hart in R2 and DS plus the new group stay within
+the cap, or the hart holds none of that resource and its groups in R2 and DS take none of it. The
+second rule lets a hart whose cap is smaller than one group make progress. For queues A and B the
+group is admitted when some split of its ALU micro-ops meets the rule in both queues, and R1 then
+uses such a split. The use inputs must count every
 entry that a dispatch in an earlier cycle took. R1 also admits a group only when enough snapshots are
 free for it and for the group in R2. Checking caps in R1 keeps a hart at its cap from holding the
 shared stages.
@@ -238,7 +246,7 @@ inq_pop_o                out   H*3          entries taken this cycle per hart, 0
 icount_i                 in    H*8          ICOUNT of each hart
 hart_yield_i             in    H            the hart yields to a hart that does not
 cap_rob_i                in    H*6          cap on ROB rows
-cap_iqi_i                in    H*6          cap on integer queue entries, A and B together
+cap_iqa_i, cap_iqb_i     in    H*6 each     caps on integer queue A and B entries
 cap_iqm_i                in    H*6          cap on memory queue entries
 cap_iqf_i                in    H*6          cap on FP queue entries
 cap_lq_i, cap_sq_i       in    H*6 each     caps on LQ and SQ entries
@@ -321,28 +329,39 @@ ra_dst_preg_i            in    H*8          the destination, marked INV and read
 Timing
 ------
 
-The unit is built for the 2.78 ns cycle. R1 classifies the head entries of both harts, adds each
-hart's use, in-flight groups and new need for the cap checks, picks a hart, reads the map tables with
-a 32-to-1 multiplexer per operand, and compares the group's operands with older lanes and with the
-group in R2. R2 reads registered pool entries and registered map values, so allocation is a
-multiplexer and the map write a decoder. Its longest path reads a ready and INV bit, carries INV
-through four lanes, and from there sets the snapshot takes and the masks. DS compares small counts.
-The stall that DS raises from its room inputs reaches the stage enables of R2 and R1 and
-``inq_pop_o`` in the same cycle.
+The unit is built for the 2.78 ns cycle. R1 classifies the head entries of both harts and compares
+each hart's needs with its room under the caps. The room (cap less use and in-flight groups) does
+not depend on the head entries, so it is formed while they are classified. R1 then splits the ALU
+work and picks a hart. Beside this it reads every hart's map tables with a 32-to-1 multiplexer per
+operand and compares every hart's operands with its older lanes and with the group in R2. The hart
+choice settles last and only selects among these results. R2 reads registered pool entries and
+registered map values, so allocation is a multiplexer and the map write a decoder. Its longest path
+reads a ready and INV bit, carries INV through four lanes, and from there sets the snapshot takes and
+the masks. DS compares small counts. The stall that DS raises from its room inputs reaches the stage
+enables of R2 and R1 and ``inq_pop_o`` in the same cycle.
 
-R2 and DS read the stored ready and INV bits through a multiplexer on the register number and
-compare the same number with every writeback port beside it. The writebacks of the cycle therefore
-pass through one comparator and an OR gate, not through the multiplexer. This matters because in
-the core the writeback ports depend on the hart flush of the same cycle and arrive late.
+R2 and DS read the stored ready and INV bits through a multiplexer on the register number. DS
+compares the same number with every writeback port beside it, so the writebacks of the cycle pass
+through one comparator and an OR gate and not through the multiplexer. R2 leaves them out, which
+keeps them off its chain of INV lanes, snapshot takes and allocation records. This matters because
+in the core the writeback ports depend on the hart flush of the same cycle and arrive late.
 
-=======================================================  =========  ============  ==============
-run                                                      harts      slack (ps)    cells
-=======================================================  =========  ============  ==============
-unit, ``make synth UNITS=jc_ren HARTED_UNITS=jc_ren``    2          +18           141,703
-=======================================================  =========  ============  ==============
+The unit is synthesized at the slow corner with the port budgets of the unit SDC (700 ps at every
+input and output). The shorter periods were run with a copy of that SDC whose period alone was
+changed, passed to make as ``SYN_SDC``.
 
-Unit synthesis trades spare time for area, so its slack is what is left after area recovery and not
-the speed the logic could reach.
+=================================================  ==========  ==========  ==========
+run (make synth UNITS=jc_ren HARTED_UNITS=jc_ren)  period      slack       cells
+=================================================  ==========  ==========  ==========
+unit SDC                                           2,780 ps    +22 ps      147,601
+period 2,300 ps                                    2,300 ps    +35 ps      148,037
+period 2,100 ps                                    2,100 ps    -136 ps     150,357
+=================================================  ==========  ==========  ==========
+
+Synthesis trades spare time for area, so the slack at 2,780 ps is what area recovery leaves and says
+little about the logic. The runs at shorter periods show the headroom. At 2,100 ps the latest path
+runs from ``sq_used_i`` through the cap check and the hart choice to ``inq_pop_o``, so the limit is
+set by the input and output budgets of a path that crosses the unit in one cycle.
 
 Verification
 ------------
@@ -359,19 +378,22 @@ taken from the free registers only, mask, snapshot, completion, queue, LQ and SQ
 room), every pop, and every cycle the conservation and ownership of all registers, the committed
 maps, the checkpoints, the maps whenever no group of the hart sits in DS and after every recovery,
 and the ready and INV bits of owned registers. The run fails if a scenario never occurred, among
-them a register freed by a younger recovery and owned by the other hart at the older recovery.
+them a register freed by a younger recovery and owned by the other hart at the older recovery, and a
+group that fills one integer queue to the hart's cap while the other queue is below its cap. Half
+of the small-cap periods leave one of the two integer queues at 15 so that the split must respect
+the other.
 A run lasts CYCLES cycles of traffic and 1,300 more of draining and of traffic before the reset.
 
-===========================  ======  ========  ======  ==========  =============  ========
-run (make test-jc_ren)       harts   CYCLES    groups  mispredict  other hart     checks
-                                                       recoveries  re-owned a     passed,
-                                                                   freed reg.     failed
-===========================  ======  ========  ======  ==========  =============  ========
-simulator                    2       30,000    22,786  1,289       88             85,386, 0
-simulator                    1       30,000    12,492  627         0              75,092, 0
-Verilator                    2       16,000    12,348  696         37             46,948, 0
-Verilator                    1       16,000    8,049   415         0              42,649, 0
-===========================  ======  ========  ======  ==========  =============  ========
+===========================  ======  ========  ======  ==========  =============  =========  ========
+run (make test-jc_ren)       harts   CYCLES    groups  mispredict  other hart     one queue  checks
+                                                       recoveries  re-owned a     at cap,    passed,
+                                                                   freed reg.     other not  failed
+===========================  ======  ========  ======  ==========  =============  =========  ========
+simulator                    2       30,000    21,520  1,227       95             437        84,120, 0
+simulator                    1       30,000    15,052  776         0              130        77,652, 0
+Verilator                    2       16,000    12,281  647         37             150        46,881, 0
+Verilator                    1       16,000    7,552   394         0              85         42,152, 0
+===========================  ======  ========  ======  ==========  =============  =========  ========
 
 The checkers in ``dv/sva/jc_ren_checker.sv`` are bound into every register file (conservation,
 exclusive ownership, the pool, allocation, checkpoint, exit, flush and recovery) and into the unit
@@ -418,7 +440,7 @@ the proof does not cover R1, R2 and DS            only the bookkeeping is small 
                                                   the stages are covered by the unit test
 a hart may exceed a cap by one group when it      the rule keeps a hart with a cap below one group
 held none of that resource                        from stalling for ever
-a source that turns INV between R2 and dispatch   the queue must let the micro-op leave at its
+a source that turns INV in the R2 cycle or later  the queue must let the micro-op leave at its
 is dispatched into a queue                        next select
 the testbench enters runahead only in cycles      commits cannot reach past a blocking load, so the
 without a commit of that hart                     other order is covered by the proof only

@@ -11,7 +11,8 @@ module jc_ren #(
     icount_i,
     hart_yield_i,
     cap_rob_i,
-    cap_iqi_i,
+    cap_iqa_i,
+    cap_iqb_i,
     cap_iqm_i,
     cap_iqf_i,
     cap_lq_i,
@@ -107,7 +108,8 @@ module jc_ren #(
 
   // Per-hart caps and usage
   input wire [HART_CNT_W-1:0] cap_rob_i;
-  input wire [HART_CNT_W-1:0] cap_iqi_i;
+  input wire [HART_CNT_W-1:0] cap_iqa_i;
+  input wire [HART_CNT_W-1:0] cap_iqb_i;
   input wire [HART_CNT_W-1:0] cap_iqm_i;
   input wire [HART_CNT_W-1:0] cap_iqf_i;
   input wire [HART_CNT_W-1:0] cap_lq_i;
@@ -430,15 +432,16 @@ module jc_ren #(
   always @* begin
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
       cap[(h*REN_RES_N+REN_RES_ROB)*REN_CNT_W+:REN_CNT_W] = cap_rob_i[h*REN_CNT_W+:REN_CNT_W];
-      cap[(h*REN_RES_N+REN_RES_IQI)*REN_CNT_W+:REN_CNT_W] = cap_iqi_i[h*REN_CNT_W+:REN_CNT_W];
+      cap[(h*REN_RES_N+REN_RES_IQA)*REN_CNT_W+:REN_CNT_W] = cap_iqa_i[h*REN_CNT_W+:REN_CNT_W];
+      cap[(h*REN_RES_N+REN_RES_IQB)*REN_CNT_W+:REN_CNT_W] = cap_iqb_i[h*REN_CNT_W+:REN_CNT_W];
       cap[(h*REN_RES_N+REN_RES_IQM)*REN_CNT_W+:REN_CNT_W] = cap_iqm_i[h*REN_CNT_W+:REN_CNT_W];
       cap[(h*REN_RES_N+REN_RES_IQF)*REN_CNT_W+:REN_CNT_W] = cap_iqf_i[h*REN_CNT_W+:REN_CNT_W];
       cap[(h*REN_RES_N+REN_RES_LQ)*REN_CNT_W+:REN_CNT_W] = cap_lq_i[h*REN_CNT_W+:REN_CNT_W];
       cap[(h*REN_RES_N+REN_RES_SQ)*REN_CNT_W+:REN_CNT_W] = cap_sq_i[h*REN_CNT_W+:REN_CNT_W];
       cap[(h*REN_RES_N+REN_RES_SNAP)*REN_CNT_W+:REN_CNT_W] = cap_snap_i[h*REN_CNT_W+:REN_CNT_W];
       used[(h*REN_RES_N+REN_RES_ROB)*REN_CNT_W+:REN_CNT_W] = rob_used_i[h*REN_CNT_W+:REN_CNT_W];
-      used[(h*REN_RES_N+REN_RES_IQI)*REN_CNT_W+:REN_CNT_W] = iqa_used_i[h*REN_CNT_W+:REN_CNT_W] +
-          iqb_used_i[h*REN_CNT_W+:REN_CNT_W];
+      used[(h*REN_RES_N+REN_RES_IQA)*REN_CNT_W+:REN_CNT_W] = iqa_used_i[h*REN_CNT_W+:REN_CNT_W];
+      used[(h*REN_RES_N+REN_RES_IQB)*REN_CNT_W+:REN_CNT_W] = iqb_used_i[h*REN_CNT_W+:REN_CNT_W];
       used[(h*REN_RES_N+REN_RES_IQM)*REN_CNT_W+:REN_CNT_W] = iqm_used_i[h*REN_CNT_W+:REN_CNT_W];
       used[(h*REN_RES_N+REN_RES_IQF)*REN_CNT_W+:REN_CNT_W] = iqf_used_i[h*REN_CNT_W+:REN_CNT_W];
       used[(h*REN_RES_N+REN_RES_LQ)*REN_CNT_W+:REN_CNT_W] = lq_used_i[h*REN_CNT_W+:REN_CNT_W];
@@ -463,6 +466,7 @@ module jc_ren #(
   wire [LANES*DU_W-1:0] r1_uop;
   wire [LANES*REN_CL_W-1:0] r1_class;
   wire [NEED_REC_W-1:0] r1_need;
+  wire [REN_NEED_W-1:0] r1_to_a;
   wire [SRCS-1:0] r1_src_en;
   wire [SRCS-1:0] r1_src_fp;
   wire [SRCS*PREG_W-1:0] r1_src_map;
@@ -485,6 +489,8 @@ module jc_ren #(
       .cap_i         (cap),
       .used_i        (used),
       .snap_free_i   (snap_free),
+      .iqa_free_i    (iqa_free_i),
+      .iqb_free_i    (iqb_free_i),
       .r2_ready_i    (r2_ready),
       .r2_valid_i    (r2_valid),
       .r2_hart_i     (r2_hart),
@@ -503,6 +509,7 @@ module jc_ren #(
       .r1_uop_o      (r1_uop),
       .r1_class_o    (r1_class),
       .r1_need_o     (r1_need),
+      .r1_to_a_o     (r1_to_a),
       .r1_src_en_o   (r1_src_en),
       .r1_src_fp_o   (r1_src_fp),
       .r1_src_map_o  (r1_src_map),
@@ -547,6 +554,7 @@ module jc_ren #(
       .r1_uop_i      (r1_uop),
       .r1_class_i    (r1_class),
       .r1_need_i     (r1_need),
+      .r1_to_a_i     (r1_to_a),
       .r1_src_en_i   (r1_src_en),
       .r1_src_fp_i   (r1_src_fp),
       .r1_src_map_i  (r1_src_map),
@@ -572,14 +580,6 @@ module jc_ren #(
       .int_inv_i     (int_inv),
       .fp_busy_i     (fp_busy),
       .fp_inv_i      (fp_inv),
-      .wb_int_valid_i(wb_int_valid_i),
-      .wb_int_preg_i (wb_int_preg_i),
-      .wb_int_inv_i  (wb_int_inv_i),
-      .wb_fp_valid_i (wb_fp_valid_i),
-      .wb_fp_preg_i  (wb_fp_preg_i),
-      .wb_fp_inv_i   (wb_fp_inv_i),
-      .iqa_free_i    (iqa_free_i),
-      .iqb_free_i    (iqb_free_i),
       .r2_ready_o    (r2_ready),
       .r2_go_o       (r2_go),
       .r2_valid_o    (r2_valid),

@@ -40,10 +40,11 @@ localparam REN_CL_W = 14;
 
 // Resources with a per-hart cap
 localparam REN_RES_ROB = 0;
-localparam REN_RES_IQI = 1;
-localparam REN_RES_IQM = 2;
-localparam REN_RES_IQF = 3;
-localparam REN_RES_LQ = 4;
-localparam REN_RES_SQ = 5;
-localparam REN_RES_SNAP = 6;
-localparam REN_RES_N = 7;
+localparam REN_RES_IQA = 1;
+localparam REN_RES_IQB = 2;
+localparam REN_RES_IQM = 3;
+localparam REN_RES_IQF = 4;
+localparam REN_RES_LQ = 5;
+localparam REN_RES_SQ = 6;
+localparam REN_RES_SNAP = 7;
+localparam REN_RES_N = 8;

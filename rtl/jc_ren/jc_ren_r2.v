@@ -11,6 +11,7 @@ module jc_ren_r2 #(
     r1_uop_i,
     r1_class_i,
     r1_need_i,
+    r1_to_a_i,
     r1_src_en_i,
     r1_src_fp_i,
     r1_src_map_i,
@@ -36,14 +37,6 @@ module jc_ren_r2 #(
     int_inv_i,
     fp_busy_i,
     fp_inv_i,
-    wb_int_valid_i,
-    wb_int_preg_i,
-    wb_int_inv_i,
-    wb_fp_valid_i,
-    wb_fp_preg_i,
-    wb_fp_inv_i,
-    iqa_free_i,
-    iqb_free_i,
     r2_ready_o,
     r2_go_o,
     r2_valid_o,
@@ -100,6 +93,7 @@ module jc_ren_r2 #(
   input wire [LANES*DU_W-1:0] r1_uop_i;
   input wire [LANES*REN_CL_W-1:0] r1_class_i;
   input wire [NEED_REC_W-1:0] r1_need_i;
+  input wire [REN_NEED_W-1:0] r1_to_a_i;
   input wire [SRCS-1:0] r1_src_en_i;
   input wire [SRCS-1:0] r1_src_fp_i;
   input wire [SRCS*PREG_W-1:0] r1_src_map_i;
@@ -125,14 +119,6 @@ module jc_ren_r2 #(
   input wire [PREG_INT_N-1:0] int_inv_i;
   input wire [PREG_FP_N-1:0] fp_busy_i;
   input wire [PREG_FP_N-1:0] fp_inv_i;
-  input wire [INT_WB_PORTS-1:0] wb_int_valid_i;
-  input wire [INT_WB_PORTS*PREG_W-1:0] wb_int_preg_i;
-  input wire [INT_WB_PORTS-1:0] wb_int_inv_i;
-  input wire [FP_WB_PORTS-1:0] wb_fp_valid_i;
-  input wire [FP_WB_PORTS*PREG_W-1:0] wb_fp_preg_i;
-  input wire [FP_WB_PORTS-1:0] wb_fp_inv_i;
-  input wire [REN_CNT_W-1:0] iqa_free_i;
-  input wire [REN_CNT_W-1:0] iqb_free_i;
   output wire r2_ready_o;
   output wire r2_go_o;
   output wire r2_valid_o;
@@ -181,38 +167,6 @@ module jc_ren_r2 #(
     end
   endfunction
 
-  // Match a register against this cycle's integer writebacks
-  function int_wb_hit;
-    input [INT_WB_PORTS-1:0] valid;
-    input [INT_WB_PORTS*PREG_W-1:0] pregs;
-    input [PREG_W-1:0] index;
-    integer w;
-    begin
-      int_wb_hit = 1'b0;
-      for (w = 0; w < INT_WB_PORTS; w = w + 1) begin
-        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
-          int_wb_hit = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  // Match a register against this cycle's FP writebacks
-  function fp_wb_hit;
-    input [FP_WB_PORTS-1:0] valid;
-    input [FP_WB_PORTS*PREG_W-1:0] pregs;
-    input [PREG_W-1:0] index;
-    integer w;
-    begin
-      fp_wb_hit = 1'b0;
-      for (w = 0; w < FP_WB_PORTS; w = w + 1) begin
-        if (valid[w] && pregs[w*PREG_W+:PREG_W] == index) begin
-          fp_wb_hit = 1'b1;
-        end
-      end
-    end
-  endfunction
-
   // Stage registers
   reg r2_valid_q;
   reg [HART_W-1:0] hart_q;
@@ -220,6 +174,7 @@ module jc_ren_r2 #(
   reg [LANES*DU_W-1:0] uop_q;
   reg [LANES*REN_CL_W-1:0] cls_q;
   reg [NEED_REC_W-1:0] need_q;
+  reg [REN_NEED_W-1:0] to_a_q;
   reg [SRCS-1:0] src_en_q;
   reg [SRCS-1:0] src_fp_q;
   reg [SRCS*PREG_W-1:0] src_map_q;
@@ -269,6 +224,7 @@ module jc_ren_r2 #(
       uop_q <= r1_uop_i;
       cls_q <= r1_class_i;
       need_q <= r1_need_i;
+      to_a_q <= r1_to_a_i;
       src_en_q <= r1_src_en_i;
       src_fp_q <= r1_src_fp_i;
       src_map_q <= r1_src_map_i;
@@ -324,17 +280,10 @@ module jc_ren_r2 #(
         map_preg = prev_hit_q[i] ? ds_pdst_i[prev_from*PREG_W+:PREG_W] :
             src_map_q[i*PREG_W+:PREG_W];
         psrc[i*PREG_W+:PREG_W] = map_preg;
-        if (src_fp_q[i]) begin
-          src_ready[i] = fp_busy_i[map_preg[FP_IDX_W-1:0]] ||
-              fp_wb_hit(wb_fp_valid_i, wb_fp_preg_i, map_preg);
-          src_inv[i] = fp_inv_i[map_preg[FP_IDX_W-1:0]] ||
-              fp_wb_hit(wb_fp_valid_i & wb_fp_inv_i, wb_fp_preg_i, map_preg);
-        end else begin
-          src_ready[i] = int_bit(int_busy_i, map_preg) ||
-              int_wb_hit(wb_int_valid_i, wb_int_preg_i, map_preg);
-          src_inv[i] = int_bit(int_inv_i, map_preg) || (map_preg != {PREG_W{1'b0}} &&
-              int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, map_preg));
-        end
+        // Read the stored bits only, and leave this cycle's writebacks to DS
+        src_ready[i] = src_fp_q[i] ? fp_busy_i[map_preg[FP_IDX_W-1:0]] :
+            int_bit(int_busy_i, map_preg);
+        src_inv[i] = src_fp_q[i] ? fp_inv_i[map_preg[FP_IDX_W-1:0]] : int_bit(int_inv_i, map_preg);
         if (in_hit_q[i]) begin
           psrc[i*PREG_W+:PREG_W] = pdst[in_from*PREG_W+:PREG_W];
           src_ready[i] = inv_dest[in_from];
@@ -388,7 +337,7 @@ module jc_ren_r2 #(
     end
   end
 
-  // Steer ALU work to balance the integer queues
+  // Send the first ALU lanes that R1 assigned to queue A there, the rest to B
   function [REN_NEED_W-1:0] count4;
     input [LANES-1:0] bits;
     integer b;
@@ -405,8 +354,6 @@ module jc_ren_r2 #(
   reg [LANES-1:0] flex;
   reg [LANES*REN_NEED_W-1:0] flex_ord;
   reg [REN_NEED_W-1:0] flex_n;
-  reg signed [REN_SUM_W-1:0] balance;
-  reg [REN_NEED_W-1:0] to_a_n;
   always @* begin
     flex_n = {REN_NEED_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
@@ -416,18 +363,14 @@ module jc_ren_r2 #(
       flex_ord[k*REN_NEED_W+:REN_NEED_W] = flex_n;
       flex_n = flex_n + {{(REN_NEED_W - 1) {1'b0}}, flex[k]};
     end
-    balance = $signed({{(REN_SUM_W - REN_CNT_W) {1'b0}}, iqa_free_i}) -
-        $signed({{(REN_SUM_W - REN_CNT_W) {1'b0}}, iqb_free_i}) -
-        $signed({{(REN_SUM_W - REN_NEED_W) {1'b0}}, count4(fix_a)}) +
-        $signed({{(REN_SUM_W - REN_NEED_W) {1'b0}}, count4(fix_b)}) +
-        $signed({{(REN_SUM_W - REN_NEED_W) {1'b0}}, flex_n}) + $signed(8'sd1);
-    if (balance <= $signed(8'sd0)) begin
-      to_a_n = {REN_NEED_W{1'b0}};
-    end else if ((balance >>> 1) >= $signed({{(REN_SUM_W - REN_NEED_W) {1'b0}}, flex_n})) begin
-      to_a_n = flex_n;
-    end else begin
-      to_a_n = balance[REN_NEED_W:1];
-    end
+  end
+
+  // Add the queue A and B entries of the split to the group's need
+  reg [NEED_REC_W-1:0] held_need;
+  always @* begin
+    held_need = need_q;
+    held_need[REN_RES_IQA*REN_NEED_W+:REN_NEED_W] = count4(fix_a) + to_a_q;
+    held_need[REN_RES_IQB*REN_NEED_W+:REN_NEED_W] = count4(fix_b) + flex_n - to_a_q;
   end
 
   // Queue, LQ and SQ lanes of the operations that do not complete here
@@ -446,8 +389,8 @@ module jc_ren_r2 #(
     lq_n = {REN_LANE_W{1'b0}};
     sq_n = {REN_LANE_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      iqa[k] = !done[k] && (fix_a[k] || (flex[k] && flex_ord[k*REN_NEED_W+:REN_NEED_W] < to_a_n));
-      iqb[k] = !done[k] && (fix_b[k] || (flex[k] && flex_ord[k*REN_NEED_W+:REN_NEED_W] >= to_a_n));
+      iqa[k] = !done[k] && (fix_a[k] || (flex[k] && flex_ord[k*REN_NEED_W+:REN_NEED_W] < to_a_q));
+      iqb[k] = !done[k] && (fix_b[k] || (flex[k] && flex_ord[k*REN_NEED_W+:REN_NEED_W] >= to_a_q));
       iqm[k] = !done[k] && lane_q[k] && cls_q[k*REN_CL_W+REN_CL_MEM];
       iqm2[k] = iqm[k] && cls_q[k*REN_CL_W+REN_CL_MEM2];
       iqf[k] = !done[k] && lane_q[k] && cls_q[k*REN_CL_W+REN_CL_QF];
@@ -467,7 +410,8 @@ module jc_ren_r2 #(
     iq_need = {count4(iqf), count4(iqm) + count4(iqm2), count4(iqb), count4(iqa)};
     ds_need = {NEED_REC_W{1'b0}};
     ds_need[REN_RES_ROB*REN_NEED_W+:REN_NEED_W] = {{(REN_NEED_W - 1) {1'b0}}, 1'b1};
-    ds_need[REN_RES_IQI*REN_NEED_W+:REN_NEED_W] = count4(iqa) + count4(iqb);
+    ds_need[REN_RES_IQA*REN_NEED_W+:REN_NEED_W] = count4(iqa);
+    ds_need[REN_RES_IQB*REN_NEED_W+:REN_NEED_W] = count4(iqb);
     ds_need[REN_RES_IQM*REN_NEED_W+:REN_NEED_W] = count4(iqm) + count4(iqm2);
     ds_need[REN_RES_IQF*REN_NEED_W+:REN_NEED_W] = count4(iqf);
     ds_need[REN_RES_LQ*REN_NEED_W+:REN_NEED_W] = count4(lq);
@@ -481,7 +425,7 @@ module jc_ren_r2 #(
   assign r2_lane_o = lane_q;
   assign r2_class_o = cls_q;
   assign r2_rd_o = rd;
-  assign r2_need_o = need_q;
+  assign r2_need_o = held_need;
   assign int_lane_o = int_lane;
   assign fp_lane_o = fp_lane;
   assign take_valid_o = take_valid;

@@ -43,7 +43,8 @@ module tb_jc_ren #(
   logic [NUM_HARTS*POP_W-1:0] inq_pop_o;
   logic [NUM_HARTS*ICOUNT_W-1:0] icount_i;
   logic [NUM_HARTS-1:0] hart_yield_i;
-  logic [HC-1:0] cap_rob_i, cap_iqi_i, cap_iqm_i, cap_iqf_i, cap_lq_i, cap_sq_i, cap_snap_i;
+  logic [HC-1:0]
+      cap_rob_i, cap_iqa_i, cap_iqb_i, cap_iqm_i, cap_iqf_i, cap_lq_i, cap_sq_i, cap_snap_i;
   logic [HC-1:0] rob_used_i, iqa_used_i, iqb_used_i, iqm_used_i, iqf_used_i, lq_used_i, sq_used_i;
   logic rob_row_valid_i;
   logic [ROB_ROW_W-1:0] rob_row_i;
@@ -92,7 +93,8 @@ module tb_jc_ren #(
       .icount_i(icount_i),
       .hart_yield_i(hart_yield_i),
       .cap_rob_i(cap_rob_i),
-      .cap_iqi_i(cap_iqi_i),
+      .cap_iqa_i(cap_iqa_i),
+      .cap_iqb_i(cap_iqb_i),
       .cap_iqm_i(cap_iqm_i),
       .cap_iqf_i(cap_iqf_i),
       .cap_lq_i(cap_lq_i),
@@ -248,7 +250,9 @@ module tb_jc_ren #(
   bit row_busy[ROB_ROWS];
   int row_left[ROB_ROWS];
   int row_hart[ROB_ROWS];
-  int caps[2][7];
+  // Caps by resource: ROB, queue A, queue B, memory queue, FP queue, LQ, SQ, snapshots
+  localparam int RES_N = 8;
+  int caps[2][RES_N];
 
   // Coverage
   int
@@ -265,6 +269,7 @@ module tb_jc_ren #(
       cov_commit,
       cov_in_group,
       cov_capped,
+      cov_split_cap,
       cov_reset,
       cov_ra_dispatch;
   int cov_pseudo;
@@ -605,20 +610,25 @@ module tb_jc_ren #(
     for (int h = 0; h < 2; h++) begin
       if (chance(30)) begin
         caps[h][0] = 2 + below(6);
-        caps[h][1] = 3 + below(10);
-        caps[h][2] = 3 + below(8);
-        caps[h][3] = 2 + below(8);
-        caps[h][4] = 2 + below(10);
-        caps[h][5] = 2 + below(8);
-        caps[h][6] = 1 + below(4);
+        caps[h][1] = 2 + below(8);
+        caps[h][2] = 2 + below(8);
+        caps[h][3] = 3 + below(8);
+        caps[h][4] = 2 + below(8);
+        caps[h][5] = 2 + below(10);
+        caps[h][6] = 2 + below(8);
+        caps[h][7] = 1 + below(4);
+
+        // Often leave one integer queue wide open, so that the split must keep to the other cap
+        if (chance(50)) caps[h][1+below(2)] = 15;
       end else begin
         caps[h][0] = 24;
-        caps[h][1] = 30;
-        caps[h][2] = 18;
-        caps[h][3] = 15;
-        caps[h][4] = 24;
-        caps[h][5] = 18;
-        caps[h][6] = 12;
+        caps[h][1] = 15;
+        caps[h][2] = 15;
+        caps[h][3] = 18;
+        caps[h][4] = 15;
+        caps[h][5] = 24;
+        caps[h][6] = 18;
+        caps[h][7] = 12;
       end
     end
   endtask
@@ -733,12 +743,13 @@ module tb_jc_ren #(
     // Caps and usage
     for (int h = 0; h < NUM_HARTS; h++) begin
       cap_rob_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][0]);
-      cap_iqi_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][1]);
-      cap_iqm_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][2]);
-      cap_iqf_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][3]);
-      cap_lq_i[h*CNT_W+:CNT_W]   <= CNT_W'(caps[h][4]);
-      cap_sq_i[h*CNT_W+:CNT_W]   <= CNT_W'(caps[h][5]);
-      cap_snap_i[h*CNT_W+:CNT_W] <= CNT_W'(caps[h][6]);
+      cap_iqa_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][1]);
+      cap_iqb_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][2]);
+      cap_iqm_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][3]);
+      cap_iqf_i[h*CNT_W+:CNT_W]  <= CNT_W'(caps[h][4]);
+      cap_lq_i[h*CNT_W+:CNT_W]   <= CNT_W'(caps[h][5]);
+      cap_sq_i[h*CNT_W+:CNT_W]   <= CNT_W'(caps[h][6]);
+      cap_snap_i[h*CNT_W+:CNT_W] <= CNT_W'(caps[h][7]);
       rob_used_i[h*CNT_W+:CNT_W] <= CNT_W'(occ_rob[h]);
       iqa_used_i[h*CNT_W+:CNT_W] <= CNT_W'(occ_a[h]);
       iqb_used_i[h*CNT_W+:CNT_W] <= CNT_W'(occ_b[h]);
@@ -1068,8 +1079,8 @@ module tb_jc_ren #(
     int row = int'(ds_rob_row_o);
     logic [15:0] live_mask = '0;
     logic [15:0] group_tags = '0;
-    int need[7];
-    int occ[7];
+    int need[RES_N];
+    int occ[RES_N];
     int lq_j = 0, sq_j = 0;
     bit ok = 1'b1;
 
@@ -1092,25 +1103,27 @@ module tb_jc_ren #(
     for (int s = 0; s < SNAPS; s++) if (s_live[s] && s_hart[s] == h) live_mask[s] = 1'b1;
 
     // Check that a group fits the hart's caps, unless the hart held none of the resource
-    for (int r = 0; r < 7; r++) need[r] = 0;
+    for (int r = 0; r < RES_N; r++) need[r] = 0;
     need[0] = 1;
     for (int k = 0; k < n; k++) begin
-      need[1] += int'(ds_iqa_o[k]) + int'(ds_iqb_o[k]);
-      need[2] += ds_iqm_o[k] ? ((f_fu(op_uop[ren_q[h][k]]) == FU_LOAD) ? 1 : 2) : 0;
-      need[3] += int'(ds_iqf_o[k]);
-      need[4] += int'(ds_lq_o[k]);
-      need[5] += int'(ds_sq_o[k]);
-      need[6] += int'(ds_br_snap_o[k]);
+      need[1] += int'(ds_iqa_o[k]);
+      need[2] += int'(ds_iqb_o[k]);
+      need[3] += ds_iqm_o[k] ? ((f_fu(op_uop[ren_q[h][k]]) == FU_LOAD) ? 1 : 2) : 0;
+      need[4] += int'(ds_iqf_o[k]);
+      need[5] += int'(ds_lq_o[k]);
+      need[6] += int'(ds_sq_o[k]);
+      need[7] += int'(ds_br_snap_o[k]);
     end
     occ[0] = occ_rob[h];
-    occ[1] = occ_a[h] + occ_b[h];
-    occ[2] = occ_m[h];
-    occ[3] = occ_f[h];
-    occ[4] = occ_lq[h];
-    occ[5] = occ_sq[h];
-    occ[6] = $countones(live_mask);
+    occ[1] = occ_a[h];
+    occ[2] = occ_b[h];
+    occ[3] = occ_m[h];
+    occ[4] = occ_f[h];
+    occ[5] = occ_lq[h];
+    occ[6] = occ_sq[h];
+    occ[7] = $countones(live_mask);
     if (cycle - caps_since > 8) begin
-      for (int r = 0; r < 7; r++) begin
+      for (int r = 0; r < RES_N; r++) begin
         if (occ[r] != 0 && occ[r] + need[r] > caps[h][r]) begin
           fail($sformatf(
                "hart %0d resource %0d: held %0d + %0d over cap %0d",
@@ -1123,6 +1136,12 @@ module tb_jc_ren #(
         end
         if (occ[r] + need[r] >= caps[h][r]) cov_capped++;
       end
+
+      // Count groups that fill one integer queue to its cap while the other has room
+      if ((occ[1] + need[1] == caps[h][1] && need[1] != 0 && occ[2] + need[2] < caps[h][2]) ||
+          (occ[2] + need[2] == caps[h][2] && need[2] != 0 && occ[1] + need[1] < caps[h][1])) begin
+        cov_split_cap++;
+      end
     end
 
     // Space in the queues, LQ and SQ
@@ -1130,10 +1149,10 @@ module tb_jc_ren #(
             ds_iqa_o
         ) > int'(iqa_free_i) || $countones(
             ds_iqb_o
-        ) > int'(iqb_free_i) || need[2] > int'(iqm_free_i) || $countones(
+        ) > int'(iqb_free_i) || need[3] > int'(iqm_free_i) || $countones(
             ds_iqf_o
-        ) > int'(iqf_free_i) || need[4] > int'(lq_free_cnt_i) ||
-            need[5] > int'(sq_free_cnt_i)) begin
+        ) > int'(iqf_free_i) || need[5] > int'(lq_free_cnt_i) ||
+            need[6] > int'(sq_free_cnt_i)) begin
       fail("dispatch beyond the space offered");
     end
 
@@ -1371,9 +1390,10 @@ module tb_jc_ren #(
       int id = wb_ids[i];
       if (op_dest[id]) begin
         m_ready[op_fp[id]][op_pdst[id]] = 1'b1;
+        // R2 sees an INV writeback from the next cycle on, DS in the same cycle
         if (op_wb_inv[id]) begin
           m_inv[op_fp[id]][op_pdst[id]] = 1'b1;
-          m_inv_at[op_fp[id]][op_pdst[id]] = cycle;
+          m_inv_at[op_fp[id]][op_pdst[id]] = cycle + 1;
         end
       end
       if (!op_snap[id]) op_done[id] = 1'b1;
@@ -1491,7 +1511,8 @@ module tb_jc_ren #(
     icount_i <= '0;
     hart_yield_i <= '0;
     cap_rob_i <= '0;
-    cap_iqi_i <= '0;
+    cap_iqa_i <= '0;
+    cap_iqb_i <= '0;
     cap_iqm_i <= '0;
     cap_iqf_i <= '0;
     cap_lq_i <= '0;
@@ -1641,6 +1662,7 @@ module tb_jc_ren #(
     {cov_groups, cov_ops, cov_misp, cov_nested, cov_cross, cov_correct, cov_flush, cov_enter} = '0;
     {cov_exit, cov_inv_done, cov_commit, cov_in_group, cov_capped, cov_reset, cov_ra_dispatch} = '0;
     cov_pseudo = 0;
+    cov_split_cap = 0;
     $display("tb_jc_ren: NUM_HARTS=%0d seed %0d, %0d cycles", NUM_HARTS, seed, CYCLES);
     model_reset();
     choose_caps();
@@ -1657,11 +1679,13 @@ module tb_jc_ren #(
              cov_correct, cov_flush, cov_enter, cov_exit, cov_reset);
     $display("tb_jc_ren: %0d commits, %0d pseudo-retirements, %0d INV completions, %0d at caps",
              cov_commit, cov_pseudo, cov_inv_done, cov_capped);
+    $display("tb_jc_ren: %0d groups filled one integer queue to its cap with room in the other",
+             cov_split_cap);
 
     // Every scenario must have happened
     if (cov_misp == 0 || cov_nested == 0 || cov_correct == 0 || cov_flush == 0 || cov_enter == 0 ||
         cov_exit == 0 || cov_inv_done == 0 || cov_commit == 0 || cov_pseudo == 0 ||
-        cov_capped == 0 || cov_in_group == 0 || (NUM_HARTS == 2 && cov_cross == 0)) begin
+        cov_capped == 0 || cov_split_cap == 0 || cov_in_group == 0 || (NUM_HARTS == 2 && cov_cross == 0)) begin
       fail("a scenario was never reached");
     end
     $display("tb_jc_ren: %0d passed, %0d failed", passed, failed);
