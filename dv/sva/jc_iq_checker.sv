@@ -24,6 +24,7 @@ module jc_iq_queue_checker #(
   logic age_antisym;
   logic age_trans;
 
+  // Compare whole rows for transitivity: every valid entry younger than j is younger than i
   always_comb begin
     age_antisym = 1'b1;
     age_trans = 1'b1;
@@ -33,11 +34,9 @@ module jc_iq_queue_checker #(
         if (valid_q[i] && valid_q[j] && (i != j) && (older[N*i+j] == older[N*j+i])) begin
           age_antisym = 1'b0;
         end
-        for (int k = 0; k < N; k++) begin
-          if (valid_q[i] && valid_q[j] && valid_q[k] && older[N*i+j] && older[N*j+k] &&
-              !older[N*i+k]) begin
-            age_trans = 1'b0;
-          end
+        if (valid_q[i] && valid_q[j] && older[N*i+j] &&
+            ((older[N*j+:N] & valid_q & ~older[N*i+:N]) != '0)) begin
+          age_trans = 1'b0;
         end
       end
     end

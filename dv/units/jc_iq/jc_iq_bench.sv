@@ -452,6 +452,11 @@ module jc_iq_bench #(
     return x;
   endfunction
 
+  // Stages of the run
+  localparam int TRAFFIC = 0;
+  localparam int DRAIN = 1;
+  localparam int QUIET = 2;
+
   // Model state
   localparam int QA = 0;
   localparam int QB = 1;
@@ -2588,6 +2593,115 @@ module jc_iq_bench #(
     cyc++;
   endtask
 
+  // Read every register of both files through the trace ports
+  task automatic sweep_files(output logic [XLEN-1:0] int_file[PREG_INT_N],
+                             output logic [XLEN-1:0] fp_file[PREG_FP_N]);
+    for (int base = 0; base < PREG_INT_N + PREG_FP_N; base += TN) begin
+      for (int t = 0; t < TN; t++) begin
+        int r;
+        r = base + t;
+        rf_rd_valid_i[t] = (r < PREG_INT_N + PREG_FP_N);
+        rf_rd_fp_i[t] = (r >= PREG_INT_N);
+        rf_rd_preg_i[t*PREG_W+:PREG_W] = PREG_W'((r >= PREG_INT_N) ? r - PREG_INT_N : r);
+      end
+
+      // Take the values of the requests just registered
+      @(posedge clk_i);
+      #1;
+      for (int t = 0; t < TN; t++) begin
+        int p;
+        p = int'(rf_rd_preg_i[t*PREG_W+:PREG_W]);
+        if (!rf_rd_valid_i[t]) continue;
+        if (rf_rd_fp_i[t]) fp_file[p] = rf_rd_data_o[t*XLEN+:XLEN];
+        else int_file[p] = rf_rd_data_o[t*XLEN+:XLEN];
+      end
+    end
+    rf_rd_valid_i = '0;
+  endtask
+
+  // Fill the write-back payloads with noise while every valid stays low
+  task automatic drive_idle_noise();
+    drive_idle();
+    {p0_wb_prd_i, p1_wb_prd_i, p2_wb_prd_i, p3_wb_prd_i} = 32'(rnd());
+    {p0_wb_data_i, p1_wb_data_i} = {rnd(), rnd()};
+    {p2_wb_data_i, p3_wb_data_i} = {rnd(), rnd()};
+    {hx_wb_prd_i, ld4_wb_prd_i, ld5_wb_prd_i, p6_fp_wb_prd_i, p6_int_wb_prd_i} = 40'(rnd());
+    {hx_wb_data_i, ld4_wb_data_i} = {rnd(), rnd()};
+    {ld5_wb_data_i, p6_fp_wb_data_i} = {rnd(), rnd()};
+    p6_int_wb_data_i = rnd();
+    {hx_wb_inv_i, ld4_wb_fp_i, ld4_wb_inv_i, ld5_wb_fp_i, ld5_wb_inv_i} = 5'(rnd());
+    {mul_wkup_prd_i, div_wkup_prd_i, pipe_wkup_prd_i, fdiv_wkup_prd_i} = 32'(rnd());
+  endtask
+
+  // Idle cycle: no write port may be active, because no micro-op is in flight
+  task automatic idle_cycle_check(string when);
+    drive_idle_noise();
+    @(posedge clk_i);
+    #1;
+    if ({wb_int_valid_o, wb_fp_valid_o, iq_inv_valid_o, fq_inv_valid_o, brc_valid_o} !== '0)
+      fail($sformatf("%s: write %b %b or INV completion %b %b %b with no micro-op in flight", when,
+                     wb_int_valid_o, wb_fp_valid_o, iq_inv_valid_o, fq_inv_valid_o, brc_valid_o));
+    else pass();
+  endtask
+
+  // Reset of an idle unit: the files are not reset, and nothing writes them in or after reset
+  task automatic check_files_hold(int len);
+    logic [XLEN-1:0] int_before[PREG_INT_N];
+    logic [XLEN-1:0] fp_before[PREG_FP_N];
+    logic [XLEN-1:0] int_after[PREG_INT_N];
+    logic [XLEN-1:0] fp_after[PREG_FP_N];
+    int changed;
+    $display("%s: cycle %0d, files across a reset of the idle unit", tag, cyc);
+    drive_idle();
+    sweep_files(int_before, fp_before);
+
+    // Hold reset with noise on the write-back payloads
+    in_reset = 1'b1;
+    rst_ni = 1'b0;
+    repeat (len) idle_cycle_check("in reset");
+    rst_ni = 1'b1;
+    in_reset = 1'b0;
+
+    // Watch the first cycles after reset, then read both files back
+    for (int k = 0; k < 8; k++) idle_cycle_check($sformatf("cycle %0d after reset", k + 1));
+    drive_idle();
+    sweep_files(int_after, fp_after);
+    changed = 0;
+    for (int p = 0; p < PREG_INT_N; p++) begin
+      if (int_after[p] !== int_before[p]) begin
+        if (changed++ < 4)
+          fail($sformatf("integer register p%0d changed across reset from %h to %h", p, int_before[p],
+                         int_after[p]));
+      end else pass();
+    end
+    for (int p = 0; p < PREG_FP_N; p++) begin
+      if (fp_after[p] !== fp_before[p]) begin
+        if (changed++ < 4)
+          fail($sformatf("FP register p%0d changed across reset from %h to %h", p, fp_before[p],
+                         fp_after[p]));
+      end else pass();
+    end
+    if (changed > 4) fail($sformatf("%0d registers changed across reset in all", changed));
+    if (int_before[0] !== '0) fail($sformatf("integer register p0 reads %h", int_before[0]));
+    model_reset();
+    last_reset = cyc;
+  endtask
+
+  // Report what never issued after the drain
+  task automatic report_stuck(int pend);
+    if (pend == 0) return;
+    fail($sformatf("%0d micro-ops never issued", pend));
+    foreach (active[k]) begin
+      int a;
+      a = active[k];
+      if (!ops[a].complete && ops[a].kill_at == NEVER && pend-- > 0 && pend > -4) begin
+        $display("%s: stuck op %0d class %0d queue %0d hart %0d srcs %0d/%0d %0d/%0d %0d/%0d", tag,
+                 a, ops[a].cls, ops[a].q, ops[a].hart, ops[a].sp[0], ops[a].sen[0], ops[a].sp[1],
+                 ops[a].sen[1], ops[a].sp[2], ops[a].sen[2]);
+      end
+    end
+  endtask
+
   task automatic one_cycle();
     @(posedge clk_i);
     #1;
@@ -2606,8 +2720,11 @@ module jc_iq_bench #(
     longint unsigned seed;
     int pend;
     int reset_at;
+    int reset_len;
     int idle;
     int issued_before;
+    int stage;
+    int left;
     done_o = 1'b0;
     passed_o = 0;
     failed_o = 0;
@@ -2641,64 +2758,68 @@ module jc_iq_bench #(
     rst_ni = 1'b1;
     #2;
     model_reset();
-    do_reset(3);
-    reset_at = CYCLES / 2 + rnd_below(200);
+    reset_at = 0;
+    reset_len = 3;
     idle = 0;
     issued_before = 0;
+    stage = TRAFFIC;
+    left = 0;
 
-    // Traffic, with a reset in the middle of it
-    while (cyc < CYCLES) begin
+    // Traffic with a reset at its start and one in its middle, then a drain and twelve quiet
+    // cycles. Every cycle and reset is made at one call site, so that Verilator copies the large
+    // steps of a cycle into its model once.
+    forever begin
       int issued_now;
-      if (cyc % 500 == 0) begin
+      if (stage == TRAFFIC && (cyc >= CYCLES || idle > 1500 || errors > 2000)) begin
+        if (idle > 1500) fail("no micro-op issued for 1,500 cycles");
+        stage = DRAIN;
+        left = 3000;
+      end
+      if (stage == DRAIN) begin
+        pending_count(pend);
+        if (pend == 0 || left == 0) begin
+          report_stuck(pend);
+          stage = QUIET;
+          left = 12;
+        end
+        left--;
+      end else if (stage == QUIET) begin
+        if (left == 0) break;
+        left--;
+      end
+      if (stage == TRAFFIC && cyc % 500 == 0 && cyc != 0) begin
         for (int h = 0; h < H; h++) ra_mode[h] = chance(400);
         dispatch_rate = chance(300) ? 500 : 900;
       end
-      if (cyc == reset_at) begin
-        $display("%s: cycle %0d, reset in mid-traffic", tag, cyc);
-        n_resets++;
-        do_reset(2 + rnd_below(3));
+      if (stage == TRAFFIC && cyc == reset_at) begin
+        if (cyc != 0) begin
+          $display("%s: cycle %0d, reset in mid-traffic", tag, cyc);
+          n_resets++;
+        end
+        do_reset(reset_len);
+        if (reset_at == 0) begin
+          reset_at = CYCLES / 2 + rnd_below(200);
+          reset_len = 2 + rnd_below(3);
+        end
       end
       one_cycle();
-      issued_now = 0;
-      for (int p = 0; p < 7; p++) issued_now += n_issue[p];
-      issued_now += n_inv[0] + n_inv[1] + n_inv[2];
-      if (issued_now != issued_before) idle = 0;
-      else idle++;
-      issued_before = issued_now;
-      if (idle > 1500) begin
-        fail("no micro-op issued for 1,500 cycles");
-        break;
-      end
-      if (cyc % 2000 == 0) begin
-        $display("%s: cycle %0d, %0d micro-ops dispatched, %0d checks, %0d errors", tag, cyc,
-                 next_id, checks, errors);
-      end
-      if (errors > 2000) break;
-    end
-
-    // Drain: every dispatched micro-op issues or is killed
-    for (int k = 0; k < 3000; k++) begin
-      pending_count(pend);
-      if (pend == 0) break;
-      one_cycle();
-    end
-    pending_count(pend);
-    if (pend != 0) begin
-      fail($sformatf("%0d micro-ops never issued", pend));
-      foreach (active[k]) begin
-        int a;
-        a = active[k];
-        if (!ops[a].complete && ops[a].kill_at == NEVER && pend-- > 0 && pend > -4) begin
-          $display("%s: stuck op %0d class %0d queue %0d hart %0d srcs %0d/%0d %0d/%0d %0d/%0d", tag,
-                   a, ops[a].cls, ops[a].q, ops[a].hart, ops[a].sp[0], ops[a].sen[0], ops[a].sp[1],
-                   ops[a].sen[1], ops[a].sp[2], ops[a].sen[2]);
+      if (stage == TRAFFIC) begin
+        issued_now = 0;
+        for (int p = 0; p < 7; p++) issued_now += n_issue[p];
+        issued_now += n_inv[0] + n_inv[1] + n_inv[2];
+        if (issued_now != issued_before) idle = 0;
+        else idle++;
+        issued_before = issued_now;
+        if (cyc % 2000 == 0) begin
+          $display("%s: cycle %0d, %0d micro-ops dispatched, %0d checks, %0d errors", tag, cyc,
+                   next_id, checks, errors);
         end
       end
     end
-    repeat (12) one_cycle();
     if (iqa_free_o != 6'd20 || iqb_free_o != 6'd20 || iqm_free_o != 6'd24 || iqf_free_o != 6'd20)
       fail("queues not empty after the drain");
     else pass();
+    check_files_hold(2 + rnd_below(3));
 
     // Scenarios that must have occurred
     for (int p = 0; p < 7; p++) if (n_issue[p] == 0) fail($sformatf("nothing issued on P%0d", p));
