@@ -10,7 +10,7 @@ formal: $$(FORMAL)
 	@echo "formal: $(words $(FORMAL)) proofs passed"
 
 # Rows that have no verdict yet, each listed in the known issues with its reason
-MUTANT_KNOWN ?= M22 M24 M28
+MUTANT_KNOWN ?= M24
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
