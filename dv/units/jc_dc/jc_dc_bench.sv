@@ -595,6 +595,7 @@ module jc_dc_bench
       .res_status_i     (res_status),
       .res_data_i       (res_data),
       .res_miss_i       (res_miss),
+      .res_mshr_i       (res_mshr),
       .fl_valid_i       (fl_valid),
       .fl_ready_i       (fl_ready),
       .fl_lq_idx_i      (fl_lq),

@@ -36,6 +36,7 @@ module jc_dc_scoreboard #(
     input logic [5:0] res_status_i,
     input logic [127:0] res_data_i,
     input logic [1:0] res_miss_i,
+    input logic [7:0] res_mshr_i,
     input logic fl_valid_i,
     input logic fl_ready_i,
     input logic [4:0] fl_lq_idx_i,
@@ -289,6 +290,15 @@ module jc_dc_scoreboard #(
   bit poison_ever[longint];
   bit fill_pulse_due = 1'b0;
   logic [3:0] fill_pulse_mshr;
+
+  // Demand join of each MSHR before its read: DA cycle of the last demand load that waits on it,
+  // the first cycle of its read request, and whether its line has arrived
+  longint demand_t[16];
+  longint rd_first_t[16];
+  bit fill_done[16];
+  bit rd_valid_q;
+  logic [3:0] rd_mshr_q;
+  int unsigned n_demand_reads = 0;
   logic [4:0] pf_busy_q = '0;
   logic [4:0] pf_cap_q = '0;
   int bi_pending[4];
@@ -499,7 +509,11 @@ module jc_dc_scoreboard #(
     for (int m = 0; m < 16; m++) begin
       rd_busy[m] = 1'b0;
       rd_next_beat[m] = 0;
+      demand_t[m] = -1;
+      rd_first_t[m] = -1;
+      fill_done[m] = 1'b0;
     end
+    rd_valid_q = 1'b0;
     for (int e = 0; e < 8; e++) wb_sent[e] = 1'b0;
     for (int s = 0; s < 4; s++) bi_pending[s] = 0;
     for (int h = 0; h < 2; h++) begin
@@ -542,6 +556,24 @@ module jc_dc_scoreboard #(
 
   // Reads, fills, write-backs and back-invalidates between jc_dc and jc_biu
   task automatic observe_bus();
+    // Note the first cycle of each read request
+    if (rd_valid_i && !(rd_valid_q && rd_mshr_q == rd_mshr_i)) begin
+      rd_first_t[rd_mshr_i] = cyc;
+      fill_done[rd_mshr_i] = 1'b0;
+    end
+    rd_valid_q = rd_valid_i && !rd_ready_i;
+    rd_mshr_q = rd_mshr_i;
+
+    // A read requested after a demand load joined its MSHR is a demand read
+    if (rd_valid_i && rd_ready_i && demand_t[rd_mshr_i] >= 0 && demand_t[rd_mshr_i] + 2 < rd_first_t[rd_mshr_i]) begin
+      n_demand_reads++;
+      if (rd_pf_i)
+        fail($sformatf("read of MSHR %0d (line 0x%09h) marked as a prefetch, although a demand load joined it at %0d before the read was requested at %0d",
+                       rd_mshr_i, rd_line_i, demand_t[rd_mshr_i], rd_first_t[rd_mshr_i]));
+      else pass();
+    end
+    if (rd_valid_i && rd_ready_i) demand_t[rd_mshr_i] = -1;
+
     if (rd_valid_i && rd_ready_i) begin
       if (rd_busy[rd_mshr_i]) fail($sformatf("MSHR %0d reads a line while its last read is open", rd_mshr_i));
       for (int m = 0; m < 16; m++)
@@ -568,6 +600,10 @@ module jc_dc_scoreboard #(
     if (fill_pulse_due != fill_valid_i || (fill_valid_i && fill_mshr_i != fill_pulse_mshr))
       fail($sformatf("fill pulse %0b for MSHR %0d, expected %0b for MSHR %0d", fill_valid_i, fill_mshr_i,
                      fill_pulse_due, fill_pulse_mshr));
+    if (fill_valid_i) begin
+      demand_t[fill_mshr_i] = -1;
+      fill_done[fill_mshr_i] = 1'b1;
+    end
     fill_pulse_due = fill_beat_valid_i && fill_beat_ready_i && fill_beat_last_i;
     fill_pulse_mshr = fill_beat_mshr_i;
 
@@ -730,6 +766,8 @@ module jc_dc_scoreboard #(
               int key = int'(r.lq);
               n_miss++;
               if (r.ra) fail($sformatf("pipe %0d: runahead load of 0x%010h waits on an MSHR", p, r.addr));
+              if (!r.ra && !r.ra_hart && !fill_done[res_mshr_i[4*p+:4]])
+                demand_t[res_mshr_i[4*p+:4]] = longint'(r.t0) + 1;
               if (waiters.exists(key) && waiters[key].t_gone == FAR)
                 fail($sformatf("pipe %0d: second waiting load in LQ %0d", p, r.lq));
               begin
@@ -1067,6 +1105,7 @@ module jc_dc_scoreboard #(
              n_hit, n_miss, n_served, n_replay, n_inv, n_poison, n_fault);
     $display("%s scoreboard: %0d stores, %0d locked (%0d SC written), %0d walks, %0d fills, %0d write-backs, %0d back-invalidates, %0d cleans",
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
+    $display("%s scoreboard: %0d reads requested after a demand load joined their MSHR", NAME, n_demand_reads);
     $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed",
              NAME, unchecked, differ, checks, errors);
   endtask
