@@ -101,7 +101,8 @@ def run_one(row, build, timeout):
     target.write_text("".join(lines))
 
     try:
-        result = subprocess.run(["make", "-s", test, "BUILD=build"], cwd=tree, capture_output=True, text=True,
+        # Two jobs, so that a test's Verilator builds of one and two harts run side by side
+        result = subprocess.run(["make", "-s", "-j2", test, "BUILD=build"], cwd=tree, capture_output=True, text=True,
                                 timeout=timeout)
     except subprocess.TimeoutExpired:
         return ident, "timeout", "wall-clock time-out, counted as no kill"
