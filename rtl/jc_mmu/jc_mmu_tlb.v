@@ -373,8 +373,10 @@ module jc_mmu_tlb #(
       valid_d[f_victim] = 1'b1;
       touch[f_victim] = 1'b1;
     end
+    // Start a new round of used bits when the hits alone fill them. The fill is left out of
+    // that test to keep the victim choice off this path.
     used_d = used_q | touch;
-    if (&used_d) used_d = touch;
+    if (&(used_q | lk_good_all)) used_d = touch;
   end
 
   // Move a hart's own pin to its fill, and drop it on a hit or a removal
