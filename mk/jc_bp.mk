@@ -22,13 +22,13 @@ test-jc_bp:
 	@$(BP_BUILD)/obj_tb/tb_jc_bp +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  > $(BP_BUILD)/verilator.log 2>&1; status=$$?; grep $(BP_GREP) $(BP_BUILD)/verilator.log | tail -40; \
 	  [ $$status -eq 0 ]
-	@grep -q '^tb_jc_bp: [0-9]* passed, 0 failed' $(BP_BUILD)/verilator.log
+	@grep -q '^tb_jc_bp: [1-9][0-9]* passed, 0 failed' $(BP_BUILD)/verilator.log
 	@echo "test-jc_bp: simulator, unknown start state"
 	@$(POPPY_SIM) -I rtl/include -F $(BP_LIST) $(MACRO_MODELS) $(BP_TB) --top tb_jc_bp --seed $(SEED) \
 	  > $(BP_BUILD)/sim.log 2>&1; status=$$?; grep $(BP_GREP) $(BP_BUILD)/sim.log | tail -40; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_bp: [0-9]* passed, 0 failed' $(BP_BUILD)/sim.log
+	@grep -q '^tb_jc_bp: [1-9][0-9]* passed, 0 failed' $(BP_BUILD)/sim.log
 	@echo "test-jc_bp: simulator, random start state"
 	@$(POPPY_SIM) -I rtl/include -F $(BP_LIST) $(MACRO_MODELS) $(BP_TB) --top tb_jc_bp --seed $(SEED) \
 	  $(call POPPY_RANDOM_PART,jc_bp) > $(BP_BUILD)/sim_random.log 2>&1; status=$$?; \
 	  grep '^tb_jc_bp\|Assertion\|%Error\|ERROR\|FATAL' $(BP_BUILD)/sim_random.log | tail -20; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_bp: [0-9]* passed, 0 failed' $(BP_BUILD)/sim_random.log
+	@grep -q '^tb_jc_bp: [1-9][0-9]* passed, 0 failed' $(BP_BUILD)/sim_random.log

@@ -23,14 +23,14 @@ test-jc_fe:
 	@$(FEF_BUILD)/obj_tb/tb_jc_fe +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  > $(FEF_BUILD)/verilator.log 2>&1; status=$$?; grep $(FEF_GREP) $(FEF_BUILD)/verilator.log \
 	  | tail -40; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_fe: [0-9]* passed, 0 failed' $(FEF_BUILD)/verilator.log
+	@grep -q '^tb_jc_fe: [1-9][0-9]* passed, 0 failed' $(FEF_BUILD)/verilator.log
 	@echo "test-jc_fe: simulator, unknown start state"
 	@$(POPPY_SIM) $(subst -I,-I ,$(FEF_SRCS)) --top tb_jc_fe --seed $(SEED) \
 	  > $(FEF_BUILD)/sim.log 2>&1; status=$$?; grep $(FEF_GREP) $(FEF_BUILD)/sim.log | tail -40; \
 	  [ $$status -eq 0 ]
-	@grep -q '^tb_jc_fe: [0-9]* passed, 0 failed' $(FEF_BUILD)/sim.log
+	@grep -q '^tb_jc_fe: [1-9][0-9]* passed, 0 failed' $(FEF_BUILD)/sim.log
 	@echo "test-jc_fe: simulator, random start state"
 	@$(POPPY_SIM) $(subst -I,-I ,$(FEF_SRCS)) --top tb_jc_fe --seed $(SEED) \
 	  $(call POPPY_RANDOM_PART,jc_fe) > $(FEF_BUILD)/sim_random.log 2>&1; status=$$?; \
 	  grep $(FEF_GREP) $(FEF_BUILD)/sim_random.log | tail -20; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_fe: [0-9]* passed, 0 failed' $(FEF_BUILD)/sim_random.log
+	@grep -q '^tb_jc_fe: [1-9][0-9]* passed, 0 failed' $(FEF_BUILD)/sim_random.log

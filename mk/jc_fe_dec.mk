@@ -28,10 +28,10 @@ test-jc_fe_dec:
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  > $(FEDEC_BUILD)/verilator.log 2>&1; status=$$?; grep '^tb_jc_fe_dec\|Assertion\|%Error' \
 	  $(FEDEC_BUILD)/verilator.log | tail -40; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_fe_dec: [0-9]* passed, 0 failed' $(FEDEC_BUILD)/verilator.log
+	@grep -q '^tb_jc_fe_dec: [1-9][0-9]* passed, 0 failed' $(FEDEC_BUILD)/verilator.log
 	@echo "test-jc_fe_dec: simulator"
 	@$(POPPY_SIM) $(POPPY_RANDOM_STATE) -I rtl/include -F $(FEDEC_LIST) $(FEDEC_TB) \
 	  --top tb_jc_fe_dec --seed $(SEED) +vectors=$(FEDEC_VECTORS) +seed=$(SEED) \
 	  > $(FEDEC_BUILD)/sim.log 2>&1; status=$$?; \
 	  grep '^tb_jc_fe_dec\|Assertion\|[Ee]rror' $(FEDEC_BUILD)/sim.log | tail -40; [ $$status -eq 0 ]
-	@grep -q '^tb_jc_fe_dec: [0-9]* passed, 0 failed' $(FEDEC_BUILD)/sim.log
+	@grep -q '^tb_jc_fe_dec: [1-9][0-9]* passed, 0 failed' $(FEDEC_BUILD)/sim.log

@@ -85,7 +85,9 @@ module tb_jc_bp;
     $fatal(1, "tb_jc_bp: watchdog");
   end
 
+  // Wait past the environments' own start, which clears the done flags
   initial begin
+    @(posedge clk);
     wait (done_one && done_two);
     if (failed_one + failed_two == 0 && jc_sva_pkg::failures == 0) begin
       $display("tb_jc_bp: %0d passed, 0 failed", passed_one + passed_two);

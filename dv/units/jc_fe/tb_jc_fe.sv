@@ -139,6 +139,9 @@ module tb_jc_fe;
   // Report both environments
   initial begin
     int failed;
+
+    // Wait past the environments' own start, which clears the done flags
+    @(posedge clk);
     wait (done_one && done_two);
     failed = failed_one + failed_two;
     $display("tb_jc_fe: blocks joined to a leftover %0d, refetched behind one %0d", n_joined,

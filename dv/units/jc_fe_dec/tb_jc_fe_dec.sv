@@ -153,6 +153,9 @@ module tb_jc_fe_dec;
 
     // Instruction queues
     start = 1'b1;
+
+    // Wait past the benches' own start, which clears the done flags
+    #1;
     wait (done_two && done_one);
     passed += checks_two + checks_one - errors_two - errors_one;
     failed += errors_two + errors_one;
