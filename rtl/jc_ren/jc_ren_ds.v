@@ -366,17 +366,17 @@ module jc_ren_ds #(
           end
         endcase
         if (src_fp) begin
-          bit_ready = fp_busy_i[preg[FP_IDX_W-1:0]] ||
-              fp_wb_hit(wb_fp_valid_i, wb_fp_preg_i, preg);
+          bit_ready = fp_busy_i[preg[FP_IDX_W-1:0]] || fp_wb_hit(wb_fp_valid_i, wb_fp_preg_i, preg);
           bit_inv = fp_inv_i[preg[FP_IDX_W-1:0]] ||
               fp_wb_hit(wb_fp_valid_i & wb_fp_inv_i, wb_fp_preg_i, preg);
         end else begin
           bit_ready = int_bit(int_busy_i, preg) || int_wb_hit(wb_int_valid_i, wb_int_preg_i, preg);
-          bit_inv = int_bit(int_inv_i, preg) || (preg != {PREG_W{1'b0}} &&
-              int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, preg));
+          bit_inv = int_bit(int_inv_i, preg) ||
+              (preg != {PREG_W{1'b0}} &&
+               int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, preg));
         end
         src_ready[k*REN_OPND_N+s] = ready_q[k*REN_OPND_N+s] || bit_ready;
-        src_inv[k*REN_OPND_N+s] = inv_q[k*REN_OPND_N+s] || (src_en && bit_inv);
+        src_inv[k*REN_OPND_N+s]   = inv_q[k*REN_OPND_N+s] || (src_en && bit_inv);
       end
     end
   end
