@@ -141,6 +141,11 @@ int jc_ref_last_load(long long* addr) {
   return model().last_load_valid ? 1 : 0;
 }
 
+int jc_ref_last_store(long long* paddr) {
+  if (paddr != nullptr) *paddr = static_cast<long long>(model().last_store_paddr);
+  return model().last_store_valid ? 1 : 0;
+}
+
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});
 }

@@ -22,6 +22,7 @@ int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause
 const char* jc_ref_last_error(void);
 void jc_ref_accept_bus_faults(int enable);
 int jc_ref_last_load(long long* addr);
+int jc_ref_last_store(long long* paddr);
 void jc_ref_read_error_window(long long lo, long long hi);
 
 #ifdef __cplusplus

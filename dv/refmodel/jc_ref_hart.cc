@@ -493,6 +493,7 @@ void Hart::store_value(uint64_t addr, uint64_t paddr, uint64_t value, unsigned s
   commit.slot.st_mask = ((1u << size) - 1) << offset;
   commit.slot.st_data = (value & mask) << (8 * offset);
   commit.store_size = size;
+  commit.store_paddr = paddr;
   commit.store_value = value & mask;
   if (!is_io(paddr)) system_->store(index_, paddr, value & mask, size);
 }

@@ -173,6 +173,7 @@ struct Commit {
   uint64_t load_addr = 0;
   uint64_t load_paddr = 0;
   unsigned store_size = 0;
+  uint64_t store_paddr = 0;
   uint64_t store_value = 0;
   std::vector<CsrWrite> csr_writes;
   bool rd_from_trace = false;

@@ -106,6 +106,13 @@ bool replay(const Program& program, size_t count) {
       fail(program, "slot " + std::to_string(i) + ": " + jc_ref_last_error());
       return false;
     }
+
+    // The store's physical address is given for every store slot and only then
+    long long paddr = 0;
+    if (jc_ref_last_store(&paddr) != (program.slots[i].st_valid ? 1 : 0)) {
+      fail(program, "slot " + std::to_string(i) + ": jc_ref_last_store disagrees with st_valid");
+      return false;
+    }
   }
   return true;
 }

@@ -126,6 +126,7 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
   std::snprintf(prefix, sizeof(prefix), "hart %u pc 0x%016" PRIx64 " insn 0x%08x: ", index, seen.pc, seen.insn);
   error.clear();
   last_load_valid = false;
+  last_store_valid = false;
   if (index >= harts_.size()) {
     error = std::string(prefix) + "expected a hart below " + std::to_string(harts_.size()) + ", seen hart " +
             std::to_string(index);
@@ -171,6 +172,8 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
   hart.step(&seen, commit);
   last_load_valid = commit.load_valid;
   last_load_addr = commit.load_paddr;
+  last_store_valid = commit.slot.st_valid;
+  last_store_paddr = commit.store_paddr;
   if (commit.unimplemented) {
     error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
     return 2;

@@ -41,6 +41,8 @@ class System {
   // The memory read of the last checked slot, also when a bus error turned it into a fault
   bool last_load_valid = false;
   uint64_t last_load_addr = 0;
+  bool last_store_valid = false;
+  uint64_t last_store_paddr = 0;
   bool accept_bus_faults = false;
 
   // Address windows whose line reads fail; when any is known, a fetch fault names its part

@@ -275,8 +275,9 @@ fetch_cross_back:
   FAIL_IF_NE(TRAP_TVAL, t0)
   CLEAR_TRAP
 
-  // SFENCE.VMA after a PTE store, with each operand form
+  // SFENCE.VMA after a PTE store, with each operand form; a2 names ASID 0, which satp holds
   li TESTNUM, 10
+  li a2, 0
   li a1, VA_4K(10)
   ld a0, 0(a1)
   CHECK(a0, VALUE_B)
@@ -292,11 +293,11 @@ fetch_cross_back:
   ld a0, 0(a1)
   CHECK(a0, VALUE_B)
   SET_PTE(s3, 10, s4, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-  sfence.vma zero, a1
+  sfence.vma zero, a2
   ld a0, 0(a1)
   CHECK(a0, VALUE_A)
   SET_PTE(s3, 10, s5, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-  sfence.vma a1, a1
+  sfence.vma a1, a2
   ld a0, 0(a1)
   CHECK(a0, VALUE_B)
   CHECK_NO_TRAP
