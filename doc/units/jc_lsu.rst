@@ -140,7 +140,10 @@ register that holds a store and its payload until it is accepted, and a hart who
 not accepted stages no other, so the two channels keep the hart's order. At most eight I/O writes
 of a hart wait for their responses. ``drain_done_o`` of a hart is high while it holds no committed
 store and no I/O write waits for its response. FENCE, SFENCE.VMA, satp writes and FENCE.I use it.
-A store counts as committed from the cycle its commit arrives on ``cm_*``.
+A store counts as committed from the cycle its commit arrives on ``cm_*``. That commit arrives
+in the second cycle in which the next instruction of the hart is at the ROB head, so
+``drain_done_o`` is valid for the head instruction from its second cycle there. jc_rob's
+engine reads it no earlier, because it enters its drain phase in the cycle after it starts.
 
 One engine performs I/O loads, LR, SC and AMOs. It starts an operation at the hart's ROB head, from
 flops, and does not start one whose entry is killed in that cycle: an
@@ -163,7 +166,8 @@ overlapping store is an LR, SC or AMO, which writes nothing in runahead. At ``ra
 wait on an MSHR complete INV, and so does a load whose MISS result arrives in that cycle. jc_dc
 must drop them from its MSHRs in the same cycle. LR, SC and AMOs
 and I/O loads of the hart complete INV and never reach the locked path or the bus. A completion with
-INV is sent only after the INV register write.
+INV is sent only after the INV register write. An LR, SC or AMO that has already completed with an
+exception before the hart enters runahead keeps that completion and gets no INV write.
 
 The runahead cache holds 64 direct-mapped words of 8 bytes indexed by physical address bits 8:3 and
 tagged with the hart and bits 39:9, with a valid and an INV bit per byte. Stores write it one cycle

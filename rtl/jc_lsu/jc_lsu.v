@@ -639,6 +639,19 @@ module jc_lsu #(
       .ssd_sq_o   (ssd_sq)
   );
 
+  // Mark the LQ entry of every atomic whose SQ half completed with an exception, so that
+  // runahead entry does not finish it again with an INV write
+  reg [LQ_N-1:0] lq_atom_exc;
+  integer ae;
+  always @* begin
+    lq_atom_exc = {LQ_N{1'b0}};
+    for (ae = 0; ae < SQ_N; ae = ae + 1) begin
+      if (sq_v[ae] && sq_atom[ae] && sq_cexc[ae]) begin
+        lq_atom_exc[sq_lqi[ae*LQ_IDX_W+:LQ_IDX_W]] = 1'b1;
+      end
+    end
+  end
+
   jc_lsu_lq #(
       .NUM_HARTS(NUM_HARTS)
   ) u_lq (
@@ -719,6 +732,7 @@ module jc_lsu #(
       .sq_av_i         (sq_av),
       .sq_dv_i         (sq_dv),
       .sq_atom_i       (sq_atom),
+      .atom_exc_i      (lq_atom_exc),
       .v_o             (lq_v),
       .hart_o          (lq_hart),
       .rob_o           (lq_rob),
@@ -1263,6 +1277,7 @@ module jc_lsu #(
       .rst_ni          (rst_ni),
       .lq_v_i          (lq_v),
       .lq_kill_i       (lq_kill),
+      .lq_commit_i     (lq_cm_free),
       .lq_hart_i       (lq_hart),
       .lq_rob_i        (lq_rob),
       .lq_cpend_i      (lq_cpend),

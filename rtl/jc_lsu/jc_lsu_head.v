@@ -278,6 +278,15 @@ module jc_lsu_head #(
   // Start from flops only; an entry that leaves in the start cycle is not started
   wire start = (st_q == HE_IDLE) && (at_found || io_found);
   wire start_io = !at_found;
+
+  // Clear a correctly resolved branch from the mask taken at the start, because the queue entry
+  // it is read from drops that bit only at the end of this cycle
+  wire [BR_MASK_W-1:0] start_mask_raw = start_io ? lq_mask_i[io_idx*BR_MASK_W+:BR_MASK_W] :
+      sq_mask_i_pad[at_idx*BR_MASK_W+:BR_MASK_W];
+  wire start_resolved = brk_valid_i && !brk_mispredict_i;
+  wire [BR_MASK_W-1:0] start_mask = start_resolved ?
+      (start_mask_raw & ~({{(BR_MASK_W - 1) {1'b0}}, 1'b1} << brk_tag_i)) : start_mask_raw;
+
   wire [31:0] sq_kill_pad = {8'd0, sq_kill_i};
   wire start_dead = start_io ? lq_kill_i[io_idx] : sq_kill_pad[at_idx];
   wire [LQ_IDX_W-1:0] at_lq = sq_lqi_i_pad[at_idx*LQ_IDX_W+:LQ_IDX_W];
@@ -406,8 +415,7 @@ module jc_lsu_head #(
       io_q <= start_io;
       kind_q <= (at_kind == SK_LR) ? LKK_LR : ((at_kind == SK_SC) ? LKK_SC : LKK_AMO);
       hart_q <= start_io ? lq_hart_i[io_idx*HART_W+:HART_W] : sq_hart_i_pad[at_idx*HART_W+:HART_W];
-      mask_q <= start_io ? lq_mask_i[io_idx*BR_MASK_W+:BR_MASK_W] :
-          sq_mask_i_pad[at_idx*BR_MASK_W+:BR_MASK_W];
+      mask_q <= start_mask;
       lq_q <= st_lq;
       sq_q <= at_idx;
       paddr_q <= start_io ? {lq_pa_i[io_idx*GRAN_W+:GRAN_W], lq_va_i[io_idx*XLEN+:3]} :

@@ -80,6 +80,7 @@ module jc_lsu_lq #(
     sq_av_i,
     sq_dv_i,
     sq_atom_i,
+    atom_exc_i,
     v_o,
     hart_o,
     rob_o,
@@ -226,6 +227,9 @@ module jc_lsu_lq #(
   input wire [SQ_N-1:0] sq_av_i;
   input wire [SQ_N-1:0] sq_dv_i;
   input wire [SQ_N-1:0] sq_atom_i;
+
+  // Atomics whose SQ half has completed with an exception, by LQ entry
+  input wire [N-1:0] atom_exc_i;
 
   // Entry state
   output wire [N-1:0] v_o;
@@ -610,7 +614,7 @@ module jc_lsu_lq #(
         cpend_nx[e] = 1'b0;
         wpend_nx[e] = 1'b1;
       end
-      if (lq_v_q[e] && lq_amo_q[e] && ra_now && (st == LS_IDLE)) begin
+      if (lq_v_q[e] && lq_amo_q[e] && ra_now && (st == LS_IDLE) && !atom_exc_i[e]) begin
         st_nx[e*LS_W+:LS_W] = LS_DONE;
         wpend_nx[e] = 1'b1;
       end
@@ -758,7 +762,7 @@ module jc_lsu_lq #(
         lq_cinv_q[e] <= 1'b0;
       end
       if (detach[e] || (lq_v_q[e] && lq_amo_q[e] && ra_active_i_all[lq_hart_q[e*HART_W+:HART_W]] &&
-                        (lq_st_q[e*LS_W+:LS_W] == LS_IDLE))) begin
+                        (lq_st_q[e*LS_W+:LS_W] == LS_IDLE) && !atom_exc_i[e])) begin
         lq_cexc_q[e] <= 1'b0;
         lq_cinv_q[e] <= 1'b1;
       end

@@ -7,6 +7,7 @@ module jc_lsu_out #(
     rst_ni,
     lq_v_i,
     lq_kill_i,
+    lq_commit_i,
     lq_hart_i,
     lq_rob_i,
     lq_cpend_i,
@@ -84,6 +85,7 @@ module jc_lsu_out #(
   // LQ and SQ state
   input wire [LQ_N-1:0] lq_v_i;
   input wire [LQ_N-1:0] lq_kill_i;
+  input wire [LQ_N-1:0] lq_commit_i;
   input wire [LQ_N*HART_W-1:0] lq_hart_i;
   input wire [LQ_N*ROB_ID_W-1:0] lq_rob_i;
   input wire [LQ_N-1:0] lq_cpend_i;
@@ -236,7 +238,8 @@ module jc_lsu_out #(
   wire a_dead = |(a_hot & dead);
   wire b_dead = |(b_hot & dead);
 
-  // Give a mark of hart h port h; pending completions take the ports left
+  // Give a mark of hart h port h; pending completions take the ports left. A mark of a load that
+  // commits in this cycle is dropped, because its ROB ID is reused from the next cycle on.
   reg [C-1:0] port_mark;
   reg [C-1:0] port_pick;
   reg [C-1:0] port_dead;
@@ -257,7 +260,8 @@ module jc_lsu_out #(
       if ((c < NH) && mk_valid_i[c%NH]) begin
         port_mark[c] = 1'b1;
         port_mk[c*LQ_IDX_W+:LQ_IDX_W] = mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W];
-        port_dead[c] = lq_kill_i[mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W]];
+        port_dead[c] = lq_kill_i[mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W]] ||
+            lq_commit_i[mk_idx_i[(c%NH)*LQ_IDX_W+:LQ_IDX_W]];
       end else if (a_found && !a_used) begin
         port_pick[c] = 1'b1;
         port_idx[c*CQ_W+:CQ_W] = a_idx;
