@@ -67,7 +67,7 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$
 CASES_ELFS := $(foreach hart,hart0 hart1,$(foreach name,$(CASES_ALL),$(CASES_BUILD)/$(hart)/$(name).elf))
 
 # Privilege programs, on hart 0 only, with the ISA string's S and U modes
-PRIV_PROGRAMS := priv_modes priv_deleg priv_sv39 priv_pmp
+PRIV_PROGRAMS := priv_modes priv_deleg priv_sv39 priv_pmp priv_itlb
 PRIV_ELFS := $(foreach name,$(PRIV_PROGRAMS),$(CASES_BUILD)/hart0/$(name).elf)
 
 $(PRIV_ELFS): $(CASES_BUILD)/hart0/%.elf: $(CASES_DIR)/%.S $(CASES_DEPS) $(CASES_DIR)/priv_test.h
