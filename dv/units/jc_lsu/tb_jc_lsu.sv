@@ -139,14 +139,6 @@ module tb_jc_lsu #(
   int cyc = 0;
   bit run_traffic = 1'b0;
 
-  // A failure listed in the known issues is reported and counted apart, so that it does not fail the test
-  int known = 0;
-
-  function automatic void known_issue(string what);
-    known++;
-    if (known <= 10) $display("tb_jc_lsu: KNOWN ISSUE cycle %0d: %s", cyc, what);
-  endfunction
-
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
@@ -1773,12 +1765,7 @@ module tb_jc_lsu #(
       longint unsigned nv = amo_calc(x.t.aop, x.t.size == 2, x.lk_old >> sh, x.t.data) << sh;
       bit wr = !x.lk_err && (x.t.aop != A_SC || x.lk_resv);
       check(lk_wr_valid_o, "locked write after an SC or AMO response");
-      // Listed in the known issues: a zero mask for a live atomic after a reused tag of a bit
-      // that a correct resolution had cleared from it mispredicted
-      if (wr && lk_wr_mask_o == 8'h00 && x.stale_kill)
-        known_issue($sformatf("locked write of live atomic uid %0d with a zero mask after a reused tag mispredicted",
-                              lk.uid));
-      else check(lk_wr_mask_o == (wr ? m : 8'h00), $sformatf("locked write mask of uid %0d", lk.uid));
+      check(lk_wr_mask_o == (wr ? m : 8'h00), $sformatf("locked write mask of uid %0d", lk.uid));
       if (wr) begin
         check(
             ((lk_wr_data_o ^ nv) & {{8{m[7]}}, {8{m[6]}}, {8{m[5]}}, {8{m[4]}}, {8{m[3]}}, {8{m[2]}},
@@ -2116,8 +2103,6 @@ module tb_jc_lsu #(
         "tb_jc_lsu: runahead periods %0d, runahead loads that missed an older store %0d, shared loads %0d",
         n_ra, n_rac_hit, n_shared);
     $display("tb_jc_lsu: data errors after a promised outcome %0d, INV-source micro-ops %0d", n_late, n_src_inv);
-    $display("tb_jc_lsu: %0d known-issue failures (zero-mask write of a live atomic after a reused tag mispredicted)",
-             known);
     $display("tb_jc_lsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jc_lsu: %0d checks failed", failed);
     $finish;
