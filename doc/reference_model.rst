@@ -263,7 +263,11 @@ jc_dpi_pkg. The testbench compiles the files that mk/refmodel.mk lists in JC_DPI
 |                                      | tval rule of an instruction access fault.                   |
 +--------------------------------------+-------------------------------------------------------------+
 | jc_ref_last_load(addr)               | Returns whether the last checked slot read memory, and its  |
-|                                      | address. The testbench's I/O load check uses it.            |
+|                                      | physical address. The testbench's I/O load check uses it.   |
++--------------------------------------+-------------------------------------------------------------+
+| jc_ref_last_store(paddr)             | Returns whether the last checked slot stored, and the       |
+|                                      | physical address of its store, which the trace gives only   |
+|                                      | as a virtual address.                                       |
 +--------------------------------------+-------------------------------------------------------------+
 
 Standalone runner and Spike
@@ -366,9 +370,11 @@ specification. The kernels compare against a value that a host build of the same
 +--------------+-----------------------------------------------------------------+---------------+
 | intkernel    | L1-resident integer kernel with four independent chains         | 138,517       |
 +--------------+-----------------------------------------------------------------+---------------+
-| hashprobe    | Probes of a 1 MiB hash table with independent work              | 262,711       |
+| hashprobe    | Probes of a 1 MiB hash table built into the image, with         | 94,212        |
+|              | independent work                                                |               |
 +--------------+-----------------------------------------------------------------+---------------+
-| listwalk     | Walk of 3,000 nodes spread over 8 MiB with independent work     | 75,076        |
+| listwalk     | Walk of short linked lists built into the image, with an        | 49,222        |
+|              | independent record load per node                                |               |
 +--------------+-----------------------------------------------------------------+---------------+
 | compute      | 24 by 24 integer matrix multiply                                | 113,958       |
 +--------------+-----------------------------------------------------------------+---------------+
@@ -398,7 +404,7 @@ must be pending for that part to run (Spike's timer is pending from reset).
 |              | delegated SSI, STI and SEI in each mode, an interrupt taken to  |               |
 |              | M mode ahead of delegated ones, vectored stvec                  |               |
 +--------------+-----------------------------------------------------------------+---------------+
-| priv_sv39    | 4 KiB, 2 MiB and 1 GiB pages, read-only pages, A and D faults   | 1,519 and 34  |
+| priv_sv39    | 4 KiB, 2 MiB and 1 GiB pages, read-only pages, A and D faults   | 1,520 and 34  |
 |              | of loads, stores, LR, SC and AMOs, MXR, SUM, invalid and        | traps         |
 |              | reserved PTEs, misaligned superpages, walks into I/O and above  |               |
 |              | bit 39, fetch faults including one in an instruction's upper    |               |
@@ -408,6 +414,9 @@ must be pending for that part to run (Spike's timer is pending from reset).
 | priv_pmp     | pmpcfg and pmpaddr fields, NA4, NAPOT and TOR regions from S    | 755 and 17    |
 |              | and U mode, a partial match, fetch without X, no match, locked  | traps         |
 |              | entries in M mode, a locked TOR entry, PMP checks of PTE reads  |               |
++--------------+-----------------------------------------------------------------+---------------+
+| priv_itlb    | S-mode loops under Sv39 that end a page, so that sequential     | 4,857 and 2   |
+|              | fetch reaches the next page before it is translated             | traps         |
 +--------------+-----------------------------------------------------------------+---------------+
 
 The directed top-level programs below run on the core in ``make test-core-directed``. ``make
@@ -493,7 +502,7 @@ Tests
 +------------------------+-----------------------------------------------------------------------------------+
 
 A missing tool, a crash, a time-out, an empty or unreadable log or a program that does not report a pass fails the
-test. The last run of ``make test-refmodel`` compared 877,865 instructions of 59 programs and found no difference.
+test. The last run of ``make test-refmodel`` compared 688,370 instructions of 60 programs and found no difference.
 
 Known limits
 ------------

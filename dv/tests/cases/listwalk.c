@@ -1,38 +1,75 @@
-// Linked-list walk over nodes spread across 8 MiB with independent work per node
+// Walk of 1,024 short linked lists with an independent record lookup per node
 #include "jc_kernel.h"
 
-#define REGION_SLOTS (1u << 17)
-#define NODES 3000
+#define LISTS 1024
+#define LIST_NODES 2
+#define NODES (LISTS * LIST_NODES)
+#define SLOTS (1u << 12)
+#define RECORDS (1u << 12)
 
-// One 64-byte line per slot
+// One 64-byte line per node and per record
 struct node {
   struct node* next;
   uint64_t payload;
-  uint64_t pad[6];
+  uint64_t trail;
+  uint64_t pad[5];
 };
 
-static struct node region[REGION_SLOTS];
+struct record {
+  uint64_t value;
+  uint64_t pad[7];
+};
 
-// An odd multiplier permutes the slots, so consecutive nodes land far apart
-static uint32_t slot_of(uint32_t index) { return (index * 0x2f1c3u) & (REGION_SLOTS - 1); }
+// Node n sits in slot (n * 0x2f1c3) mod 2^12, so the nodes of a list land far apart, and
+// slot s holds node (s * 0x6eb) mod 2^12 (0x6eb inverts the multiplier). Every table is
+// built by the compiler, so the program loads them with its image and no line of them has
+// been read before the walk.
+#define SLOT_OF(n) ((((uint32_t)(n)) * 0x2f1c3u) & (SLOTS - 1))
+#define NODE_AT(s) ((((uint32_t)(s)) * 0x6ebu) & (SLOTS - 1))
+#define HAS_NEXT(n) ((n) < NODES && ((n) % LIST_NODES) != LIST_NODES - 1)
+
+static struct node region[SLOTS];
+
+#define NODE(s)                                                                      \
+  {HAS_NEXT(NODE_AT(s)) ? &region[SLOT_OF(NODE_AT(s) + 1)] : (struct node*)0, \
+   (uint64_t)NODE_AT(s) * 0x9e3779b97f4a7c15ull, 0, {0}},
+#define RECORD(r) {(uint64_t)(r) * 0xd6e8feb86659fd93ull + 1, {0}},
+#define HEAD(l) &region[SLOT_OF((l) * LIST_NODES)],
+
+#define REP2(f, s) f(s) f((s) + 1)
+#define REP4(f, s) REP2(f, s) REP2(f, (s) + 2)
+#define REP8(f, s) REP4(f, s) REP4(f, (s) + 4)
+#define REP16(f, s) REP8(f, s) REP8(f, (s) + 8)
+#define REP32(f, s) REP16(f, s) REP16(f, (s) + 16)
+#define REP64(f, s) REP32(f, s) REP32(f, (s) + 32)
+#define REP128(f, s) REP64(f, s) REP64(f, (s) + 64)
+#define REP256(f, s) REP128(f, s) REP128(f, (s) + 128)
+#define REP512(f, s) REP256(f, s) REP256(f, (s) + 256)
+#define REP1024(f, s) REP512(f, s) REP512(f, (s) + 512)
+#define REP2048(f, s) REP1024(f, s) REP1024(f, (s) + 1024)
+#define REP4096(f, s) REP2048(f, s) REP2048(f, (s) + 2048)
+
+static struct node region[SLOTS] = {REP4096(NODE, 0)};
+static const struct record records[RECORDS] = {REP4096(RECORD, 0)};
+static struct node* const heads[LISTS] = {REP1024(HEAD, 0)};
 
 static uint64_t listwalk(void) {
-  for (uint32_t i = 0; i < NODES; i++) {
-    struct node* node = &region[slot_of(i)];
-    node->next = i + 1 < NODES ? &region[slot_of(i + 1)] : 0;
-    node->payload = jc_mix(i);
-  }
-
   uint64_t sum = 0;
   uint64_t count = 0;
   uint64_t work = 3;
-  for (const struct node* node = &region[slot_of(0)]; node != 0; node = node->next) {
-    sum += node->payload;
-    count++;
+  for (uint32_t list = 0; list < LISTS; list++) {
+    for (struct node* node = heads[list]; node != 0; node = node->next) {
+      sum += node->payload;
+      count++;
 
-    // Independent work
-    work = (work << 7) ^ (work >> 3) ^ count;
-    work += 0x632be59bd9b4e019ull;
+      // Independent work: a record chosen by the count, not by the chain
+      work += records[(count * 0x2f1c3u) & (RECORDS - 1)].value;
+      work = (work << 7) ^ (work >> 3) ^ count;
+      work = (work << 13) ^ (work >> 9) ^ sum;
+
+      // Leave a trail in the node, so that its line is written back
+      node->trail = work;
+    }
   }
   return sum ^ (count << 48) ^ work;
 }
