@@ -537,6 +537,15 @@ mvendorid, marchid and mimpid read as zero. mhpmcounter3 to mhpmcounter31 and
 mhpmevent3 to mhpmevent31 read as zero. The time CSR returns mtime_i, registered once.
 cycle and instret count per hart.
 
+mstatus.MPP holds M, S or U and resets to U. A write of the reserved value 2 leaves it
+unchanged. satp holds the mode Bare or Sv39, a 16-bit ASID and a 44-bit PPN, and a write that
+names another mode changes no field. medeleg can delegate causes 1 to 9, 12, 13 and 15, and
+mideleg the supervisor interrupts. mcounteren and scounteren keep bits 0 to 2, and
+mcountinhibit keeps bits 0 and 2. menvcfg, senvcfg and mconfigptr read as zero, and writes
+to them are ignored. hpmcounter3 to hpmcounter31 and the odd pmpcfg registers are not
+implemented. pmpcfg4 to pmpcfg14 and pmpaddr16 to pmpaddr63 read as zero. WFI raises an
+illegal instruction exception in U mode, and in S mode while mstatus.TW is set.
+
 Memory map
 ----------
 

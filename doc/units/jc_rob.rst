@@ -127,17 +127,35 @@ that the jc_core interface document asks for.
      - interrupt, before anything at the head
    * - replay mark, or INV outside runahead
      - refetch of the head instruction
-   * - exception recorded at dispatch (fetch fault, illegal encoding, ECALL, EBREAK, SRET)
+   * - exception recorded at dispatch (fetch fault, illegal encoding, ECALL, EBREAK, a system
+       instruction that the hart's mode forbids)
      - that exception
    * - FP state off or reserved dynamic rounding mode
      - illegal instruction, ahead of an exception from a unit
    * - exception from the LSU or the FP unit
      - that exception
 
-A trap flushes the hart in CM+2 and redirects it to mtvec (base plus four times the cause
-for an interrupt in vectored mode). In the same cycle mepc receives the PC, mcause the cause,
-mtval the trap value, mstatus.MPIE the old MIE and MIE becomes zero. A redirect address that
-no PC can hold is turned into a PC as jc_ex does, so that fetching from it faults.
+A trap taken in S or U mode goes to S mode when its bit is set in medeleg (exceptions) or
+mideleg (interrupts). Every other trap goes to M mode. The choice is made in CM from the
+hart's mode and the cause. A trap flushes the hart in CM+2 and redirects it to the trap
+vector of the mode that takes it, stvec or mtvec (base plus four times the cause for an
+interrupt in vectored mode). In the same cycle that mode's registers are written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taken to
+     - Updates
+   * - M mode
+     - mepc, mcause and mtval; mstatus.MPIE gets MIE, MIE becomes zero, MPP gets the old
+       mode, and the hart enters M mode
+   * - S mode
+     - sepc, scause and stval; sstatus.SPIE gets SIE, SIE becomes zero, SPP gets the old
+       mode, and the hart enters S mode
+
+A redirect address that no PC can hold is turned into a PC as jc_ex does, so that fetching
+from it faults. Page faults (causes 12, 13 and 15) and access faults reach the ROB from
+jc_fe and the LSU like any other exception, with the virtual address as the trap value.
 
 Interrupts
 ----------
@@ -145,7 +163,9 @@ Interrupts
 mip.MEIP, MTIP and MSIP follow the inputs, registered once. mip.SEIP reads as the OR of its
 software bit and ``irq_seip_i``, and CSRRS and CSRRC on mip start from the software bit only.
 An interrupt of mip and mie that mideleg does not delegate is taken below M mode, and in M
-mode when mstatus.MIE is set, in the order MEI, MSI, MTI, SEI, SSI, STI. It is taken at the
+mode when mstatus.MIE is set. A delegated one is taken in U mode, and in S mode when
+sstatus.SIE is set, never in M mode. When both kinds could be taken, the non-delegated ones
+win. Within a kind the order is MEI, MSI, MTI, SEI, SSI, STI. It is taken at the
 head instruction, complete or not, with mepc pointing to it. When the hart holds no rows and
 nothing of it is in the commit pipeline, it is taken at once with mepc set to the PC that the
 hart will fetch next: the PC after its last commit, or the PC of its last redirect.
@@ -165,8 +185,25 @@ MRET, WFI and fences
 --------------------
 
 MRET commits, sets MIE to MPIE and MPIE to one, moves the hart to the mode in MPP, sets MPP
-to U, and flushes the hart to mepc. MRET outside M mode, and WFI and SFENCE.VMA in U mode,
-raise an illegal instruction exception at dispatch.
+to U, clears MPRV when that mode is not M, and flushes the hart to mepc. SRET does the same
+with SIE, SPIE and SPP, always clears MPRV, and flushes the hart to sepc. The following
+raise an illegal instruction exception at dispatch, decided from the hart's mode and
+mstatus when the instruction is dispatched. Every change of either flushes the hart, so the
+decision holds at commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Illegal in
+   * - MRET
+     - S and U mode
+   * - SRET
+     - U mode, and S mode with mstatus.TSR set
+   * - WFI
+     - U mode, and S mode with mstatus.TW set
+   * - SFENCE.VMA
+     - U mode, and S mode with mstatus.TVM set
 
 WFI commits, flushes the hart to the next instruction and raises ``sleep_o`` of the hart
 from the flush. The front end must not fetch for the hart while ``sleep_o`` is high. It
@@ -189,10 +226,19 @@ both harts, when they are complete at the head:
    * - SFENCE.VMA
      - drain, fence the hart's TLB and walk-cache entries (``sfence_req_o`` with rs1, rs2
        and whether each is x0)
+   * - CSR write of satp
+     - drain, write satp, fence every TLB and walk-cache entry of the hart (``sfence_req_o``
+       with both x0 flags set)
 
 Then the instruction commits and flushes the hart to the next instruction. An interrupt may
 take the hart while the stores drain or after the last step; the sequencer then drops the
 operation. It cannot while a cache or TLB step is in progress.
+
+A satp write changes satp when the drain ends, before the TLB step, so that no walk that
+starts after the fence uses the old root. A younger instruction of the hart that walks in
+the meantime fills the TLB with the new translation and is then flushed by the write's own
+commit. From the satp change until the write commits the hart takes no interrupt, so that
+satp never changes without its write committing.
 
 Kills
 -----
@@ -223,11 +269,16 @@ until that flush. ``irq_pending_o`` tells it that an interrupt waits.
 CSRs
 ----
 
-Each hart has the CSRs below. S and U modes, satp, the S-mode CSRs, PMP, menvcfg,
-mcountinhibit and the debug CSRs are not implemented yet: an access to them raises an illegal
-instruction exception, as does an access to any other address and a write to a read-only CSR.
-A write is an access with CSRRW, or CSRRS or CSRRC with an rs1 field (or immediate) other than
-zero.
+Each hart has the CSRs below. hpmcounter3 to 31, the odd pmpcfg registers and the debug CSRs
+are not implemented: an access to them raises an illegal instruction exception, as does an
+access to any other address, an access from a mode below the CSR's (address bits 9:8), a write
+to a read-only CSR, and a satp access in S mode while mstatus.TVM is set. cycle, time and
+instret are accessible in S mode only when their mcounteren bit is set, and in U mode only
+when both their mcounteren and scounteren bits are set. A write is an access with
+CSRRW, or CSRRS or CSRRC with an rs1 field (or immediate) other than zero.
+
+Writes of mstatus, sstatus, frm, fcsr, satp and the PMP CSRs flush the hart when they
+commit, so that no younger instruction ran under the old mode, translation or PMP state.
 
 .. list-table::
    :header-rows: 1
@@ -245,16 +296,50 @@ zero.
      - RO
      - \-
      - mcycle, the registered ``mtime_i``, minstret
-   * - hpmcounter3 to 31
-     - RO
-     - 0
-     - read as zero
    * - mstatus
      - RW
      - MPP=U, others 0
-     - MIE, MPIE, MPP and FS writable; a write of 2 to MPP leaves it unchanged; a trap
-       sets MPP to the mode it was taken from; UXL and SXL read 2; SD is FS Dirty; the
-       other fields read zero
+     - SIE, MIE, SPIE, MPIE, SPP, MPP, FS, MPRV, SUM, MXR, TVM, TW and TSR writable; a write
+       of 2 to MPP leaves it unchanged; UXL and SXL read 2; SD is FS Dirty; the other fields
+       read zero
+   * - sstatus
+     - RW
+     - 0
+     - the SIE, SPIE, SPP, FS, SUM, MXR, UXL and SD fields of mstatus
+   * - sie, sip
+     - RW
+     - 0
+     - the bits of mie and mip that mideleg delegates; only SSIP is writable in sip
+   * - stvec
+     - RW
+     - 0
+     - bit 1 reads zero
+   * - scounteren
+     - RW
+     - 0
+     - bits 0 to 2 (CY, TM, IR)
+   * - sscratch, scause, stval
+     - RW
+     - 0
+     - all bits kept
+   * - sepc
+     - RW
+     - 0
+     - bit 0 reads zero
+   * - satp
+     - RW
+     - 0
+     - MODE Bare (0) or Sv39 (8), 16-bit ASID, 44-bit PPN; a write with another MODE changes
+       nothing; written through the fence sequencer, see `MRET, WFI and fences`_
+   * - pmpcfg0, pmpcfg2, pmpaddr0 to 15
+     - RW
+     - 0
+     - kept in jc_mmu, which applies their rules; read through ``pmp_rd_*``, written through
+       ``pmp_wr_*`` when the instruction commits
+   * - pmpcfg4 to 14 (even), pmpaddr16 to 63
+     - RW, writes ignored
+     - 0
+     - read as zero
    * - misa
      - RW, writes ignored
      - 0x8000_0000_0014_112D
@@ -262,7 +347,7 @@ zero.
    * - medeleg
      - RW
      - 0
-     - bits 0 to 9, 12, 13, 15
+     - bits 1 to 9, 12, 13, 15; bit 0 reads zero, because no fetch is ever misaligned with C
    * - mideleg
      - RW
      - 0
@@ -279,10 +364,22 @@ zero.
      - RW
      - 0
      - bit 1 reads zero, so the modes are direct and vectored
-   * - mcounteren, mscratch, mcause, mtval
+   * - mcounteren
+     - RW
+     - 0
+     - bits 0 to 2 (CY, TM, IR)
+   * - mcountinhibit
+     - RW
+     - 0
+     - bits 0 (CY) and 2 (IR); a set bit stops mcycle or minstret
+   * - mscratch, mcause, mtval
      - RW
      - 0
      - all bits kept
+   * - menvcfg, senvcfg
+     - RW, writes ignored
+     - 0
+     - read as zero
    * - mepc
      - RW
      - 0
@@ -295,10 +392,10 @@ zero.
      - RW, writes ignored
      - 0
      - read as zero
-   * - mvendorid, marchid, mimpid, mhartid
+   * - mvendorid, marchid, mimpid, mconfigptr, mhartid
      - RO
      - \-
-     - zero, zero, zero, ``hart_id_base_i`` plus the hart number
+     - zero, zero, zero, zero, ``hart_id_base_i`` plus the hart number
 
 FS becomes Dirty when an instruction that writes an FP register or raises an FP flag
 commits. ECALL raises cause 8 plus the privilege mode (11 in M mode).
@@ -650,24 +747,28 @@ Ports
    * - ``csr_priv_o``, ``csr_mprv_o``, ``csr_mpp_o``
      - out
      - H*2, H, H*2
-     - privilege of each hart, mstatus.MPRV and mstatus.MPP, for jc_mmu and jc_fe; MPRV reads 0
+     - privilege of each hart, mstatus.MPRV and mstatus.MPP, for jc_mmu and jc_fe
      - from flops
    * - ``csr_sum_o``, ``csr_mxr_o``, ``csr_satp_sv39_o``, ``csr_satp_asid_o``, ``csr_satp_ppn_o``
      - out
      - H, H, H, H*16, H*44
-     - mstatus.SUM and MXR and satp; zero while satp and the S-mode CSRs are not implemented, so
-       translation is bare
-     - constant
+     - mstatus.SUM and MXR and satp
+     - from flops
    * - ``pmp_wr_valid_o``, ``pmp_wr_hart_o``, ``pmp_wr_addr_o``, ``pmp_wr_data_o``
      - out
      - 1, 1, 12, 64
-     - PMP CSR write for jc_mmu; never valid while the PMP CSRs are not implemented
-     - constant
+     - PMP CSR write for jc_mmu, when the CSR instruction commits (CM)
+     - from the commit choice
    * - ``pmp_rd_hart_o``, ``pmp_rd_addr_o``
      - out
      - 1, 12
-     - PMP CSR read address for jc_mmu; zero while the PMP CSRs are not implemented
-     - constant
+     - PMP CSR read address for jc_mmu, the hart and CSR of ``hx_valid_i``
+     - from ``hx_hart_i`` and the payload RAM
+   * - ``pmp_rd_data_i``
+     - in
+     - 64
+     - PMP CSR value from jc_mmu, in the same cycle
+     - combinational from ``pmp_rd_*``
    * - ``err_evt_valid_o``, ``err_evt_code_o``, ``err_evt_array_o``, ``err_evt_hart_o``,
        ``err_evt_addr_o``
      - out

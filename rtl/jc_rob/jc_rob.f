@@ -6,6 +6,7 @@ jc_rob_slots.v
 jc_rob_pick.v
 jc_rob_sel.v
 jc_rob_act.v
+jc_rob_csr_rd.v
 jc_rob_csr.v
 jc_rob_exc.v
 jc_rob_eng.v

@@ -137,6 +137,7 @@ module jc_rob #(
     pmp_wr_data_o,
     pmp_rd_hart_o,
     pmp_rd_addr_o,
+    pmp_rd_data_i,
     err_evt_valid_o,
     err_evt_code_o,
     err_evt_array_o,
@@ -342,6 +343,7 @@ module jc_rob #(
   output wire [XLEN-1:0] pmp_wr_data_o;
   output wire [HART_W-1:0] pmp_rd_hart_o;
   output wire [CSR_W-1:0] pmp_rd_addr_o;
+  input wire [XLEN-1:0] pmp_rd_data_i;
 
   // Error event of a poisoned load's trap
   output wire err_evt_valid_o;
@@ -416,6 +418,9 @@ module jc_rob #(
   wire [NH-1:0] ra_mode = ra_mode_i;
   wire [NH*PL_ROW_W-1:0] pay;
   wire [NH*2-1:0] priv;
+  wire [NH-1:0] tvm;
+  wire [NH-1:0] tw;
+  wire [NH-1:0] tsr;
 
   // Kill of younger instructions by a mispredict
   wire [ROB_ROW_W-1:0] res_row = res_rob_id_i[ROB_ID_W-1:ROB_SLOT_W];
@@ -472,11 +477,20 @@ module jc_rob #(
   wire [SL-1:0] ds_rfp;
   wire [SL*PL_W-1:0] al_pay;
   reg [1:0] al_priv;
+  reg al_tvm;
+  reg al_tw;
+  reg al_tsr;
   always @* begin
     al_priv = 2'd0;
+    al_tvm = 1'b0;
+    al_tw = 1'b0;
+    al_tsr = 1'b0;
     for (h = 0; h < NH; h = h + 1) begin
       if (ds_hart_i == h[HART_W-1:0]) begin
         al_priv = priv[h*2+:2];
+        al_tvm = tvm[h];
+        al_tw = tw[h];
+        al_tsr = tsr[h];
       end
     end
   end
@@ -492,6 +506,9 @@ module jc_rob #(
       .ds_sq_i      (ds_sq_i),
       .ds_sq_idx_i  (ds_sq_idx_i),
       .priv_i       (al_priv),
+      .tvm_i        (al_tvm),
+      .tw_i         (al_tw),
+      .tsr_i        (al_tsr),
       .al_cmp_o     (al_cmp),
       .al_exc_o     (al_exc),
       .al_cause_o   (al_cause),
@@ -545,6 +562,7 @@ module jc_rob #(
   wire [NH-1:0] ex_we;
   wire [NH*XLEN-1:0] ex_wdata;
   wire [NH-1:0] ex_flush;
+  wire [NH-1:0] ex_satp;
 
   // Kind, mode and CSR result of the hart of the head operation
   reg [ROB_KIND_W-1:0] hx_kind;
@@ -572,6 +590,7 @@ module jc_rob #(
   // CSR write waiting for its instruction to commit
   reg [NH-1:0] pend_we_q;
   reg [NH-1:0] pend_flush_q;
+  reg [NH-1:0] pend_satp_q;
   reg [NH*CSR_W-1:0] pend_addr_q;
   reg [NH*XLEN-1:0] pend_data_q;
   reg [NH*XLEN-1:0] sf_rs1_q;
@@ -581,6 +600,7 @@ module jc_rob #(
     if (!rst_ni) begin
       pend_we_q <= {NH{1'b0}};
       pend_flush_q <= {NH{1'b0}};
+      pend_satp_q <= {NH{1'b0}};
       hx_wb_valid_o <= 1'b0;
       hx_wb_inv_o <= 1'b0;
     end else begin
@@ -590,6 +610,7 @@ module jc_rob #(
         end else if (hx_csr && (hx_hart_i == h[HART_W-1:0])) begin
           pend_we_q[h] <= ex_we[h];
           pend_flush_q[h] <= ex_flush[h];
+          pend_satp_q[h] <= ex_satp[h];
         end
       end
       hx_wb_valid_o <= hx_live && hx_rd_we_i;
@@ -732,7 +753,10 @@ module jc_rob #(
   wire [NH-1:0] cm_fs_dirty;
   wire [NH-1:0] csr_wr;
   wire [NH-1:0] csr_mret;
+  wire [NH-1:0] csr_sret;
+  wire [NH-1:0] satp_wr;
   wire trap;
+  wire trap_s;
   wire [HART_W-1:0] trap_hart;
   wire trap_intr;
   wire [CAUSE_W-1:0] trap_cause;
@@ -742,6 +766,10 @@ module jc_rob #(
   wire [NH-1:0] frm_bad;
   wire [NH*XLEN-1:0] mtvec;
   wire [NH*XLEN-1:0] mepc;
+  wire [NH*XLEN-1:0] stvec;
+  wire [NH*XLEN-1:0] sepc;
+  wire [NH*16-1:0] medeleg;
+  wire [NH*IRQ_BITS_W-1:0] mideleg;
   wire [NH-1:0] irq_take;
   wire [NH*CAUSE_W-1:0] irq_cause;
   wire [NH-1:0] wake;
@@ -764,30 +792,48 @@ module jc_rob #(
           .ex_funct3_i  (pay[g*PL_ROW_W+hx_slot*PL_W+PL_INSN_LSB+12+:3]),
           .ex_field_i   (pay[g*PL_ROW_W+hx_slot*PL_W+PL_INSN_LSB+15+:5]),
           .ex_rs1_i     (hx_rs1_i),
+          .ex_pmp_i     (pmp_rd_data_i),
           .ex_rdata_o   (ex_rdata[g*XLEN+:XLEN]),
           .ex_illegal_o (ex_illegal[g]),
           .ex_we_o      (ex_we[g]),
           .ex_wdata_o   (ex_wdata[g*XLEN+:XLEN]),
           .ex_flush_o   (ex_flush[g]),
+          .ex_satp_o    (ex_satp[g]),
           .cm_count_i   (cm_count[g*ROB_LANE_CNT_W+:ROB_LANE_CNT_W]),
           .cm_fflags_i  (cm_fflags[g*FFLAGS_W+:FFLAGS_W]),
           .cm_fs_dirty_i(cm_fs_dirty[g]),
           .wr_valid_i   (csr_wr[g]),
           .wr_addr_i    (pend_addr_q[g*CSR_W+:CSR_W]),
           .wr_data_i    (pend_data_q[g*XLEN+:XLEN]),
+          .satp_wr_i    (satp_wr[g]),
           .mret_i       (csr_mret[g]),
+          .sret_i       (csr_sret[g]),
           .trap_i       (trap && (trap_hart == ME)),
+          .trap_s_i     (trap_s),
           .trap_intr_i  (trap_intr),
           .trap_cause_i (trap_cause),
           .trap_epc_i   (trap_epc),
           .trap_tval_i  (trap_tval),
           .priv_o       (priv[g*2+:2]),
+          .mprv_o       (csr_mprv_o[g]),
           .mpp_o        (csr_mpp_o[g*2+:2]),
+          .sum_o        (csr_sum_o[g]),
+          .mxr_o        (csr_mxr_o[g]),
+          .tvm_o        (tvm[g]),
+          .tw_o         (tw[g]),
+          .tsr_o        (tsr[g]),
+          .satp_sv39_o  (csr_satp_sv39_o[g]),
+          .satp_asid_o  (csr_satp_asid_o[g*ASID_W+:ASID_W]),
+          .satp_ppn_o   (csr_satp_ppn_o[g*SATP_PPN_W+:SATP_PPN_W]),
+          .medeleg_o    (medeleg[g*16+:16]),
+          .mideleg_o    (mideleg[g*IRQ_BITS_W+:IRQ_BITS_W]),
           .fs_off_o     (fs_off[g]),
           .frm_o        (frm_o[g*3+:3]),
           .frm_bad_o    (frm_bad[g]),
           .mtvec_o      (mtvec[g*XLEN+:XLEN]),
           .mepc_o       (mepc[g*XLEN+:XLEN]),
+          .stvec_o      (stvec[g*XLEN+:XLEN]),
+          .sepc_o       (sepc[g*XLEN+:XLEN]),
           .irq_take_o   (irq_take[g]),
           .irq_cause_o  (irq_cause[g*CAUSE_W+:CAUSE_W]),
           .wake_o       (wake[g])
@@ -851,8 +897,10 @@ module jc_rob #(
   reg [NH-1:0] irq_ok;
   reg [NH-1:0] irq_empty;
   reg [NH-1:0] csr_flush;
+  reg [NH-1:0] csr_fence;
   always @* begin
     for (h = 0; h < NH; h = h + 1) begin
+      csr_fence[h] = pend_we_q[h] && pend_satp_q[h];
       irq_ok[h] = irq_take[h] && !hold_ack_q[h] && !ra_head_q[h] && !eng_locked[h];
       irq_empty[h] = !nonempty[h] && next_pc_ok[h] && !cm_busy[h];
       csr_flush[h] = pend_we_q[h] && pend_flush_q[h];
@@ -888,6 +936,7 @@ module jc_rob #(
       .eng_idle_i (eng_idle),
       .eng_done_i (eng_done),
       .csr_flush_i(csr_flush),
+      .csr_fence_i(csr_fence),
       .exit_i     (ra_exit_req_i),
       .cap_i      (cap_commit_i),
       .act_o      (act),
@@ -923,6 +972,7 @@ module jc_rob #(
   wire [ASID_W-1:0] c_start_asid;
   wire c_start_all_addr;
   wire c_start_all_asid;
+  wire c_start_satp;
   wire c_eng_commit;
   wire [NH-1:0] c_abort;
   wire [NH-1:0] c_arch;
@@ -951,6 +1001,7 @@ module jc_rob #(
       .pay_i(pay),
       .ra_mode_i(ra_mode),
       .pend_we_i(pend_we_q),
+      .csr_fence_i(csr_fence),
       .irq_cause_i(irq_cause),
       .ra_exit_pc_i(ra_exit_pc_i),
       .sf_rs1_i(sf_rs1_q),
@@ -977,17 +1028,35 @@ module jc_rob #(
       .c_start_asid_o(c_start_asid),
       .c_start_all_addr_o(c_start_all_addr),
       .c_start_all_asid_o(c_start_all_asid),
+      .c_start_satp_o(c_start_satp),
       .c_eng_commit_o(c_eng_commit),
       .c_abort_o(c_abort),
       .c_arch_o(c_arch),
       .clear_mask_o(cm_clear),
       .free_head_o(free_head),
       .mret_now_o(csr_mret),
+      .sret_now_o(csr_sret),
       .csr_now_o(csr_wr),
       .fs_now_o(cm_fs_dirty),
       .count_now_o(cm_count),
       .fflags_now_o(cm_fflags)
   );
+
+  // Traps taken below M mode go to S mode when medeleg or mideleg delegates them
+  reg c_trap_s;
+  reg [15:0] deleg;
+  always @* begin
+    c_trap_s = 1'b0;
+    deleg = 16'd0;
+    for (h = 0; h < NH; h = h + 1) begin
+      if (c_trap_hart == h[HART_W-1:0]) begin
+        deleg = c_trap_intr ? {{(16 - IRQ_BITS_W) {1'b0}}, mideleg[h*IRQ_BITS_W+:IRQ_BITS_W]} :
+            medeleg[h*16+:16];
+        c_trap_s = (priv[h*2+:2] != PRIV_M) && (c_trap_cause[CAUSE_W-1:4] == 2'd0) &&
+            deleg[c_trap_cause[3:0]];
+      end
+    end
+  end
 
   // Flush pending, hold, runahead head and priority
   always @(posedge clk_i or negedge rst_ni) begin
@@ -1076,11 +1145,13 @@ module jc_rob #(
       .start_asid_i     (c_start_asid),
       .start_all_addr_i (c_start_all_addr),
       .start_all_asid_i (c_start_all_asid),
+      .start_satp_i     (c_start_satp),
       .abort_i          (c_abort),
       .commit_i         (c_eng_commit),
       .idle_o           (eng_idle),
       .done_o           (eng_done),
       .locked_o         (eng_locked),
+      .satp_wr_o        (satp_wr),
       .drain_req_o      (drain_req_o),
       .drain_done_i     (drain_done_i),
       .dc_clean_req_o   (dc_clean_req_o),
@@ -1125,6 +1196,7 @@ module jc_rob #(
       .c_trap_i       (c_trap),
       .c_trap_hart_i  (c_trap_hart),
       .c_trap_intr_i  (c_trap_intr),
+      .c_trap_s_i     (c_trap_s),
       .c_trap_cause_i (c_trap_cause),
       .c_trap_tsrc_i  (c_trap_tsrc),
       .c_trap_empty_i (c_trap_empty),
@@ -1140,6 +1212,8 @@ module jc_rob #(
       .pay_i          (pay),
       .mtvec_i        (mtvec),
       .mepc_i         (mepc),
+      .stvec_i        (stvec),
+      .sepc_i         (sepc),
       .tgt_re_o       (tgt_re),
       .tgt_raddr_o    (tgt_raddr),
       .tgt_rdata_i    (tgt_rdata),
@@ -1173,6 +1247,7 @@ module jc_rob #(
       .trap_o         (trap),
       .trap_hart_o    (trap_hart),
       .trap_intr_o    (trap_intr),
+      .trap_s_o       (trap_s),
       .trap_cause_o   (trap_cause),
       .trap_epc_o     (trap_epc),
       .trap_tval_o    (trap_tval),
@@ -1241,25 +1316,43 @@ module jc_rob #(
       .trc_st_data_o (trc_st_data_o)
   );
 
-  // Translation and PMP state: bare translation and no PMP CSRs yet
-  generate
-    for (g = 0; g < NH; g = g + 1) begin : g_xlate
-      assign csr_priv_o[g*2+:2] = priv[g*2+:2];
-    end
-  endgenerate
+  assign csr_priv_o = priv;
 
-  assign csr_mprv_o = {NH{1'b0}};
-  assign csr_sum_o = {NH{1'b0}};
-  assign csr_mxr_o = {NH{1'b0}};
-  assign csr_satp_sv39_o = {NH{1'b0}};
-  assign csr_satp_asid_o = {NH * ASID_W{1'b0}};
-  assign csr_satp_ppn_o = {NH * SATP_PPN_W{1'b0}};
-  assign pmp_wr_valid_o = 1'b0;
-  assign pmp_wr_hart_o = {HART_W{1'b0}};
-  assign pmp_wr_addr_o = {CSR_W{1'b0}};
-  assign pmp_wr_data_o = {XLEN{1'b0}};
-  assign pmp_rd_hart_o = {HART_W{1'b0}};
-  assign pmp_rd_addr_o = {CSR_W{1'b0}};
+  // PMP reads for the head CSR instruction, and writes when it commits. A PMP write
+  // flushes its hart, and only one hart flushes in a cycle, so one write port serves both.
+  reg pmp_wr_valid;
+  reg [HART_W-1:0] pmp_wr_hart;
+  reg [CSR_W-1:0] pmp_wr_addr;
+  reg [XLEN-1:0] pmp_wr_data;
+  reg [CSR_W-1:0] pmp_rd_addr;
+  reg [CSR_W-1:0] wr_addr;
+  always @* begin
+    pmp_wr_valid = 1'b0;
+    pmp_wr_hart = {HART_W{1'b0}};
+    pmp_wr_addr = {CSR_W{1'b0}};
+    pmp_wr_data = {XLEN{1'b0}};
+    pmp_rd_addr = {CSR_W{1'b0}};
+    for (h = 0; h < NH; h = h + 1) begin
+      wr_addr = pend_addr_q[h*CSR_W+:CSR_W];
+      if (csr_wr[h] && (((wr_addr >= CSR_PMPADDR0) && (wr_addr <= CSR_PMPADDR15)) ||
+                        (wr_addr == CSR_PMPCFG0) || (wr_addr == CSR_PMPCFG2))) begin
+        pmp_wr_valid = 1'b1;
+        pmp_wr_hart = h[HART_W-1:0];
+        pmp_wr_addr = wr_addr;
+        pmp_wr_data = pend_data_q[h*XLEN+:XLEN];
+      end
+      if (hx_hart_i == h[HART_W-1:0]) begin
+        pmp_rd_addr = pay[h*PL_ROW_W+hx_slot*PL_W+PL_INSN_LSB+20+:CSR_W];
+      end
+    end
+  end
+
+  assign pmp_wr_valid_o = pmp_wr_valid;
+  assign pmp_wr_hart_o = pmp_wr_hart;
+  assign pmp_wr_addr_o = pmp_wr_addr;
+  assign pmp_wr_data_o = pmp_wr_data;
+  assign pmp_rd_hart_o = hx_hart_i;
+  assign pmp_rd_addr_o = pmp_rd_addr;
 
   // Report a poisoned load's trap
   reg evt_valid_q;

@@ -24,6 +24,7 @@ module jc_rob_act #(
     pay_i,
     ra_mode_i,
     pend_we_i,
+    csr_fence_i,
     irq_cause_i,
     ra_exit_pc_i,
     sf_rs1_i,
@@ -50,12 +51,14 @@ module jc_rob_act #(
     c_start_asid_o,
     c_start_all_addr_o,
     c_start_all_asid_o,
+    c_start_satp_o,
     c_eng_commit_o,
     c_abort_o,
     c_arch_o,
     clear_mask_o,
     free_head_o,
     mret_now_o,
+    sret_now_o,
     csr_now_o,
     fs_now_o,
     count_now_o,
@@ -93,6 +96,7 @@ module jc_rob_act #(
   input wire [NH*PL_ROW_W-1:0] pay_i;
   input wire [NH-1:0] ra_mode_i;
   input wire [NH-1:0] pend_we_i;
+  input wire [NH-1:0] csr_fence_i;
   input wire [NH*CAUSE_W-1:0] irq_cause_i;
   input wire [NH*PC_W-1:0] ra_exit_pc_i;
   input wire [NH*XLEN-1:0] sf_rs1_i;
@@ -121,12 +125,14 @@ module jc_rob_act #(
   output reg [ASID_W-1:0] c_start_asid_o;
   output reg c_start_all_addr_o;
   output reg c_start_all_asid_o;
+  output reg c_start_satp_o;
   output reg c_eng_commit_o;
   output reg [NH-1:0] c_abort_o;
   output reg [NH-1:0] c_arch_o;
   output reg [NH*SL-1:0] clear_mask_o;
   output reg [NH-1:0] free_head_o;
   output reg [NH-1:0] mret_now_o;
+  output reg [NH-1:0] sret_now_o;
   output reg [NH-1:0] csr_now_o;
   output reg [NH-1:0] fs_now_o;
   output reg [NH*ROB_LANE_CNT_W-1:0] count_now_o;
@@ -164,6 +170,7 @@ module jc_rob_act #(
     c_start_asid_o = {ASID_W{1'b0}};
     c_start_all_addr_o = 1'b0;
     c_start_all_asid_o = 1'b0;
+    c_start_satp_o = 1'b0;
     c_eng_commit_o = 1'b0;
     for (h = 0; h < NH; h = h + 1) begin
       a = act_i[h*ACT_W+:ACT_W];
@@ -196,6 +203,7 @@ module jc_rob_act #(
       end
       csr_now_o[h]  = (a == ACT_SERIAL) && (fk == KIND_CSR) && pend_we_i[h];
       mret_now_o[h] = (a == ACT_SERIAL) && (fk == KIND_MRET);
+      sret_now_o[h] = (a == ACT_SERIAL) && (fk == KIND_SRET);
 
       // Trap entry
       if ((a == ACT_TRAP) || (a == ACT_INTR)) begin
@@ -224,7 +232,15 @@ module jc_rob_act #(
         case (a)
           ACT_REPLAY: c_fl_kind_o = FL_SELF;
           ACT_EXIT: c_fl_kind_o = FL_RA;
-          ACT_SERIAL: c_fl_kind_o = (fk == KIND_MRET) ? FL_MEPC : FL_NEXT;
+          ACT_SERIAL: begin
+            if (fk == KIND_MRET) begin
+              c_fl_kind_o = FL_MEPC;
+            end else if (fk == KIND_SRET) begin
+              c_fl_kind_o = FL_SEPC;
+            end else begin
+              c_fl_kind_o = FL_NEXT;
+            end
+          end
           default: c_fl_kind_o = FL_VECTOR;
         endcase
       end
@@ -241,18 +257,19 @@ module jc_rob_act #(
         end
       end
 
-      // Fence sequencer
+      // Fence sequencer; a satp write runs as an SFENCE.VMA of every address and ASID
       if (start_i[h]) begin
         c_start_o = 1'b1;
         c_start_hart_o = h[HART_W-1:0];
-        c_start_kind_o = fk;
+        c_start_kind_o = (fk == KIND_CSR) ? KIND_SFENCE : fk;
         c_start_vaddr_o = sf_rs1_i[h*XLEN+:XLEN];
         c_start_asid_o = sf_rs2_i[h*XLEN+:ASID_W];
-        c_start_all_addr_o = (f_rs1 == 5'd0);
-        c_start_all_asid_o = (f_rs2 == 5'd0);
+        c_start_all_addr_o = (f_rs1 == 5'd0) || (fk == KIND_CSR);
+        c_start_all_asid_o = (f_rs2 == 5'd0) || (fk == KIND_CSR);
+        c_start_satp_o = (fk == KIND_CSR);
       end
-      if ((a == ACT_SERIAL) && fk[KIND_SERIAL_BIT] &&
-          ((fk == KIND_FENCE) || (fk == KIND_FENCE_I) || (fk == KIND_SFENCE))) begin
+      if ((a == ACT_SERIAL) && ((fk == KIND_FENCE) || (fk == KIND_FENCE_I) ||
+          (fk == KIND_SFENCE) || ((fk == KIND_CSR) && csr_fence_i[h]))) begin
         c_eng_commit_o = 1'b1;
       end
     end

@@ -11,6 +11,9 @@ module jc_rob_alloc (
     ds_sq_i,
     ds_sq_idx_i,
     priv_i,
+    tvm_i,
+    tw_i,
+    tsr_i,
     al_cmp_o,
     al_exc_o,
     al_cause_o,
@@ -40,6 +43,9 @@ module jc_rob_alloc (
   input wire [SL-1:0] ds_sq_i;
   input wire [SL*SQ_IDX_W-1:0] ds_sq_idx_i;
   input wire [1:0] priv_i;
+  input wire tvm_i;
+  input wire tw_i;
+  input wire tsr_i;
 
   // Slot state and payload
   output reg [SL-1:0] al_cmp_o;
@@ -67,7 +73,8 @@ module jc_rob_alloc (
       fu = uop[DU_FU_LSB+:DU_FU_W];
       op = uop[DU_OP_LSB+:DU_OP_W];
 
-      // ECALL, EBREAK, SRET and system instructions above the hart's mode trap at the head
+      // ECALL, EBREAK and system instructions that the hart's mode or mstatus forbids trap
+      // at the head
       sys_trap = 1'b0;
       sys_cause = CAUSE_ILLEGAL;
       sys_tsrc = TSRC_INSN;
@@ -92,15 +99,19 @@ module jc_rob_alloc (
               kind = KIND_MRET;
               sys_trap = (priv_i != PRIV_M);
             end
+            OP_SYS_SRET: begin
+              kind = KIND_SRET;
+              sys_trap = (priv_i == PRIV_U) || ((priv_i == PRIV_S) && tsr_i);
+            end
             OP_SYS_WFI: begin
               kind = KIND_WFI;
-              sys_trap = (priv_i == PRIV_U);
+              sys_trap = (priv_i == PRIV_U) || ((priv_i == PRIV_S) && tw_i);
             end
             OP_SYS_FENCE: kind = KIND_FENCE;
             OP_SYS_FENCE_I: kind = KIND_FENCE_I;
             OP_SYS_SFENCE_VMA: begin
               kind = KIND_SFENCE;
-              sys_trap = (priv_i == PRIV_U);
+              sys_trap = (priv_i == PRIV_U) || ((priv_i == PRIV_S) && tvm_i);
             end
             default: sys_trap = 1'b1;
           endcase

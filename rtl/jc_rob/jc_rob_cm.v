@@ -15,6 +15,7 @@ module jc_rob_cm #(
     c_trap_i,
     c_trap_hart_i,
     c_trap_intr_i,
+    c_trap_s_i,
     c_trap_cause_i,
     c_trap_tsrc_i,
     c_trap_empty_i,
@@ -30,6 +31,8 @@ module jc_rob_cm #(
     pay_i,
     mtvec_i,
     mepc_i,
+    stvec_i,
+    sepc_i,
     tgt_re_o,
     tgt_raddr_o,
     tgt_rdata_i,
@@ -63,6 +66,7 @@ module jc_rob_cm #(
     trap_o,
     trap_hart_o,
     trap_intr_o,
+    trap_s_o,
     trap_cause_o,
     trap_epc_o,
     trap_tval_o,
@@ -112,6 +116,7 @@ module jc_rob_cm #(
   input wire c_trap_i;
   input wire [HART_W-1:0] c_trap_hart_i;
   input wire c_trap_intr_i;
+  input wire c_trap_s_i;
   input wire [CAUSE_W-1:0] c_trap_cause_i;
   input wire [TSRC_W-1:0] c_trap_tsrc_i;
   input wire c_trap_empty_i;
@@ -129,6 +134,8 @@ module jc_rob_cm #(
   input wire [NH*PL_ROW_W-1:0] pay_i;
   input wire [NH*XLEN-1:0] mtvec_i;
   input wire [NH*XLEN-1:0] mepc_i;
+  input wire [NH*XLEN-1:0] stvec_i;
+  input wire [NH*XLEN-1:0] sepc_i;
 
   // Branch target RAM and memory trap values
   output wire tgt_re_o;
@@ -170,6 +177,7 @@ module jc_rob_cm #(
   output wire trap_o;
   output wire [HART_W-1:0] trap_hart_o;
   output wire trap_intr_o;
+  output wire trap_s_o;
   output wire [CAUSE_W-1:0] trap_cause_o;
   output wire [XLEN-1:0] trap_epc_o;
   output wire [XLEN-1:0] trap_tval_o;
@@ -224,6 +232,7 @@ module jc_rob_cm #(
   reg c1_trap_q;
   reg [HART_W-1:0] c1_trap_hart_q;
   reg c1_trap_intr_q;
+  reg c1_trap_s_q;
   reg [CAUSE_W-1:0] c1_trap_cause_q;
   reg [TSRC_W-1:0] c1_trap_tsrc_q;
   reg c1_trap_empty_q;
@@ -262,6 +271,7 @@ module jc_rob_cm #(
     c1_prio_q <= c_prio_i;
     c1_trap_hart_q <= c_trap_hart_i;
     c1_trap_intr_q <= c_trap_intr_i;
+    c1_trap_s_q <= c_trap_s_i;
     c1_trap_cause_q <= c_trap_cause_i;
     c1_trap_tsrc_q <= c_trap_tsrc_i;
     c1_trap_empty_q <= c_trap_empty_i;
@@ -337,6 +347,8 @@ module jc_rob_cm #(
   reg [PL_W-1:0] fl_pay;
   reg [XLEN-1:0] fl_mtvec;
   reg [XLEN-1:0] fl_mepc;
+  reg [XLEN-1:0] fl_stvec;
+  reg [XLEN-1:0] fl_sepc;
   reg [PC_W-1:0] trap_next_pc;
   reg [ROB_ROW_W-1:0] br_row;
   reg br_ra;
@@ -347,6 +359,8 @@ module jc_rob_cm #(
     fl_pay = {PL_W{1'b0}};
     fl_mtvec = {XLEN{1'b0}};
     fl_mepc = {XLEN{1'b0}};
+    fl_stvec = {XLEN{1'b0}};
+    fl_sepc = {XLEN{1'b0}};
     trap_next_pc = {PC_W{1'b0}};
     br_row = {ROB_ROW_W{1'b0}};
     br_ra = 1'b0;
@@ -358,6 +372,8 @@ module jc_rob_cm #(
         fl_pay   = pay_i[h*SL*PL_W+fl_slot*PL_W+:PL_W];
         fl_mtvec = mtvec_i[h*XLEN+:XLEN];
         fl_mepc  = mepc_i[h*XLEN+:XLEN];
+        fl_stvec = stvec_i[h*XLEN+:XLEN];
+        fl_sepc  = sepc_i[h*XLEN+:XLEN];
       end
       if (c1_trap_hart_q == h[HART_W-1:0]) begin
         trap_next_pc = next_pc_q[h*PC_W+:PC_W];
@@ -378,10 +394,11 @@ module jc_rob_cm #(
   wire fetch_fault = (c1_trap_cause_q == CAUSE_INSN_ACCESS) || (c1_trap_cause_q == CAUSE_INSN_PAGE);
   wire show_insn = !(c1_trap_intr_q || fetch_fault);
 
-  // Trap vector, vectored only for interrupts
-  wire [XLEN-1:0] vec_base = fl_mtvec & ~{{(XLEN - 2) {1'b0}}, 2'b11};
+  // Trap vector of the mode that takes the trap, vectored only for interrupts
+  wire [XLEN-1:0] fl_tvec = c1_trap_s_q ? fl_stvec : fl_mtvec;
+  wire [XLEN-1:0] vec_base = fl_tvec & ~{{(XLEN - 2) {1'b0}}, 2'b11};
   wire [XLEN-1:0] vec_off = {{(XLEN - CAUSE_W - 2) {1'b0}}, c1_trap_cause_q, 2'b00};
-  wire [XLEN-1:0] vector = (c1_trap_intr_q && fl_mtvec[0]) ? vec_base + vec_off : vec_base;
+  wire [XLEN-1:0] vector = (c1_trap_intr_q && fl_tvec[0]) ? vec_base + vec_off : vec_base;
 
   reg [PC_W-1:0] redirect;
   always @* begin
@@ -390,6 +407,7 @@ module jc_rob_cm #(
       FL_SELF:   redirect = fl_pc;
       FL_NEXT:   redirect = fl_pc + fl_len;
       FL_MEPC:   redirect = to_pc(fl_mepc);
+      FL_SEPC:   redirect = to_pc(fl_sepc);
       default:   redirect = c1_fl_ra_pc_q;
     endcase
   end
@@ -454,6 +472,7 @@ module jc_rob_cm #(
   reg c2_trap_q;
   reg [HART_W-1:0] c2_trap_hart_q;
   reg c2_trap_intr_q;
+  reg c2_trap_s_q;
   reg [CAUSE_W-1:0] c2_trap_cause_q;
   reg [XLEN-1:0] c2_trap_epc_q;
   reg [XLEN-1:0] c2_tval_pre_q;
@@ -547,6 +566,7 @@ module jc_rob_cm #(
     c2_fl_wfi_q <= c1_fl_wfi_q;
     c2_trap_hart_q <= c1_trap_hart_q;
     c2_trap_intr_q <= c1_trap_intr_q;
+    c2_trap_s_q <= c1_trap_s_q;
     c2_trap_cause_q <= c1_trap_cause_q;
     c2_trap_epc_q <= pc_ext(trap_pc);
     c2_tval_pre_q <= tval_pre;
@@ -649,6 +669,7 @@ module jc_rob_cm #(
   assign trap_o = c2_trap_q;
   assign trap_hart_o = c2_trap_hart_q;
   assign trap_intr_o = c2_trap_intr_q;
+  assign trap_s_o = c2_trap_s_q;
   assign trap_cause_o = c2_trap_cause_q;
   assign trap_epc_o = c2_trap_epc_q;
   assign trap_tval_o = trap_tval;

@@ -11,6 +11,7 @@ localparam [ROB_KIND_W-1:0] KIND_WFI = 4'b1010;
 localparam [ROB_KIND_W-1:0] KIND_FENCE = 4'b1011;
 localparam [ROB_KIND_W-1:0] KIND_FENCE_I = 4'b1100;
 localparam [ROB_KIND_W-1:0] KIND_SFENCE = 4'b1101;
+localparam [ROB_KIND_W-1:0] KIND_SRET = 4'b1110;
 localparam KIND_SERIAL_BIT = 3;
 
 // Sources of the trap value
@@ -63,6 +64,7 @@ localparam [FL_W-1:0] FL_SELF = 3'd1;
 localparam [FL_W-1:0] FL_NEXT = 3'd2;
 localparam [FL_W-1:0] FL_MEPC = 3'd3;
 localparam [FL_W-1:0] FL_RA = 3'd4;
+localparam [FL_W-1:0] FL_SEPC = 3'd5;
 
 // Serial engine phases
 localparam ENG_W = 3;
@@ -81,6 +83,12 @@ localparam MS_MPIE = 7;
 localparam MS_SPP = 8;
 localparam MS_MPP_LSB = 11;
 localparam MS_FS_LSB = 13;
+localparam MS_MPRV = 17;
+localparam MS_SUM = 18;
+localparam MS_MXR = 19;
+localparam MS_TVM = 20;
+localparam MS_TW = 21;
+localparam MS_TSR = 22;
 localparam MS_UXL_LSB = 32;
 localparam MS_SXL_LSB = 34;
 localparam MS_SD = 63;
@@ -93,7 +101,24 @@ localparam IRQ_BITS_W = 12;
 localparam [IRQ_BITS_W-1:0] MIE_MASK = 12'hAAA;
 localparam [IRQ_BITS_W-1:0] MIP_SW_MASK = 12'h222;
 localparam [IRQ_BITS_W-1:0] MIDELEG_MASK = 12'h222;
-localparam [15:0] MEDELEG_MASK = 16'hB3FF;
+localparam [15:0] MEDELEG_MASK = 16'hB3FE;
+localparam [31:0] COUNTEREN_MASK = 32'h7;
+localparam [2:0] INHIBIT_MASK = 3'b101;
+localparam IRQ_SSI_BIT = 1;
+
+// satp fields and the translation modes kept
+localparam SATP_MODE_LSB = 60;
+localparam SATP_ASID_LSB = 44;
+localparam [3:0] SATP_MODE_BARE = 4'd0;
+localparam [3:0] SATP_MODE_SV39 = 4'd8;
+
+// CSR numbers beyond the shared list
+localparam [CSR_W-1:0] CSR_PMPADDR15 = 12'h3BF;
+localparam [CSR_W-1:0] CSR_PMPCFG15 = 12'h3AF;
+localparam [CSR_W-1:0] CSR_PMPADDR63 = 12'h3EF;
+localparam [CSR_W-1:0] CSR_MCOUNTINHIBIT = 12'h320;
+localparam [CSR_W-1:0] CSR_SENVCFG = 12'h10A;
+localparam [CSR_W-1:0] CSR_MCONFIGPTR = 12'hF15;
 
 // misa: RV64 with A, C, D, F, I, M, S and U
 localparam [XLEN-1:0] MISA_VALUE = 64'h8000_0000_0014_112D;

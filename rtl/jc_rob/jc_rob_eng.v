@@ -12,11 +12,13 @@ module jc_rob_eng #(
     start_asid_i,
     start_all_addr_i,
     start_all_asid_i,
+    start_satp_i,
     abort_i,
     commit_i,
     idle_o,
     done_o,
     locked_o,
+    satp_wr_o,
     drain_req_o,
     drain_done_i,
     dc_clean_req_o,
@@ -48,11 +50,13 @@ module jc_rob_eng #(
   input wire [ASID_W-1:0] start_asid_i;
   input wire start_all_addr_i;
   input wire start_all_asid_i;
+  input wire start_satp_i;
   input wire [NUM_HARTS-1:0] abort_i;
   input wire commit_i;
   output wire idle_o;
   output wire [NUM_HARTS-1:0] done_o;
   output wire [NUM_HARTS-1:0] locked_o;
+  output wire [NUM_HARTS-1:0] satp_wr_o;
 
   // Store drain, L1D clean, L1I invalidate and TLB fence
   output wire [NUM_HARTS-1:0] drain_req_o;
@@ -76,6 +80,7 @@ module jc_rob_eng #(
   reg [ASID_W-1:0] asid_q;
   reg all_addr_q;
   reg all_asid_q;
+  reg satp_q;
 
   // Abort only while the stores drain or the operation waits to commit
   reg aborted;
@@ -143,11 +148,13 @@ module jc_rob_eng #(
       phase_q <= ENG_IDLE;
       hart_q  <= {HART_W{1'b0}};
       kind_q  <= KIND_FENCE;
+      satp_q  <= 1'b0;
     end else begin
       phase_q <= phase_d;
       if (phase_q == ENG_IDLE && start_i) begin
         hart_q <= start_hart_i;
         kind_q <= start_kind_i;
+        satp_q <= start_satp_i;
       end
     end
   end
@@ -170,8 +177,13 @@ module jc_rob_eng #(
       wire mine = (hart_q == ME);
       assign drain_req_o[g] = mine && (phase_q == ENG_DRAIN);
       assign done_o[g] = mine && (phase_q == ENG_DONE);
-      assign locked_o[g] = mine &&
-          ((phase_q == ENG_CLEAN) || (phase_q == ENG_INVAL) || (phase_q == ENG_TLB));
+      assign locked_o[g] = mine && ((phase_q == ENG_CLEAN) || (phase_q == ENG_INVAL) ||
+          (phase_q == ENG_TLB) || ((phase_q == ENG_DONE) && satp_q));
+
+      // Write satp once the stores have drained and before the TLBs are fenced, so that no
+      // walk after the fence uses the old root. The hart is locked from then on until the
+      // write commits, so an interrupt cannot leave satp written and the write uncommitted.
+      assign satp_wr_o[g] = mine && (phase_q == ENG_DRAIN) && drained && !aborted && satp_q;
     end
   endgenerate
 

@@ -19,6 +19,7 @@ module jc_rob_pick (
     eng_idle_i,
     eng_done_i,
     csr_flush_i,
+    csr_fence_i,
     exit_i,
     cap_i,
     lanes_i,
@@ -58,6 +59,7 @@ module jc_rob_pick (
   input wire eng_idle_i;
   input wire eng_done_i;
   input wire csr_flush_i;
+  input wire csr_fence_i;
   input wire exit_i;
   input wire [ROB_CAP_W-1:0] cap_i;
   input wire [ROB_LANE_CNT_W-1:0] lanes_i;
@@ -142,7 +144,7 @@ module jc_rob_pick (
   wire f_trap = |(first & (exc_i | fpf));
   wire f_serial = first_kind[KIND_SERIAL_BIT];
   wire f_fence = (first_kind == KIND_FENCE) || (first_kind == KIND_FENCE_I) ||
-      (first_kind == KIND_SFENCE);
+      (first_kind == KIND_SFENCE) || ((first_kind == KIND_CSR) && csr_fence_i);
   wire f_flush = (first_kind != KIND_CSR) || csr_flush_i;
   wire lane_ok = (limit != {ROB_LANE_CNT_W{1'b0}});
 

@@ -22,6 +22,7 @@ module jc_rob_sel #(
     eng_idle_i,
     eng_done_i,
     csr_flush_i,
+    csr_fence_i,
     exit_i,
     cap_i,
     act_o,
@@ -61,6 +62,7 @@ module jc_rob_sel #(
   input wire eng_idle_i;
   input wire [NUM_HARTS-1:0] eng_done_i;
   input wire [NUM_HARTS-1:0] csr_flush_i;
+  input wire [NUM_HARTS-1:0] csr_fence_i;
   input wire [NUM_HARTS-1:0] exit_i;
   input wire [NUM_HARTS*ROB_CAP_W-1:0] cap_i;
   output wire [NUM_HARTS*ACT_W-1:0] act_o;
@@ -102,6 +104,7 @@ module jc_rob_sel #(
   reg a_irq_empty;
   reg a_eng_done;
   reg a_csr_flush;
+  reg a_csr_fence;
   reg a_exit;
   reg [ROB_CAP_W-1:0] a_cap;
   integer h;
@@ -123,6 +126,7 @@ module jc_rob_sel #(
     a_irq_empty = 1'b0;
     a_eng_done = 1'b0;
     a_csr_flush = 1'b0;
+    a_csr_fence = 1'b0;
     a_exit = 1'b0;
     a_cap = {ROB_CAP_W{1'b0}};
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
@@ -144,6 +148,7 @@ module jc_rob_sel #(
         a_irq_empty = irq_empty_i[h];
         a_eng_done = eng_done_i[h];
         a_csr_flush = csr_flush_i[h];
+        a_csr_fence = csr_fence_i[h];
         a_exit = exit_i[h];
         a_cap = cap_i[h*ROB_CAP_W+:ROB_CAP_W];
       end
@@ -169,6 +174,7 @@ module jc_rob_sel #(
       .eng_idle_i (eng_idle_i),
       .eng_done_i (a_eng_done),
       .csr_flush_i(a_csr_flush),
+      .csr_fence_i(a_csr_fence),
       .exit_i     (a_exit),
       .cap_i      (a_cap),
       .lanes_i    (FULL),
@@ -217,6 +223,7 @@ module jc_rob_sel #(
           .eng_idle_i (eng_idle_i),
           .eng_done_i (eng_done_i[b]),
           .csr_flush_i(csr_flush_i[b]),
+          .csr_fence_i(csr_fence_i[b]),
           .exit_i     (exit_i[b]),
           .cap_i      (cap_i[b*ROB_CAP_W+:ROB_CAP_W]),
           .lanes_i    (FULL - a_lanes),

@@ -71,7 +71,9 @@ package tb_jc_rob_pkg;
     localparam int C_FENCE_IRQ = 23;
     localparam int C_MRET_LOW = 24;
     localparam int C_TRAP_LOW = 25;
-    localparam int C_N = 26;
+    localparam int C_SRET = 26;
+    localparam int C_TRAP_S = 27;
+    localparam int C_N = 28;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -203,6 +205,18 @@ package tb_jc_rob_pkg;
     logic [ASID_W-1:0] sfence_asid_o;
     logic [NH-1:0] sleep_o;
     logic [NH*3-1:0] frm_o;
+    logic [NH*2-1:0] csr_priv_o;
+    logic [NH-1:0] csr_mprv_o;
+    logic [NH*2-1:0] csr_mpp_o;
+    logic [NH-1:0] csr_sum_o;
+    logic [NH-1:0] csr_mxr_o;
+    logic [NH-1:0] csr_satp_sv39_o;
+    logic [NH*ASID_W-1:0] csr_satp_asid_o;
+    logic [NH*SATP_PPN_W-1:0] csr_satp_ppn_o;
+    logic pmp_wr_valid_o;
+    logic [HART_W-1:0] pmp_wr_hart_o;
+    logic [CSR_W-1:0] pmp_wr_addr_o;
+    logic [XLEN-1:0] pmp_wr_data_o;
     logic [NH-1:0] ra_mode_i;
     logic [NH-1:0] ra_exit_req_i;
     logic [NH*PC_W-1:0] ra_exit_pc_i;
@@ -352,8 +366,26 @@ package tb_jc_rob_pkg;
     typedef struct {
       bit [1:0] priv;
       bit [1:0] mpp;
+      bit spp;
       bit mie;
       bit mpie;
+      bit sie;
+      bit spie;
+      bit mprv;
+      bit sum;
+      bit mxr;
+      bit tvm;
+      bit tw;
+      bit tsr;
+      bit [63:0] stvec;
+      bit [31:0] scounteren;
+      bit [63:0] sscratch;
+      bit [63:0] sepc;
+      bit [63:0] scause;
+      bit [63:0] stval;
+      bit [63:0] satp;
+      bit [2:0] inhibit;
+      bit [17:0][63:0] pmp;
       bit [1:0] fs;
       bit [15:0] medeleg;
       bit [11:0] mideleg;
@@ -411,6 +443,10 @@ package tb_jc_rob_pkg;
     // Interrupt lines, timer and cap history
     bit [3:0] irq_line[NH];
     bit [3:0] line_hist[longint][NH];
+    bit [63:0] xl_hist[longint][NH];
+    bit [63:0] ppn_hist[longint][NH];
+    bit [63:0] pmp_wq_data[NH][$];
+    bit [11:0] pmp_wq_addr[NH][$];
     bit [63:0] mtime_hist[longint];
     int cap_hist[longint][NH];
     int cap_now[NH];
@@ -483,8 +519,8 @@ package tb_jc_rob_pkg;
     endfunction
 
     function bit is_serial(int k);
-      return k == K_CSR || k == K_MRET || k == K_WFI || k == K_FENCE || k == K_FENCEI ||
-          k == K_SFENCE;
+      return k == K_CSR || k == K_MRET || k == K_SRET || k == K_WFI || k == K_FENCE ||
+          k == K_FENCEI || k == K_SFENCE;
     endfunction
 
     function bit is_sys(int k);
@@ -497,12 +533,72 @@ package tb_jc_rob_pkg;
       return arch[h].mie || (arch[h].priv != 2'd3);
     endfunction
 
+    // Supervisor interrupts are enabled in U mode, and in S mode by sstatus.SIE
+    function bit s_on(int h);
+      return (arch[h].priv == 2'd0) || (arch[h].priv == 2'd1 && arch[h].sie);
+    endfunction
+
+    // Interrupts the hart takes now, machine level ahead of supervisor level
+    function bit [11:0] irq_taken(int h, bit [11:0] mip);
+      bit [11:0] m_pend = mip & arch[h].mie_r & ~arch[h].mideleg;
+      bit [11:0] s_pend = mip & arch[h].mie_r & arch[h].mideleg;
+      if (m_on(h) && m_pend != 0) return m_pend;
+      if (s_on(h) && s_pend != 0) return s_pend;
+      return 0;
+    endfunction
+
     // System instructions that trap at dispatch in the hart's mode
     function bit traps_at_ds(int h, ins_t x);
-      if (x.kind == K_ECALL || x.kind == K_EBREAK || x.kind == K_SRET) return 1;
+      bit s_mode = (arch[h].priv == 2'd1);
+      bit u_mode = (arch[h].priv == 2'd0);
+      if (x.kind == K_ECALL || x.kind == K_EBREAK) return 1;
       if (x.kind == K_MRET) return arch[h].priv != 2'd3;
-      if (x.kind == K_WFI || x.kind == K_SFENCE) return arch[h].priv == 2'd0;
+      if (x.kind == K_SRET) return u_mode || (s_mode && arch[h].tsr);
+      if (x.kind == K_WFI) return u_mode || (s_mode && arch[h].tw);
+      if (x.kind == K_SFENCE) return u_mode || (s_mode && arch[h].tvm);
       return 0;
+    endfunction
+
+    // Every PMP CSR that RV64 names; the ones past the 16 entries read zero
+    function bit pmp_any(bit [11:0] a);
+      return (a >= CSR_PMPCFG0 && a <= 12'h3AF && !a[0]) || (a >= CSR_PMPADDR0 && a <= 12'h3EF);
+    endfunction
+
+    // PMP CSRs that hold entries: pmpaddr0 to 15 at 0 to 15, pmpcfg0 at 16 and pmpcfg2 at 17
+    function int pmp_index(bit [11:0] a);
+      if (a >= CSR_PMPADDR0 && a <= CSR_PMPADDR0 + 12'd15) return int'(a - CSR_PMPADDR0);
+      if (a == CSR_PMPCFG0) return 16;
+      if (a == CSR_PMPCFG2) return 17;
+      return -1;
+    endfunction
+
+    // Access rules of a CSR instruction in the hart's mode
+    function bit csr_legal(int h, bit [11:0] a, bit writes);
+      bit counter = (a >= 12'hC00 && a <= 12'hC1F);
+      bit counter_en = (arch[h].priv == 2'd3) || (arch[h].mcounteren[a[4:0]] &&
+          (arch[h].priv == 2'd1 || arch[h].scounteren[a[4:0]]));
+      if (!csr_exists(a)) return 0;
+      if (a[9:8] > arch[h].priv) return 0;
+      if (writes && a[11:10] == 2'b11) return 0;
+      if ((a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR) && arch[h].fs == 0) return 0;
+      if (counter && !counter_en) return 0;
+      if (a == CSR_SATP && arch[h].priv == 2'd1 && arch[h].tvm) return 0;
+      return 1;
+    endfunction
+
+    // Translation state that jc_mmu and jc_fe see
+    function bit [63:0] xl_of(int h);
+      bit [63:0] v = 0;
+      v[23:0] = {arch[h].satp[63:60] == 4'd8, arch[h].satp[59:44], arch[h].priv, arch[h].mprv,
+                 arch[h].mpp, arch[h].sum, arch[h].mxr};
+      return v;
+    endfunction
+
+    function bit [63:0] xl_seen(int h);
+      bit [63:0] v = 0;
+      v[23:0] = {csr_satp_sv39_o[h], csr_satp_asid_o[h*ASID_W+:ASID_W], csr_priv_o[h*2+:2],
+                 csr_mprv_o[h], csr_mpp_o[h*2+:2], csr_sum_o[h], csr_mxr_o[h]};
+      return v;
     endfunction
 
     function bit is_mem(int k);
@@ -519,26 +615,41 @@ package tb_jc_rob_pkg;
         CSR_FFLAGS, CSR_FRM, CSR_FCSR, CSR_CYCLE, CSR_TIME, CSR_INSTRET, CSR_MSTATUS, CSR_MISA,
         CSR_MEDELEG, CSR_MIDELEG, CSR_MIE, CSR_MTVEC, CSR_MCOUNTEREN, CSR_MSCRATCH, CSR_MEPC,
         CSR_MCAUSE, CSR_MTVAL, CSR_MIP, CSR_MCYCLE, CSR_MINSTRET, CSR_MVENDORID, CSR_MARCHID,
-        CSR_MIMPID, CSR_MHARTID:
+        CSR_MIMPID, CSR_MHARTID, CSR_SSTATUS, CSR_SIE, CSR_STVEC, CSR_SCOUNTEREN, CSR_SSCRATCH,
+        CSR_SEPC, CSR_SCAUSE, CSR_STVAL, CSR_SIP, CSR_SATP:
         return 1;
         default: ;
       endcase
-      if (a >= 12'hC03 && a <= 12'hC1F) return 1;
       if (a >= 12'hB03 && a <= 12'hB1F) return 1;
       if (a >= 12'h323 && a <= 12'h33F) return 1;
+      if (pmp_any(a)) return 1;
+      if (a == 12'h320 || a == CSR_MENVCFG || a == 12'h10A || a == 12'hF15) return 1;
       return 0;
     endfunction
 
     function bit [63:0] mstatus_of(int h);
       bit [63:0] v = 0;
+      v[1] = arch[h].sie;
       v[3] = arch[h].mie;
+      v[5] = arch[h].spie;
       v[7] = arch[h].mpie;
+      v[8] = arch[h].spp;
       v[12:11] = arch[h].mpp;
+      v[17] = arch[h].mprv;
+      v[18] = arch[h].sum;
+      v[19] = arch[h].mxr;
+      v[20] = arch[h].tvm;
+      v[21] = arch[h].tw;
+      v[22] = arch[h].tsr;
       v[14:13] = arch[h].fs;
       v[33:32] = 2'b10;
       v[35:34] = 2'b10;
       v[63] = (arch[h].fs == 2'b11);
       return v;
+    endfunction
+
+    function bit [63:0] sstatus_of(int h);
+      return mstatus_of(h) & 64'h8000_0003_000D_E122;
     endfunction
 
     // Value read by a CSR instruction; fuzzy reads return a window instead
@@ -580,7 +691,21 @@ package tb_jc_rob_pkg;
           mask = ~64'h0A88;
         end
         CSR_MHARTID: v = 64'h0000_0012_3400_0000 + 64'(h);
-        default: v = 0;
+        CSR_SSTATUS: v = sstatus_of(h);
+        CSR_SIE: v = {52'd0, arch[h].mie_r & arch[h].mideleg};
+        CSR_STVEC: v = arch[h].stvec;
+        CSR_SCOUNTEREN: v = {32'd0, arch[h].scounteren};
+        CSR_SSCRATCH: v = arch[h].sscratch;
+        CSR_SEPC: v = arch[h].sepc;
+        CSR_SCAUSE: v = arch[h].scause;
+        CSR_STVAL: v = arch[h].stval;
+        CSR_SIP: begin
+          v = {52'd0, arch[h].mip_sw & arch[h].mideleg};
+          mask = ~64'h0200;
+        end
+        CSR_SATP: v = arch[h].satp;
+        12'h320: v = {61'd0, arch[h].inhibit};
+        default: v = (pmp_index(a) >= 0) ? arch[h].pmp[pmp_index(a)] : 64'd0;
       endcase
     endfunction
 
@@ -681,10 +806,25 @@ package tb_jc_rob_pkg;
       if (roll < 83) return 12'hB07;
       if (roll < 85) return 12'h325;
       if (roll < 88) return CSR_SATP;
-      if (roll < 90) return CSR_SSTATUS;
-      if (roll < 92) return CSR_PMPCFG0;
-      if (roll < 94) return 12'h7C0;
-      if (roll < 96) return CSR_MENVCFG;
+      if (roll < 91) return CSR_SSTATUS;
+      if (roll < 92) return (rnd(2) == 0) ? CSR_PMPCFG0 : CSR_PMPCFG2;
+      if (roll < 93) return CSR_PMPADDR0 + 12'(rnd(16));
+      if (roll < 94) begin
+        case (rnd(7))
+          0: return 12'h7C0;
+          1: return 12'h3A1;
+          2: return 12'h3A4;
+          3: return 12'h3C0 + 12'(rnd(48));
+          4: return 12'h320;
+          5: return (rnd(2) == 0) ? 12'h10A : 12'hF15;
+          default: return 12'h3A0 + 12'(rnd(16));
+        endcase
+      end
+      if (roll < 95) return CSR_MENVCFG;
+      if (roll < 96) return (rnd(2) == 0) ? CSR_SIE : CSR_SIP;
+      if (roll < 97) return (rnd(2) == 0) ? CSR_STVEC : CSR_SEPC;
+      if (roll < 98) return (rnd(2) == 0) ? CSR_SCAUSE : CSR_STVAL;
+      if (roll < 99) return (rnd(2) == 0) ? CSR_SSCRATCH : CSR_SCOUNTEREN;
       return 12'h321;
     endfunction
 
@@ -697,9 +837,33 @@ package tb_jc_rob_pkg;
           v[3] = chance(p_mie);
           v[7] = chance(p_mie);
           v[14:13] = chance(p_fson) ? 2'd3 : 2'(rnd(3));
-          v[11] = rnd(2);
+          v[12:11] = 2'(rnd(4));
           v[1] = rnd(2);
+          v[5] = rnd(2);
+          v[8] = rnd(2);
+          v[17] = chance(200);
+          v[18] = rnd(2);
+          v[19] = rnd(2);
+          v[20] = chance(200);
+          v[21] = chance(200);
+          v[22] = chance(200);
         end
+        CSR_SSTATUS: begin
+          v = rnd64() & 64'h000C_0122;
+          v[14:13] = chance(p_fson) ? 2'd3 : 2'(rnd(3));
+        end
+        CSR_SATP: begin
+          case (rnd(3))
+            0: v[63:60] = 4'd0;
+            1: v[63:60] = 4'd8;
+            default: ;
+          endcase
+        end
+        CSR_MEDELEG: v = chance(300) ? 64'(rnd(65536)) : 0;
+        12'h320: v = 0;
+        CSR_MCOUNTEREN: v = chance(500) ? 64'hFFFF_FFFF : 64'(rnd(8));
+        CSR_STVEC: v = {rnd64()} & 64'h0000_00FF_FFFF_FFFF | 64'h80_0000_0000;
+        CSR_SIE: v = 64'(rnd(4096));
         CSR_MIE: v = 64'h888 | (64'(rnd(4096)) & 64'hAAA);
         CSR_MIP: v = chance(p_mipsw) ? 64'(rnd(4096)) : 64'h0;
         CSR_MTVEC: v = {rnd64()} & 64'h0000_00FF_FFFF_FFFF | 64'h80_0000_0000;
@@ -739,6 +903,27 @@ package tb_jc_rob_pkg;
       push_csr(h, CSR_MIE, 3'b010, 64'h888 | (64'(rnd(4096)) & 64'hAAA));
       push_csr(h, CSR_MSTATUS, 3'b010, 64'h6000);
       push_csr(h, CSR_MTVEC, 3'b001, csr_operand(CSR_MTVEC));
+    endfunction
+
+    // Delegate some traps, drop to S or U mode with MRET, work there, then try SRET and ECALL
+    function void mode_scene(int h);
+      push_csr(h, CSR_MEDELEG, 3'b001, chance(900) ? 64'h0304 | (64'hB3FF & rnd64()) : 64'h0);
+      push_csr(h, CSR_MIDELEG, 3'b001, chance(500) ? 64'h222 : 64'h0);
+      push_csr(h, CSR_STVEC, 3'b001, csr_operand(CSR_STVEC));
+      push_csr(h, CSR_MCOUNTEREN, 3'b001, 64'(rnd(8)));
+      push_csr(h, CSR_SCOUNTEREN, 3'b001, 64'(rnd(8)));
+      push_csr(h, CSR_MSTATUS, 3'b011, 64'h1800);
+      if (chance(500)) push_csr(h, CSR_MSTATUS, 3'b010, 64'h0800);
+      push_kind(h, K_MRET);
+      push_kind(h, K_ALU);
+      begin
+        bit [11:0] a = pick_csr(h);
+        push_csr(h, a, 3'(1 + rnd(3)), csr_operand(a));
+      end
+      push_csr(h, 12'hC00 + 12'(rnd(4)), 3'b010, 64'h0);
+      push_kind(h, K_ALU);
+      push_kind(h, chance(500) ? K_SRET : K_ECALL);
+      push_kind(h, K_ALU);
     endfunction
 
     // An I/O load or atomic with interrupts enabled, then more work
@@ -925,7 +1110,8 @@ package tb_jc_rob_pkg;
             a = sc.csr;
             f3 = sc.f3;
             x.rs1 = sc.val;
-            x.insn = csr_insn(a, f3, 5'd6, x.rd);
+            // A set or clear of nothing is a plain read
+            x.insn = csr_insn(a, f3, (f3[1:0] != 2'b01 && sc.val == 0) ? 5'd0 : 5'd6, x.rd);
             x.op = 5'(f3[1:0]);
           end
         end
@@ -1372,6 +1558,18 @@ package tb_jc_rob_pkg;
       bit [40:0] flush_pc = 0;
       bit wrote_instret = 0;
       bit wrote_cycle = 0;
+      bit [2:0] inhibit_before = arch[h].inhibit;
+
+      // Translation state seen by jc_mmu and jc_fe when the instruction committed
+      if (!is_serial(x.kind) && xl_hist.exists(cyc - 4)) begin
+        bit [63:0] xl_got = xl_hist[cyc-4][h];
+        bit [63:0] ppn_got = ppn_hist[cyc-4][h];
+        bit [63:0] xl_exp = xl_of(h);
+        bit [63:0] ppn_exp = {20'd0, arch[h].satp[43:0]};
+        if (xl_got != xl_exp || ppn_got != ppn_exp)
+          fail($sformatf("uid %0d: translation state %0h %0h, expected %0h %0h", x.uid, xl_got,
+                         ppn_got, xl_exp, ppn_exp));
+      end
 
       if (x.kind == K_CSR) begin
         bit [11:0] a = x.insn[31:20];
@@ -1382,8 +1580,7 @@ package tb_jc_rob_pkg;
         bit legal;
         bit fuzzy;
         bit [63:0] v, lo, hi, mask, base, nv;
-        legal = csr_exists(a) && (a[9:8] <= arch[h].priv) && !(writes && a[11:10] == 2'b11) &&
-            !((a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR) && arch[h].fs == 0);
+        legal = csr_legal(h, a, writes);
         if (!legal) fail($sformatf("uid %0d: illegal CSR access 0x%03h committed", x.uid, a));
         count[C_CSR]++;
         csr_read(h, a, x.hx_at, v, fuzzy, lo, hi, mask);
@@ -1408,17 +1605,52 @@ package tb_jc_rob_pkg;
         if (writes && legal) begin
           case (a)
             CSR_MSTATUS: begin
+              arch[h].sie = nv[1];
               arch[h].mie = nv[3];
+              arch[h].spie = nv[5];
               arch[h].mpie = nv[7];
+              arch[h].spp = nv[8];
               if (nv[12:11] != 2'd2) arch[h].mpp = nv[12:11];
               arch[h].fs = nv[14:13];
+              arch[h].mprv = nv[17];
+              arch[h].sum = nv[18];
+              arch[h].mxr = nv[19];
+              arch[h].tvm = nv[20];
+              arch[h].tw = nv[21];
+              arch[h].tsr = nv[22];
               flush_exp = 1;
             end
-            CSR_MEDELEG: arch[h].medeleg = nv[15:0] & 16'hB3FF;
+            CSR_SSTATUS: begin
+              arch[h].sie = nv[1];
+              arch[h].spie = nv[5];
+              arch[h].spp = nv[8];
+              arch[h].fs = nv[14:13];
+              arch[h].sum = nv[18];
+              arch[h].mxr = nv[19];
+              flush_exp = 1;
+            end
+            CSR_SIE: begin
+              bit [11:0] m = arch[h].mideleg & 12'hAAA;
+              arch[h].mie_r = (arch[h].mie_r & ~m) | (nv[11:0] & m);
+            end
+            CSR_SIP: if (arch[h].mideleg[1]) arch[h].mip_sw[1] = nv[1];
+            CSR_STVEC: arch[h].stvec = nv & ~64'h2;
+            CSR_SEPC: arch[h].sepc = nv & ~64'h1;
+            CSR_SCAUSE: arch[h].scause = nv;
+            CSR_STVAL: arch[h].stval = nv;
+            CSR_SSCRATCH: arch[h].sscratch = nv;
+            CSR_SCOUNTEREN: arch[h].scounteren = nv[31:0] & 32'h7;
+            CSR_SATP: begin
+              if (nv[63:60] == 4'd0 || nv[63:60] == 4'd8) arch[h].satp = nv;
+              if (x.steps != 4'b1001)
+                fail($sformatf("uid %0d: satp write committed after steps %04b", x.uid, x.steps));
+              flush_exp = 1;
+            end
+            CSR_MEDELEG: arch[h].medeleg = nv[15:0] & 16'hB3FE;
             CSR_MIDELEG: arch[h].mideleg = nv[11:0] & 12'h222;
             CSR_MIE: arch[h].mie_r = nv[11:0] & 12'hAAA;
             CSR_MTVEC: arch[h].mtvec = nv & ~64'h2;
-            CSR_MCOUNTEREN: arch[h].mcounteren = nv[31:0];
+            CSR_MCOUNTEREN: arch[h].mcounteren = nv[31:0] & 32'h7;
             CSR_MSCRATCH: arch[h].mscratch = nv;
             CSR_MEPC: arch[h].mepc = nv & ~64'h1;
             CSR_MCAUSE: arch[h].mcause = nv;
@@ -1445,12 +1677,33 @@ package tb_jc_rob_pkg;
             end
             CSR_MCYCLE: begin
               // A set or clear from an unseen counter value leaves the counter unknown
-              arch[h].mcycle_known = !fuzzy || (f3[1:0] == 2'b01) || trc_rd_we_o[j];
+              arch[h].mcycle_known = (!fuzzy || (f3[1:0] == 2'b01) || trc_rd_we_o[j]) &&
+                  !arch[h].inhibit[0];
               arch[h].mcycle_val = nv;
               arch[h].mcycle_at = cyc - 4;
               wrote_cycle = 1;
             end
-            default: ;
+            12'h320: begin
+              arch[h].inhibit = nv[2:0] & 3'b101;
+              // A stopped cycle counter is no longer followed
+              if (arch[h].inhibit[0]) arch[h].mcycle_known = 0;
+            end
+            default: begin
+              if (pmp_any(a)) flush_exp = 1;
+              if (pmp_index(a) >= 0) begin
+                arch[h].pmp[pmp_index(a)] = nv;
+                flush_exp = 1;
+                if (pmp_wq_addr[h].size() == 0) begin
+                  fail($sformatf("uid %0d: PMP CSR 0x%03h committed without a PMP write", x.uid, a));
+                end else begin
+                  bit [11:0] wa = pmp_wq_addr[h].pop_front();
+                  bit [63:0] wd = pmp_wq_data[h].pop_front();
+                  if (wa != a || wd != nv)
+                    fail($sformatf("uid %0d: PMP write %03h %0h, expected %03h %0h", x.uid, wa, wd,
+                                   a, nv));
+                end
+              end
+            end
           endcase
         end
         if (flush_exp) flush_pc = x.pc + 41'd4;
@@ -1460,9 +1713,21 @@ package tb_jc_rob_pkg;
         flush_pc = to_pc(arch[h].mepc);
         arch[h].mie = arch[h].mpie;
         arch[h].mpie = 1;
-        if (arch[h].mpp != 2'd3) count[C_MRET_LOW]++;
+        if (arch[h].mpp != 2'd3) begin
+          count[C_MRET_LOW]++;
+          arch[h].mprv = 0;
+        end
         arch[h].priv = arch[h].mpp;
         arch[h].mpp = 2'd0;
+      end else if (x.kind == K_SRET) begin
+        count[C_SRET]++;
+        flush_exp = 1;
+        flush_pc = to_pc(arch[h].sepc);
+        arch[h].sie = arch[h].spie;
+        arch[h].spie = 1;
+        arch[h].priv = {1'b0, arch[h].spp};
+        arch[h].spp = 0;
+        arch[h].mprv = 0;
       end else if (x.kind == K_WFI || x.kind == K_FENCE || x.kind == K_FENCEI || x.kind == K_SFENCE) begin
         bit [3:0] need = (x.kind == K_FENCE) ? 4'b0001 : (x.kind == K_FENCEI) ? 4'b0111 :
             (x.kind == K_SFENCE) ? 4'b1001 : 4'b0000;
@@ -1504,7 +1769,7 @@ package tb_jc_rob_pkg;
       end
 
       // State after the commit
-      if (!wrote_instret) arch[h].minstret++;
+      if (!wrote_instret && !inhibit_before[2]) arch[h].minstret++;
       if ((x.rd_we && x.rd_fp) || x.fflags != 0) arch[h].fs = 3;
       arch[h].fflags |= x.fflags;
       arch[h].next_pc = flush_exp ? flush_pc : x.next_pc;
@@ -1549,10 +1814,7 @@ package tb_jc_rob_pkg;
         bit [11:0] a = x.insn[31:20];
         bit [2:0] f3 = x.insn[14:12];
         bit writes = (f3[1:0] == 2'b01) || (x.insn[19:15] != 0);
-        bit legal = csr_exists(
-            a
-        ) && (a[9:8] <= arch[h].priv) && !(writes && a[11:10] == 2'b11) &&
-            !((a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR) && arch[h].fs == 0);
+        bit legal = csr_legal(h, a, writes);
         trap  = !legal;
         cause = CAUSE_ILLEGAL;
         tval  = {32'd0, x.insn};
@@ -1561,10 +1823,17 @@ package tb_jc_rob_pkg;
       end
     endfunction
 
-    function bit [40:0] vector_of(int h, bit intr, int cause);
-      bit [63:0] base = arch[h].mtvec & ~64'h3;
-      if (intr && arch[h].mtvec[0]) base = base + 64'(cause * 4);
+    function bit [40:0] vector_of(int h, bit intr, int cause, bit to_s);
+      bit [63:0] tvec = to_s ? arch[h].stvec : arch[h].mtvec;
+      bit [63:0] base = tvec & ~64'h3;
+      if (intr && tvec[0]) base = base + 64'(cause * 4);
       return to_pc(base);
+    endfunction
+
+    // A trap below M mode goes to S mode when mideleg or medeleg delegates it
+    function bit trap_to_s(int h, bit intr, int cause);
+      if (arch[h].priv == 2'd3 || cause > 15) return 0;
+      return intr ? arch[h].mideleg[cause] : arch[h].medeleg[cause];
     endfunction
 
     function void model_trap(int h, int j, ev_t e);
@@ -1572,6 +1841,7 @@ package tb_jc_rob_pkg;
       int cause = int'(trc_cause_o[j*CAUSE_W+:CAUSE_W]);
       bit [63:0] tval = trc_tval_o[j*XLEN+:XLEN];
       bit [40:0] pc;
+      bit to_s;
       ins_t x;
       bit has_x = (e.uid >= 0) && db.exists(e.uid);
       if (has_x) x = db[e.uid];
@@ -1592,7 +1862,7 @@ package tb_jc_rob_pkg;
         longint dec = cyc - 4;
         bit [3:0] lines = line_hist.exists(dec - 1) ? line_hist[dec-1][h] : 4'd0;
         bit [11:0] mip = arch[h].mip_sw | {lines[0], 1'b0, lines[1], 1'b0, lines[2], 3'd0, lines[3], 3'd0};
-        bit [11:0] pend = mip & arch[h].mie_r & ~arch[h].mideleg;
+        bit [11:0] pend = irq_taken(h, mip);
         count[C_INTR]++;
         if (e.empty) count[C_INTR_EMPTY]++;
         if (e.empty && arch[h].after_commit) count[C_INTR_AFTER_CM]++;
@@ -1612,7 +1882,7 @@ package tb_jc_rob_pkg;
           if (cause == 7) irq_line[h][2] = 1'b0;
           if (cause == 3) irq_line[h][3] = 1'b0;
         end
-        if (!m_on(h)) fail($sformatf("hart %0d: interrupt taken in M mode with mstatus.MIE clear", h));
+        if (pend == 0) fail($sformatf("hart %0d: interrupt taken with none pending and enabled", h));
         if (ffs12(pend) != cause)
           fail($sformatf("hart %0d: interrupt cause %0d, pending and enabled %03h", h, cause, pend
                ));
@@ -1641,17 +1911,29 @@ package tb_jc_rob_pkg;
             fail($sformatf("uid %0d: trap slot instruction bits", e.uid));
         end
       end
-      if (e.flush_pc != vector_of(h, intr, cause))
-        fail($sformatf(
-             "hart %0d: trap redirect %0h, vector %0h", h, e.flush_pc, vector_of(h, intr, cause)));
-      arch[h].mepc = sext(pc);
-      arch[h].mcause = {intr, 57'd0, 6'(cause)};
-      arch[h].mtval = tval;
-      arch[h].mpie = arch[h].mie;
-      arch[h].mie = 0;
+      to_s = trap_to_s(h, intr, cause);
+      if (e.flush_pc != vector_of(h, intr, cause, to_s))
+        fail($sformatf("hart %0d: trap redirect %0h, vector %0h", h, e.flush_pc,
+                       vector_of(h, intr, cause, to_s)));
       if (arch[h].priv != 2'd3) count[C_TRAP_LOW]++;
-      arch[h].mpp = arch[h].priv;
-      arch[h].priv = 2'd3;
+      if (to_s) begin
+        count[C_TRAP_S]++;
+        arch[h].sepc = sext(pc);
+        arch[h].scause = {intr, 57'd0, 6'(cause)};
+        arch[h].stval = tval;
+        arch[h].spie = arch[h].sie;
+        arch[h].sie = 0;
+        arch[h].spp = arch[h].priv[0];
+        arch[h].priv = 2'd1;
+      end else begin
+        arch[h].mepc = sext(pc);
+        arch[h].mcause = {intr, 57'd0, 6'(cause)};
+        arch[h].mtval = tval;
+        arch[h].mpie = arch[h].mie;
+        arch[h].mie = 0;
+        arch[h].mpp = arch[h].priv;
+        arch[h].priv = 2'd3;
+      end
       arch[h].next_pc = e.flush_pc;
       arch[h].after_commit = 0;
       if (has_x) db.delete(e.uid);
@@ -1826,7 +2108,7 @@ package tb_jc_rob_pkg;
         hx_rs1_i = x.rs1;
         hx_rs2_i = x.rs2;
         hx_pend_uid = x.rd_we ? uid : -1;
-        if (x.kind == K_SFENCE) sfence_uid[h] = uid;
+        if (x.kind == K_SFENCE || (x.kind == K_CSR && x.insn[31:20] == CSR_SATP)) sfence_uid[h] = uid;
         return;
       end
     endfunction
@@ -1926,7 +2208,8 @@ package tb_jc_rob_pkg;
           if (uid >= 0 && db.exists(
                   uid
               ) &&
-                  (db[uid].kind == K_FENCE || db[uid].kind == K_FENCEI || db[uid].kind == K_SFENCE))
+                  (db[uid].kind == K_FENCE || db[uid].kind == K_FENCEI || db[uid].kind == K_SFENCE ||
+                   (db[uid].kind == K_CSR && db[uid].insn[31:20] == CSR_SATP)))
             eng_owner = uid;
           else fail($sformatf("hart %0d: store drain requested without a fence at the head", h));
         end
@@ -1973,8 +2256,11 @@ package tb_jc_rob_pkg;
                 sfence_uid[sfence_hart_o]
             )) begin
           ins_t x = db[sfence_uid[sfence_hart_o]];
-          if (int'(sfence_hart_o) != x.hart || sfence_vaddr_o != x.rs1 || sfence_asid_o != x.rs2[15:0] ||
-              sfence_all_addr_o != (x.insn[19:15] == 0) || sfence_all_asid_o != (x.insn[24:20] == 0))
+          bit satp = (x.kind == K_CSR);
+          if (int'(sfence_hart_o) != x.hart ||
+              (!satp && (sfence_vaddr_o != x.rs1 || sfence_asid_o != x.rs2[15:0])) ||
+              sfence_all_addr_o != (satp || x.insn[19:15] == 0) ||
+              sfence_all_asid_o != (satp || x.insn[24:20] == 0))
             fail($sformatf(
                  "SFENCE.VMA request fields: hart %0d/%0d vaddr %0h/%0h asid %0h/%0h all %0d%0d/%0d%0d",
                  sfence_hart_o,
@@ -2329,7 +2615,7 @@ package tb_jc_rob_pkg;
       for (int h = 0; h < NH; h++) begin
         bit [3:0] l = irq_line[h];
         bit [11:0] mip = arch[h].mip_sw | {l[0], 1'b0, l[1], 1'b0, l[2], 3'd0, l[3], 3'd0};
-        bit pend = m_on(h) && ((mip & arch[h].mie_r & ~arch[h].mideleg) != 0);
+        bit pend = (irq_taken(h, mip) != 0);
         // Count holds that an enabled interrupt met
         if (pend && hold_uid[h] >= 0 && db.exists(
                 hold_uid[h]
@@ -2381,6 +2667,8 @@ package tb_jc_rob_pkg;
         evq[h].delete();
         arch[h] = '{default: 0};
         arch[h].priv = 2'd3;
+        pmp_wq_addr[h].delete();
+        pmp_wq_data[h].delete();
         arch[h].next_pc = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         arch[h].mcycle_at = 0;
         gen_pc[h] = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
@@ -2467,7 +2755,9 @@ package tb_jc_rob_pkg;
           "hold requests raced by an interrupt line",
           "interrupt lines during fence cache or TLB steps",
           "MRET to S or U mode",
-          "traps taken from S or U mode"
+          "traps taken from S or U mode",
+          "SRET",
+          "traps taken to S mode"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -2526,6 +2816,22 @@ package tb_jc_rob_pkg;
 
     // One cycle of the outside world, between two clock edges
     function void cycle();
+      // Translation state and PMP writes of this cycle
+      for (int h = 0; h < NH; h++) begin
+        xl_hist[cyc][h]  = xl_seen(h);
+        ppn_hist[cyc][h] = {20'd0, csr_satp_ppn_o[h*SATP_PPN_W+:SATP_PPN_W]};
+      end
+      if (xl_hist.exists(cyc - 16)) xl_hist.delete(cyc - 16);
+      if (ppn_hist.exists(cyc - 16)) ppn_hist.delete(cyc - 16);
+      if (pmp_wr_valid_o) begin
+        if (int'(pmp_wr_hart_o) >= NH) begin
+          fail($sformatf("PMP write for hart %0d", pmp_wr_hart_o));
+        end else begin
+          pmp_wq_addr[pmp_wr_hart_o].push_back(pmp_wr_addr_o);
+          pmp_wq_data[pmp_wr_hart_o].push_back(pmp_wr_data_o);
+        end
+      end
+
       // Commit lanes first, then the flush of the same cycle
       for (int j = 0; j < LN; j++)
       if (cm_valid_o[j] && !cm_ra_o[j]) last_cm[int'(cm_hart_o[j*HART_W+:HART_W])] = cyc;
@@ -2574,12 +2880,13 @@ package tb_jc_rob_pkg;
         end
         if (script[h].size() == 0 && !scene_flush[h] && gen_on && chance(p_scene)) begin
           case (rnd(
-              5
+              7
           ))
             0: hold_scene(h);
             1: fs_scene(h);
             2: push_kind(h, K_WFI);
             3: fence_scene(h);
+            4, 5: mode_scene(h);
             default: empty_scene(h);
           endcase
         end
@@ -2804,6 +3111,14 @@ module tb_jc_rob #(
   logic [ASID_W-1:0] sfence_asid_o;
   logic [NH-1:0] sleep_o;
   logic [NH*3-1:0] frm_o;
+  logic [NH*2-1:0] csr_priv_o, csr_mpp_o;
+  logic [NH-1:0] csr_mprv_o, csr_sum_o, csr_mxr_o, csr_satp_sv39_o;
+  logic [NH*ASID_W-1:0] csr_satp_asid_o;
+  logic [NH*SATP_PPN_W-1:0] csr_satp_ppn_o;
+  logic pmp_wr_valid_o;
+  logic [HART_W-1:0] pmp_wr_hart_o, pmp_rd_hart_o;
+  logic [CSR_W-1:0] pmp_wr_addr_o, pmp_rd_addr_o;
+  logic [XLEN-1:0] pmp_wr_data_o, pmp_rd_data_i;
   logic [NH-1:0] ra_mode_i, ra_exit_req_i;
   logic [NH*PC_W-1:0] ra_exit_pc_i;
   logic [NH-1:0] ra_head_valid_o;
@@ -2942,6 +3257,21 @@ module tb_jc_rob #(
       .sfence_done_i(sfence_done_i),
       .sleep_o(sleep_o),
       .frm_o(frm_o),
+      .csr_priv_o(csr_priv_o),
+      .csr_mprv_o(csr_mprv_o),
+      .csr_mpp_o(csr_mpp_o),
+      .csr_sum_o(csr_sum_o),
+      .csr_mxr_o(csr_mxr_o),
+      .csr_satp_sv39_o(csr_satp_sv39_o),
+      .csr_satp_asid_o(csr_satp_asid_o),
+      .csr_satp_ppn_o(csr_satp_ppn_o),
+      .pmp_wr_valid_o(pmp_wr_valid_o),
+      .pmp_wr_hart_o(pmp_wr_hart_o),
+      .pmp_wr_addr_o(pmp_wr_addr_o),
+      .pmp_wr_data_o(pmp_wr_data_o),
+      .pmp_rd_hart_o(pmp_rd_hart_o),
+      .pmp_rd_addr_o(pmp_rd_addr_o),
+      .pmp_rd_data_i(pmp_rd_data_i),
       .ra_mode_i(ra_mode_i),
       .ra_exit_req_i(ra_exit_req_i),
       .ra_exit_pc_i(ra_exit_pc_i),
@@ -2973,6 +3303,22 @@ module tb_jc_rob #(
 
   rob_env #(NUM_HARTS) env;
   bit done = 0;
+
+  // PMP CSRs as jc_mmu keeps them, written through the write port and read at once
+  logic [XLEN-1:0] pmp_regs[NH][18];
+  int pmp_rd_index;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < NH; h++) for (int i = 0; i < 18; i++) pmp_regs[h][i] <= '0;
+    end else if (pmp_wr_valid_o && int'(pmp_wr_hart_o) < NH && env.pmp_index(pmp_wr_addr_o) >= 0) begin
+      pmp_regs[pmp_wr_hart_o][env.pmp_index(pmp_wr_addr_o)] <= pmp_wr_data_o;
+    end
+  end
+  always_comb begin
+    pmp_rd_index  = env.pmp_index(pmp_rd_addr_o);
+    pmp_rd_data_i = (int'(pmp_rd_hart_o) < NH && pmp_rd_index >= 0) ?
+        pmp_regs[pmp_rd_hart_o][pmp_rd_index] : '0;
+  end
 
   // Hand the outputs to the environment and take its inputs
   function automatic void take_outputs();
@@ -3025,6 +3371,18 @@ module tb_jc_rob #(
     env.sfence_asid_o = sfence_asid_o;
     env.sleep_o = sleep_o;
     env.frm_o = frm_o;
+    env.csr_priv_o = csr_priv_o;
+    env.csr_mprv_o = csr_mprv_o;
+    env.csr_mpp_o = csr_mpp_o;
+    env.csr_sum_o = csr_sum_o;
+    env.csr_mxr_o = csr_mxr_o;
+    env.csr_satp_sv39_o = csr_satp_sv39_o;
+    env.csr_satp_asid_o = csr_satp_asid_o;
+    env.csr_satp_ppn_o = csr_satp_ppn_o;
+    env.pmp_wr_valid_o = pmp_wr_valid_o;
+    env.pmp_wr_hart_o = pmp_wr_hart_o;
+    env.pmp_wr_addr_o = pmp_wr_addr_o;
+    env.pmp_wr_data_o = pmp_wr_data_o;
     env.ra_head_valid_o = ra_head_valid_o;
     env.ra_head_id_o = ra_head_id_o;
     env.ra_head_pc_o = ra_head_pc_o;
