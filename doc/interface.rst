@@ -644,14 +644,25 @@ interrupt is taken at an instruction boundary within 100 cycles, except while it
 off as described below, and a hart in WFI resumes when an interrupt becomes pending and
 enabled in mie, whatever the global enable bits are.
 
+An interrupt is taken only if it is pending and enabled at the boundary where it is taken.
+The core decides that boundary in one cycle, from mip (the inputs registered once) and the
+enable bits of that cycle, and the interrupt's trap slot appears on the commit trace three
+cycles later. An input that falls during those three cycles does not withdraw it.
+
 Interrupts are held off for a hart once it has started an operation that must happen
 exactly once. From the cycle in which the core first drives ARVALID for an I/O load, or
 in which the L1D accepts an LR, SC or AMO of the hart for its locked read-modify-write,
 the hart takes no interrupt until that instruction commits or takes its own exception.
-The interrupt is then taken before the next instruction. An interrupt that is taken
+If the interrupt is still pending and enabled then, it is taken before the next
+instruction. An interrupt that is taken
 earlier flushes the instruction before it reaches the bus or the cache, and the
 instruction runs again after the handler returns. So every I/O load, LR, SC and AMO is
 performed once. I/O stores are performed after commit and are never affected.
+
+A hart also takes no interrupt while its FENCE.I writes back the L1D and invalidates the
+L1I, or while its SFENCE.VMA or satp write fences the TLBs, because those steps cannot stop
+part way. The write-back lasts as long as the dirty lines of the L1D take to reach the L2,
+which no fixed number of cycles bounds, so the 100 cycles count from the end of the step.
 
 Commit trace
 ============

@@ -414,6 +414,7 @@ module jc_core #(
   wire [PC_W-1:0] ex_res_redirect_pc;
   wire ex_res_taken;
   wire [PC_W-1:0] ex_res_target;
+  wire [XLEN-1:0] ex_res_address;
   wire [BPQ_IDX_W-1:0] ex_res_bpq;
   wire ex_res_call;
   wire ex_res_ret;
@@ -887,6 +888,7 @@ module jc_core #(
     biu_dc_wb_done_err,
     ex_res_call,
     ex_res_ret,
+    ex_res_target,
     fe_iq_full,
     fp_int_wb_req,
     lsu_dc_tg_rob_id,
@@ -1430,6 +1432,7 @@ module jc_core #(
       .res_redirect_pc_o(ex_res_redirect_pc),
       .res_taken_o(ex_res_taken),
       .res_target_o(ex_res_target),
+      .res_address_o(ex_res_address),
       .res_bpq_o(ex_res_bpq),
       .res_call_o(ex_res_call),
       .res_ret_o(ex_res_ret),
@@ -1951,7 +1954,7 @@ module jc_core #(
       .res_hart_i(ex_res_hart),
       .res_rob_id_i(ex_res_rob_id),
       .res_taken_i(ex_res_taken),
-      .res_target_i(ex_res_target),
+      .res_address_i(ex_res_address),
       .flush_valid_o(rob_flush_valid),
       .flush_hart_o(rob_flush_hart),
       .flush_pc_o(rob_flush_pc),

@@ -37,8 +37,9 @@ to rename.
      - PC, instruction bits, RVC flag, rd, new and previous physical register, LQ and SQ
        index, predictor queue index and branch kind (117 bits a slot)
    * - branch targets
-     - one 1R1W RAM of 128 entries
-     - written by the branch unit at resolution, read when the branch commits
+     - one 1R1W RAM of 128 entries of 64 bits
+     - the whole target address, written by the branch unit at resolution, read when the
+       branch commits
    * - oldest memory exception of each hart
      - flops
      - ROB ID and the trap value (virtual address) from the LSU
@@ -154,7 +155,13 @@ interrupt in vectored mode). In the same cycle that mode's registers are written
        mode, and the hart enters S mode
 
 A redirect address that no PC can hold is turned into a PC as jc_ex does, so that fetching
-from it faults. Page faults (causes 12, 13 and 15) and access faults reach the ROB from
+from it faults. Such a PC has 10 in its top two bits and keeps address bits 38:0. Beside the
+next PC of each hart the ROB keeps address bits 63:39, taken from the committed jump's
+whole target (the branch target RAM), from the 64-bit mtvec, stvec, mepc or sepc of a
+redirect, or from the PC itself. A trap at such a PC (the fetch fault, or an interrupt taken
+while the hart is empty) reports the whole address as its trace PC, as mepc or sepc, and for
+the fetch fault as the trap value. Because only committed jumps write these bits, a jump on a
+wrong path never changes them. Page faults (causes 12, 13 and 15) and access faults reach the ROB from
 jc_fe and the LSU like any other exception, with the virtual address as the trap value.
 
 Interrupts
@@ -170,6 +177,12 @@ head instruction, complete or not, with mepc pointing to it. When the hart holds
 nothing of it is in the commit pipeline, it is taken at once with mepc set to the PC that the
 hart will fetch next: the PC after its last commit, or the PC of its last redirect.
 
+The choice in CM reads mip, mie and the enable bits of that cycle, so an interrupt is taken
+only while it is pending and enabled at the boundary where it is taken. Its trap slot leaves
+on the trace in CM+3. An input that falls after CM does not withdraw an interrupt already
+decided, and a checker that compares the trace with the inputs must look at mip as it stood
+three cycles before the trap slot.
+
 Before the LSU sends an I/O load or jc_dc accepts an LR, SC or AMO, the LSU raises
 ``lsu_hold_req_i`` for the hart and waits for ``hold_ack_o``. The ROB grants the hold only if it
 decides no interrupt for the hart in that cycle, and from then on takes no interrupt of the
@@ -179,7 +192,10 @@ it is performed or waits until it has committed.
 
 An interrupt is also not taken while the hart's fence operation owns the caches or the
 TLBs (see below), nor in a cycle in which ``ra_head_valid_o`` offers the hart to the
-runahead controller, nor in runahead.
+runahead controller, nor in runahead. The L1D clean of a FENCE.I takes as long as the write
+back of every dirty line, which no fixed number of cycles bounds, so the jc_core interface
+document counts its 100-cycle interrupt bound from the end of a cache or TLB step. The
+testbench checks that bound (``IRQ_BOUND``) with every hold-off excluded.
 
 MRET, WFI and fences
 --------------------
@@ -467,7 +483,7 @@ Ports
    * - ``hart_id_base_i``
      - in
      - 64
-     - mhartid of hart 0
+     - mhartid of hart 0, registered before use
      - stable
    * - ``irq_mtip_i``, ``irq_msip_i``, ``irq_meip_i``, ``irq_seip_i``
      - in
@@ -583,10 +599,10 @@ Ports
      - 1, 1
      - kill bus: a branch resolved, it mispredicted
      - W of the branch
-   * - ``res_hart_i``, ``res_rob_id_i``, ``res_taken_i``, ``res_target_i``
+   * - ``res_hart_i``, ``res_rob_id_i``, ``res_taken_i``, ``res_address_i``
      - in
-     - 1, 7, 1, PC_W
-     - the resolved branch (jc_ex ``res_*``)
+     - 1, 7, 1, 64
+     - the resolved branch and its whole target address (jc_ex ``res_*``)
      - with ``brk_valid_i``
 
 .. list-table:: Head operations
@@ -830,7 +846,8 @@ unprivileged specifications and this page, checks every commit lane and every tr
 order, every instruction once, no killed instruction, commit cap and width, alternating priority,
 one branch a cycle, register and store values, trap causes, values and vectors, CSR read values
 and the redirect of every flush. It fails if an I/O load or atomic that was performed is flushed
-by anything but its own exception, if an enabled interrupt waits for 200 cycles without a hold,
+by anything but its own exception, if an enabled interrupt waits for more than 100 cycles while
+nothing holds it off,
 if a hart makes no progress, if a sleeping hart does not wake within 16 cycles of an enabled
 pending interrupt, or if a listed feature was never exercised. The checker ``jc_rob_checker`` is
 bound to the unit and asserts the row bookkeeping, the hold, the head port, the caps and the fence
@@ -840,7 +857,13 @@ Besides random traffic the testbench plays short directed sequences with interru
 I/O load or atomic whose hold request races a rising interrupt line; a fence whose cache or TLB
 step meets a rising line; a few plain instructions after which the front end stalls, so that an
 interrupt finds the hart empty and its ``mepc`` comes from the last commit; FP instructions with
-``mstatus.FS`` off; and WFI. Instructions of these sequences that a flush kills are fetched again.
+``mstatus.FS`` off; WFI; and a drop to S or U mode by MRET after medeleg, mideleg, stvec and the
+counter enables are written, followed by a CSR access, a counter read and SRET or ECALL in that
+mode. Some JALR instructions jump to an address that no PC can hold, and the next instruction
+then faults there; the model expects the whole address as the trap PC, mepc and mtval. The
+model also checks the PMP CSR writes on ``pmp_wr_*`` against committed values, answers
+``pmp_rd_*`` from what was written, and compares the mode, MPRV, MPP, SUM, MXR and satp
+outputs with its own state at every commit. Instructions of these sequences that a flush kills are fetched again.
 One phase raises the rate of memory exceptions so that an older one often completes after a
 younger one. The report counts each of these, and the run fails if any count is zero.
 
@@ -859,7 +882,14 @@ Measured on the shared build host (8 cores, load average 11 to 20 from other wor
      - passed; 76 s to 94 s wall time, of which the Verilator C++ build (``-O0``, four jobs)
        takes 57 s to 72 s, each Verilator seed 6 s and each simulator seed 5 s
    * - simulator seeds 3 to 34 at 12000 cycles, 3 to 32 at 20000 cycles
-     - all passed
+     - all passed, measured before the S and U modes and the whole trap address were added,
+       and not run again since
+   * - ``make test-jc_rob ROB_SEEDS="1 2 3"`` with the S and U modes and the whole trap address
+     - passed on Verilator and the simulator
+
+For the S and U modes and the whole trap address, three more one-line changes were run on
+Verilator with seed 1 or seeds 1 and 2: no counter-enable check, no delegation to S mode, and
+the marker PC reported instead of the whole address. All three are caught.
 
 To check that the testbench finds faults, 24 one-line changes to the RTL were each run on the
 simulator with seed 1 (priority encoding of the interrupts, trap vector offset, truncation age,

@@ -99,6 +99,7 @@ module jc_ex (
     res_redirect_pc_o,
     res_taken_o,
     res_target_o,
+    res_address_o,
     res_bpq_o,
     res_call_o,
     res_ret_o,
@@ -233,6 +234,7 @@ module jc_ex (
   output wire [PC_W-1:0] res_redirect_pc_o;
   output wire res_taken_o;
   output wire [PC_W-1:0] res_target_o;
+  output wire [XLEN-1:0] res_address_o;
   output wire [BPQ_IDX_W-1:0] res_bpq_o;
   output wire res_call_o;
   output wire res_ret_o;
@@ -387,6 +389,7 @@ module jc_ex (
   // P1: branch unit
   wire ex_taken_ex;
   wire [PC_W-1:0] ex_target_ex;
+  wire [XLEN-1:0] ex_address_ex;
   wire [XLEN-1:0] ex_link_ex;
   wire [PC_W-1:0] ex_redirect_pc_ex;
   wire ex_mispredict_ex;
@@ -402,6 +405,7 @@ module jc_ex (
       .pred_target_i(p1_pred_target_i),
       .taken_o      (ex_taken_ex),
       .target_o     (ex_target_ex),
+      .address_o    (ex_address_ex),
       .link_o       (ex_link_ex),
       .redirect_pc_o(ex_redirect_pc_ex),
       .mispredict_o (ex_mispredict_ex)
@@ -439,6 +443,7 @@ module jc_ex (
   reg [PC_W-1:0] ex_res_redirect_pc_wb;
   reg ex_res_taken_wb;
   reg [PC_W-1:0] ex_res_target_wb;
+  reg [XLEN-1:0] ex_res_address_wb;
   reg [BPQ_IDX_W-1:0] ex_res_bpq_wb;
   reg ex_res_call_wb;
   reg ex_res_ret_wb;
@@ -466,6 +471,7 @@ module jc_ex (
       ex_res_redirect_pc_wb <= ex_redirect_pc_ex;
       ex_res_taken_wb <= ex_taken_ex;
       ex_res_target_wb <= ex_target_ex;
+      ex_res_address_wb <= ex_address_ex;
       ex_res_bpq_wb <= p1_bpq_i;
       ex_res_call_wb <= p1_call_i;
       ex_res_ret_wb <= p1_ret_i;
@@ -482,6 +488,7 @@ module jc_ex (
   assign res_redirect_pc_o = ex_res_redirect_pc_wb;
   assign res_taken_o = ex_res_taken_wb;
   assign res_target_o = ex_res_target_wb;
+  assign res_address_o = ex_res_address_wb;
   assign res_bpq_o = ex_res_bpq_wb;
   assign res_call_o = ex_res_call_wb;
   assign res_ret_o = ex_res_ret_wb;

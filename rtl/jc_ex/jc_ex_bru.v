@@ -11,6 +11,7 @@ module jc_ex_bru (
     pred_target_i,
     taken_o,
     target_o,
+    address_o,
     link_o,
     redirect_pc_o,
     mispredict_o
@@ -34,6 +35,7 @@ module jc_ex_bru (
   input wire [PC_W-1:0] pred_target_i;
   output reg taken_o;
   output wire [PC_W-1:0] target_o;
+  output wire [XLEN-1:0] address_o;
   output wire [XLEN-1:0] link_o;
   output wire [PC_W-1:0] redirect_pc_o;
   output wire mispredict_o;
@@ -80,7 +82,8 @@ module jc_ex_bru (
   wire [XLEN-2:0] ex_target_hi = ex_base[XLEN-1:1] + ex_imm[XLEN-1:1] +
       {{(XLEN - 2) {1'b0}}, ex_base[0] && ex_imm[0]};
 
-  assign target_o = narrow_pc({ex_target_hi, 1'b0});
+  assign address_o = {ex_target_hi, 1'b0};
+  assign target_o = narrow_pc(address_o);
   assign link_o = ex_pc + (rvc_i ? LEN_RVC : LEN_FULL);
   assign redirect_pc_o = taken_o ? target_o : narrow_pc(link_o);
   assign mispredict_o = (taken_o != pred_taken_i) || (taken_o && (target_o != pred_target_i));

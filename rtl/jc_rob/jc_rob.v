@@ -72,7 +72,7 @@ module jc_rob #(
     res_hart_i,
     res_rob_id_i,
     res_taken_i,
-    res_target_i,
+    res_address_i,
     flush_valid_o,
     flush_hart_o,
     flush_pc_o,
@@ -266,7 +266,7 @@ module jc_rob #(
   input wire [HART_W-1:0] res_hart_i;
   input wire [ROB_ID_W-1:0] res_rob_id_i;
   input wire res_taken_i;
-  input wire [PC_W-1:0] res_target_i;
+  input wire [XLEN-1:0] res_address_i;
   output wire flush_valid_o;
   output wire [HART_W-1:0] flush_hart_o;
   output wire [PC_W-1:0] flush_pc_o;
@@ -406,6 +406,18 @@ module jc_rob #(
       meip_q  <= irq_meip_i;
       seip_q  <= irq_seip_i;
       mtime_q <= mtime_i;
+    end
+  end
+
+  // Hart IDs, registered so that mhartid reads do not start at the input
+  reg [NH*XLEN-1:0] hart_id_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hart_id_q <= {NH * XLEN{1'b0}};
+    end else begin
+      for (h = 0; h < NH; h = h + 1) begin
+        hart_id_q[h*XLEN+:XLEN] <= hart_id_base_i + {{(XLEN - HART_W) {1'b0}}, h[HART_W-1:0]};
+      end
     end
   end
 
@@ -705,14 +717,14 @@ module jc_rob #(
       .hd_tsrc_o       (hd_tsrc)
   );
 
-  // Branch targets, written at resolution and read when the branch commits
+  // Whole branch target addresses, written at resolution and read when the branch commits
   wire tgt_re;
   wire [ROB_ID_W-1:0] tgt_raddr;
-  wire [PC_W-1:0] tgt_rdata;
+  wire [XLEN-1:0] tgt_rdata;
 
   jc_ram_1r1w #(
       .DEPTH(ROB_ROWS * ROB_SLOTS),
-      .WIDTH(PC_W)
+      .WIDTH(XLEN)
   ) u_target (
       .clk_i  (clk_i),
       .re_i   (tgt_re),
@@ -720,7 +732,7 @@ module jc_rob #(
       .rdata_o(tgt_rdata),
       .we_i   (brk_valid_i),
       .waddr_i(res_rob_id_i),
-      .wdata_i(res_target_i)
+      .wdata_i(res_address_i)
   );
 
   // Oldest memory exception of each hart
@@ -777,12 +789,11 @@ module jc_rob #(
   generate
     for (g = 0; g < NH; g = g + 1) begin : g_csr
       localparam [HART_W-1:0] ME = g;
-      localparam [XLEN-1:0] OFFSET = g;
 
       jc_rob_csr u_csr (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
-          .hart_id_i    (hart_id_base_i + OFFSET),
+          .hart_id_i    (hart_id_q[g*XLEN+:XLEN]),
           .mtime_i      (mtime_q),
           .irq_meip_i   (meip_q[g]),
           .irq_mtip_i   (mtip_q[g]),

@@ -101,6 +101,7 @@ module jc_rob_cm #(
   localparam CAND_W = (CAND_N > 4) ? 3 : 2;
   localparam [PC_W-1:0] LEN_RVC = 2;
   localparam [PC_W-1:0] LEN_FULL = 4;
+  localparam HI_W = XLEN - PC_W + 2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -140,7 +141,7 @@ module jc_rob_cm #(
   // Branch target RAM and memory trap values
   output wire tgt_re_o;
   output wire [ROB_ID_W-1:0] tgt_raddr_o;
-  input wire [PC_W-1:0] tgt_rdata_i;
+  input wire [XLEN-1:0] tgt_rdata_i;
   input wire [NH*XLEN-1:0] exc_tval_i;
 
   // Pipeline state seen by the choice
@@ -222,6 +223,27 @@ module jc_rob_cm #(
     end
   endfunction
 
+  // Address bits above a marker PC's low bits, for a PC given by its top two bits
+  function [HI_W-1:0] hi_of_pc;
+    input [1:0] pc_top;
+    begin
+      hi_of_pc = {{(HI_W - 2) {pc_top[1]}}, pc_top};
+    end
+  endfunction
+
+  // Full address of a PC: a marker PC takes its upper bits from the address it came from
+  function [XLEN-1:0] full_of;
+    input [PC_W-1:0] pc;
+    input [HI_W-1:0] hi;
+    begin
+      if (pc[PC_W-1:PC_W-2] == 2'b10) begin
+        full_of = {hi, pc[PC_W-3:0]};
+      end else begin
+        full_of = pc_ext(pc);
+      end
+    end
+  endfunction
+
   // C1 registers
   reg [NH*ACT_W-1:0] c1_act_q;
   reg [NH*SL-1:0] c1_mask_q;
@@ -293,8 +315,12 @@ module jc_rob_cm #(
     end
   end
 
-  // Next PC of each hart, loaded from the boot address after reset
+  // Next PC of each hart, loaded from the boot address after reset. The upper address bits
+  // are kept beside it, so that a fetch fault at an address that no PC can hold reports the
+  // whole address, taken from the committed jump or the redirect that led there.
   reg [NH*PC_W-1:0] next_pc_q;
+  reg [NH*HI_W-1:0] next_hi_q;
+  wire [PC_W-1:0] tgt_pc = to_pc(tgt_rdata_i);
   reg [NH-1:0] next_pc_ok_q;
 
   // Candidates in lane order: priority hart first, slots in order
@@ -401,6 +427,7 @@ module jc_rob_cm #(
   wire [XLEN-1:0] vector = (c1_trap_intr_q && fl_tvec[0]) ? vec_base + vec_off : vec_base;
 
   reg [PC_W-1:0] redirect;
+  reg [HI_W-1:0] redirect_hi;
   always @* begin
     case (c1_fl_kind_q)
       FL_VECTOR: redirect = to_pc(vector);
@@ -409,6 +436,12 @@ module jc_rob_cm #(
       FL_MEPC:   redirect = to_pc(fl_mepc);
       FL_SEPC:   redirect = to_pc(fl_sepc);
       default:   redirect = c1_fl_ra_pc_q;
+    endcase
+    case (c1_fl_kind_q)
+      FL_VECTOR: redirect_hi = vector[XLEN-1:PC_W-2];
+      FL_MEPC:   redirect_hi = fl_mepc[XLEN-1:PC_W-2];
+      FL_SEPC:   redirect_hi = fl_sepc[XLEN-1:PC_W-2];
+      default:   redirect_hi = hi_of_pc(redirect[PC_W-1:PC_W-2]);
     endcase
   end
 
@@ -419,7 +452,6 @@ module jc_rob_cm #(
   reg [XLEN-1:0] tval_pre;
   always @* begin
     case (c1_trap_tsrc_q)
-      TSRC_PC:   tval_pre = pc_ext(fl_pc + fetch_part);
       TSRC_INSN: tval_pre = {{(XLEN - INSN_W) {1'b0}}, fl_insn};
       default:   tval_pre = {XLEN{1'b0}};
     endcase
@@ -474,8 +506,11 @@ module jc_rob_cm #(
   reg c2_trap_intr_q;
   reg c2_trap_s_q;
   reg [CAUSE_W-1:0] c2_trap_cause_q;
-  reg [XLEN-1:0] c2_trap_epc_q;
+  reg [PC_W-1:0] c2_trap_pc_q;
+  reg [PC_W-1:0] c2_tval_pc_q;
+  reg c2_tval_at_pc_q;
   reg [XLEN-1:0] c2_tval_pre_q;
+  reg [HI_W-1:0] c2_fl_hi_q;
   reg c2_tval_mem_q;
   reg c2_br_q;
   reg [HART_W-1:0] c2_br_hart_q;
@@ -562,13 +597,16 @@ module jc_rob_cm #(
     end
     c2_fl_hart_q <= c1_fl_hart_q;
     c2_fl_pc_q <= redirect;
+    c2_fl_hi_q <= redirect_hi;
     c2_fl_exit_q <= (c1_fl_kind_q == FL_RA);
     c2_fl_wfi_q <= c1_fl_wfi_q;
     c2_trap_hart_q <= c1_trap_hart_q;
     c2_trap_intr_q <= c1_trap_intr_q;
     c2_trap_s_q <= c1_trap_s_q;
     c2_trap_cause_q <= c1_trap_cause_q;
-    c2_trap_epc_q <= pc_ext(trap_pc);
+    c2_trap_pc_q <= trap_pc;
+    c2_tval_pc_q <= fl_pc + fetch_part;
+    c2_tval_at_pc_q <= (c1_trap_tsrc_q == TSRC_PC);
     c2_tval_pre_q <= tval_pre;
     c2_tval_mem_q <= (c1_trap_tsrc_q == TSRC_MEM);
     c2_br_hart_q <= c1_br_hart_q;
@@ -593,10 +631,16 @@ module jc_rob_cm #(
     for (h = 0; h < NH; h = h + 1) begin
       if (!next_pc_ok_q[h]) begin
         next_pc_q[h*PC_W+:PC_W] <= {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
+        next_hi_q[h*HI_W+:HI_W] <= {HI_W{1'b0}};
       end else if (c2_fl_q && (c2_fl_hart_q == h[HART_W-1:0])) begin
         next_pc_q[h*PC_W+:PC_W] <= c2_fl_pc_q;
+        next_hi_q[h*HI_W+:HI_W] <= c2_fl_hi_q;
+      end else if (c2_npc_valid_q[h] && c2_npc_tgt_q[h]) begin
+        next_pc_q[h*PC_W+:PC_W] <= tgt_pc;
+        next_hi_q[h*HI_W+:HI_W] <= tgt_rdata_i[XLEN-1:PC_W-2];
       end else if (c2_npc_valid_q[h]) begin
-        next_pc_q[h*PC_W+:PC_W] <= c2_npc_tgt_q[h] ? tgt_rdata_i : c2_npc_q[h*PC_W+:PC_W];
+        next_pc_q[h*PC_W+:PC_W] <= c2_npc_q[h*PC_W+:PC_W];
+        next_hi_q[h*HI_W+:HI_W] <= hi_of_pc(c2_npc_q[h*PC_W+PC_W-2+:2]);
       end
     end
   end
@@ -612,7 +656,20 @@ module jc_rob_cm #(
     end
   end
 
-  wire [XLEN-1:0] trap_tval = c2_tval_mem_q ? mem_tval : c2_tval_pre_q;
+  // Whole trap PC and the trap value taken from it
+  reg [HI_W-1:0] trap_hi;
+  always @* begin
+    trap_hi = {HI_W{1'b0}};
+    for (h = 0; h < NH; h = h + 1) begin
+      if (c2_trap_hart_q == h[HART_W-1:0]) begin
+        trap_hi = next_hi_q[h*HI_W+:HI_W];
+      end
+    end
+  end
+
+  wire [XLEN-1:0] trap_epc = full_of(c2_trap_pc_q, trap_hi);
+  wire [XLEN-1:0] trap_tval = c2_tval_mem_q ? mem_tval :
+      c2_tval_at_pc_q ? full_of(c2_tval_pc_q, trap_hi) : c2_tval_pre_q;
 
   // Outputs
   genvar g;
@@ -627,7 +684,7 @@ module jc_rob_cm #(
       assign rf_rd_valid_o[g] = arch && l_pwe_q[g];
       assign sq_lk_valid_o[g] = arch && l_sq_q[g];
       assign tr_valid_o[g] = arch || l_trap_q[g];
-      assign tr_pc_o[g*XLEN+:XLEN] = pc_ext(l_pc_q[g*PC_W+:PC_W]);
+      assign tr_pc_o[g*XLEN+:XLEN] = l_trap_q[g] ? trap_epc : pc_ext(l_pc_q[g*PC_W+:PC_W]);
       assign tr_tval_o[g*XLEN+:XLEN] = l_trap_q[g] ? trap_tval : {XLEN{1'b0}};
       assign tr_cause_o[g*CAUSE_W+:CAUSE_W] = l_trap_q[g] ? c2_trap_cause_q : {CAUSE_W{1'b0}};
       assign tr_intr_o[g] = l_trap_q[g] && c2_trap_intr_q;
@@ -657,7 +714,7 @@ module jc_rob_cm #(
   assign cm_br_hart_o = c2_br_hart_q;
   assign cm_br_bpq_o = c2_br_bpq_q;
   assign cm_br_taken_o = c2_br_taken_q;
-  assign cm_br_target_o = tgt_rdata_i;
+  assign cm_br_target_o = tgt_pc;
   assign cm_br_kind_o = c2_br_kind_q;
   assign cm_br_train_o = c2_br_train_q;
 
@@ -671,7 +728,7 @@ module jc_rob_cm #(
   assign trap_intr_o = c2_trap_intr_q;
   assign trap_s_o = c2_trap_s_q;
   assign trap_cause_o = c2_trap_cause_q;
-  assign trap_epc_o = c2_trap_epc_q;
+  assign trap_epc_o = trap_epc;
   assign trap_tval_o = trap_tval;
 
   assign rf_rd_fp_o = l_rfp_q;

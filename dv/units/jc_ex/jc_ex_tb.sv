@@ -110,6 +110,7 @@ module jc_ex_tb;
   logic [40:0] res_redirect_pc_o;
   logic res_taken_o;
   logic [40:0] res_target_o;
+  logic [63:0] res_address_o;
   logic [5:0] res_bpq_o;
   logic res_call_o;
   logic res_ret_o;

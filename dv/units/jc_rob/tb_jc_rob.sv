@@ -44,6 +44,9 @@ package tb_jc_rob_pkg;
     localparam int EV_COMMIT = 0;
     localparam int EV_FLUSH = 1;
 
+    // Cycles from an interrupt becoming pending and enabled, with nothing holding it off, to its trap slot
+    localparam int IRQ_BOUND = 100;
+
     // Counted events
     localparam int C_COMMIT = 0;
     localparam int C_TRAP = 1;
@@ -73,7 +76,8 @@ package tb_jc_rob_pkg;
     localparam int C_TRAP_LOW = 25;
     localparam int C_SRET = 26;
     localparam int C_TRAP_S = 27;
-    localparam int C_N = 28;
+    localparam int C_WIDE = 28;
+    localparam int C_N = 29;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -154,7 +158,7 @@ package tb_jc_rob_pkg;
     logic res_taken_i;
     logic [HART_W-1:0] res_hart_i;
     logic [ROB_ID_W-1:0] res_rob_id_i;
-    logic [PC_W-1:0] res_target_i;
+    logic [XLEN-1:0] res_address_i;
     logic flush_valid_o;
     logic flush_ra_exit_o;
     logic [HART_W-1:0] flush_hart_o;
@@ -313,6 +317,7 @@ package tb_jc_rob_pkg;
       bit ret;
       bit taken;
       bit [40:0] target;
+      bit [63:0] address;
       bit mispredict;
       bit [40:0] next_pc;
       bit wrong;
@@ -404,6 +409,7 @@ package tb_jc_rob_pkg;
       bit mcycle_known;
       longint mcycle_at;
       bit [40:0] next_pc;
+      bit [63:0] next_full;
       bit after_commit;
     } arch_t;
     arch_t arch[NH];
@@ -412,6 +418,7 @@ package tb_jc_rob_pkg;
     bit [40:0] gen_pc[NH];
     bit gen_wrong[NH];
     bit [40:0] gen_wrong_pc[NH];
+    bit [40:0] gen_fault_pc[NH];
     int spec_map[NH][2][32];
     int cmt_map[NH][2][32];
     int ckpt_map[NH][2][32];
@@ -484,6 +491,7 @@ package tb_jc_rob_pkg;
     int p_mipsw;
     int p_scene;
     int p_stall;
+    int p_wide;
     longint stall_until[NH];
     bit empty_hist[longint][NH];
     bit stall_irq[NH];
@@ -501,6 +509,12 @@ package tb_jc_rob_pkg;
     // ---------------------------------------------------------------- helpers
     function bit [63:0] sext(bit [40:0] pc);
       return {{23{pc[40]}}, pc};
+    endfunction
+
+    // Whole address of a PC of the hart: a marker PC takes the upper bits of the next address
+    function bit [63:0] full_of(int h, bit [40:0] pc);
+      if (pc[40:39] == 2'b10) return {arch[h].next_full[63:39], pc[38:0]};
+      return sext(pc);
     endfunction
 
     function bit [40:0] to_pc(bit [63:0] a);
@@ -988,7 +1002,10 @@ package tb_jc_rob_pkg;
 
       kroll = rnd(1000);
       scripted = (script[h].size() != 0) && !gen_wrong[h] && !ra_on[h];
-      if (scripted) begin
+      if (!gen_wrong[h] && x.pc == gen_fault_pc[h]) begin
+        x.kind = K_FETCHF;
+        gen_fault_pc[h] = '1;
+      end else if (scripted) begin
         sc = script[h].pop_front();
         x.kind = sc.kind;
         x.scripted = 1;
@@ -1047,8 +1064,17 @@ package tb_jc_rob_pkg;
           x.rd_we = x.rd != 0;
           x.taken = (x.op != OP_BR_EQ) || chance(500);
           x.target = {rnd64()} & 41'h0FF_FFFF_FFFE;
+          x.address = sext(x.target);
           x.bpq = 6'(rnd(64));
           x.mispredict = !x.wrong && !gen_wrong[h] && chance(p_mispred);
+          // A jump to an address that no PC can hold; the next instruction faults there
+          if (x.op == OP_BR_JALR && !x.wrong && !gen_wrong[h] && !ra_on[h] && chance(p_wide)) begin
+            x.address = {25'h0AB_CDEF ^ 25'(rnd(1 << 20)), 38'(rnd64()), 1'b0};
+            x.address[63] = 1'b0;
+            x.address[40] = 1'b1;
+            x.target = to_pc(x.address);
+            gen_fault_pc[h] = x.target;
+          end
         end
         K_LOAD, K_IOLD: begin
           x.fu = FU_LOAD;
@@ -1176,7 +1202,7 @@ package tb_jc_rob_pkg;
         K_FETCHF: begin
           x.fu = FU_NONE;
           x.exc = 1;
-          x.cause = chance(500) ? CAUSE_INSN_ACCESS : CAUSE_INSN_PAGE;
+          x.cause = (chance(500) || x.pc[40:39] == 2'b10) ? CAUSE_INSN_ACCESS : CAUSE_INSN_PAGE;
           x.rd = 0;
           // The front end puts the offset of the faulting half in the instruction field
           x.insn = chance(300) ? 32'd2 : 32'd0;
@@ -1305,7 +1331,7 @@ package tb_jc_rob_pkg;
       res_hart_i = '0;
       res_rob_id_i = '0;
       res_taken_i = 0;
-      res_target_i = '0;
+      res_address_i = '0;
     endfunction
 
     // ---------------------------------------------------------------- commit lanes (C2)
@@ -1559,6 +1585,8 @@ package tb_jc_rob_pkg;
       bit wrote_instret = 0;
       bit wrote_cycle = 0;
       bit [2:0] inhibit_before = arch[h].inhibit;
+      bit [63:0] mepc_before = arch[h].mepc;
+      bit [63:0] sepc_before = arch[h].sepc;
 
       // Translation state seen by jc_mmu and jc_fe when the instruction committed
       if (!is_serial(x.kind) && xl_hist.exists(cyc - 4)) begin
@@ -1773,6 +1801,10 @@ package tb_jc_rob_pkg;
       if ((x.rd_we && x.rd_fp) || x.fflags != 0) arch[h].fs = 3;
       arch[h].fflags |= x.fflags;
       arch[h].next_pc = flush_exp ? flush_pc : x.next_pc;
+      if (!flush_exp) arch[h].next_full = (x.kind == K_BR && x.taken) ? x.address : sext(x.next_pc);
+      else if (x.kind == K_MRET) arch[h].next_full = mepc_before;
+      else if (x.kind == K_SRET) arch[h].next_full = sepc_before;
+      else arch[h].next_full = sext(flush_pc);
       arch[h].after_commit = !flush_exp;
       last_flush_exp = flush_exp;
       last_flush_pc = flush_pc;
@@ -1790,7 +1822,7 @@ package tb_jc_rob_pkg;
         tval  = {32'd0, x.insn};
       end else if (x.kind == K_FETCHF) begin
         cause = x.cause;
-        tval  = sext(x.pc + 41'(x.insn[1] ? 2 : 0));
+        tval  = full_of(h, x.pc + 41'(x.insn[1] ? 2 : 0));
       end else if (x.kind == K_ECALL) begin
         cause = CAUSE_ECALL_U + int'(arch[h].priv);
       end else if (x.kind == K_EBREAK) begin
@@ -1823,11 +1855,15 @@ package tb_jc_rob_pkg;
       end
     endfunction
 
-    function bit [40:0] vector_of(int h, bit intr, int cause, bit to_s);
+    function bit [63:0] vector_full(int h, bit intr, int cause, bit to_s);
       bit [63:0] tvec = to_s ? arch[h].stvec : arch[h].mtvec;
       bit [63:0] base = tvec & ~64'h3;
       if (intr && tvec[0]) base = base + 64'(cause * 4);
-      return to_pc(base);
+      return base;
+    endfunction
+
+    function bit [40:0] vector_of(int h, bit intr, int cause, bit to_s);
+      return to_pc(vector_full(h, intr, cause, to_s));
     endfunction
 
     // A trap below M mode goes to S mode when mideleg or medeleg delegates it
@@ -1846,15 +1882,9 @@ package tb_jc_rob_pkg;
       bit has_x = (e.uid >= 0) && db.exists(e.uid);
       if (has_x) x = db[e.uid];
       pc = arch[h].next_pc;
-      if (trc_pc_o[j*XLEN+:XLEN] != sext(pc))
-        fail($sformatf(
-             "hart %0d: trap at pc %0h, expected the next pc %0h",
-             h,
-             trc_pc_o[j*XLEN+:XLEN],
-             sext(
-                 pc
-             )
-             ));
+      if (trc_pc_o[j*XLEN+:XLEN] != full_of(h, pc))
+        fail($sformatf("hart %0d: trap at pc %0h, expected the next pc %0h", h,
+                       trc_pc_o[j*XLEN+:XLEN], full_of(h, pc)));
       if (has_x && x.pc != pc)
         fail($sformatf("hart %0d: trapping instruction uid %0d not at the next pc", h, e.uid));
       if (trc_rd_we_o[j] || trc_st_valid_o[j]) fail("trap slot writes a register or stores");
@@ -1918,7 +1948,7 @@ package tb_jc_rob_pkg;
       if (arch[h].priv != 2'd3) count[C_TRAP_LOW]++;
       if (to_s) begin
         count[C_TRAP_S]++;
-        arch[h].sepc = sext(pc);
+        arch[h].sepc = full_of(h, pc);
         arch[h].scause = {intr, 57'd0, 6'(cause)};
         arch[h].stval = tval;
         arch[h].spie = arch[h].sie;
@@ -1926,7 +1956,7 @@ package tb_jc_rob_pkg;
         arch[h].spp = arch[h].priv[0];
         arch[h].priv = 2'd1;
       end else begin
-        arch[h].mepc = sext(pc);
+        arch[h].mepc = full_of(h, pc);
         arch[h].mcause = {intr, 57'd0, 6'(cause)};
         arch[h].mtval = tval;
         arch[h].mpie = arch[h].mie;
@@ -1934,7 +1964,9 @@ package tb_jc_rob_pkg;
         arch[h].mpp = arch[h].priv;
         arch[h].priv = 2'd3;
       end
+      if (pc[40:39] == 2'b10) count[C_WIDE]++;
       arch[h].next_pc = e.flush_pc;
+      arch[h].next_full = vector_full(h, intr, cause, to_s);
       arch[h].after_commit = 0;
       if (has_x) db.delete(e.uid);
     endfunction
@@ -2385,7 +2417,7 @@ package tb_jc_rob_pkg;
         res_hart_i = HART_W'(cand_h);
         res_rob_id_i = ROB_ID_W'(id);
         res_taken_i = x.taken;
-        res_target_i = x.target;
+        res_address_i = x.address;
         ex_cmp_valid_i[1] = 1;
         ex_cmp_hart_i[HART_W+:HART_W] = HART_W'(cand_h);
         ex_cmp_rob_id_i[ROB_ID_W+:ROB_ID_W] = ROB_ID_W'(id);
@@ -2625,8 +2657,8 @@ package tb_jc_rob_pkg;
         end
         if (pend && !ra_on[h] && hold_uid[h] < 0 && !dc_clean_req_o && !ic_inval_req_o && !sfence_req_o) begin
           if (irq_wait[h] < 0) irq_wait[h] = cyc;
-          else if (cyc - irq_wait[h] > 200)
-            fail($sformatf("hart %0d: interrupt pending and enabled for 200 cycles", h));
+          else if (cyc - irq_wait[h] > IRQ_BOUND)
+            fail($sformatf("hart %0d: interrupt pending and enabled for %0d cycles", h, IRQ_BOUND));
         end else begin
           irq_wait[h] = -1;
         end
@@ -2670,6 +2702,8 @@ package tb_jc_rob_pkg;
         pmp_wq_addr[h].delete();
         pmp_wq_data[h].delete();
         arch[h].next_pc = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
+        arch[h].next_full = {24'd0, boot_addr_i[h*PADDR_W+:PADDR_W]};
+        gen_fault_pc[h] = '1;
         arch[h].mcycle_at = 0;
         gen_pc[h] = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         gen_wrong[h] = 0;
@@ -2757,7 +2791,8 @@ package tb_jc_rob_pkg;
           "MRET to S or U mode",
           "traps taken from S or U mode",
           "SRET",
-          "traps taken to S mode"
+          "traps taken to S mode",
+          "traps at an address that no PC can hold"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -2958,6 +2993,7 @@ package tb_jc_rob_pkg;
       p_stall = 2;
       p_stall_irq = 0;
       p_fson = 850;
+      p_wide = 50;
       case (phase)
         1: begin
           p_csr   = 120;
@@ -3081,7 +3117,7 @@ module tb_jc_rob #(
   logic brk_valid_i, brk_mispredict_i, res_taken_i;
   logic [HART_W-1:0] res_hart_i;
   logic [ROB_ID_W-1:0] res_rob_id_i;
-  logic [PC_W-1:0] res_target_i;
+  logic [XLEN-1:0] res_address_i;
   logic flush_valid_o, flush_ra_exit_o;
   logic [HART_W-1:0] flush_hart_o;
   logic [  PC_W-1:0] flush_pc_o;
@@ -3206,7 +3242,7 @@ module tb_jc_rob #(
       .res_hart_i(res_hart_i),
       .res_rob_id_i(res_rob_id_i),
       .res_taken_i(res_taken_i),
-      .res_target_i(res_target_i),
+      .res_address_i(res_address_i),
       .flush_valid_o(flush_valid_o),
       .flush_hart_o(flush_hart_o),
       .flush_pc_o(flush_pc_o),
@@ -3468,7 +3504,7 @@ module tb_jc_rob #(
     res_taken_i = env.res_taken_i;
     res_hart_i = env.res_hart_i;
     res_rob_id_i = env.res_rob_id_i;
-    res_target_i = env.res_target_i;
+    res_address_i = env.res_address_i;
     rf_rd_data_i = env.rf_rd_data_i;
     sq_lk_store_i = env.sq_lk_store_i;
     sq_lk_addr_i = env.sq_lk_addr_i;
