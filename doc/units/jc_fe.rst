@@ -160,8 +160,16 @@ page number and stops the hart until ``itw_rsp_valid_i`` names it. Exactly one
 answer must come for every request. ``jc_mmu`` fills the ITLB through
 ``itlb_fill_*`` before or with the answer. An answer with ``itw_rsp_fault_i``
 makes the hart's next ITLB miss deliver a fetch fault with ``itw_rsp_cause_i``.
-A flush or mispredict of a waiting hart raises ``itw_cancel_o`` for it, and the
-hart then ignores the fault of the answer.
+
+A flush or mispredict of a waiting hart ends its wait at once, and the hart
+fetches from the new address in the next cycle. ``jc_mmu`` never answers a
+cancelled request, so the hart must not wait for that answer. A request that
+``jc_mmu`` has already taken is cancelled with ``itw_cancel_o`` in the cycle of
+the kill. A request still in the request register cannot be withdrawn, because
+it is held until taken. The hart then stays stopped until the request is taken,
+and it is cancelled in the next cycle. A kill in the cycle in which the request
+is taken is handled the same way, because ``jc_mmu`` takes a request in spite
+of a cancel in that cycle.
 
 Alignment, predecode and delivery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,7 +387,8 @@ of ``jc_fe_decode`` above.
    * - ``itw_cancel_o``
      - out
      - NUM_HARTS
-     - The waiting hart was flushed or redirected.
+     - The hart's request, taken in an earlier cycle and not yet answered,
+       is no longer wanted. No answer follows.
    * - ``itw_rsp_valid_i``, ``itw_rsp_hart_i``, ``itw_rsp_fault_i``,
        ``itw_rsp_cause_i``
      - in
@@ -417,6 +426,22 @@ injections, drives runahead and the prefetch-cap stop, and resets in
 mid-traffic. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
 ``jc_bp_checker`` are bound.
 
+A directed environment, again with one hart and with two, runs fetch under Sv39
+in S mode (dv/units/jc_fe/jc_fe_itw_env.sv). Its model of ``jc_mmu`` keeps one
+walk per hart, fills the ITLB with an identity-mapped 4 KiB page together with
+the answer, and never answers a walk that was cancelled or whose hart was
+flushed. A loop ends 24 bytes before the end of its page with a branch back to
+its start, which the cold predictor takes as not taken, so fetch runs into the
+next page and waits for its walk. The branch is then resolved as mispredicted,
+or the hart is flushed, in seven cases: at least 2, 5 and 22 cycles after the
+walk was taken, in the cycle in which it is taken, five cycles before it is
+taken, and flushes at least 2 and 12 cycles after it was taken. The first instruction that the hart
+delivers after the kill must be the loop's first, within 500 cycles. A flush
+back to the last block of the page then checks that the next page is walked
+again and its first instruction delivered. With two harts the other hart fetches
+through fresh pages meanwhile, so both harts share the request register. Each
+case runs on every hart after a reset.
+
 .. list-table:: Results of make test-jc_fe (SEED=1), identical on Verilator and the simulator
    :header-rows: 1
    :widths: 52 24 24
@@ -428,40 +453,44 @@ mid-traffic. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
      - 80,000
      - 60,000
    * - Instructions checked on the true path
-     - 28,650
-     - 31,065
+     - 28,891
+     - 33,239
    * - Compressed instructions
-     - 13,652
-     - 16,874
+     - 13,837
+     - 18,503
    * - 32-bit instructions across blocks, across lines
-     - 2,682, 753
-     - 2,256, 510
+     - 2,664, 754
+     - 2,424, 506
    * - Calls, returns, returns deeper than 16, deepest call
-     - 1,710, 1,313, 818, 41
-     - 1,357, 861, 503, 52
+     - 1,708, 1,303, 664, 51
+     - 1,312, 898, 445, 37
    * - Indirect jumps, mispredicts resolved, flushes
-     - 785, 1,856, 515
-     - 964, 3,487, 567
+     - 784, 1,996, 548
+     - 979, 3,503, 500
    * - L1I misses, failed fills, back-invalidates
-     - 1,344, 167, 978
-     - 1,613, 500, 709
+     - 1,448, 220, 973
+     - 1,658, 486, 760
    * - Bus error faults on the first half, on the second half
-     - 58, 48
-     - 159, 145
+     - 88, 56
+     - 146, 140
    * - PMP faults on the first half, on the second half
-     - 140, 1
-     - 0, 20
+     - 127, 0
+     - 0, 16
    * - I/O fetch faults, faults above bit 39
-     - 2, 80
-     - 36, 31
+     - 3, 81
+     - 19, 23
    * - Code changes published by FENCE.I, by back-invalidates
-     - 15, 17
-     - 10, 11
+     - 17, 15
+     - 10, 13
    * - Tag and data injections, parity events
-     - 26 and 25, 24 and 14
-     - 20 and 19, 19 and 10
-   * - Checks passed, both environments and the two fault-kind checks
-     - 584,020
+     - 25 and 25, 25 and 15
+     - 19 and 19, 18 and 7
+   * - Kill sequence under Sv39: cycles, walks answered, walks cancelled,
+       kills before the take
+     - 2,133, 14, 14, 2
+     - 4,428, 42, 27, 4
+   * - Checks passed, all four environments and the two fault-kind checks
+     - 596,983
      -
    * - Checks failed, assertion failures
      - 0, 0
@@ -483,9 +512,12 @@ Limitations
   refetch in F3. A hart that misses fetches nothing until its fill ends.
 * ``make sim VARIANT=st1 ELF0=intkernel.elf MEMLAT=300`` measures an IPC of
   2.50 against the target of 2.0. ``make synth UNITS=jc_fe HARTED_UNITS=jc_fe``
-  meets the 2,780 ps clock with 60 ps to spare by the layout estimate.
-* Sv39 translation, ITLB misses, the ``itw`` channel and the set-index
-  correction are not exercised by ``make test-jc_fe``, which runs in bare mode.
+  meets the 2,780 ps clock with 5 ps to spare by the layout estimate.
+* The random environments run in bare mode. Sv39 is exercised only by the
+  directed kill sequence above, with one identity-mapped page size. Walk faults,
+  the set-index correction, ITLB fences and a kill in the cycle between the
+  miss and the loading of the request register are not exercised by
+  ``make test-jc_fe``.
 * PMP is checked on hits only, and a line is filled before the check.
 
 Decode and instruction queues

@@ -256,6 +256,7 @@ module jc_fe #(
   // Translation wait state per hart, padded to two harts
   reg [NUM_HARTS-1:0] itlb_wait_q;
   reg [NUM_HARTS-1:0] itw_pend_q;
+  reg [NUM_HARTS-1:0] itw_sent_q;
   reg [NUM_HARTS-1:0] itw_dead_q;
   reg [NUM_HARTS-1:0] pend_fault_q;
   reg [CAUSE_W-1:0] pend_cause_q[0:NUM_HARTS-1];
@@ -546,7 +547,7 @@ module jc_fe #(
       assign stop_set[g] = f3_stop && f3_hart_q == g;
       assign hold[g] = stop_set[g] || (f2_replay && f2_hart_q == g);
       assign err_use[g] = f2_live && f2_err_use && f2_hart_q == g;
-      assign itw_cancel_o[g] = kill[g] && itlb_wait_q[g];
+      assign itw_cancel_o[g] = itw_sent_q[g] && (kill[g] || itw_dead_q[g]);
     end
   endgenerate
 
@@ -568,7 +569,7 @@ module jc_fe #(
       .kill_i         (kill),
       .stop_set_i     (stop_set),
       .busy_i         (miss_busy),
-      .itlb_wait_i    (itlb_wait_q),
+      .itlb_wait_i    (itlb_wait_q | itw_dead_q),
       .fill_busy_i    (fe_fill_valid_i),
       .hint_valid_i   (f2_valid_q && tlb_hit),
       .hint_hart_i    (f2_hart_q),
@@ -680,7 +681,7 @@ module jc_fe #(
     itw_load_hart = {HART_W{1'b0}};
     itw_load_vpn = {VPN_W{1'b0}};
     for (h = NUM_HARTS - 1; h >= 0; h = h - 1) begin
-      if (itw_pend_q[h]) begin
+      if (itw_pend_q[h] && !kill[h]) begin
         itw_load = !itw_req_valid_o || itw_req_ready_i;
         itw_load_hart = h[HART_W-1:0];
         itw_load_vpn = itw_vpn_q[h];
@@ -689,6 +690,7 @@ module jc_fe #(
   end
 
   wire itlb_start = f2_live && f2_tlb_wait;
+  wire itw_take = itw_req_valid_o && itw_req_ready_i;
 
   // Pipeline, translation wait and completion registers
   always @(posedge clk_i or negedge rst_ni) begin : b_pipe
@@ -705,6 +707,7 @@ module jc_fe #(
       f3_cause_q <= {CAUSE_W{1'b0}};
       itlb_wait_q <= {NUM_HARTS{1'b0}};
       itw_pend_q <= {NUM_HARTS{1'b0}};
+      itw_sent_q <= {NUM_HARTS{1'b0}};
       itw_dead_q <= {NUM_HARTS{1'b0}};
       pend_fault_q <= {NUM_HARTS{1'b0}};
       itw_req_valid_o <= 1'b0;
@@ -751,18 +754,30 @@ module jc_fe #(
 
       for (h = 0; h < NUM_HARTS; h = h + 1) begin
         if (itw_load && itw_load_hart == h[HART_W-1:0]) itw_pend_q[h] <= 1'b0;
+        if (itw_take && itw_req_hart_o == h[HART_W-1:0]) itw_sent_q[h] <= 1'b1;
 
         // Translation answer
         if (itw_rsp_valid_i && itw_rsp_hart_i == h[HART_W-1:0]) begin
           itlb_wait_q[h] <= 1'b0;
-          if (itw_rsp_fault_i && !itw_dead_q[h] && !kill[h]) begin
+          itw_sent_q[h]  <= 1'b0;
+          if (itw_rsp_fault_i && !kill[h]) begin
             pend_fault_q[h] <= 1'b1;
             pend_cause_q[h] <= itw_rsp_cause_i;
           end
         end
+
+        // Drop the wait on a kill, because a cancelled walk is never answered. A request
+        // still in the request register cannot be withdrawn, so it is cancelled once taken,
+        // and the hart stays stopped until then.
         if (kill[h]) begin
-          itw_dead_q[h]   <= 1'b1;
+          itlb_wait_q[h]  <= 1'b0;
+          itw_pend_q[h]   <= 1'b0;
           pend_fault_q[h] <= 1'b0;
+          if (itw_req_valid_o && itw_req_hart_o == h[HART_W-1:0]) itw_dead_q[h] <= 1'b1;
+        end
+        if (itw_cancel_o[h]) begin
+          itw_sent_q[h] <= 1'b0;
+          itw_dead_q[h] <= 1'b0;
         end
         if (f2_live && f2_pend_use && f2_hart_q == h[HART_W-1:0]) pend_fault_q[h] <= 1'b0;
 
@@ -770,7 +785,6 @@ module jc_fe #(
         if (itlb_start && f2_hart_q == h[HART_W-1:0]) begin
           itlb_wait_q[h] <= 1'b1;
           itw_pend_q[h]  <= 1'b1;
-          itw_dead_q[h]  <= 1'b0;
           itw_vpn_q[h]   <= f2_pc_q[PAGE_OFF_W+:VPN_W];
         end
       end

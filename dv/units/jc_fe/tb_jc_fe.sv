@@ -11,6 +11,12 @@ module tb_jc_fe;
   int failed_one;
   int passed_two;
   int failed_two;
+  bit done_itw_one;
+  bit done_itw_two;
+  int passed_itw_one;
+  int failed_itw_one;
+  int passed_itw_two;
+  int failed_itw_two;
 
   jc_fe_env #(
       .NUM_HARTS(1),
@@ -31,6 +37,25 @@ module tb_jc_fe;
       .done  (done_two),
       .passed(passed_two),
       .failed(failed_two)
+  );
+
+  // Kills of a hart that waits for a fetch walk, under Sv39
+  jc_fe_itw_env #(
+      .NUM_HARTS(1)
+  ) u_itw_one (
+      .clk   (clk),
+      .done  (done_itw_one),
+      .passed(passed_itw_one),
+      .failed(failed_itw_one)
+  );
+
+  jc_fe_itw_env #(
+      .NUM_HARTS(2)
+  ) u_itw_two (
+      .clk   (clk),
+      .done  (done_itw_two),
+      .passed(passed_itw_two),
+      .failed(failed_itw_two)
   );
 
   // Checkers on the front end, its queues and the predictor beside it
@@ -139,11 +164,13 @@ module tb_jc_fe;
   // Report both environments
   initial begin
     int failed;
+    int env_passed;
+    int env_failed;
 
     // Wait past the environments' own start, which clears the done flags
     @(posedge clk);
-    wait (done_one && done_two);
-    failed = failed_one + failed_two;
+    wait (done_one && done_two && done_itw_one && done_itw_two);
+    failed = failed_one + failed_two + failed_itw_one + failed_itw_two;
     $display("tb_jc_fe: blocks joined to a leftover %0d, refetched behind one %0d", n_joined,
              n_behind);
     if (n_joined == 0 || n_behind == 0) begin
@@ -162,8 +189,9 @@ module tb_jc_fe;
       $display("tb_jc_fe: ERROR PMP faults on both halves not reached");
       failed++;
     end
-    $display("tb_jc_fe: %0d passed, %0d failed",
-             passed_one + passed_two + 2 - (failed - failed_one - failed_two), failed);
+    env_passed = passed_one + passed_two + passed_itw_one + passed_itw_two;
+    env_failed = failed_one + failed_two + failed_itw_one + failed_itw_two;
+    $display("tb_jc_fe: %0d passed, %0d failed", env_passed + 2 - (failed - env_failed), failed);
     if (failed != 0) $fatal(1, "tb_jc_fe: failures");
     $finish;
   end
