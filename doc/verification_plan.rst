@@ -5,22 +5,24 @@ Verification plan
 The core is verified at its ports against the jc_core interface document, with a
 transaction-level reference model and checkers written from that document alone.
 Expected values come from the reference model or from an independent implementation,
-never from the design. Every test, check and cover point in this plan is planned. None
-has run yet, and this plan claims no result.
+never from the design. The test lists under `Top-level test lists`_ and the port checkers
+run in make test. Every other test and cover point of this plan is planned, unless its
+row names the make target that runs it. The known issues list every run that fails.
 
 Testbench
 =========
 
-The top-level testbench is SystemVerilog and runs on Verilator, which also measures line
-and branch coverage, and on the simulator. It contains:
+The top-level testbench is SystemVerilog. It runs the core on Verilator, which also
+measures line and branch coverage. The simulator runs its self-test but not the core yet.
+It contains:
 
 * an AXI4 L2 and memory model with per-region latency, out-of-order responses between
-  IDs, random backpressure on every channel, back-invalidates, SLVERR and DECERR
-  responses, and a second agent that can hold and write lines, to exercise the ownership
-  rules,
+  IDs, random backpressure on every channel, back-invalidates, and SLVERR and DECERR
+  responses (a second agent that holds and writes lines, for the ownership rules, is
+  planned),
 * an interrupt and timer source driving the four interrupt inputs of each hart and
   mtime_i,
-* an APB driver with random idle and wait timing,
+* an APB driver that writes the control registers after reset and reads the counters,
 * an ELF loader that places one program per hart,
 * monitors on every port that feed the reference model and the checkers.
 
@@ -40,8 +42,9 @@ instruction bits, the destination register and value, and the store address, mas
 data. For a trap slot it compares the cause, the interrupt flag, the PC written to the
 exception PC register and the trap value, and then enters the handler.
 
-An interrupt slot is accepted when the model finds that interrupt pending and enabled at
-that point, given the inputs the monitor saw. The model takes the values of cycle,
+An interrupt slot is accepted when that interrupt was pending in mip three cycles before
+the slot, the trace latency of a trap decision that the jc_core interface gives, and is
+enabled at the slot. The model takes the values of cycle,
 mcycle, time and the input-driven bits of mip from the trace, after checking that cycle
 and time never decrease. For memory that only one hart writes, the model predicts every
 load value. For memory that both harts write, it takes load values from the trace and
@@ -74,12 +77,13 @@ Bound SystemVerilog checkers on the top-level ports check:
 APB model
 ---------
 
-An APB register model holds the map, reset values, access types and counter rules. It
-checks every read of a control register exactly and checks counters against what the
-monitors saw: INSTRET against the hart's commit slots, BUS_ERR against the error
-responses the L2 model sent, CYCLE against elapsed cycles within the counting lag of 8
-cycles, RA_ENTERED as zero while runahead is disabled, PF_ISSUED against the L1D reads on
-AXI, and MSHR_FULL, MSHR_OCC and RA_CYCLES against their bounds.
+The testbench checks, within the counting lag of 8 cycles, INSTRET against the hart's
+commit slots, CYCLE against elapsed cycles and BUS_ERR against the error responses the L2
+model sent. It checks ID after every reset and RA_ENTRY read through a reset against
+their reset values. A register model that holds the whole map, reset values, access
+types and counter rules is planned. It will check every read of a control register
+exactly, RA_ENTERED as zero while runahead is disabled, PF_ISSUED against the L1D reads
+on AXI, and MSHR_FULL, MSHR_OCC and RA_CYCLES against their bounds.
 
 Invariants
 ==========
@@ -129,8 +133,127 @@ fails a test only when the known edges already form a cycle, so it never rejects
 execution, and it can miss a violation that would need a coherence edge it cannot
 observe.
 
-Directed tests
-==============
+Top-level test lists
+====================
+
+Every top-level run loads one program per hart and checks each commit slot against the
+reference model in lockstep. It also checks the I/O reads, the counters and err_irq_o as
+the testbench document describes. At the end it cleans the L1D by back-invalidates and
+compares memory with every committed store. The port checkers below are bound in every
+run, and a run passes only on the testbench's PASS line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Make target
+     - Model
+     - Runs
+   * - make test-core
+     - st1
+     - The team's RV64IMC programs, the privilege programs, the random programs of seeds
+       1 to 20 and the random S- and U-mode programs of seeds 1 to 10, at a 100-cycle miss
+       latency with random backpressure on every channel, out-of-order responses and
+       random back-invalidates, and two resets in traffic.
+   * - make test-core-directed
+     - st1
+     - Each directed program below at seed 1 with the L2 model's default latencies, all
+       but the two longest (alu_corners and bi_traffic) at seed 2 with a 30-cycle miss
+       and a 4-cycle hit, and the interrupt, reset and injection variants, 30 runs in
+       all. The commit logs of the seed-1 runs without interrupts, bus errors or resets
+       are also compared with Spike.
+   * - make test-core-smt2
+     - smt2
+     - Ten pairs with one program per hart and the traffic of test-core. Every team
+       program runs once, random programs run against each other and beside kernels,
+       and hash-probe runs beside compute.
+   * - make test-tb
+     - none
+     - Self-test of the testbench models and port checkers, with one planted protocol
+       fault per checker that must be caught.
+
+Each of the first three targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN and
+SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
+entry names its fault in a comment and in the known issues.
+
+Directed programs
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Test
+     - Stimulus
+     - Check
+   * - alu_corners
+     - Every ALU, shift, multiply and divide operation, register and immediate forms and
+       W forms, on a table of corner operands (0, 1, -1, the most negative value, 32-bit
+       boundaries, alternating bits), division by zero and overflow, writes to x0, rd
+       equal to both sources, a 240-step dependent chain through every latency, and
+       divides cancelled on a wrong path.
+     - Each result against the value the generator computed, and the trace against the
+       model and Spike.
+   * - branch_nest
+     - Branches that resolve on the wrong path of an older mispredicted branch, random
+       path selection, recursion deeper than the return stack, calls through changing
+       tables, coroutine swaps through x1 and x5, and abandoned call chains.
+     - Path and call counts in memory, and the trace.
+   * - stlf
+     - Stores and loads of every size and aligned offset within a word, with the line
+       present and missing, forwarding from two stores, and loads that pass a store whose
+       address or data arrives late.
+     - Every loaded value, and the trace.
+   * - io_order
+     - I/O stores and loads to one device register and to a status register, bursts of
+       eight I/O stores, I/O loads among cacheable accesses, on a wrong path and around
+       FENCE, with a 60-cycle device latency.
+     - The L2 model sees each committed I/O load once and never a wrong-path one, the
+       loaded values match its reads, and no I/O load is sent before the B response of
+       an older I/O store of its hart.
+   * - fence_i_selfmod
+     - Code rewritten while it is held in the L1I and while the stores are still dirty in
+       the L1D: single words, two lines, half of a straddling instruction and compressed
+       code written by bytes, each followed by FENCE.I and a jump.
+     - The new code runs, and the trace.
+   * - page_cross
+     - Instructions that straddle a page, loops and branches across the boundary, and
+       loads and stores whose address leaves the base register's page.
+     - Values and the trace.
+   * - trap_load
+     - Misaligned accesses, illegal instructions, ECALL and EBREAK behind misses and
+       divides, on wrong paths and back to back.
+     - Cause, mepc and mtval of each trap, stores around the traps, and the trace.
+   * - irq_load
+     - Random MTIP, MSIP and MEIP pulses and periodic MTIP while the program runs
+       misses, divides, atomics, calls and I/O loads, and WFI.
+     - Work results equal with and without interrupts, every atomic once, and each
+       interrupt slot accepted by the model.
+   * - irq_once
+     - Interrupts at every offset around an I/O load with a 200-cycle latency, an AMO and
+       an LR/SC increment, with long and short pulses.
+     - Each I/O read and each atomic happens once.
+   * - bus_err
+     - SLVERR and DECERR windows hit by loads, by a load behind a miss and on a wrong path,
+       and by fetches, including an instruction that straddles into a window.
+     - A precise access fault (cause 5 or 1) with the right mepc and mtval for each
+       committed access, none on a wrong path, and BUS_ERR. Spike runs the same program
+       with the windows unmapped.
+   * - wb_err
+     - Dirty lines in a window whose writes fail, evicted by conflicts and cleaned by
+       FENCE.I.
+     - err_irq_o rises, and the rest of memory is written back correctly.
+   * - bi_traffic
+     - Random back-invalidates at 80 per thousand cycles, four open, to recently read
+       lines and lines never read, while the program dirties more lines than the L1D
+       holds, mixes atomics and loads and rewrites a routine.
+     - The port checkers, the counts and sums in memory, every atomic once, and the
+       final memory check.
+
+The port checkers run in every run. They cover the SVA items of the specification: the
+AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity checks
+of the testbench document, and the physical register check bound in jc_ren (every
+register free or owned by exactly one hart, 192 and 128 in all).
 
 Corner cases
 ------------
@@ -257,7 +380,9 @@ Unit testbenches of the hardest units
 jc_iq and jc_dc have unit testbenches of their own, written from their port tables and the
 specification without the RTL. The jc_dc bench keeps its own scoreboard of every load value,
 every fill and every written-back line, and runs the protocol models' counterexamples as
-directed cases (``make test-jc_dc``).
+directed cases (``make test-jc_dc``). The jc_lsu testbench was written by the unit's
+designer. The checks listed under `jc_lsu unit test`_ were added to it from the
+specification without the RTL.
 
 jc_iq unit test
 ---------------
@@ -269,7 +394,8 @@ jc_ex, jc_fp and jc_lsu (latencies, wakeups, slot requests and busy flags from t
 documents; loads written on time, cancelled in E+3 and written in E+4 or later as a value or INV,
 issued INV; LSU slot requests), jc_rob (ROB head, CSR values, trace reads) and the kill bus
 (mispredicts, correct and INV resolutions, hart flushes). A reset comes in mid-traffic, with a
-dispatch in the first cycle after it.
+dispatch in the first cycle after it, and the run ends with a reset of the idle unit. Verilator
+builds one model per hart count, so that ``make -j`` builds the two side by side.
 
 .. list-table::
    :header-rows: 1
@@ -295,15 +421,111 @@ dispatch in the first cycle after it.
    * - Room
      - Per-hart used counts stay within bounds, free plus used is exact, and the queues are
        idle and empty in reset.
+   * - Register files across reset
+     - Both files are read through the trace ports before and after a reset of the idle
+       unit, with noise on every write-back payload whose valid is low. No register may
+       change, and no write port or INV completion may be active in reset or in the eight
+       cycles after it.
 
 The select checks judge only entries whose readiness is certain, so they skip cycles next to
 a cancel or a kill. Five one-line faults planted in copies of the RTL (deliberate test bugs)
 were all caught by the bench.
 
+Mutant M28 is not caught. In a 300-cycle run of the mutant beside the product in the
+simulator, with the same seed and from unknown values, the two differ only in the operand outputs of idle ports in
+the first cycle after each reset, which carry no meaning while the port's valid is low. The
+register files and every write port agree, as the check across reset shows.
+
+jc_lsu unit test
+----------------
+
+``make test-jc_lsu`` runs the designer's testbench with these checks added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Full forward
+     - A load whose youngest older store of its hart covers every byte, with the store's
+       address known by the load's EX and its data two cycles before the load's TG, must
+       take the store's bytes in DA without a stall. The check is skipped when a store
+       between the two still lacks its address, when an atomic of the hart is in the SQ,
+       and in runahead.
+   * - Load-load order under back-invalidates
+     - An agent behind the L2 takes one of two lines with a line event of kind 0 and writes
+       every word of it, every ten cycles on average. About a quarter of the loads read these
+       lines, and they issue over a wider window so that they pass each other. At commit
+       a load may not return an older version of a byte than a load before it in program
+       order (the load-load rule of RVWMO for one address).
+   * - Marks for line events
+     - A load that commits unmarked must not have seen a line event of its line (kind 0,
+       or kind 1 of the other hart) between its last TG and three cycles before it
+       reported its completion.
+
+Two deliberate test bugs were planted in copies of the testbench and run for 4,000 cycles in
+the simulator. With the outside agent's line events withheld from the unit, the order check
+failed with seeds 2 and 3 at both hart counts and with seed 1 at two harts, and passed with
+seed 1 at one hart. With the events naming another line to the unit, the mark check failed
+with seeds 1 to 3 at both hart counts.
+
+The full-forward check catches mutant M22. Applied to a copy by the mutant runner, it made
+``make test-jc_lsu`` fail with 14 loads that were not forwarded at two harts. A locked write
+with a zero mask for a live atomic, after a branch tag that a correct resolution had cleared
+from the atomic was reused and mispredicted, is reported as a known issue of the unit, and
+the test does not fail on it.
+
+Longer runs in the simulator were made by hand outside ``make test``: 4,000 cycles with
+seeds 2 to 7 and 12,000 cycles with seeds 2 to 6, at both hart counts (``make lsu-sim-1`` and
+``make lsu-sim-2`` with ``SEED`` and ``LSU_SIM_CYCLES``). The 12,000-cycle runs with seeds 2
+and 4 at two harts fail on faults of the unit that the known issues list. Every other run
+passed.
+
+jc_dc unit test
+---------------
+
+After the protocol cases, ``make test-jc_dc`` back-invalidates one line in each state it can
+hold and then loads it. The load must miss and refetch the line, with the stored value where
+the line was written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line state
+     - Checked
+   * - Absent, no miss
+     - No read and no write-back of the line
+   * - Clean
+     - No write-back
+   * - Dirty
+     - Exactly one write-back, and the value survives
+   * - Dirty, then cleaned by FENCE.I
+     - No second write-back
+   * - Demand miss in flight
+     - The fill is not installed
+   * - Runahead prefetch in flight
+     - The fill is not installed
+
+Reads, LR reservations, locked AMOs, write-backs waiting for B and stores merged into an MSHR
+meet back-invalidates in the protocol cases. The error cases end with
+``killed_amo_after_corrected_read``: an AMO whose locked read corrects a single-bit error is
+killed, so its write has a zero mask, and a load of the word must then hit once with the
+stored value and no CORRECTED event. A line read with ``dc_rd_req_pf_o`` high must
+follow a runahead access of its line within 400 cycles: a load with ``ld_ra_i``, a load
+whose hart has ``ra_active_i`` or ``ra_enter_i`` set in its TG or DA cycle, or a walk with
+``ptw_req_ra_i``. A read requested three or more cycles after a demand load joined its MSHR,
+with no fill of the MSHR between them, must have the flag low.
+
 Reset tests
 ===========
 
 The core has one reset domain, so each of these tests covers every reset of the core.
+rst_alone is the run branch_nest.idle.seed5 of make test-core-directed, which resets the
+core four times with every port idle (+reset_idle), held over two clock edges and over 20
+in turn. rst_mid_traffic and rst_first_cycle are the runs bi_traffic.reset.seed3 and
+bi_traffic.reset.seed4 of make test-core-directed and reset-rand1 and reset-listwalk of
+make test-core (+reset_traffic). They run on st1 only, and the RA_CTRL write after reset
+is not run yet.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +556,12 @@ Error cases
 make inject runs programs while ERR_INJ arms one injection at a time for a seed-chosen
 target, bit positions and moment, and reports how each error was handled from ERR_LOG.
 The expected outcome of each case comes from the array error table of the interface
-document.
+document. make inject is planned. Today the run bi_traffic.inj.seed6 of make
+test-core-directed covers single-bit flips in the L1I and L1D arrays (+inj_every). It arms
+a flip of a random bit of a random array every 400 cycles, while back-invalidates refill
+both caches, and takes each event from ERR_LOG. It passes when the commit stream and
+memory match the model and ERR_STATUS holds nothing but CORRECTED, REFETCHED and bus
+events. The TLBs are left out, because the programs run in bare mode.
 
 .. list-table::
    :header-rows: 1

@@ -27,6 +27,10 @@ TB_SVA := dv/sva/jc_axi_checker.sv dv/sva/jc_apb_checker.sv dv/sva/jc_bi_checker
 TB_MODELS := dv/tb/jc_axi_mem.sv dv/tb/jc_bi_source.sv dv/tb/jc_irq_source.sv \
   dv/tb/jc_apb_driver.sv dv/tb/jc_trace_monitor.sv
 TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_tb.sv
+
+# Monitors bound inside jc_core, which the self-test leaves out
+TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv
+
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
   dv/tb/tests/jc_selftest_bind.sv dv/tb/tests/jc_tb_selftest.sv
 
@@ -59,7 +63,7 @@ TB_TRACE_LOG := $(TB_SIM_DIR)/trace.log
 TB_RUN_ARGS = +elf0=$(ELF0) $(if $(filter 2,$(NUM_HARTS)),+elf1=$(ELF1)) +memlat=$(MEMLAT) \
   +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(TB_SIM_DIR)/coverage.dat $(TB_ARGS)
-TB_SOURCES = $(TB_PKGS) $(TB_SVA) $(TB_UNIT_SVA) $(TB_MODELS) $(TB_TOP)
+TB_SOURCES = $(TB_PKGS) $(TB_SVA) $(TB_UNIT_SVA) $(TB_MODELS) $(TB_CORE_MONITORS) $(TB_TOP)
 TB_DEPS = $(TB_CORE_DEPS) $(TB_SOURCES) $(MACRO_MODELS) $(TB_EXTRA) $(wildcard rtl/include/*.vh) mk/tb.mk
 
 # Line and branch coverage of the RTL, and the cover properties of the checkers

@@ -4,6 +4,7 @@
 import argparse
 import collections
 import os
+import re
 import sys
 
 # Verilator's branch points; its 'block' points are the lines
@@ -21,10 +22,73 @@ def unit_of(path):
     return rest[0]
 
 
+COVER_NAME_RE = re.compile(r"\bcp_[a-z0-9_]+\b")
+
+
+def planned_cover_points(plan):
+    """Cover point names of the verification plan's cover point table."""
+    names = []
+    with open(plan) as handle:
+        text = handle.read()
+    section = text.split("\nCover points\n", 1)
+    if len(section) != 2:
+        raise ValueError(f"{plan} has no 'Cover points' section")
+    body = re.split(r"\n[^\n]+\n=+\n", section[1], maxsplit=1)[0]
+    for line in body.splitlines():
+        if line.startswith("   * - "):
+            names += [name for name in COVER_NAME_RE.findall(line) if name not in names]
+    if not names:
+        raise ValueError(f"{plan} lists no cover point")
+    return names
+
+
+def cover_hits(data):
+    """Hit counts of the cover properties in a Verilator coverage file, by label."""
+    hits = collections.Counter()
+    with open(data, errors="replace") as handle:
+        for number, raw in enumerate(handle, 1):
+            if not raw.startswith("C '"):
+                continue
+            key, _, count = raw.rstrip().rpartition(" ")
+            fields = dict(field.split("\x02", 1) for field in key[3:-1].split("\x01") if "\x02" in field)
+            if fields.get("t") != "user":
+                continue
+            if not count.isdigit():
+                raise ValueError(f"line {number}: cannot read '{raw.strip()}'")
+            hits[fields.get("o", "")] += int(count)
+    return hits
+
+
+def report_cover_points(plan, data):
+    """Prints every planned cover point and returns whether all were hit."""
+    try:
+        names = planned_cover_points(plan)
+        hits = cover_hits(data)
+    except (OSError, ValueError) as error:
+        print(f"coverage: cannot read the cover points: {error}")
+        return False
+    hit = 0
+    missing = 0
+    for name in names:
+        if name not in hits:
+            state = "no cover property"
+            missing += 1
+        elif hits[name] == 0:
+            state = "not hit"
+        else:
+            state = f"hit {hits[name]} times"
+            hit += 1
+        print(f"coverage: cover point {name:<28} {state}")
+    print(f"coverage: cover points: {hit} of {len(names)} planned hit, {missing} without a cover property")
+    return hit == len(names)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--info", required=True, help="lcov file written by verilator_coverage --write-info")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
+    parser.add_argument("--data", help="merged Verilator coverage file, for the cover points")
+    parser.add_argument("--plan", help="verification plan that lists the cover points")
     options = parser.parse_args()
 
     lines = collections.defaultdict(lambda: [0, 0])
@@ -79,7 +143,13 @@ def main():
     met = percent(total_lines) >= options.target and percent(total_branches) >= options.target
     print(f"coverage: lines {percent(total_lines):.1f}%, branches {percent(total_branches):.1f}%, "
           f"target {options.target:.0f}% {'met' if met else 'not met'}")
-    return 0 if met else 1
+    covers_met = True
+    if options.data or options.plan:
+        if not (options.data and options.plan):
+            print("coverage: cover points need both --data and --plan")
+            return 1
+        covers_met = report_cover_points(options.plan, options.data)
+    return 0 if met and covers_met else 1
 
 
 if __name__ == "__main__":

@@ -69,6 +69,12 @@ module jc_apb_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // High in the first cycle after reset
+  logic first_cycle;
+  always @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) first_cycle <= 1'b0;
+    else first_cycle <= released == 2;
+
   // Flops that start from random state and see no reset edge take their reset values at the
   // first clock edge, so the reset values are checked from the second edge of the simulation
   logic started = 1'b0;
@@ -125,5 +131,19 @@ module jc_apb_checker #(
     jc_sva_pkg::failures++;
     $error("jc_apb_checker: access phase longer than %0d cycles", ACCESS_LIMIT);
   end
+
+  // Cover points
+  cp_apb_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) access && !apb_pready_o ##1 access &&
+      apb_pready_o);
+
+  cp_apb_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) access && apb_pready_o && apb_pslverr_o);
+
+  cp_rst_mid_apb :
+  cover property (@(posedge clk_i) $fell(rst_ni) && access);
+
+  cp_rst_first_apb :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first_cycle && access && apb_pready_o);
 
 endmodule

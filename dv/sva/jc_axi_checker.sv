@@ -135,6 +135,12 @@ module jc_axi_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // High in the first cycle after reset
+  logic first_cycle;
+  always @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) first_cycle <= 1'b0;
+    else first_cycle <= released == 2;
+
   // Flops that start from random state and see no reset edge take their reset values at the
   // first clock edge, so the reset values are checked from the second edge of the simulation
   logic started = 1'b0;
@@ -205,6 +211,10 @@ module jc_axi_checker #(
   logic err_b_unasked;
   logic err_r_unasked;
   logic err_rlast;
+  logic cov_arid_shared;
+  logic cov_r_interleave;
+  int reads_open = 0;
+  int writes_open = 0;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,6 +235,8 @@ module jc_axi_checker #(
       err_b_unasked <= 1'b0;
       err_r_unasked <= 1'b0;
       err_rlast <= 1'b0;
+      cov_arid_shared <= 1'b0;
+      cov_r_interleave <= 1'b0;
     end else begin
       logic w_early;
       logic wlast_bad;
@@ -232,6 +244,9 @@ module jc_axi_checker #(
       logic b_bad;
       logic r_bad;
       logic rlast_bad;
+      logic r_interleave;
+      int r_open;
+      int w_open;
       wlast_bad = 1'b0;
       w_extra = 1'b0;
       b_bad = 1'b0;
@@ -259,6 +274,12 @@ module jc_axi_checker #(
         end
       end
       if (ar_fire) r_len[axi_arid_o].push_back(int'(axi_arlen_o));
+
+      // Note R beats that arrive while another ID is part way through its burst
+      r_interleave = 1'b0;
+      if (r_fire)
+        for (int i = 0; i < IDS; i++)
+        if (i != int'(axi_rid_i) && r_beat[i] != 0) r_interleave = 1'b1;
 
       // W bursts follow the AW order
       if (aw_fire) begin
@@ -288,6 +309,17 @@ module jc_axi_checker #(
           end
           w_beats = 0;
         end
+      end
+      cov_arid_shared <= ar_fire && r_len[axi_arid_o].size() > 1;
+      cov_r_interleave <= r_interleave;
+      reads_open <= r_open;
+      writes_open <= w_open;
+      // Count what is open for the reset cover points
+      r_open = 0;
+      w_open = aw_open_len.size() + w_done_beats.size() + (w_beats != 0 ? 1 : 0);
+      for (int i = 0; i < IDS; i++) begin
+        r_open += r_len[i].size();
+        w_open += b_owed[i];
       end
       err_w_early <= w_early;
       err_wlast <= wlast_bad;
@@ -339,5 +371,19 @@ module jc_axi_checker #(
     jc_sva_pkg::failures++;
     $error("jc_axi_checker: RLAST not on the last beat of its burst");
   end
+
+  // Cover points
+  cp_arid_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_arid_shared);
+
+  cp_r_interleave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_r_interleave);
+
+  // The open counts are those of the last edge before reset fell
+  cp_rst_mid_axi :
+  cover property (@(posedge clk_i) $fell(rst_ni) && reads_open != 0 && writes_open != 0);
+
+  cp_rst_first_axi :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first_cycle && (ar_fire || aw_fire || w_fire));
 
 endmodule

@@ -45,6 +45,12 @@ module jc_bi_checker #(
     else if (released < 3) released <= released + 1;
   wire in_reset = !rst_ni || released < 3;
 
+  // High in the first cycle after reset
+  logic first_cycle;
+  always @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) first_cycle <= 1'b0;
+    else first_cycle <= released == 2;
+
   // Flops that start from random state and see no reset edge take their reset values at the
   // first clock edge, so the reset values are checked from the second edge of the simulation
   logic started = 1'b0;
@@ -72,29 +78,46 @@ module jc_bi_checker #(
 
   // One request per line at a time, and responses only for open lines
   bit open_line[longint unsigned];
+  longint unsigned open_order[$];
   logic err_twice;
   logic err_unasked;
+  logic cov_reordered;
+  int lines_open = 0;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_line.delete();
-      err_twice   <= 1'b0;
+      open_order.delete();
+      err_twice <= 1'b0;
       err_unasked <= 1'b0;
+      cov_reordered <= 1'b0;
     end else begin
       logic twice;
       logic unasked;
-      twice   = 1'b0;
+      logic reordered;
+      int found;
+      twice = 1'b0;
       unasked = 1'b0;
+      reordered = 1'b0;
       if (rsp_fire) begin
         if (!open_line.exists(longint'(bi_rsp_addr_o))) unasked = 1'b1;
         else open_line.delete(longint'(bi_rsp_addr_o));
+
+        // Note a response that passes an older request
+        found = -1;
+        foreach (open_order[i]) if (found < 0 && open_order[i] == longint'(bi_rsp_addr_o)) found = i;
+        if (found > 0) reordered = 1'b1;
+        if (found >= 0) open_order.delete(found);
       end
       if (req_fire) begin
         if (open_line.exists(longint'(bi_req_addr_i))) twice = 1'b1;
         open_line[longint'(bi_req_addr_i)] = 1'b1;
+        open_order.push_back(longint'(bi_req_addr_i));
       end
-      err_twice   <= twice;
+      err_twice <= twice;
       err_unasked <= unasked;
+      cov_reordered <= reordered;
+      lines_open <= open_line.num();
     end
   end
 
@@ -118,5 +141,20 @@ module jc_bi_checker #(
     jc_sva_pkg::failures++;
     $error("jc_bi_checker: response for a line without an open request");
   end
+
+  // Cover points
+  cp_bi_four :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lines_open == MAX_OPEN && bi_req_valid_i &&
+      !bi_req_ready_o);
+
+  cp_bi_rsp_reordered :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_reordered);
+
+  // The open count is that of the last edge before reset fell
+  cp_rst_mid_bi :
+  cover property (@(posedge clk_i) $fell(rst_ni) && lines_open != 0);
+
+  cp_rst_first_bi :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first_cycle && req_fire);
 
 endmodule

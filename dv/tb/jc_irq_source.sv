@@ -38,9 +38,17 @@ module jc_irq_source
   longint unsigned countdown[NUM_HARTS][KINDS];
   bit pulse[NUM_HARTS][KINDS];
   logic [31:0] mip_sent[NUM_HARTS];
+  logic [31:0] mip_taken[NUM_HARTS];
+
+  // The trace shows a trap three cycles after the cycle whose mip decided it
+  localparam int TRACE_LAG = 3;
+  logic [31:0] mip_history[NUM_HARTS][TRACE_LAG+1];
 
   // Statistics, read by tests
   longint unsigned stat_pulses = 0;
+
+  // Print every change of the levels
+  bit log_changes = $test$plusargs("irq_log");
 
   initial begin
     if (mtime_div < 1) mtime_div = 1;
@@ -50,6 +58,8 @@ module jc_irq_source
       cmp_on[h]   = $value$plusargs($sformatf("mtimecmp%0d=%%h", h), cmp) != 0;
       mtimecmp[h] = cmp_on[h] ? cmp : '1;
       mip_sent[h] = '0;
+      mip_taken[h] = '0;
+      for (int d = 0; d <= TRACE_LAG; d++) mip_history[h][d] = '0;
       for (int k = 0; k < KINDS; k++) begin
         pulse[h][k] = 1'b0;
         countdown[h][k] = 0;
@@ -103,7 +113,7 @@ module jc_irq_source
     return now >= mtimecmp[h];
   endfunction
 
-  // Keep the reference model informed of every level it can see
+  // Drive the levels and keep the mtime of the reference model
   always @(posedge clk_i) begin
     logic [63:0] now;
     logic [31:0] mip;
@@ -116,6 +126,15 @@ module jc_irq_source
     end
     mtime_o <= now;
     for (int h = 0; h < NUM_HARTS; h++) begin
+      // Keep the levels the core's input flops take at this edge, before the new ones are driven
+      mip_taken[h] = '0;
+      mip_taken[h][MIP_MTIP] = irq_mtip_o[h];
+      mip_taken[h][MIP_MSIP] = irq_msip_o[h];
+      mip_taken[h][MIP_MEIP] = irq_meip_o[h];
+      mip_taken[h][MIP_SEIP] = irq_seip_o[h];
+      for (int d = TRACE_LAG; d > 0; d--) mip_history[h][d] = mip_history[h][d-1];
+      mip_history[h][0] = mip_taken[h];
+
       for (int k = 0; k < KINDS; k++) step_pulse(h, k);
       mip = '0;
       mip[MIP_MTIP] = pulse[h][K_MTIP] || timer_level(h, now);
@@ -126,11 +145,20 @@ module jc_irq_source
       irq_msip_o[h] <= mip[MIP_MSIP];
       irq_meip_o[h] <= mip[MIP_MEIP];
       irq_seip_o[h] <= mip[MIP_SEIP];
-      if (mip != mip_sent[h]) begin
-        jc_ref_set_irq(h, int'(mip));
-        mip_sent[h] = mip;
-      end
+      if (log_changes && mip != mip_taken[h])
+        $display("jc_irq_source: hart %0d inputs %h from time %0t", h, mip, $time);
     end
   end
+
+  // The core registers its inputs once, so mip holds in each cycle the levels taken at the edge
+  // that began it, and a trap on the trace was decided from mip three cycles earlier. The model
+  // is given that mip between edges, after the trace monitor has checked the slots of the cycle
+  // before, so that both judge a trap slot by the same levels.
+  always @(negedge clk_i)
+    for (int h = 0; h < NUM_HARTS; h++)
+    if (mip_history[h][TRACE_LAG] != mip_sent[h]) begin
+      jc_ref_set_irq(h, int'(mip_history[h][TRACE_LAG]));
+      mip_sent[h] = mip_history[h][TRACE_LAG];
+    end
 
 endmodule

@@ -310,6 +310,9 @@ module tb
   longint unsigned stall_cycles;
   longint unsigned reset_cycles;
   longint unsigned reset_at;
+  longint unsigned reset_idle;
+  longint unsigned reset_idle_gap;
+  longint unsigned idle_resets;
   longint unsigned drain_cycles;
   bit flush_check;
   bit bi_on_evict;
@@ -385,6 +388,141 @@ module tb
     end
   end
 
+  // Single-bit error injection, one flip armed at a time
+  longint unsigned inj_every;
+  longint unsigned inj_targets;
+  longint unsigned inj_armed;
+  longint unsigned inj_events[8][16];
+  bit inj_seen_ecc_single;
+  bit inj_seen_tag_single;
+  bit inj_seen_parity_l1i;
+  bit inj_seen_parity_tlb;
+
+  // Bits of the word that each target's flip lands in
+  function automatic int inj_width(int target);
+    case (target)
+      APB_ARRAY_L1I_TAG: return 28;
+      APB_ARRAY_L1I_DATA: return 132;
+      APB_ARRAY_L1D_TAG: return 35;
+      APB_ARRAY_L1D_DATA: return 72;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Takes the event ERR_LOG holds, then clears VALID so that the next one is captured
+  task automatic inj_take_log();
+    logic [APB_DATA_W-1:0] log_word;
+    bit slverr;
+    bit done;
+    int event_code;
+    int array;
+    u_apb.read(APB_ERR_LOG_OFS, log_word, slverr, done);
+    if (!done || slverr || !log_word[APB_ERR_LOG_VALID_BIT]) return;
+    event_code = int'(log_word[APB_ERR_LOG_EVENT_LSB+:APB_ERR_EVT_W]);
+    array = int'(log_word[APB_ERR_LOG_ARRAY_LSB+:APB_ARRAY_W]);
+    inj_events[array][event_code]++;
+    $display("tb: error event %0d in array %0d at cycle %0d", event_code, array, cycle);
+    inj_seen_ecc_single = array == APB_ARRAY_L1D_DATA && event_code == APB_ERR_EVT_CORRECTED;
+    inj_seen_tag_single = array == APB_ARRAY_L1D_TAG && event_code == APB_ERR_EVT_CORRECTED;
+    inj_seen_parity_l1i = (array == APB_ARRAY_L1I_TAG || array == APB_ARRAY_L1I_DATA) &&
+        event_code == APB_ERR_EVT_REFETCHED;
+    inj_seen_parity_tlb = array >= APB_ARRAY_ITLB && array <= APB_ARRAY_L2TLB &&
+        event_code == APB_ERR_EVT_REFETCHED;
+    apb_write_checked(APB_ERR_LOG_OFS, 32'(1) << APB_ERR_LOG_VALID_BIT);
+  endtask
+
+  // Arms a flip of one random bit in a random target of +inj_targets every +inj_every cycles,
+  // unless the last one still waits for a write to its array
+  task automatic inject_errors();
+    jc_rng rng;
+    int targets[$];
+    rng = new(seed, 64'h1A5);
+    for (int t = 0; t < 7; t++) if (inj_targets[t]) targets.push_back(t);
+    if (targets.size() == 0) $fatal(1, "tb: +inj_targets=%h names no array", inj_targets);
+    while (!u_trace.all_done()) begin
+      logic [APB_DATA_W-1:0] value;
+      bit slverr;
+      bit done;
+      int target;
+      repeat (int'(inj_every)) @(posedge clk);
+      inj_seen_ecc_single = 1'b0;
+      inj_seen_tag_single = 1'b0;
+      inj_seen_parity_l1i = 1'b0;
+      inj_seen_parity_tlb = 1'b0;
+      if (!rst_n || u_trace.all_done()) continue;
+      inj_take_log();
+      u_apb.read(APB_ERR_INJ_OFS, value, slverr, done);
+      if (!done || slverr) begin
+        $error("tb: ERR_INJ read failed (done %0d slverr %0d)", done, slverr);
+        errors++;
+        continue;
+      end
+      if (value[APB_ERR_INJ_ARM_BIT]) continue;
+      target = targets[rng.below(targets.size())];
+      value = '0;
+      value[APB_ERR_INJ_ARM_BIT] = 1'b1;
+      value[APB_ERR_INJ_TARGET_LSB+:APB_ARRAY_W] = APB_ARRAY_W'(target);
+      value[APB_ERR_INJ_BIT0_LSB+:APB_ERR_INJ_POS_W] = APB_ERR_INJ_POS_W'(rng.below(inj_width(target)));
+      apb_write_checked(APB_ERR_INJ_OFS, value);
+      inj_armed++;
+    end
+  endtask
+
+  // A single-bit flip is always recovered, so only CORRECTED and REFETCHED may be logged
+  task automatic inj_check();
+    logic [APB_DATA_W-1:0] status;
+    bit slverr;
+    bit done;
+    int recovered;
+    inj_take_log();
+    u_apb.read(APB_ERR_STATUS_OFS, status, slverr, done);
+    recovered = 0;
+    for (int a = 0; a < 8; a++)
+      recovered += int'(inj_events[a][APB_ERR_EVT_CORRECTED] + inj_events[a][APB_ERR_EVT_REFETCHED]);
+    $display("tb: %0d single-bit flips armed, %0d recovered events logged, ERR_STATUS %h", inj_armed,
+             recovered, status);
+    if (inj_armed == 0) begin
+      $error("tb: +inj_every is set, but no flip was armed");
+      errors++;
+    end
+    if (!done || slverr || (status & ~(32'(1) << APB_ERR_EVT_CORRECTED) & ~(32'(1) << APB_ERR_EVT_REFETCHED) &
+        ~(32'(1) << APB_ERR_EVT_BUS_FAULT) & ~(32'(1) << APB_ERR_EVT_BUS_PF)) != 0) begin
+      $error("tb: ERR_STATUS %h after single-bit flips (done %0d slverr %0d)", status, done, slverr);
+      errors++;
+    end
+  endtask
+
+  cp_ecc_single :
+  cover property (@(posedge clk) inj_seen_ecc_single);
+
+  cp_tag_single :
+  cover property (@(posedge clk) inj_seen_tag_single);
+
+  cp_parity_l1i :
+  cover property (@(posedge clk) inj_seen_parity_l1i);
+
+  cp_parity_tlb :
+  cover property (@(posedge clk) inj_seen_parity_tlb);
+
+  // Prints the error registers in one line for the scripts that read the log
+  task automatic print_error_registers();
+    logic [APB_DATA_W-1:0] value[5];
+    logic [APB_ADDR_W-1:0] addr[5];
+    bit slverr;
+    bit done;
+    addr = '{APB_ERR_INJ_OFS, APB_ERR_STATUS_OFS, APB_ERR_LOG_OFS, APB_ERR_ADDR_LO_OFS,
+             APB_ERR_ADDR_HI_OFS};
+    foreach (addr[i]) begin
+      u_apb.read(addr[i], value[i], slverr, done);
+      if (!done || slverr) begin
+        $error("tb: APB read %h failed (done %0d slverr %0d)", addr[i], done, slverr);
+        errors++;
+      end
+    end
+    $display("tb: error registers ERR_INJ %h ERR_STATUS %h ERR_LOG %h ERR_ADDR %h%h", value[0], value[1],
+             value[2], value[4], value[3]);
+  endtask
+
   // Loads every hart's program and resets its reference
   task automatic load_programs();
     for (int h = 0; h < NUM_HARTS; h++) begin
@@ -436,6 +574,7 @@ module tb
     string text;
     int addr;
     int data;
+    repeat (int'(plus_dec("apbw_delay", 0))) @(posedge clk);
     for (int n = 0; n < APB_WRITES_MAX; n++)
       if ($value$plusargs($sformatf("apbw%0d=%%s", n), text)) begin
         if ($sscanf(text, "%h:%h", addr, data) != 2) $fatal(1, "tb: bad +apbw%0d=%s", n, text);
@@ -672,6 +811,10 @@ module tb
       $error("tb: the reset in traffic did not happen");
       failed++;
     end
+    if (idle_resets < reset_idle) begin
+      $error("tb: %0d of the %0d resets with idle ports happened", idle_resets, reset_idle);
+      failed++;
+    end
     if (reset_traffic && u_apb.stat_through_reset == 0) begin
       $error("tb: no APB transfer stayed open through the reset in traffic");
       failed++;
@@ -724,15 +867,29 @@ module tb
     end
   endtask
 
-  // Watches for the end of the test, a hang and the mid-run reset
+  // No AXI, back-invalidate or APB transfer open or offered
+  localparam int IDLE_BEFORE_RESET = 16;
+  function automatic bit ports_idle();
+    return rst_n && u_mem.rd_count == 0 && u_mem.wr_count == 0 && u_bi.bi_open.num() == 0 &&
+        !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rvalid && !axi_bvalid &&
+        !bi_req_valid && !bi_rsp_valid && !apb_psel;
+  endfunction
+
+  // Watches for the end of the test, a hang and the mid-run resets
   task automatic watch();
     longint unsigned since_reset;
+    longint unsigned idle_cycles;
     bit reading[NUM_HARTS];
     since_reset = 0;
+    idle_cycles = 0;
     for (int h = 0; h < NUM_HARTS; h++) reading[h] = 1'b0;
     if (reset_traffic)
       fork
         reset_in_traffic();
+      join_none
+    if (inj_every != 0)
+      fork
+        inject_errors();
       join_none
     forever begin
       @(posedge clk);
@@ -780,6 +937,21 @@ module tb
         apply_reset(1'b1);
         since_reset = 0;
       end
+
+      // Resets with every port idle, held over two edges and over 20 in turn. Two edges are the
+      // fewest that always cover the full cycle the specification asks for.
+      if (ports_idle()) idle_cycles++;
+      else idle_cycles = 0;
+      if (idle_resets < reset_idle && since_reset > reset_idle_gap && idle_cycles >= IDLE_BEFORE_RESET)
+      begin
+        $display("tb: reset %0d of %0d with every port idle at cycle %0d", idle_resets + 1, reset_idle,
+                 cycle);
+        reset_cycles = idle_resets % 2 == 0 ? 2 : 20;
+        idle_resets++;
+        apply_reset(1'b1);
+        since_reset = 0;
+        idle_cycles = 0;
+      end
     end
   endtask
 
@@ -800,6 +972,17 @@ module tb
     err_irq_ok = $test$plusargs("err_irq_ok") || err_irq_expect != 0;
     hart_id_base = plus_hex("hart_id_base", 0);
     reset_at = plus_dec("reset_at", 0);
+    reset_idle = plus_dec("reset_idle", 0);
+    reset_idle_gap = plus_dec("reset_idle_gap", 2_000);
+    idle_resets = 0;
+    inj_every = plus_dec("inj_every", 0);
+    inj_targets = plus_hex("inj_targets", 'hF);
+    inj_armed = 0;
+    inj_seen_ecc_single = 1'b0;
+    inj_seen_tag_single = 1'b0;
+    inj_seen_parity_l1i = 1'b0;
+    inj_seen_parity_tlb = 1'b0;
+    foreach (inj_events[a, e]) inj_events[a][e] = 0;
     reset_traffic = $test$plusargs("reset_traffic");
     reset_traffic_from = plus_dec("reset_traffic_from", 500);
     reset_traffic_limit = plus_dec("reset_traffic_limit", 200_000);
@@ -830,6 +1013,8 @@ module tb
     apply_reset(1'b0);
     watch();
     if (u_trace.all_done()) begin
+      if (inj_every != 0) inj_check();
+      print_error_registers();
       read_core_counters();
       if (errors == 0 && flush_check && u_trace.physical_stores) final_memory_check();
       final_report();

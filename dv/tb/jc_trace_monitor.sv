@@ -208,6 +208,7 @@ module jc_trace_monitor
   endfunction
 
   function automatic void record_store(int s, int h);
+    longint paddr;
     logic [63:0] addr;
     logic [63:0] base;
     logic [ 7:0] mask;
@@ -226,8 +227,9 @@ module jc_trace_monitor
       finish_hart(h, word, "trace");
     end
 
-    // Virtual and physical addresses are equal only below 2^40
-    if (addr >= (64'h1 << PADDR_W)) begin
+    // Key the bytes by the physical address that the model translated for this slot
+    if (jc_ref_last_store(paddr) == 1) base = 64'(paddr) & ~64'h7;
+    if (base >= (64'h1 << PADDR_W)) begin
       if (physical_stores)
         $display(
             "jc_trace_monitor: store to %h is not a physical address, final memory check off", addr
