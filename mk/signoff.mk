@@ -30,7 +30,8 @@ coverage: $$(COVERAGE_RUNS)
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(wildcard $(addsuffix /*.dat,$(COVERAGE_DATA)))
 	@$(VERILATOR_COVERAGE) --annotate-min 1 --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
 	@echo "coverage: $(words $(wildcard $(addsuffix /*.dat,$(COVERAGE_DATA)))) runs merged"
-	@$(PYTHON) dv/scripts/coverage_report.py --info $(COVERAGE_BUILD)/merged.info --target $(COVERAGE_TARGET)
+	@$(PYTHON) dv/scripts/coverage_report.py --info $(COVERAGE_BUILD)/merged.info --data $(COVERAGE_BUILD)/merged.dat \
+	  --plan doc/verification_plan.rst --target $(COVERAGE_TARGET)
 	@test "$$(cat $(CORE_BUILD)/status)" = 0 || { echo "coverage: test-core has failing runs"; exit 1; }
 
 # Runahead on and off through RA_CTRL, st1 at the targets' latencies, with no backpressure
