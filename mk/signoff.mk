@@ -2,7 +2,7 @@
 
 MUTANT_JOBS ?= $(shell nproc)
 
-.PHONY: formal mutants coverage ra-sweep inject pnr
+.PHONY: formal mutants coverage ra-sweep pnr
 
 .SECONDEXPANSION:
 formal: $$(FORMAL)
@@ -45,7 +45,7 @@ ra-sweep: core-model $$(CORE_ELFS)
 	  $(foreach n,$(RA_SWEEP_GAIN),--gain=$(n)=$(CASES_BUILD)/hart0/$(n).elf) \
 	  $(foreach n,$(RA_SWEEP_COST),--cost=$(n)=$(CASES_BUILD)/hart0/$(n).elf)
 
-# These wait for the error-injection scenario of the testbench and for the layout configuration
-inject pnr:
+# This waits for the layout configuration
+pnr:
 	@echo "$@: not written yet, see the known issues"
 	@exit 1
