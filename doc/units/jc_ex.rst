@@ -524,6 +524,11 @@ port are meaningful only while its valid input is high.
      - ``PC_W``
      - target, also when not taken
      - E+1
+   * - ``res_address_o``
+     - out
+     - ``XLEN``
+     - the whole 64-bit target, for a jump that the PC width cannot hold
+     - E+1
    * - ``res_bpq_o``
      - out
      - ``BPQ_IDX_W``
