@@ -33,15 +33,8 @@ CORE_RESET_PLUSARGS := +reset_traffic +axi_ready_in_reset +bi_rate=60 +reset_tra
 CORE_RESET_CASES = reset-rand1,$(RANDPROG_BUILD)/seed1.elf,101,$(subst $(space),$(comma),$(CORE_RESET_PLUSARGS)) \
   reset-listwalk,$(CASES_BUILD)/hart0/listwalk.elf,103,$(subst $(space),$(comma),$(CORE_RESET_PLUSARGS))
 
-# Cases that fail today on known core faults, each listed in the known issues: the trace PC of a
-# fetch above bit 39 in bare mode (traps, C11)
-CORE_KNOWN ?= traps $(CORE_KNOWN_PRIV)
-
-# The privilege programs need jc_rob's S and U modes. On a tree with them, priv_itlb and
-# randpriv1 hang (jc_mmu) and priv_sv39 failed the final memory check on virtual store
-# addresses, which the trace monitor now keys by physical address. Drop the others from this
-# list once S and U modes are committed.
-CORE_KNOWN_PRIV ?= $(PRIV_PROGRAMS) $(foreach s,$(RANDPRIV_SEEDS),randpriv$(s))
+# Cases that fail today on known core faults, each listed in the known issues. None fails now.
+CORE_KNOWN ?=
 
 CORE_ELFS = $(foreach n,$(CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS)
 
@@ -99,9 +92,8 @@ SMT2_CASES = $(foreach pair,$(SMT2_PAIRS),$(call smt2_name,$(pair)),$(call smt2_
 SMT2_ELFS = $(foreach pair,$(SMT2_PAIRS),$(call smt2_elf,$(call smt2_hart,$(pair),1),0) $(call \
   smt2_elf,$(call smt2_hart,$(pair),2),1))
 
-# Pairs that fail today on known core faults: traps on hart 1 stops at C11 as on st1 (a jump to
-# an address that is not a sign-extended 41-bit value faults with the 41-bit PC marker)
-SMT2_KNOWN ?= csr-traps
+# Pairs that fail today on known core faults, each listed in the known issues. None fails now.
+SMT2_KNOWN ?=
 
 .PHONY: test-core-smt2 core-model-smt2 core-smt2-runs
 
