@@ -123,9 +123,9 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - The DTLB is looked up in EX with the base register's page, beside the address
        add. An access that leaves that page replays once. TG keeps only the tag and SQ
        compares.
-     - make synth meets the clock for jc_lsu (+175 ps), jc_dc (+34 ps) and jc_mmu
-       (+55 ps) by the layout estimate. page_cross in make test-core-directed passes in
-       bare M mode.
+     - make synth meets the clock for jc_lsu (+83 ps), jc_dc (+16 ps) and jc_mmu
+       (+71 ps) by the layout estimate. page_cross in make test-core-directed passes in
+       bare M mode, and priv_sv39 in make test-core crosses pages under Sv39.
    * - 11
      - Thirty mutants that each rebuild the whole two-hart model cannot finish within the
        30-minute CI on a two-core machine.

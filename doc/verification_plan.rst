@@ -553,11 +553,18 @@ is not run yet.
 Error cases
 ===========
 
-make inject runs programs while ERR_INJ arms one injection at a time for a seed-chosen
-target, bit positions and moment, and reports how each error was handled from ERR_LOG.
-The expected outcome of each case comes from the array error table of the interface
-document. make inject is planned. Today the run bi_traffic.inj.seed6 of make
-test-core-directed covers single-bit flips in the L1I and L1D arrays (+inj_every). It arms
+make inject runs programs while ERR_INJ arms one injection per run for a seed-chosen
+target and bit positions, armed right after reset, and reports how each error was handled
+from the commit trace, err_irq and the error registers. The expected outcome of each case
+comes from the array error table of the interface document. A single-bit error passes when
+the run matches the reference model commit by commit and the error is logged as corrected
+or refetched. A double-bit error in dirty L1D data passes with cause 24 at the consuming
+load or err_irq on its write-back, and the written-back word must differ from the stored one
+by exactly the flipped bits. A double-bit error in a tag, a TLB entry or one parity group is
+reported without a verdict, and an injection that never met its array is counted as not
+exercised. TLB targets draw programs that write satp. The moment of arming cannot be chosen
+yet, so no run has reached cause 24. The run bi_traffic.inj.seed6 of make
+test-core-directed also covers single-bit flips in the L1I and L1D arrays (+inj_every). It arms
 a flip of a random bit of a random array every 400 cycles, while back-invalidates refill
 both caches, and takes each event from ERR_LOG. It passes when the commit stream and
 memory match the model and ERR_STATUS holds nothing but CORRECTED, REFETCHED and bus
