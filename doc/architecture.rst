@@ -375,9 +375,15 @@ first that blocks is counted:
 
 * Short. The blocking miss has been outstanding for more cycles than the APB short-period
   limit, so too little of it is left.
-* Overlap. Since its last exit the hart has committed fewer instructions than the last
-  period had pseudo-retired when it issued its last prefetch. A period that issued no
-  prefetch blocks nothing.
+* Overlap. The blocking miss is a line that the hart's last period prefetched early, so
+  that period already ran past the load for longer than the miss has left to wait, and a
+  new period would end short of where the last one ended. A prefetch counts as early when
+  its MSHR had been allocated for at least half as long as the blocking miss of its period
+  when that period ended on its blocking fill. The rule assumes that the two misses take
+  about equally long, as misses to DRAM do. A period that ended on an interrupt or on EN
+  cleared leaves no early prefetch. A load whose miss is new, for example one whose address
+  was INV in the last period, is never blocked by this filter, because its whole latency is
+  left and the period can run past the last one.
 * Useless. A 64-entry table per hart, indexed by bits 6:1 of the load's PC, holds a 2-bit
   counter and a 3-bit blocked count per entry. A counter below 2 blocks entry, except
   that every eighth blocked decision of an entry runs a period, so that the counter can

@@ -365,8 +365,9 @@ Design review rows 1 to 12
      - I/O stores and loads to one device register and to a status register, with a
        device model that checks the order of accesses and never sees forwarded data.
    * - ra_overlap
-     - Back-to-back periods on hash-probe show entry blocked only for the distance of
-       the last prefetch.
+     - Back-to-back periods on list-walk enter on a node miss that the last period could
+       not prefetch, and entry is blocked on a line that the last period prefetched
+       early.
    * - ra_useless_recover
      - A load PC whose periods found no free MSHR keeps entering, and a low counter lets
        every eighth decision through.

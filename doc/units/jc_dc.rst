@@ -221,8 +221,9 @@ every waiting load of the hart in that cycle. jc_dc sends them no fill response,
 completes them INV. ``ld_res_mshr_o`` names the MSHR of a MISS result (``ld_res_miss_o``
 flags it), and ``fill_valid_o`` with ``fill_mshr_o`` pulses in the cycle after the last beat
 of every fill, installed or not, so that jc_ra can watch the blocking line. ``mshr_alloc_o``
-has one bit per MSHR that was allocated in the cycle before, and ``pf_busy_o`` counts the
-prefetch MSHRs. Each read of a line gets one allocation bit before it and one fill pulse
+has one bit per MSHR that was allocated in the cycle before, ``mshr_alloc_pf_o`` tells
+which of them a runahead load of each hart allocated as a prefetch, and ``pf_busy_o``
+counts the prefetch MSHRs. Each read of a line gets one allocation bit before it and one fill pulse
 after it. An MSHR that holds a store and whose line a back-invalidate kept from installing
 reads its line again; jc_dc reports that read as a new allocation. A MISS result can name
 an MSHR whose fill pulse has already come when the load joined an MSHR whose line had
@@ -800,6 +801,11 @@ valid and ready are both high, and a valid is held with its payload until then.
      - out
      - 16
      - MSHRs allocated, or read again for a store, in the cycle before.
+   * - mshr_alloc_pf_o
+     - out
+     - 16 per hart
+     - Of ``mshr_alloc_o``, the MSHRs that a runahead load of the hart allocated as a
+       prefetch, exactly the allocations that ``evt_pf_issued_o`` counts.
    * - mshr_busy_o
      - out
      - 5

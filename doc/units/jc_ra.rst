@@ -3,9 +3,9 @@ jc_ra runahead controller
 
 jc_ra decides when a hart runs ahead of a load that waits on DRAM, starts and ends each
 runahead period, and reports what it decided to the APB counters. It holds one controller
-per hart and three small structures that the harts share: a miss mark per load queue
-entry, the age of every MSHR, and the window that paces the rename yield. The
-top module ``jc_ra`` has ``parameter NUM_HARTS = 2`` (1 for st1).
+per hart, each with an overlap mark per MSHR, and three small structures that the harts
+share: a miss mark per load queue entry, the age of every MSHR, and the window that paces
+the rename yield. The top module ``jc_ra`` has ``parameter NUM_HARTS = 2`` (1 for st1).
 
 jc_ra issues no operation of its own. It drives the hart's mode and the entry and exit
 strobes, and every other unit does the work of a period: jc_rob pseudo-retires, jc_ren
@@ -28,9 +28,10 @@ the one in which it shows the head, and E is that cycle.
 =======  ================================================================================
 cycle    work
 =======  ================================================================================
-D        read the head's miss mark (32 to 1), the selected MSHR's age compare (16 to 1) and
-         the useless table (64 to 1), count the waiting cycles, compare with RA_ENTRY,
-         apply the filters in order, update the decided bit and the blocked count
+D        read the head's miss mark (32 to 1), the selected MSHR's age compare and overlap
+         mark (16 to 1 each) and the useless table (64 to 1), count the waiting cycles,
+         compare with RA_ENTRY, apply the filters in order, update the decided bit and the
+         blocked count
 E        the outcome leaves on ``ra_enter_o``, ``ra_dst_*_o`` and the ``evt_ra_*_o`` pulses,
          and ``ra_active_o`` rises
 =======  ================================================================================
@@ -89,7 +90,7 @@ that applies:
      - Nothing, no counter.
    * - Short enabled, MSHR age above RA_SHORT.LIMIT
      - Blocked, ``evt_ra_flt_short_o``.
-   * - Overlap enabled, commits below the distance
+   * - Overlap enabled, the load's MSHR carries the hart's overlap mark
      - Blocked, ``evt_ra_flt_overlap_o``.
    * - Useless enabled, counter below 2, blocked count not 7
      - Blocked, ``evt_ra_flt_useless_o``.
@@ -104,12 +105,32 @@ that you write takes effect from the next decision.
 Overlap filter
 ~~~~~~~~~~~~~~
 
-When a period ends, jc_ra keeps as the overlap distance the number of instructions that
-the hart had pseudo-retired up to and including the cycle in which the period's last
-prefetch was reported on ``pf_issued_i``. A period without a prefetch keeps a distance of
-0, which blocks nothing. From the exit on, jc_ra counts the hart's commit lanes
-(``cm_valid_i`` without ``cm_ra_i``), and the filter blocks while that count is below the
-distance. Both counts saturate at 65,535, and both are 0 after reset.
+The filter blocks a period that would only run over ground that the hart's last period
+covered. This is the case when the load waits on a line that the last period prefetched
+early: the last period ran on past the load for as long as the prefetch's MSHR had been
+allocated at its exit, and a new period can run only for what is left of that miss. When
+the prefetch's age at the exit is at least half the age of the blocking MSHR at its fill,
+what is left of the miss is no longer than the time that the last period ran past the
+load, provided both misses take about equally long, as misses to DRAM do. A load that
+waits on a miss that no period prefetched is not blocked by this filter, because its whole
+latency is left.
+
+Each hart has one overlap mark per MSHR, all clear after reset. The marks of hart h change
+as follows:
+
+* In the entry cycle E every mark of the hart is cleared.
+* An MSHR reported on ``mshr_alloc_i`` gets the mark when its bit of
+  ``mshr_alloc_pf_i`` for hart h is set, hart h is in runahead and its exit cause has not
+  been seen yet. Every other report of the MSHR on ``mshr_alloc_i`` clears the mark.
+* In the cycle in which the period's exit cause is seen, a mark stays only when the cause
+  is the fill of the blocking MSHR and the marked MSHR's age is at least half, rounded
+  down, the blocking MSHR's age in that cycle. An interrupt or EN cleared as the cause
+  clears every mark of the hart. An allocation report in that cycle clears its mark.
+
+The filter blocks a decision when the MSHR of the head's miss mark carries the mark of the
+head's hart. A mark is never set by the other hart's prefetches, so in smt2 a line that
+the other hart prefetched never blocks a period here (the short filter still sees its
+age).
 
 Useless filter
 ~~~~~~~~~~~~~~
@@ -206,6 +227,10 @@ Where requests meet
      - No decision, and the interrupt is taken first.
    * - An MSHR allocation and a fill of it
      - The allocation.
+   * - The exit cause and an allocation report of a marked MSHR
+     - The mark is cleared.
+   * - A prefetch allocation reported after the exit cause, up to the exit flush
+     - No mark is set.
 
 Interfaces
 ----------
@@ -248,11 +273,13 @@ asserts those that its ports show.
        in step.
    * - ra_enter_o, ra_exit_o
      - jc_bp ``ra_checkpoint_i``, ``ra_restore_i``, and jc_lsu ``ra_enter_i``, ``ra_exit_i``.
-   * - ld_res_*_i, mshr_alloc_i, fill_valid_i, fill_mshr_i, mshr_busy_i, pf_busy_i
+   * - ld_res_*_i, mshr_alloc_i, mshr_alloc_pf_i, fill_valid_i, fill_mshr_i, mshr_busy_i,
+       pf_busy_i
      - jc_dc ``ld_res_valid_o``, ``ld_res_miss_o``, ``ld_res_hart_o``, ``ld_res_lq_idx_o``,
-       ``ld_res_mshr_o``, ``mshr_alloc_o``, ``fill_valid_o``, ``fill_mshr_o``,
-       ``mshr_busy_o``, ``pf_busy_o``. jc_dc's allocation bits come one cycle after the
-       allocation, so the ages that jc_ra keeps are one cycle short of the MSHR's true age.
+       ``ld_res_mshr_o``, ``mshr_alloc_o``, ``mshr_alloc_pf_o``, ``fill_valid_o``,
+       ``fill_mshr_o``, ``mshr_busy_o``, ``pf_busy_o``. jc_dc's allocation bits come one
+       cycle after the allocation, so the ages that jc_ra keeps are one cycle short of the
+       MSHR's true age.
    * - pf_issued_i, pf_dropped_i
      - jc_dc ``evt_pf_issued_o`` and ``evt_pf_dropped_o``. jc_biu takes its prefetch
        increments from jc_ra, not from jc_dc.
@@ -379,6 +406,11 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - in
      - 16
      - MSHRs allocated in this cycle, one bit per MSHR.
+   * - mshr_alloc_pf_i
+     - in
+     - H*16
+     - Of ``mshr_alloc_i``, the MSHRs that a runahead load of the hart allocated as a
+       prefetch.
    * - fill_valid_i, fill_mshr_i
      - in
      - 1, 4
@@ -462,11 +494,13 @@ Timing
 
 The decision path starts at jc_rob's head ports, which come from its head registers and
 payload. It reads the miss mark through a 32-to-1 multiplexer, selects one of 16 age
-compares that run beside it (each a 16-bit compare of a registered age with RA_SHORT), and
-in parallel reads the useless table through a 64-to-1 multiplexer from the PC bits. The
-filter priority then feeds the output flops. The waited count is a registered count and a
-16-bit compare with RA_ENTRY. ``ra_exit_o`` is a decode of the kill bus. The synthesis
-timing of the unit has not been run yet.
+compares that run beside it (each a 16-bit compare of a registered age with RA_SHORT) and
+the hart's overlap mark of the same MSHR, and in parallel reads the useless table through a
+64-to-1 multiplexer from the PC bits. The mark update at the exit cause selects the
+blocking MSHR's age through a 16-to-1 multiplexer and compares every age with half of it,
+from registers to the mark flops. The filter priority then feeds the output flops. The
+waited count is a registered count and a 16-bit compare with RA_ENTRY. ``ra_exit_o`` is a
+decode of the kill bus. The synthesis timing of the unit has not been run yet.
 
 Verification
 ------------
@@ -489,8 +523,8 @@ and keeps it through a period with every MSHR taken, the short and overlap filte
 ahead of a blocking useless filter, and both harts in runahead with all 16 MSHRs taken.
 A random part with changing controls, interrupts and a reset in traffic follows. Both parts
 also aim at the edges of the rules: the short limit set to the MSHR's age or one below it
-in the decision cycle, exactly as many commits as the overlap distance or one fewer, an
-interrupt raised in the decision cycle, and a miss result in the cycle of its own fill. The
+in the decision cycle, a prefetch whose age at the exit is exactly half the blocking
+MSHR's age or one below it, an interrupt raised in the decision cycle, and a miss result in the cycle of its own fill. The
 run fails if any of 32 scenarios never occurred.
 
 The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
