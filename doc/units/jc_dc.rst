@@ -62,9 +62,11 @@ outcome.
 
 ``ld_lw_ok_o`` is high in E+3 when the load will end HIT or INV in E+4: its tag hit and it
 kept its bank, or the forwarding covered it, or a runahead load missed. jc_lsu cancels the
-dependents woken speculatively in E+3 when it is low. Only a data error found in LW turns such
-a load into REPLAY or POISON in E+4. A load that misses in runahead in LW after a normal DA
-ends INV with ``ld_lw_ok_o`` low.
+dependents woken speculatively in E+3 when it is low. ``ld_lw_hit_o`` is high in E+3 for the
+first two cases only, and jc_lsu cancels the dependents of a runahead load when it is low.
+Only a data error found in LW turns such a load into REPLAY, POISON or, in runahead, INV in
+E+4. A load that misses in runahead in LW after a normal DA ends INV with ``ld_lw_ok_o``
+low.
 
 .. list-table:: Load outcomes in ``ld_res_status_o``
    :header-rows: 1
@@ -618,6 +620,11 @@ valid and ready are both high, and a valid is held with its payload until then.
      - 2
      - ``dc_lw_ok_i``: in E+3, from flops, the load in LW will end HIT or INV unless LW finds
        a data error.
+   * - ld_lw_hit_o
+     - out
+     - 2
+     - ``dc_lw_hit_i``: in E+3, from flops, the load in LW will end HIT unless LW finds a
+       data error. jc_lsu keeps the wakeup of a runahead load only with this bit.
    * - ld_res_valid_o, ld_res_status_o
      - out
      - 2, 3 per pipe

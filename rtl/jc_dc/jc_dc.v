@@ -25,6 +25,7 @@ module jc_dc #(
     ld_fwd_data_i,
     ld_fwd_stall_i,
     ld_lw_ok_o,
+    ld_lw_hit_o,
     ld_res_valid_o,
     ld_res_status_o,
     ld_res_data_o,
@@ -164,6 +165,7 @@ module jc_dc #(
 
   // Early outcome in LW and results the cycle after
   output wire [1:0] ld_lw_ok_o;
+  output wire [1:0] ld_lw_hit_o;
   output wire [1:0] ld_res_valid_o;
   output wire [2*DC_LD_ST_W-1:0] ld_res_status_o;
   output wire [2*XLEN-1:0] ld_res_data_o;
@@ -608,6 +610,7 @@ module jc_dc #(
           .lw_rep_bank_o     (lw_rep_bank[pipe*L1D_BANK_W+:L1D_BANK_W]),
           .lw_rep_line_o     (lw_rep_line[pipe*LINE_ADDR_W+:LINE_ADDR_W]),
           .lw_ok_o           (ld_lw_ok_o[pipe]),
+          .lw_hit_o          (ld_lw_hit_o[pipe]),
           .res_valid_o       (ld_res_valid_o[pipe]),
           .res_hart_o        (ld_res_hart_o[pipe*HART_W+:HART_W]),
           .res_lq_idx_o      (ld_res_lq_idx_o[pipe*LQ_IDX_W+:LQ_IDX_W]),

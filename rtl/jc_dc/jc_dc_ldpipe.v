@@ -50,6 +50,7 @@ module jc_dc_ldpipe (
     lw_rep_bank_o,
     lw_rep_line_o,
     lw_ok_o,
+    lw_hit_o,
     res_valid_o,
     res_hart_o,
     res_lq_idx_o,
@@ -132,6 +133,7 @@ module jc_dc_ldpipe (
 
   // Result, the cycle after LW
   output wire lw_ok_o;
+  output wire lw_hit_o;
   output reg res_valid_o;
   output reg [HART_W-1:0] res_hart_o;
   output reg [LQ_IDX_W-1:0] res_lq_idx_o;
@@ -427,6 +429,7 @@ module jc_dc_ldpipe (
 
   // Early outcome in LW for the cancel of speculative dependents
   assign lw_ok_o = lw_v_q && ((lw_status_q == DC_LD_HIT) || (lw_status_q == DC_LD_INV));
+  assign lw_hit_o = lw_v_q && (lw_status_q == DC_LD_HIT);
 
   // Final outcome
   wire lw_read = (lw_path_q == PATH_READ);

@@ -162,6 +162,7 @@ module jc_dc_bench
   logic [127:0] ld_fwd_data;
   logic [1:0] ld_fwd_stall;
   logic [1:0] lw_ok;
+  logic [1:0] lw_hit;
   logic [1:0] res_valid;
   logic [5:0] res_status;
   logic [127:0] res_data;
@@ -260,6 +261,7 @@ module jc_dc_bench
       .ld_fwd_data_i     (ld_fwd_data),
       .ld_fwd_stall_i    (ld_fwd_stall),
       .ld_lw_ok_o        (lw_ok),
+      .ld_lw_hit_o       (lw_hit),
       .ld_res_valid_o    (res_valid),
       .ld_res_status_o   (res_status),
       .ld_res_data_o     (res_data),
@@ -589,6 +591,7 @@ module jc_dc_bench
       .ld_fwd_data_i    (ld_fwd_data),
       .ld_fwd_stall_i   (ld_fwd_stall),
       .lw_ok_i          (lw_ok),
+      .lw_hit_i         (lw_hit),
       .res_valid_i      (res_valid),
       .res_hart_i       (res_hart),
       .res_lq_idx_i     (res_lq),

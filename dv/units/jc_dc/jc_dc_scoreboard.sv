@@ -30,6 +30,7 @@ module jc_dc_scoreboard #(
     input logic [127:0] ld_fwd_data_i,
     input logic [1:0] ld_fwd_stall_i,
     input logic [1:0] lw_ok_i,
+    input logic [1:0] lw_hit_i,
     input logic [1:0] res_valid_i,
     input logic [1:0] res_hart_i,
     input logic [9:0] res_lq_idx_i,
@@ -331,6 +332,7 @@ module jc_dc_scoreboard #(
     bit fwd_stall;
     bit killed;
     bit lw_ok;
+    bit lw_hit;
     longint unsigned t0;
   } ld_t;
 
@@ -348,6 +350,7 @@ module jc_dc_scoreboard #(
 
   waiter_t waiters[int];
   int unsigned n_hit = 0;
+  int unsigned n_lw_hit = 0;
   int unsigned n_served = 0;
   int unsigned n_miss = 0;
   int unsigned n_replay = 0;
@@ -756,6 +759,15 @@ module jc_dc_scoreboard #(
           // A load shown ok in LW ends HIT or INV unless LW found a data error
           if (r.lw_ok && status != S_HIT && status != S_INV && !inj_seen)
             fail($sformatf("pipe %0d: load of 0x%010h shown ok in LW ended with status %0d", p, r.addr, status));
+          // A load shown as a hit in LW is also shown ok, and it ends HIT unless LW found a data
+          // error; one shown ok without the hit ends INV
+          if (r.lw_hit && !r.lw_ok)
+            fail($sformatf("pipe %0d: load of 0x%010h shown as a hit in LW but not ok", p, r.addr));
+          if (r.lw_hit && status != S_HIT && !inj_seen)
+            fail($sformatf("pipe %0d: load of 0x%010h shown as a hit in LW ended with status %0d", p, r.addr, status));
+          if (r.lw_ok && !r.lw_hit && status == S_HIT)
+            fail($sformatf("pipe %0d: hit of 0x%010h shown ok in LW without the hit", p, r.addr));
+          if (r.lw_hit) n_lw_hit++;
           case (status)
             S_HIT: begin
               n_hit++;
@@ -822,10 +834,12 @@ module jc_dc_scoreboard #(
         n.fwd_stall = 1'b0;
         n.killed = 1'b0;
         n.lw_ok = 1'b0;
+        n.lw_hit = 1'b0;
         n.t0 = cyc;
         stage[p][0] = n;
       end
       if (stage[p][2].valid) stage[p][2].lw_ok = lw_ok_i[p];
+      if (stage[p][2].valid) stage[p][2].lw_hit = lw_hit_i[p];
       if (stage[p][1].valid) begin
         stage[p][1].fwd_mask = ld_fwd_mask_i[8*p+:8];
         stage[p][1].fwd_data = ld_fwd_data_i[64*p+:64];
@@ -1106,6 +1120,8 @@ module jc_dc_scoreboard #(
     $display("%s scoreboard: %0d stores, %0d locked (%0d SC written), %0d walks, %0d fills, %0d write-backs, %0d back-invalidates, %0d cleans",
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
     $display("%s scoreboard: %0d reads requested after a demand load joined their MSHR", NAME, n_demand_reads);
+    $display("%s scoreboard: %0d loads shown as a hit in LW", NAME, n_lw_hit);
+    if (n_lw_hit == 0) fail("no load was shown as a hit in LW");
     $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed",
              NAME, unchecked, differ, checks, errors);
   endtask
