@@ -528,6 +528,7 @@ module jc_core #(
 
   // Data cache
   wire [1:0] dc_ld_lw_ok;
+  wire [1:0] dc_ld_lw_hit;
   wire [1:0] dc_ld_res_valid;
   wire [2*DC_STATUS_W-1:0] dc_ld_res_status;
   wire [2*XLEN-1:0] dc_ld_res_data;
@@ -1583,6 +1584,7 @@ module jc_core #(
       .dc_da_fwd_data_o(lsu_dc_da_fwd_data),
       .dc_da_fwd_stall_o(lsu_dc_da_fwd_stall),
       .dc_lw_ok_i(dc_ld_lw_ok),
+      .dc_lw_hit_i(dc_ld_lw_hit),
       .dc_res_valid_i(dc_ld_res_valid),
       .dc_res_status_i(dc_ld_res_status),
       .dc_res_data_i(dc_ld_res_data),
@@ -1691,6 +1693,7 @@ module jc_core #(
       .ld_fwd_data_i(lsu_dc_da_fwd_data),
       .ld_fwd_stall_i(lsu_dc_da_fwd_stall),
       .ld_lw_ok_o(dc_ld_lw_ok),
+      .ld_lw_hit_o(dc_ld_lw_hit),
       .ld_res_valid_o(dc_ld_res_valid),
       .ld_res_status_o(dc_ld_res_status),
       .ld_res_data_o(dc_ld_res_data),

@@ -38,16 +38,20 @@ uses the computed page and cannot cross again. jc_iq frees a memory micro-op onc
 Cancel and register write
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load writes its register in RES (E+4) on its own pipe's write port exactly when it went to
-jc_dc without a forwarding stall and jc_dc raised ``dc_lw_ok_i`` for it in LW (E+3). For a load
-that jc_iq issued, ``ld_cancel_o`` of the pipe is high in LW in every other case, so the dependents
-that jc_iq woke in E+2 are dropped before their EX in E+4. A load of a hart in runahead is
-cancelled as well, because its value can be INV and a wakeup carries no INV, so a load that is not
-cancelled writes a valid value in E+4. When jc_dc finds a data error in LW after promising the
-outcome, the load still writes in E+4 and completes with ``mem_cmp_replay_o`` (REPLAY) or with
-cause 24 (POISON), so the hart flush at the ROB head removes every dependent. A cancelled load
-writes in E+4 or later, in the later case through a write port that no pipe claims in that cycle
-(a fill, an INV completion or the head engine).
+A load writes its register in RES (E+4) on its own pipe's write port exactly when it went to jc_dc
+without a forwarding stall and jc_dc raised ``dc_lw_ok_i`` for it in LW (E+3). For a load that jc_iq
+issued, ``ld_cancel_o`` of the pipe is high in LW in every other case, so the dependents that jc_iq
+woke in E+2 are dropped before their EX in E+4. A wakeup carries no INV, so a load of a hart in
+runahead keeps its wakeup only when jc_dc also raised ``dc_lw_hit_i``: it hit the L1D or took every
+byte from an older store or the runahead cache. Its dependents then run at the load-to-use latency
+of a normal load. Every other runahead load is cancelled and writes its INV value later. When jc_dc
+finds a data error in LW after promising the outcome, the load still writes in E+4 and completes
+with ``mem_cmp_replay_o`` (REPLAY) or with cause 24 (POISON), so the hart flush at the ROB head
+removes every dependent. A runahead load that kept its wakeup and then meets an uncorrectable word
+completes INV but writes the word valid, as the wakeup promised. Pseudo-retirement takes no flush,
+so its dependents keep the value, which can only misdirect a prefetch. A cancelled load writes in
+E+4 or later, in the later case through a write port that no pipe claims in that cycle (a fill, an
+INV completion or the head engine).
 
 The pipes claim their write ports from flops, and a kill of the RES cycle only drops the write.
 Fills, INV writes and the head engine take the ports that no pipe claims, in that order.
@@ -65,7 +69,8 @@ Replays and issue slots
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 An entry waits for one of these before it replays: nothing (bank conflict, ECC repair, TLB
-replay, page crossing, a store address of the same hart in TG of the other pipe), the data of the
+replay, page crossing, an older store address of the same hart in TG of the other pipe that is
+younger than the load's youngest matching store), the data of the
 youngest older overlapping store (full cover), that store leaving the SQ (partial cover), the address
 of the store its store set predicts, the walk answer (DTLB miss) or the commit of an older atomic.
 The unit picks up to two ready entries a cycle, raises ``slot_req_o`` of the pipe in the next cycle
@@ -171,9 +176,16 @@ exception before the hart enters runahead keeps that completion and gets no INV 
 
 The runahead cache holds 64 direct-mapped words of 8 bytes indexed by physical address bits 8:3 and
 tagged with the hart and bits 39:9, with a valid and an INV bit per byte. Stores write it one cycle
-after pseudo-retirement, bytes of a store without data are INV, and a word of another address or hart
-is replaced. A runahead load reads it after the SQ: all its bytes valid and none INV give data, some
-bytes give INV, none go to jc_dc. ``ra_exit_i`` clears the hart's words.
+after pseudo-retirement if their hart is still in runahead then, bytes of a store without data are
+INV, and a word of another address or hart is replaced. A runahead load reads it after the SQ: all its bytes valid and none INV give data, some
+bytes give INV, none go to jc_dc. A word of the other hart never hits. ``ra_exit_i`` clears the
+hart's words.
+
+The load reads the word in EX and compares the tag in TG. A store reaches the array one cycle after
+it leaves the SQ, so the read misses the stores that left the SQ in the cycle before EX and in EX.
+TG therefore applies the pseudo-retired stores of its own cycle and of the cycle before to the word
+it read, in program order and with the array's replacement rule, and a younger load always finds an
+older store of its period either in the SQ or in the word, unless another store replaced it.
 
 Ports
 -----
@@ -320,6 +332,10 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - 2
      - in LW: jc_dc will end the load HIT or INV unless LW finds a data error (jc_dc
        ``ld_lw_ok_o``)
+   * - dc_lw_hit_i
+     - in
+     - 2
+     - in LW: jc_dc will end the load HIT unless LW finds a data error (jc_dc ``ld_lw_hit_o``)
    * - dc_res_valid_i, dc_res_status_i
      - in
      - 2, 2*3
@@ -470,11 +486,15 @@ words the other hart writes, the values the word held since the load read it. It
 committed load value, every trap cause and tval, every drain and I/O write against the oldest
 committed store, every trace lookup, the locked writes against the AMO arithmetic of the ISA, SC
 results, I/O read ordering, that a load not cancelled in E+3 writes in E+4 and that no load is
-cancelled after jc_dc promised its outcome, use counts, that every mark has a cause, that every
+cancelled after jc_dc promised its outcome (a hit, for a runahead load), that a runahead load keeps
+its wakeup only with a promised hit, use counts, that every mark has a cause, that every
 scenario occurred (SC success and failure among them) and that all entries are free after the
 traffic. A runahead load's value is checked against the memory view with the hart's older stores
-over it: a store whose address was known at the load's TG while it was in the SQ must be seen, any
-other may be missed, and memory may stand as it did at the load's read. ``dv/sva/jc_lsu_checker.sv``
+over it: a store whose address was known at the load's TG must be seen while it was in the SQ then,
+or when it had pseudo-retired before that TG and no later store could have replaced or changed its
+runahead cache word. Any other store may be missed, and memory may stand as it did at the load's
+read. The run counts the runahead loads that kept their wakeup and those owed a store that left
+the SQ one or two cycles before their TG. ``dv/sva/jc_lsu_checker.sv``
 is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
 path and I/O reads only under a granted hold and never in runahead).
 

@@ -85,6 +85,7 @@ module jc_lsu #(
     dc_da_fwd_data_o,
     dc_da_fwd_stall_o,
     dc_lw_ok_i,
+    dc_lw_hit_i,
     dc_res_valid_i,
     dc_res_status_i,
     dc_res_data_i,
@@ -276,6 +277,7 @@ module jc_lsu #(
   output wire [P*XLEN-1:0] dc_da_fwd_data_o;
   output wire [P-1:0] dc_da_fwd_stall_o;
   input wire [P-1:0] dc_lw_ok_i;
+  input wire [P-1:0] dc_lw_hit_i;
   input wire [P-1:0] dc_res_valid_i;
   input wire [P*DCS_W-1:0] dc_res_status_i;
   input wire [P*XLEN-1:0] dc_res_data_i;
@@ -907,11 +909,52 @@ module jc_lsu #(
 
   // ---------------------------------------------------------------- pipes
   wire [P*RAC_IDX_W-1:0] rac_idx;
-  wire [P*NH-1:0] rac_hit;
+  wire [P-1:0] rac_valid;
+  wire [P*HART_W-1:0] rac_hart;
   wire [P*BYTES_W-1:0] rac_bv;
   wire [P*BYTES_W-1:0] rac_binv;
   wire [P*XLEN-1:0] rac_data;
   wire [P*RAC_TAG_W-1:0] rac_tag;
+
+  // Runahead cache writes of this cycle and of the cycle before, for the pipes in TG
+  wire [CW-1:0] rw_valid;
+  wire [CW*HART_W-1:0] rw_hart;
+  wire [CW*GRAN_W-1:0] rw_pa;
+  wire [CW*BYTES_W-1:0] rw_bm;
+  wire [CW-1:0] rw_inv;
+  wire [CW*XLEN-1:0] rw_data;
+  wire [CW-1:0] rw_live;
+  reg [CW-1:0] rw_prev_valid_q;
+  reg [CW*HART_W-1:0] rw_prev_hart_q;
+  reg [CW*GRAN_W-1:0] rw_prev_pa_q;
+  reg [CW*BYTES_W-1:0] rw_prev_bm_q;
+  reg [CW-1:0] rw_prev_inv_q;
+  reg [CW*XLEN-1:0] rw_prev_data_q;
+
+  // A pseudo-retirement that reaches the array after its hart's exit would outlive the clear
+  wire [MAX_HARTS-1:0] rw_active_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, ra_active_i};
+  genvar rl;
+  generate
+    for (rl = 0; rl < CW; rl = rl + 1) begin : g_rw_live
+      assign rw_live[rl] = rw_valid[rl] && rw_active_all[rw_hart[rl*HART_W+:HART_W]];
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rw_prev_valid_q <= {CW{1'b0}};
+    end else begin
+      rw_prev_valid_q <= rw_live;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    rw_prev_hart_q <= rw_hart;
+    rw_prev_pa_q   <= rw_pa;
+    rw_prev_bm_q   <= rw_bm;
+    rw_prev_inv_q  <= rw_inv;
+    rw_prev_data_q <= rw_data;
+  end
 
   wire [P-1:0] is_valid = {p5_valid_i, p4_valid_i};
   wire [P-1:0] is_inv = {p5_src_inv_i, p4_src_inv_i};
@@ -986,7 +1029,14 @@ module jc_lsu #(
           .sta_bm_i         (sta_bm),
           .sta_off_i        (staw_va[XLEN+:3]),
           .rac_idx_o        (rac_idx[g*RAC_IDX_W+:RAC_IDX_W]),
-          .rac_hit_i        (rac_hit[g*NH+:NH]),
+          .rac_valid_i      (rac_valid[g]),
+          .rac_hart_i       (rac_hart[g*HART_W+:HART_W]),
+          .rw_valid_i       ({rw_live, rw_prev_valid_q}),
+          .rw_hart_i        ({rw_hart, rw_prev_hart_q}),
+          .rw_pa_i          ({rw_pa, rw_prev_pa_q}),
+          .rw_bm_i          ({rw_bm, rw_prev_bm_q}),
+          .rw_inv_i         ({rw_inv, rw_prev_inv_q}),
+          .rw_data_i        ({rw_data, rw_prev_data_q}),
           .rac_bv_i         (rac_bv[g*BYTES_W+:BYTES_W]),
           .rac_binv_i       (rac_binv[g*BYTES_W+:BYTES_W]),
           .rac_data_i       (rac_data[g*XLEN+:XLEN]),
@@ -1019,6 +1069,7 @@ module jc_lsu #(
           .dc_da_fwd_data_o (dc_da_fwd_data_o[g*XLEN+:XLEN]),
           .dc_da_fwd_stall_o(dc_da_fwd_stall_o[g]),
           .dc_lw_ok_i       (dc_lw_ok_i[g]),
+          .dc_lw_hit_i      (dc_lw_hit_i[g]),
           .dc_res_valid_i   (dc_res_valid_i[g]),
           .dc_res_status_i  (dc_res_status_i[g*DCS_W+:DCS_W]),
           .dc_res_data_i    (dc_res_data_i[g*XLEN+:XLEN]),
@@ -1064,13 +1115,6 @@ module jc_lsu #(
   endgenerate
 
   // ---------------------------------------------------------------- commit and runahead cache
-  wire [CW-1:0] rw_valid;
-  wire [CW*HART_W-1:0] rw_hart;
-  wire [CW*GRAN_W-1:0] rw_pa;
-  wire [CW*BYTES_W-1:0] rw_bm;
-  wire [CW-1:0] rw_inv;
-  wire [CW*XLEN-1:0] rw_data;
-
   jc_lsu_cm #(
       .NUM_HARTS(NUM_HARTS)
   ) u_cm (
@@ -1108,12 +1152,13 @@ module jc_lsu #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rd_idx_i  (rac_idx),
-      .rd_hit_o  (rac_hit),
+      .rd_valid_o(rac_valid),
+      .rd_hart_o (rac_hart),
       .rd_bv_o   (rac_bv),
       .rd_binv_o (rac_binv),
       .rd_data_o (rac_data),
       .rd_tag_o  (rac_tag),
-      .wr_valid_i(rw_valid),
+      .wr_valid_i(rw_live),
       .wr_hart_i (rw_hart),
       .wr_pa_i   (rw_pa),
       .wr_bm_i   (rw_bm),

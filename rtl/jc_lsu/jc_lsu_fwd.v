@@ -151,9 +151,19 @@ module jc_lsu_fwd #(
 
   assign tg_found_o = (tg_young != {QN{1'b0}});
 
-  // A store address of the same hart in TG of pipe 1 that this load cannot see yet
+  // A store address of the same hart in TG of pipe 1 that this load cannot see yet. It does not
+  // matter when it is older than the youngest match, which then decides the load alone.
   wire [31:0] tg_osq_pad = {8'd0, tg_osq_q};
+  reg [QN-1:0] sta_older;
+  reg [31:0] older_row;
+  always @* begin
+    for (s = 0; s < QN; s = s + 1) begin
+      older_row = {{(32 - QN) {1'b0}}, sq_old_i[s*QN+:QN]};
+      sta_older[s] = older_row[sta_idx_i];
+    end
+  end
+  wire sta_hidden = ((tg_young & sta_older) != {QN{1'b0}});
   assign tg_sta_now_o = (PIPE == 0) && sta_ok_i && (sta_hart_i == tg_hart_i) && tg_osq_pad[sta_idx_i] &&
-      (sta_pa_i == tg_pa_i) && ((sta_bm_i & tg_bm_i) != {BYTES_W{1'b0}});
+      (sta_pa_i == tg_pa_i) && ((sta_bm_i & tg_bm_i) != {BYTES_W{1'b0}}) && !sta_hidden;
 
 endmodule

@@ -58,11 +58,18 @@ module jc_lsu_pipe #(
     sta_bm_i,
     sta_off_i,
     rac_idx_o,
-    rac_hit_i,
+    rac_valid_i,
+    rac_hart_i,
     rac_bv_i,
     rac_binv_i,
     rac_data_i,
     rac_tag_i,
+    rw_valid_i,
+    rw_hart_i,
+    rw_pa_i,
+    rw_bm_i,
+    rw_inv_i,
+    rw_data_i,
     lev_valid_i,
     lev_kind_i,
     lev_hart_i,
@@ -91,6 +98,7 @@ module jc_lsu_pipe #(
     dc_da_fwd_data_o,
     dc_da_fwd_stall_o,
     dc_lw_ok_i,
+    dc_lw_hit_i,
     dc_res_valid_i,
     dc_res_status_i,
     dc_res_data_i,
@@ -140,6 +148,7 @@ module jc_lsu_pipe #(
 
   localparam NH = NUM_HARTS;
   localparam QN = SQ_N;
+  localparam RWL = 2 * COMMIT_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -209,11 +218,20 @@ module jc_lsu_pipe #(
 
   // Runahead cache word read in EX
   output wire [RAC_IDX_W-1:0] rac_idx_o;
-  input wire [NH-1:0] rac_hit_i;
+  input wire rac_valid_i;
+  input wire [HART_W-1:0] rac_hart_i;
   input wire [BYTES_W-1:0] rac_bv_i;
   input wire [BYTES_W-1:0] rac_binv_i;
   input wire [XLEN-1:0] rac_data_i;
   input wire [RAC_TAG_W-1:0] rac_tag_i;
+
+  // Runahead cache writes of the cycle before and of this cycle, oldest lane first
+  input wire [RWL-1:0] rw_valid_i;
+  input wire [RWL*HART_W-1:0] rw_hart_i;
+  input wire [RWL*GRAN_W-1:0] rw_pa_i;
+  input wire [RWL*BYTES_W-1:0] rw_bm_i;
+  input wire [RWL-1:0] rw_inv_i;
+  input wire [RWL*XLEN-1:0] rw_data_i;
 
   // Line events
   input wire [LEV_N-1:0] lev_valid_i;
@@ -248,6 +266,7 @@ module jc_lsu_pipe #(
   output wire [XLEN-1:0] dc_da_fwd_data_o;
   output wire dc_da_fwd_stall_o;
   input wire dc_lw_ok_i;
+  input wire dc_lw_hit_i;
   input wire dc_res_valid_i;
   input wire [DCS_W-1:0] dc_res_status_i;
   input wire [XLEN-1:0] dc_res_data_i;
@@ -459,7 +478,8 @@ module jc_lsu_pipe #(
   reg tg_barrier_q;
   reg tg_sswait_q;
   reg [SQ_IDX_W-1:0] tg_ssd_q;
-  reg [NH-1:0] tg_rac_hit_q;
+  reg tg_rac_v_q;
+  reg [HART_W-1:0] tg_rac_hart_q;
   reg [BYTES_W-1:0] tg_rac_bv_q;
   reg [BYTES_W-1:0] tg_rac_binv_q;
   reg [XLEN-1:0] tg_rac_data_q;
@@ -493,7 +513,8 @@ module jc_lsu_pipe #(
       tg_barrier_q <= ex_barrier;
       tg_sswait_q <= ex_sswait;
       tg_ssd_q <= ex_ssd;
-      tg_rac_hit_q <= rac_hit_i;
+      tg_rac_v_q <= rac_valid_i;
+      tg_rac_hart_q <= rac_hart_i;
       tg_rac_bv_q <= rac_bv_i;
       tg_rac_binv_q <= rac_binv_i;
       tg_rac_data_q <= rac_data_i;
@@ -571,11 +592,42 @@ module jc_lsu_pipe #(
 
   wire tg_cover = ((tg_st_bm & tg_bm_q) == tg_bm_q);
 
-  // Runahead cache
-  wire [MAX_HARTS-1:0] tg_rac_hit_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, tg_rac_hit_q};
-  wire tg_rac_hit = tg_rac_hit_all[tg_hart_q] && (tg_rac_tag_q == dtlb_paddr_i[PADDR_W-1:9]);
-  wire [BYTES_W-1:0] tg_rac_have = tg_rac_hit ? (tg_rac_bv_q & tg_bm_q) : {BYTES_W{1'b0}};
-  wire tg_rac_full = (tg_rac_have == tg_bm_q) && ((tg_rac_binv_q & tg_bm_q) == {BYTES_W{1'b0}});
+  // Runahead cache. A store reaches the array one cycle after it leaves the SQ, so the EX read
+  // misses the stores that left in the cycle before EX and in EX, and their writes apply here.
+  wire tg_rac_v;
+  wire [HART_W-1:0] tg_rac_hart;
+  wire [RAC_TAG_W-1:0] tg_rac_tag;
+  wire [BYTES_W-1:0] tg_rac_bv;
+  wire [BYTES_W-1:0] tg_rac_binv;
+  wire [XLEN-1:0] tg_rac_data;
+
+  jc_lsu_racfwd #(
+      .LANES(RWL)
+  ) u_racfwd (
+      .idx_i     (tg_va_q[RAC_IDX_W+2:3]),
+      .valid_i   (tg_rac_v_q),
+      .hart_i    (tg_rac_hart_q),
+      .tag_i     (tg_rac_tag_q),
+      .bv_i      (tg_rac_bv_q),
+      .binv_i    (tg_rac_binv_q),
+      .data_i    (tg_rac_data_q),
+      .wr_valid_i(rw_valid_i),
+      .wr_hart_i (rw_hart_i),
+      .wr_pa_i   (rw_pa_i),
+      .wr_bm_i   (rw_bm_i),
+      .wr_inv_i  (rw_inv_i),
+      .wr_data_i (rw_data_i),
+      .valid_o   (tg_rac_v),
+      .hart_o    (tg_rac_hart),
+      .tag_o     (tg_rac_tag),
+      .bv_o      (tg_rac_bv),
+      .binv_o    (tg_rac_binv),
+      .data_o    (tg_rac_data)
+  );
+
+  wire tg_rac_hit = tg_rac_v && (tg_rac_hart == tg_hart_q) && (tg_rac_tag == dtlb_paddr_i[PADDR_W-1:9]);
+  wire [BYTES_W-1:0] tg_rac_have = tg_rac_hit ? (tg_rac_bv & tg_bm_q) : {BYTES_W{1'b0}};
+  wire tg_rac_full = (tg_rac_have == tg_bm_q) && ((tg_rac_binv & tg_bm_q) == {BYTES_W{1'b0}});
 
   // A line event on the line this load reads now
   reg tg_lev;
@@ -642,7 +694,7 @@ module jc_lsu_pipe #(
       if (tg_rac_full) begin
         tg_own = 1'b1;
         tg_fwd_mask = tg_bm_q;
-        tg_fwd_data = tg_rac_data_q;
+        tg_fwd_data = tg_rac_data;
       end else begin
         tgw_out_o = TO_INV;
       end
@@ -737,6 +789,7 @@ module jc_lsu_pipe #(
       .dc_da_fwd_data_o (dc_da_fwd_data_o),
       .dc_da_fwd_stall_o(dc_da_fwd_stall_o),
       .dc_lw_ok_i       (dc_lw_ok_i),
+      .dc_lw_hit_i      (dc_lw_hit_i),
       .dc_res_valid_i   (dc_res_valid_i),
       .dc_res_status_i  (dc_res_status_i),
       .dc_res_data_i    (dc_res_data_i),

@@ -6,7 +6,8 @@ module jc_lsu_rac #(
     clk_i,
     rst_ni,
     rd_idx_i,
-    rd_hit_o,
+    rd_valid_o,
+    rd_hart_o,
     rd_bv_o,
     rd_binv_o,
     rd_data_o,
@@ -34,7 +35,8 @@ module jc_lsu_rac #(
 
   // Word reads of the pipes in EX
   input wire [P*RAC_IDX_W-1:0] rd_idx_i;
-  output reg [P*NH-1:0] rd_hit_o;
+  output reg [P-1:0] rd_valid_o;
+  output reg [P*HART_W-1:0] rd_hart_o;
   output reg [P*BYTES_W-1:0] rd_bv_o;
   output reg [P*BYTES_W-1:0] rd_binv_o;
   output reg [P*XLEN-1:0] rd_data_o;
@@ -64,13 +66,11 @@ module jc_lsu_rac #(
   // Reads
   reg [RAC_IDX_W-1:0] ri;
   integer p;
-  integer h;
   always @* begin
     for (p = 0; p < P; p = p + 1) begin
       ri = rd_idx_i[p*RAC_IDX_W+:RAC_IDX_W];
-      for (h = 0; h < NH; h = h + 1) begin
-        rd_hit_o[p*NH+h] = rac_v_q[ri] && (rac_hart_q[ri*HART_W+:HART_W] == h[HART_W-1:0]);
-      end
+      rd_valid_o[p] = rac_v_q[ri];
+      rd_hart_o[p*HART_W+:HART_W] = rac_hart_q[ri*HART_W+:HART_W];
       rd_bv_o[p*BYTES_W+:BYTES_W] = rac_bv_q[ri*BYTES_W+:BYTES_W];
       rd_binv_o[p*BYTES_W+:BYTES_W] = rac_binv_q[ri*BYTES_W+:BYTES_W];
       rd_data_o[p*XLEN+:XLEN] = rac_data_q[ri*XLEN+:XLEN];

@@ -27,6 +27,7 @@ module jc_lsu_res #(
     dc_da_fwd_data_o,
     dc_da_fwd_stall_o,
     dc_lw_ok_i,
+    dc_lw_hit_i,
     dc_res_valid_i,
     dc_res_status_i,
     dc_res_data_i,
@@ -79,6 +80,7 @@ module jc_lsu_res #(
   output wire [XLEN-1:0] dc_da_fwd_data_o;
   output wire dc_da_fwd_stall_o;
   input wire dc_lw_ok_i;
+  input wire dc_lw_hit_i;
   input wire dc_res_valid_i;
   input wire [DCS_W-1:0] dc_res_status_i;
   input wire [XLEN-1:0] dc_res_data_i;
@@ -193,27 +195,31 @@ module jc_lsu_res #(
       .mask_o          (lw_mask)
   );
 
-  // A load writes in RES exactly when jc_dc promised its outcome in LW. A load of a hart in
-  // runahead is cancelled all the same, because its result may be INV and a wakeup carries no INV.
+  // A load writes in RES exactly when jc_dc promised its outcome in LW. A wakeup carries no
+  // INV, so a load of a hart in runahead keeps its wakeup only when jc_dc promised a hit.
   wire [MAX_HARTS-1:0] ra_active_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, ra_active_i};
   wire lw_ok = lw_own_q && dc_lw_ok_i;
-  assign cancel_o = lw_alive && lw_iss_q && !(lw_ok && !ra_active_all[lw_hart_q]);
+  wire lw_keep = lw_ok && (!ra_active_all[lw_hart_q] || dc_lw_hit_i);
+  assign cancel_o = lw_alive && lw_iss_q && !lw_keep;
 
   // ---------------------------------------------------------------- RES
   reg rs_v_q;
   reg rs_own_q;
   reg rs_ok_q;
+  reg rs_keep_q;
   reg [HART_W-1:0] rs_hart_q;
   reg [BR_MASK_W-1:0] rs_mask_q;
   reg [LQ_IDX_W-1:0] rs_lq_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rs_v_q  <= 1'b0;
-      rs_ok_q <= 1'b0;
+      rs_v_q    <= 1'b0;
+      rs_ok_q   <= 1'b0;
+      rs_keep_q <= 1'b0;
     end else begin
-      rs_v_q  <= lw_alive;
-      rs_ok_q <= lw_alive && lw_ok;
+      rs_v_q    <= lw_alive;
+      rs_ok_q   <= lw_alive && lw_ok;
+      rs_keep_q <= lw_alive && lw_iss_q && lw_keep;
     end
   end
 
@@ -268,7 +274,9 @@ module jc_lsu_res #(
   assign wb_valid_o = rs_ok_q && rs_alive;
   assign wb_prd_o = lq_prd_i[rs_lq_q*PREG_W+:PREG_W];
   assign wb_fp_o = lq_rdfp_i[rs_lq_q];
-  assign wb_inv_o = (dc_res_status_i == DCS_INV);
+  // A runahead hit that LW found uncorrectable has woken its dependents with the word as read.
+  // It completes INV but writes the word valid, as the wakeup promised.
+  assign wb_inv_o = (dc_res_status_i == DCS_INV) && !rs_keep_q;
   assign wb_data_o = rs_box ? {32'hFFFF_FFFF, dc_res_data_i[31:0]} : dc_res_data_i;
 
 endmodule

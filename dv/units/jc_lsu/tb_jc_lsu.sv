@@ -84,7 +84,7 @@ module tb_jc_lsu #(
   logic [2*2-1:0] dc_tg_size_o;
   logic [2*8-1:0] dc_da_fwd_mask_o;
   logic [2*64-1:0] dc_da_fwd_data_o;
-  logic [1:0] dc_res_valid_i, dc_lw_ok_i;
+  logic [1:0] dc_res_valid_i, dc_lw_ok_i, dc_lw_hit_i;
   logic [2*3-1:0] dc_res_status_i;
   logic [2*64-1:0] dc_res_data_i;
   logic fl_valid_i, fl_ready_o, fl_err_i, fl_poison_i, fl_noinst_i;
@@ -167,6 +167,8 @@ module tb_jc_lsu #(
       n_drain,
       n_ra,
       n_rac_hit,
+      n_ra_wake,
+      n_rac_near,
       n_fill,
       n_noinst,
       n_pfault,
@@ -279,6 +281,7 @@ module tb_jc_lsu #(
     bit dexc;
     int dcause;
     int lw_ok_t;
+    int lw_hit_t;
     int sta_t;
     int tg_t;
     longint unsigned lk_old;
@@ -660,8 +663,17 @@ module tb_jc_lsu #(
     longint unsigned d;
     int t;
     int sta_t;
+    int seq;
   } prs_t;
   prs_t ra_prs[NH][$];
+  // Every store that pseudo-retired, in order, for the words that the runahead cache replaces
+  typedef struct {
+    int t;
+    int h;
+    longint unsigned w;
+    bit clean;
+  } racw_t;
+  racw_t rac_log[$];
   int lk_pend[$];
   int lev_pend_h[$];
   longint unsigned lev_pend_line[$];
@@ -762,6 +774,7 @@ module tb_jc_lsu #(
     p4_src_inv_i = 0;
     p5_src_inv_i = 0;
     dc_lw_ok_i = 0;
+    dc_lw_hit_i = 0;
     dans_valid_i = 0;
     dc_res_valid_i = 0;
     fl_valid_i = 0;
@@ -1075,9 +1088,11 @@ module tb_jc_lsu #(
           r.ok = (st == 0 || st == 3);
           dcq[p][i] = r;
           dc_lw_ok_i[p] = r.ok;
+          dc_lw_hit_i[p] = (st == 0);
           if (r.ok && db[r.uid].alive) begin
             ins_t x = db[r.uid];
             x.lw_ok_t = cyc;
+            if (st == 0) x.lw_hit_t = cyc;
             db[r.uid] = x;
           end
         end
@@ -1282,21 +1297,49 @@ module tb_jc_lsu #(
   // Visibility in the SQ is taken at the load's TG and memory at its read (RES or fill).
   // A load that read memory before an older store's address came (it is then marked, which a hart
   // in runahead ignores) may also see memory as it stood at its read, whatever drained since.
-  function automatic bit ra_ok(int h, int u, output longint unsigned want, output bit rac_word);
+  // A store that pseudo-retired before the load's TG is still in the runahead cache when no
+  // store pseudo-retired after it, up to that TG, could have replaced or changed its word: one of
+  // another word or hart at the same index, or one whose address or data the model does not know.
+  function automatic bit rac_kept(int h, prs_t s, int tg_t);
+    for (int i = s.seq + 1; i < rac_log.size(); i++) begin
+      if (rac_log[i].t >= tg_t) break;
+      if (rac_log[i].w[5:0] == s.w[5:0] && !(rac_log[i].clean && rac_log[i].h == h && rac_log[i].w == s.w))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit ra_ok(int h, int u, output longint unsigned want, output bit rac_word,
+                               output bit near);
     ins_t x = db[u];
     longint unsigned w = x.t.addr >> 3;
     longint unsigned v;
     logic [7:0] sm[$];
     longint unsigned sd[$];
     bit must[$];
+    bit iscst[$];
     int opt[$];
     bit ok = 0;
     rac_word = 0;
+    near = 0;
+    // Committed stores still to drain; one whose address came after the load's TG may be missed
+    foreach (cst[h][i]) begin
+      if (!cst[h][i].io && (cst[h][i].addr >> 3) == w) begin
+        sm.push_back(cst[h][i].m);
+        sd.push_back(cst[h][i].d);
+        must.push_back(db[cst[h][i].uid].sta_t < x.tg_t);
+        iscst.push_back(1);
+      end
+    end
     foreach (ra_prs[h][i]) begin
       if (ra_prs[h][i].w == w) begin
+        bit kept = ra_prs[h][i].t < x.tg_t && rac_kept(h, ra_prs[h][i], x.tg_t);
         sm.push_back(ra_prs[h][i].m);
         sd.push_back(ra_prs[h][i].d);
-        must.push_back(ra_prs[h][i].sta_t < x.tg_t && ra_prs[h][i].t >= x.tg_t);
+        must.push_back(ra_prs[h][i].sta_t < x.tg_t && (ra_prs[h][i].t >= x.tg_t || kept));
+        iscst.push_back(0);
+        if (kept && ra_prs[h][i].t >= x.tg_t - 2 && (ra_prs[h][i].m & bytes_of(x.t.size, x.t.addr)) != 0)
+          near = 1;
       end
     end
     foreach (inflight[h][i]) begin
@@ -1306,12 +1349,13 @@ module tb_jc_lsu #(
         sm.push_back(bytes_of(s.t.size, s.t.addr));
         sd.push_back(s.t.data << (8 * s.t.addr[2:0]));
         must.push_back(s.sta_t < x.tg_t);
+        iscst.push_back(0);
       end
     end
     foreach (must[i]) if (!must[i]) opt.push_back(i);
     if (opt.size() > 8) opt = opt[opt.size()-8:opt.size()-1];
     for (int base = 0; base < 2; base++) begin
-      longint unsigned bv = view_word(h, w);
+      longint unsigned bv = rd_word(w);
       if (base == 1) begin
         // Memory as it stood when the load read it in RES, three cycles after its TG
         bv = init_word(w);
@@ -1322,6 +1366,8 @@ module tb_jc_lsu #(
         bit sel[$];
         foreach (must[i]) sel.push_back(1);
         foreach (opt[j]) sel[opt[j]] = c[j];
+        // Memory at the read already holds what had drained, and the rest is left out
+        if (base == 1) foreach (iscst[i]) if (iscst[i]) sel[i] = 0;
         v = bv;
         foreach (sm[i]) if (sel[i]) for (int b = 0; b < 8; b++) if (sm[i][b]) v[b*8+:8] = sd[i][b*8+:8];
         if (base == 0 && c == (1 << opt.size()) - 1) want = extract(v, x.t.addr, x.t.size, x.t.uns, x.t.fp);
@@ -1354,16 +1400,20 @@ module tb_jc_lsu #(
           if (x.t.kind == K_LD && !x.inv && !x.t.io && !x.t.shared && x.wb_seen && x.rdwe) begin
             longint unsigned want;
             bit rac_word;
-            check(ra_ok(h, u, want, rac_word), $sformatf(
+            bit near;
+            check(ra_ok(h, u, want, rac_word, near), $sformatf(
                   "runahead load uid %0d at %h returned %h, expected for example %h", u, x.t.addr,
                   x.wbval, want));
             if (rac_word) n_rac_hit++;
+            if (near) n_rac_near++;
           end
           if (x.t.kind == K_AMO)
             check(x.inv || x.exc || x.dexc || misal(x.t) || x.t.io, "atomic in runahead completes INV");
           if (x.t.kind == K_ST && !x.t.io && !misal(x.t) && !x.exc && !x.dexc && !x.src_inv)
             ra_prs[h].push_back('{x.t.addr >> 3, bytes_of(x.t.size, x.t.addr),
-                                x.t.data << (8 * x.t.addr[2:0]), cyc, x.sta_t});
+                                x.t.data << (8 * x.t.addr[2:0]), cyc, x.sta_t, rac_log.size()});
+          if (x.t.kind == K_ST && !x.t.io)
+            rac_log.push_back('{cyc, h, x.t.addr >> 3, !misal(x.t) && !x.exc && !x.dexc && !x.src_inv});
           cm_valid_i[lanes] = 1;
           cm_hart_i[lanes] = h;
           cm_ra_i[lanes] = 1;
@@ -1566,8 +1616,11 @@ module tb_jc_lsu #(
         issued[i].cancel = ld_cancel_o[p];
         if (db[u].alive) begin
           if (ld_cancel_o[p]) n_cancel++;
-          check(!(ld_cancel_o[p] && db[u].lw_ok_t == cyc && !ra[db[u].hart]), $sformatf(
-                "cancel of load uid %0d on pipe %0d after the cache promised its outcome", u, p));
+          check(!(ld_cancel_o[p] && db[u].lw_ok_t == cyc && (!ra[db[u].hart] || db[u].lw_hit_t == cyc)),
+                $sformatf("cancel of load uid %0d on pipe %0d after the cache promised its outcome", u, p));
+          check(!(!ld_cancel_o[p] && ra[db[u].hart] && db[u].lw_hit_t != cyc), $sformatf(
+                "runahead load uid %0d on pipe %0d kept its wakeup without a promised hit", u, p));
+          if (!ld_cancel_o[p] && ra[db[u].hart]) n_ra_wake++;
         end
       end else if (issued[i].t == cyc - 4) begin
         if (db[u].alive && db[u].rdwe && !issued[i].cancel) begin
@@ -1946,6 +1999,7 @@ module tb_jc_lsu #(
       io_b_out[h] = 0;
       ra[h] = 0;
       ra_prs[h].delete();
+      rac_log.delete();
       hold_q[h] = 0;
       hold_t[h] = -1;
       resv_v[h] = 0;
@@ -2083,7 +2137,7 @@ module tb_jc_lsu #(
           n_fill > 0 && n_noinst > 0 && n_pfault > 0 && n_twait > 0 && n_cancel > 0 && n_ra > 0 && n_mark > 0 &&
           n_sc_ok > 0 && n_late > 0 && n_src_inv > 0 && n_fwd_must > 0 && n_ord_newer > 0 && n_mark_owed > 0 &&
           n_fwd_size[0] > 0 && n_fwd_size[1] > 0 && n_fwd_size[2] > 0 && n_fwd_size[3] > 0 &&
-          n_shared > 0,
+          n_shared > 0 && n_ra_wake > 0,
         "every scenario occurred");
     $display(
         "tb_jc_lsu: loads %0d stores %0d full forwards %0d (B %0d H %0d W %0d D %0d) forward stalls %0d",
@@ -2102,6 +2156,9 @@ module tb_jc_lsu #(
     $display(
         "tb_jc_lsu: runahead periods %0d, runahead loads that missed an older store %0d, shared loads %0d",
         n_ra, n_rac_hit, n_shared);
+    $display("tb_jc_lsu: runahead loads that kept their wakeup %0d", n_ra_wake);
+    $display("tb_jc_lsu: runahead loads owed a store that left the SQ one or two cycles before TG %0d",
+             n_rac_near);
     $display("tb_jc_lsu: data errors after a promised outcome %0d, INV-source micro-ops %0d", n_late, n_src_inv);
     $display("tb_jc_lsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jc_lsu: %0d checks failed", failed);
