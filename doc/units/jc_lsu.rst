@@ -500,12 +500,16 @@ path and I/O reads only under a granted hold and never in runahead).
 
 Seeds 2 to 7 on Verilator, seeds 2 and 3 on the simulator, each with one and with two harts, and
 12,000 cycles of traffic on Verilator with two harts were run by hand outside ``make test`` and
-passed. A word access at offset 4 of its doubleword that the unit wrongly took as misaligned was
+passed. With the TG pass of the runahead cache writes, seeds 1 to 24 on Verilator with one and with
+two harts were run by hand: all value checks passed, and seeds 4 and 17 with one hart missed one
+scenario each (an SC that succeeds, a fill not installed). A copy with that pass removed failed
+the runahead value check on 12 of the 24 seeds with two harts. A word access at offset 4 of its doubleword that the unit wrongly took as misaligned was
 found by a core-level test, not by this testbench, which then trusted the unit's exception report;
 it now checks every exception against the faults it caused itself.
 
-``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 175 ps to spare by
-the layout estimate (NUM_HARTS=2). Its latest path runs from ``p5_sq_idx_i`` to ``dtlb_addr_o``,
+``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 42 ps to spare by
+the layout estimate (NUM_HARTS=2), down from 175 ps before the runahead loads kept their wakeup and
+TG took the runahead cache writes. Its latest path runs from ``p5_sq_idx_i`` to ``dtlb_addr_o``,
 an input-to-output path under the unit constraints. The unit has not been placed and routed.
 
 Known issues
