@@ -102,6 +102,7 @@ jc_lsu/jc_lsu_rpl.v
 jc_lsu/jc_lsu_ssp.v
 jc_lsu/jc_lsu_cm.v
 jc_lsu/jc_lsu_rac.v
+jc_lsu/jc_lsu_racfwd.v
 jc_lsu/jc_lsu_head.v
 jc_lsu/jc_lsu_out.v
 jc_lsu/jc_lsu_drain.v

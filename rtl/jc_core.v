@@ -565,6 +565,7 @@ module jc_core #(
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
   wire [MSHR_N-1:0] dc_mshr_alloc;
+  wire [NUM_HARTS*MSHR_N-1:0] dc_mshr_alloc_pf;
   wire [MSHR_CNT_W-1:0] dc_mshr_busy;
   wire [MSHR_CNT_W-1:0] dc_pf_busy;
   wire [NUM_HARTS*2-1:0] dc_evt_pf_issued;
@@ -1751,6 +1752,7 @@ module jc_core #(
       .fill_valid_o(dc_fill_valid),
       .fill_mshr_o(dc_fill_mshr),
       .mshr_alloc_o(dc_mshr_alloc),
+      .mshr_alloc_pf_o(dc_mshr_alloc_pf),
       .mshr_busy_o(dc_mshr_busy),
       .pf_busy_o(dc_pf_busy),
       .evt_pf_issued_o(dc_evt_pf_issued),
@@ -2093,6 +2095,7 @@ module jc_core #(
       .ld_res_lq_idx_i(dc_ld_res_lq_idx),
       .ld_res_mshr_i(dc_ld_res_mshr),
       .mshr_alloc_i(dc_mshr_alloc),
+      .mshr_alloc_pf_i(dc_mshr_alloc_pf),
       .fill_valid_i(dc_fill_valid),
       .fill_mshr_i(dc_fill_mshr),
       .mshr_busy_i(dc_mshr_busy),

@@ -118,7 +118,7 @@ latency is left.
 Each hart has one overlap mark per MSHR, all clear after reset. The marks of hart h change
 as follows:
 
-* In the entry cycle E every mark of the hart is cleared.
+* The entry decision that starts a period clears every mark of the hart.
 * An MSHR reported on ``mshr_alloc_i`` gets the mark when its bit of
   ``mshr_alloc_pf_i`` for hart h is set, hart h is in runahead and its exit cause has not
   been seen yet. Every other report of the MSHR on ``mshr_alloc_i`` clears the mark.
@@ -521,11 +521,13 @@ threshold 0, head loads with no miss and new loads in stale entries, a useless s
 that lowers a counter, blocks seven decisions, runs the eighth, raises the counter again
 and keeps it through a period with every MSHR taken, the short and overlap filters counted
 ahead of a blocking useless filter, and both harts in runahead with all 16 MSHRs taken.
-A random part with changing controls, interrupts and a reset in traffic follows. Both parts
-also aim at the edges of the rules: the short limit set to the MSHR's age or one below it
-in the decision cycle, a prefetch whose age at the exit is exactly half the blocking
-MSHR's age or one below it, an interrupt raised in the decision cycle, and a miss result in the cycle of its own fill. The
-run fails if any of 32 scenarios never occurred.
+Head loads join the prefetches of their hart's last period, so decisions meet marked and
+unmarked prefetches. A random part with changing controls, interrupts and a reset in
+traffic follows. Both parts also aim at the edges of the rules: the short limit set to the
+MSHR's age or one below it in the decision cycle, a prefetch timed to be half the blocking
+MSHR's age or one below it at the exit and then joined by the next head load, an interrupt
+raised in the decision cycle, and a miss result in the cycle of its own fill. The run fails
+if any of 33 scenarios never occurred.
 
 The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
 into each hart's controller) assert the period rules and the guarantees. The guarantees
@@ -560,35 +562,35 @@ guarantee each, and each run must end with its assertion.
      - Verilator
      - Simulator
    * - Checks passed, both instances
-     - 1,587,272
-     - 1,587,272
+     - 1,611,552
+     - 1,611,552
    * - Checks failed
      - 0
      - 0
    * - Entry decisions, smt2 and st1
-     - 329 and 157
-     - 329 and 157
+     - 346 and 163
+     - 346 and 163
    * - Periods entered, smt2 and st1
-     - 127 and 46
-     - 127 and 46
+     - 136 and 92
+     - 136 and 92
    * - Decisions blocked by short, overlap and useless, smt2
-     - 49, 71 and 44
-     - 49, 71 and 44
+     - 74, 6 and 101
+     - 74, 6 and 101
    * - Eighth blocked decisions that ran, smt2 and st1
-     - 4 and 2
-     - 4 and 2
+     - 4 and 3
+     - 4 and 3
    * - Blocking fills in the decision cycle and in the entry cycle, smt2
-     - 26 and 10
-     - 26 and 10
+     - 17 and 9
+     - 17 and 9
    * - Exits on the fill, an interrupt and EN cleared, smt2
-     - 96, 15 and 16
-     - 96, 15 and 16
+     - 89, 25 and 22
+     - 89, 25 and 22
    * - Periods without a free MSHR, counter kept, smt2 and st1
-     - 20 and 3
-     - 20 and 3
+     - 8 and 9
+     - 8 and 9
    * - Cycles with both harts in runahead and 16 MSHRs in use
-     - 499
-     - 499
+     - 419
+     - 419
    * - Planted violations caught
      - 6 of 6
      - not run

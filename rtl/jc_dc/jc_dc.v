@@ -83,6 +83,7 @@ module jc_dc #(
     fill_valid_o,
     fill_mshr_o,
     mshr_alloc_o,
+    mshr_alloc_pf_o,
     mshr_busy_o,
     pf_busy_o,
     evt_pf_issued_o,
@@ -237,6 +238,7 @@ module jc_dc #(
   output wire fill_valid_o;
   output wire [MSHR_IDX_W-1:0] fill_mshr_o;
   output wire [MSHR_N-1:0] mshr_alloc_o;
+  output wire [NUM_HARTS*MSHR_N-1:0] mshr_alloc_pf_o;
   output wire [CNT_W-1:0] mshr_busy_o;
   output wire [CNT_W-1:0] pf_busy_o;
   output wire [NUM_HARTS*2-1:0] evt_pf_issued_o;
@@ -689,6 +691,7 @@ module jc_dc #(
       .busy_count_o     (mshr_busy_o),
       .pf_busy_o        (pf_busy_o),
       .alloc_vec_o      (mshr_alloc_o),
+      .alloc_pf_o       (mshr_alloc_pf_o),
       .store_pend_o     (store_pend),
       .has_store_o      (has_store),
       .pf_issued_o      (evt_pf_issued_o),

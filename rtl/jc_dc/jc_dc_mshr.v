@@ -58,6 +58,7 @@ module jc_dc_mshr #(
     busy_count_o,
     pf_busy_o,
     alloc_vec_o,
+    alloc_pf_o,
     store_pend_o,
     has_store_o,
     pf_issued_o,
@@ -151,6 +152,7 @@ module jc_dc_mshr #(
   output wire [CNT_W-1:0] busy_count_o;
   output wire [CNT_W-1:0] pf_busy_o;
   output reg [MSHR_N-1:0] alloc_vec_o;
+  output reg [NUM_HARTS*MSHR_N-1:0] alloc_pf_o;
   output wire [MSHR_N-1:0] store_pend_o;
   output wire [MSHR_N-1:0] has_store_o;
   output reg [NUM_HARTS*2-1:0] pf_issued_o;
@@ -614,17 +616,21 @@ module jc_dc_mshr #(
   // Count prefetches issued and dropped per hart
   reg [NUM_HARTS*2-1:0] pf_issued;
   reg [NUM_HARTS*2-1:0] pf_dropped;
+  reg [NUM_HARTS*MSHR_N-1:0] alloc_pf;
   integer hart;
 
   always @(*) begin
     pf_issued  = {(NUM_HARTS * 2) {1'b0}};
     pf_dropped = {(NUM_HARTS * 2) {1'b0}};
+    alloc_pf   = {(NUM_HARTS * MSHR_N) {1'b0}};
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
       for (req = 1; req < REQ_N; req = req + 1) begin
         if (req_valid_i[req] && (req_hart_i[req*HART_W+:HART_W] == hart[HART_W-1:0]) &&
             (req_kind_i[req*DC_MK_W+:DC_MK_W] == DC_MK_PF)) begin
           if (req_alloc[req]) begin
             pf_issued[hart*2+:2] = pf_issued[hart*2+:2] + 2'd1;
+            alloc_pf[hart*MSHR_N+:MSHR_N] = alloc_pf[hart*MSHR_N+:MSHR_N] |
+                req_alloc_vec[req*MSHR_N+:MSHR_N];
           end
           if (req_pf_drop[req]) begin
             pf_dropped[hart*2+:2] = pf_dropped[hart*2+:2] + 2'd1;
@@ -654,6 +660,7 @@ module jc_dc_mshr #(
       fill_valid_o <= 1'b0;
       fill_mshr_o <= {MSHR_IDX_W{1'b0}};
       alloc_vec_o <= {MSHR_N{1'b0}};
+      alloc_pf_o <= {(NUM_HARTS * MSHR_N) {1'b0}};
       done_vec_o <= {MSHR_N{1'b0}};
       done_err_vec_o <= {MSHR_N{1'b0}};
       pf_issued_o <= {(NUM_HARTS * 2) {1'b0}};
@@ -666,6 +673,7 @@ module jc_dc_mshr #(
       fill_valid_o <= fill_end;
       fill_mshr_o <= fill_idx;
       alloc_vec_o <= alloc_any;
+      alloc_pf_o <= alloc_pf;
       done_vec_o <= done_now;
       done_err_vec_o <= done_err_now;
       pf_issued_o <= pf_issued;

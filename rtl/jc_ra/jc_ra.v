@@ -33,6 +33,7 @@ module jc_ra (
     ld_res_lq_idx_i,
     ld_res_mshr_i,
     mshr_alloc_i,
+    mshr_alloc_pf_i,
     fill_valid_i,
     fill_mshr_i,
     mshr_busy_i,
@@ -110,6 +111,7 @@ module jc_ra (
   input wire [PIPES*LQ_IDX_W-1:0] ld_res_lq_idx_i;
   input wire [PIPES*MSHR_IDX_W-1:0] ld_res_mshr_i;
   input wire [MSHR_N-1:0] mshr_alloc_i;
+  input wire [H*MSHR_N-1:0] mshr_alloc_pf_i;
   input wire fill_valid_i;
   input wire [MSHR_IDX_W-1:0] fill_mshr_i;
   input wire [RA_CAP_W-1:0] mshr_busy_i;
@@ -205,28 +207,8 @@ module jc_ra (
 
   wire yield_slot = (yield_pos_d != {RA_YIELD_W{1'b0}});
 
-  // Count each hart's commits and pseudo-retirements
-  reg [H*RA_LANE_CNT_W-1:0] commit_cnt;
-  reg [H*RA_LANE_CNT_W-1:0] retire_cnt;
-  integer hart_index;
-  integer lane;
-  always @* begin
-    commit_cnt = {(H * RA_LANE_CNT_W) {1'b0}};
-    retire_cnt = {(H * RA_LANE_CNT_W) {1'b0}};
-    for (hart_index = 0; hart_index < H; hart_index = hart_index + 1) begin
-      for (lane = 0; lane < COMMIT_W; lane = lane + 1) begin
-        if (cm_valid_i[lane] && (cm_hart_i[lane*HART_W+:HART_W] == hart_index[HART_W-1:0])) begin
-          if (cm_ra_i[lane]) begin
-            retire_cnt[hart_index*RA_LANE_CNT_W+:RA_LANE_CNT_W] =
-                retire_cnt[hart_index*RA_LANE_CNT_W+:RA_LANE_CNT_W] + 1'b1;
-          end else begin
-            commit_cnt[hart_index*RA_LANE_CNT_W+:RA_LANE_CNT_W] =
-                commit_cnt[hart_index*RA_LANE_CNT_W+:RA_LANE_CNT_W] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // The commit lanes are ports for the checkers that the unit's guarantees bind to it
+  wire cm_unused = ^{cm_valid_i, cm_hart_i, cm_ra_i};
 
   // ---------------------------------------------------------------- harts
   genvar g;
@@ -260,8 +242,8 @@ module jc_ra (
           .irq_pending_i  (irq_pending_i[g]),
           .flush_i        (flush_here),
           .flush_exit_i   (flush_here && flush_ra_exit_i),
-          .commit_cnt_i   (commit_cnt[g*RA_LANE_CNT_W+:RA_LANE_CNT_W]),
-          .retire_cnt_i   (retire_cnt[g*RA_LANE_CNT_W+:RA_LANE_CNT_W]),
+          .mshr_alloc_i   (mshr_alloc_i),
+          .mshr_alloc_pf_i(mshr_alloc_pf_i[g*MSHR_N+:MSHR_N]),
           .fill_valid_i   (fill_valid_i),
           .fill_mshr_i    (fill_mshr_i),
           .pf_issued_i    (pf_issued_i[g*RA_PF_EVT_W+:RA_PF_EVT_W]),

@@ -23,8 +23,8 @@ module jc_ra_hart (
     irq_pending_i,
     flush_i,
     flush_exit_i,
-    commit_cnt_i,
-    retire_cnt_i,
+    mshr_alloc_i,
+    mshr_alloc_pf_i,
     fill_valid_i,
     fill_mshr_i,
     pf_issued_i,
@@ -81,12 +81,14 @@ module jc_ra_hart (
   input wire mark_dec_i;
   input wire [MSHR_N*RA_CNT_W-1:0] mshr_age_i;
 
-  // Interrupts, kills and commits of this hart
+  // Interrupts and kills of this hart
   input wire irq_pending_i;
   input wire flush_i;
   input wire flush_exit_i;
-  input wire [RA_LANE_CNT_W-1:0] commit_cnt_i;
-  input wire [RA_LANE_CNT_W-1:0] retire_cnt_i;
+
+  // MSHR allocations, and those that prefetches of this hart made
+  input wire [MSHR_N-1:0] mshr_alloc_i;
+  input wire [MSHR_N-1:0] mshr_alloc_pf_i;
 
   // L1D
   input wire fill_valid_i;
@@ -168,15 +170,14 @@ module jc_ra_hart (
   // Filters in their order
   wire head_fill = fill_valid_i && (fill_mshr_i == mark_mshr_i);
 
-  reg [RA_CNT_W-1:0] ovl_dist_q;
-  reg [RA_CNT_W-1:0] commits_q;
+  reg [MSHR_N-1:0] ovl_mark_q;
 
   wire [RA_USE_IDX_W-1:0] use_idx = head_pc_i[RA_USE_PC_LSB+:RA_USE_IDX_W];
   wire [RA_USE_CTR_W-1:0] use_ctr;
   wire [RA_USE_BLK_W-1:0] use_blk;
 
   wire short_hit = short_en_i && old_mshr[mark_mshr_i];
-  wire overlap_hit = overlap_en_i && (commits_q < ovl_dist_q);
+  wire overlap_hit = overlap_en_i && ovl_mark_q[mark_mshr_i];
   wire useless_low = useless_en_i && (use_ctr < RA_USE_CTR_PASS);
   wire useless_hit = useless_low && (use_blk != RA_USE_BLK_LAST);
 
@@ -237,49 +238,57 @@ module jc_ra_hart (
   assign exit_req_o = (state_q == RA_ST_EXIT);
 
   // Period statistics
-  reg [RA_CNT_W-1:0] retired_q;
   reg pf_seen_q;
-  reg [RA_CNT_W-1:0] pf_last_q;
   reg room_seen_q;
   reg [RA_USE_IDX_W-1:0] period_idx_q;
 
   wire pf_now = active_o && (pf_issued_i != {RA_PF_EVT_W{1'b0}});
-  wire [RA_CNT_W-1:0] retired_d = sat_add(retired_q, retire_cnt_i);
   wire pf_seen_d = pf_seen_q || pf_now;
-  wire [RA_CNT_W-1:0] pf_last_d = pf_now ? retired_d : pf_last_q;
   wire room_seen_d = room_seen_q || ((state_q == RA_ST_RUN) && pf_room_i);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retired_q <= {RA_CNT_W{1'b0}};
       pf_seen_q <= 1'b0;
-      pf_last_q <= {RA_CNT_W{1'b0}};
       room_seen_q <= 1'b0;
       period_idx_q <= {RA_USE_IDX_W{1'b0}};
     end else if (enter) begin
-      retired_q <= {RA_CNT_W{1'b0}};
       pf_seen_q <= 1'b0;
-      pf_last_q <= {RA_CNT_W{1'b0}};
       room_seen_q <= 1'b0;
       period_idx_q <= use_idx;
     end else if (active_o) begin
-      retired_q   <= retired_d;
       pf_seen_q   <= pf_seen_d;
-      pf_last_q   <= pf_last_d;
       room_seen_q <= room_seen_d;
     end
   end
 
-  // Overlap distance of the last period, zero without a prefetch, and commits since its exit
+  // Overlap marks: the prefetches of the running period, kept at an exit on the blocking fill
+  // only when at least half as old as the blocking MSHR
+  wire running = (state_q == RA_ST_RUN);
+  wire [RA_CNT_W-2:0] blk_age_upper = mshr_age_i[blk_mshr_q*RA_CNT_W+1+:RA_CNT_W-1];
+  wire [RA_CNT_W-1:0] blk_half = {1'b0, blk_age_upper};
+  reg [MSHR_N-1:0] ovl_early;
+  reg [MSHR_N-1:0] ovl_mark_d;
+  integer ovl_index;
+  always @* begin
+    for (ovl_index = 0; ovl_index < MSHR_N; ovl_index = ovl_index + 1) begin
+      ovl_early[ovl_index] = (mshr_age_i[ovl_index*RA_CNT_W+:RA_CNT_W] >= blk_half);
+    end
+    ovl_mark_d = ovl_mark_q;
+    if (running && cause) begin
+      ovl_mark_d = ovl_mark_q & ovl_early & {MSHR_N{blk_fill}};
+    end
+    ovl_mark_d = (ovl_mark_d & ~mshr_alloc_i) |
+        (mshr_alloc_i & mshr_alloc_pf_i & {MSHR_N{running && !cause}});
+    if (enter) begin
+      ovl_mark_d = {MSHR_N{1'b0}};
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ovl_dist_q <= {RA_CNT_W{1'b0}};
-      commits_q  <= {RA_CNT_W{1'b0}};
-    end else if (exit_o) begin
-      ovl_dist_q <= pf_last_d;
-      commits_q  <= {RA_CNT_W{1'b0}};
-    end else if (idle) begin
-      commits_q <= sat_add(commits_q, commit_cnt_i);
+      ovl_mark_q <= {MSHR_N{1'b0}};
+    end else begin
+      ovl_mark_q <= ovl_mark_d;
     end
   end
 

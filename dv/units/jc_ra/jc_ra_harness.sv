@@ -83,6 +83,7 @@ module jc_ra_harness #(
   logic [PIPES*LQ_IDX_W-1:0] ld_res_lq_idx_i;
   logic [PIPES*MSHR_IDX_W-1:0] ld_res_mshr_i;
   logic [MSHR_N-1:0] mshr_alloc_i;
+  logic [H*MSHR_N-1:0] mshr_alloc_pf_i;
   logic fill_valid_i;
   logic [MSHR_IDX_W-1:0] fill_mshr_i;
   logic [CAP_W-1:0] mshr_busy_i, pf_busy_i;
@@ -139,6 +140,7 @@ module jc_ra_harness #(
       .ld_res_lq_idx_i     (ld_res_lq_idx_i),
       .ld_res_mshr_i       (ld_res_mshr_i),
       .mshr_alloc_i        (mshr_alloc_i),
+      .mshr_alloc_pf_i     (mshr_alloc_pf_i),
       .fill_valid_i        (fill_valid_i),
       .fill_mshr_i         (fill_mshr_i),
       .mshr_busy_i         (mshr_busy_i),
@@ -225,7 +227,8 @@ module jc_ra_harness #(
   localparam int CV_EDGE_OVERLAP = 29;
   localparam int CV_IRQ_AT_DECISION = 30;
   localparam int CV_RESULT_FILL = 31;
-  localparam int CV_N = 32;
+  localparam int CV_OVL_LATE = 32;
+  localparam int CV_N = 33;
   int seen[CV_N];
   string seen_name[CV_N];
   int seen_need[CV_N];
@@ -319,8 +322,10 @@ module jc_ra_harness #(
   bit ep_want_entry_fill[H];
   longint ep_entry_fill_at[H];
   int st_pend[H];
-  bit edge_ovl[H], hold_commits[H];
+  bit hold_commits[H];
+  bit edge_ovl[H];
   int edge_k[H];
+  int edge_pf[H];
   bit irq_line[H];
   longint irq_since[H];
   int pf_now[H];
@@ -337,11 +342,11 @@ module jc_ra_harness #(
   bit rn_on[H];
   int rn_len[H];
   int ms_mode[H];
-  int pr_blk[H], pr_idx[H], pr_ret[H], pr_pflast[H];
+  int pr_blk[H], pr_idx[H], pr_ret[H];
   longint pr_pc[H];
   bit pr_pf[H], pr_room[H];
-  bit ov_armed[H];
-  int ov_dist[H], ov_commits[H];
+  bit ov_mark[H][MSHR_N];
+  bit ov_pf[H][MSHR_N];
   int ut_ctr[H][64], ut_blk[H][64];
   bit x_enter[H], x_dstv[H], x_dstfp[H], x_stop[H], x_yield[H];
   int x_dstp[H];
@@ -419,7 +424,7 @@ module jc_ra_harness #(
     if (see_fill && fill_valid_i && int'(fill_mshr_i) == mk_mshr[e]) return OC_QUIET;
     age = sat(int'(cyc - md_alloc[mk_mshr[e]]));
     if (ra_short_en_i[h] && age > lim(h)) return OC_SHORT;
-    if (ra_overlap_en_i[h] && ov_armed[h] && ov_commits[h] < ov_dist[h]) return OC_OVERLAP;
+    if (ra_overlap_en_i[h] && ov_mark[h][mk_mshr[e]]) return OC_OVERLAP;
     idx = use_idx(head_pc(h));
     low = ra_useless_en_i[h] && ut_ctr[h][idx] < 2;
     if (low && ut_blk[h][idx] != 7) return OC_USELESS;
@@ -444,11 +449,11 @@ module jc_ra_harness #(
       ms_mode[h] = 0;
       pr_ret[h] = 0;
       pr_pf[h] = 0;
-      pr_pflast[h] = 0;
       pr_room[h] = 0;
-      ov_armed[h] = 0;
-      ov_dist[h] = 0;
-      ov_commits[h] = 0;
+      for (int m = 0; m < MSHR_N; m++) begin
+        ov_mark[h][m] = 0;
+        ov_pf[h][m] = 0;
+      end
       for (int i = 0; i < 64; i++) begin
         ut_ctr[h][i] = 2;
         ut_blk[h][i] = 0;
@@ -531,9 +536,9 @@ module jc_ra_harness #(
         if (ra_useless_en_i[h] && ut_ctr[h][use_idx(head_pc(h))] < 2) seen[CV_OVL_OVER_USELESS]++;
       end
       if (oc[h] == OC_USELESS) seen[CV_USELESS]++;
-      if (oc[h] >= OC_ENTER && oc[h] != OC_SHORT && ra_overlap_en_i[h] && ov_armed[h] &&
-          (ov_commits[h] == ov_dist[h] || ov_commits[h] + 1 == ov_dist[h]))
-        seen[CV_EDGE_OVERLAP]++;
+      if (oc[h] != OC_NONE && oc[h] != OC_QUIET && oc[h] != OC_SHORT && ra_overlap_en_i[h] &&
+          ov_pf[h][mk_mshr[head_e(h)]] && !ov_mark[h][mk_mshr[head_e(h)]])
+        seen[CV_OVL_LATE]++;
       if (eighth[h]) seen[CV_EIGHTH]++;
     end
 
@@ -574,27 +579,54 @@ module jc_ra_harness #(
 
       // Period
       mode_next = ms_mode[h];
+      // Outside the running period every allocation report clears the hart's mark
+      if (ms_mode[h] != 1) begin
+        for (int m = 0; m < MSHR_N; m++) begin
+          if (mshr_alloc_i[m]) begin
+            ov_mark[h][m] = 0;
+            ov_pf[h][m] = 0;
+          end
+        end
+      end
       if (ms_mode[h] == 0) begin
-        ov_commits[h] = sat(ov_commits[h] + lanes_of(h, 0));
         if (oc[h] == OC_ENTER) begin
+          for (int m = 0; m < MSHR_N; m++) begin
+            ov_mark[h][m] = 0;
+            ov_pf[h][m] = 0;
+          end
           mode_next = 1;
           pr_blk[h] = mk_mshr[e];
           pr_idx[h] = idx;
           pr_pc[h] = head_pc(h);
           pr_ret[h] = 0;
           pr_pf[h] = 0;
-          pr_pflast[h] = 0;
           pr_room[h] = 0;
         end
       end else begin
         bit blk_fill;
         pr_ret[h] = sat(pr_ret[h] + lanes_of(h, 1));
-        if (pfi(h) != 0) begin
-          pr_pf[h] = 1;
-          pr_pflast[h] = pr_ret[h];
-        end
+        if (pfi(h) != 0) pr_pf[h] = 1;
         if (ms_mode[h] == 1 && mshr_busy_i < 16 && pf_busy_i < smt_pf_cap_i) pr_room[h] = 1;
         blk_fill = fill_valid_i && int'(fill_mshr_i) == pr_blk[h];
+        if (ms_mode[h] == 1) begin
+          bit cause;
+          int half;
+          cause = blk_fill || irq_pending_i[h] || !ra_en_i[h];
+          half = sat(int'(cyc - md_alloc[pr_blk[h]])) / 2;
+          for (int m = 0; m < MSHR_N; m++) begin
+            int age;
+            age = sat(int'(cyc - md_alloc[m]));
+            if (mshr_alloc_i[m]) begin
+              ov_mark[h][m] = mshr_alloc_pf_i[h*MSHR_N+m] && !cause;
+              ov_pf[h][m] = mshr_alloc_pf_i[h*MSHR_N+m] && !cause;
+            end else if (cause && ov_mark[h][m]) begin
+              if (!blk_fill) seen[CV_OVL_CLEARED]++;
+              if (blk_fill && (age == half || age + 1 == half)) seen[CV_EDGE_OVERLAP]++;
+              ov_mark[h][m] = blk_fill && age >= half;
+              if (!blk_fill) ov_pf[h][m] = 0;
+            end
+          end
+        end
         if (ms_mode[h] == 1 && (blk_fill || irq_pending_i[h] || !ra_en_i[h])) begin
           mode_next = 2;
           if (blk_fill) seen[CV_EXIT_FILL]++;
@@ -613,10 +645,6 @@ module jc_ra_harness #(
           end else begin
             seen[CV_USE_NO_ROOM]++;
           end
-          if (ov_armed[h] && !pr_pf[h]) seen[CV_OVL_CLEARED]++;
-          ov_armed[h] = pr_pf[h];
-          ov_dist[h] = pr_pflast[h];
-          ov_commits[h] = 0;
         end
       end
       if (mode_next != 0 && ms_mode[h] == 0) ra_since[h] = cyc + 1;
@@ -704,6 +732,23 @@ module jc_ra_harness #(
         ms_gen[ep_mshr[h]] == ep_gen[h];
   endfunction
 
+  // An outstanding prefetch of the hart's last period, the timed one if asked for
+  function automatic int join_pf(int h, bit timed);
+    int start;
+    if (timed) begin
+      if (edge_pf[h] >= 0 && ms_state[edge_pf[h]] == MS_OUT && ms_fill_at[edge_pf[h]] > cyc + 30)
+        return edge_pf[h];
+      return -1;
+    end
+    start = rnd(MSHR_N);
+    for (int i = 0; i < MSHR_N; i++) begin
+      int m;
+      m = (start + i) % MSHR_N;
+      if (ms_state[m] == MS_OUT && !ms_exact[m] && ms_fill_at[m] > cyc + 30 && ov_pf[h][m]) return m;
+    end
+    return -1;
+  endfunction
+
   task automatic alloc_mshr(int m, bit pf, int lat);
     mshr_alloc_i[m] = 1'b1;
     ms_state[m] = MS_OUT;
@@ -774,7 +819,8 @@ module jc_ra_harness #(
       r = rnd(100);
       ep_fill[h] = (r < 82) ? FM_LAT : (r < 90) ? FM_DECISION : (r < 97) ? FM_ENTRY : FM_RACE;
       ep_t[h] = 20 + rnd(380);
-      ep_mshr[h] = chance(250) ? 1 : 0;
+      r = rnd(100);
+      ep_mshr[h] = (r < 70) ? 0 : (r < 90) ? 1 : 3;
       r = rnd(100);
       ep_exit[h] = (r < 76) ? XM_FILL : (r < 88) ? XM_IRQ : XM_DISABLE;
       ep_k[h] = 1 + rnd(60);
@@ -828,7 +874,12 @@ module jc_ra_harness #(
         // The refetched load joins its MSHR if it is still out, else it hits
         ep_res_at[h]   = cyc + 2 + rnd(4);
         ep_alloc_at[h] = -1;
-      end else if (ep_mshr[h] >= 1 && out_mshr(ep_mshr[h] == 2 || chance(600)) >= 0) begin
+      end else if (ep_mshr[h] >= 3 && join_pf(h, ep_mshr[h] == 4) >= 0) begin
+        ep_mshr[h] = join_pf(h, ep_mshr[h] == 4);
+        ep_gen[h] = ms_gen[ep_mshr[h]];
+        ep_alloc_at[h] = -1;
+        ep_res_at[h] = cyc + 2 + rnd(6);
+      end else if (ep_mshr[h] >= 1 && ep_mshr[h] <= 2 && out_mshr(ep_mshr[h] == 2 || chance(600)) >= 0) begin
         ep_mshr[h] = out_mshr(ep_mshr[h] == 2 || chance(600));
         ep_gen[h] = ms_gen[ep_mshr[h]];
         ep_alloc_at[h] = -1;
@@ -868,6 +919,7 @@ module jc_ra_harness #(
     ld_res_lq_idx_i = PIPES * LQ_IDX_W'(rnd32());
     ld_res_mshr_i = PIPES * MSHR_IDX_W'(rnd32());
     mshr_alloc_i = '0;
+    mshr_alloc_pf_i = '0;
     fill_valid_i = 1'b0;
     fill_mshr_i = MSHR_IDX_W'(rnd32());
     flush_valid_i = 1'b0;
@@ -930,6 +982,9 @@ module jc_ra_harness #(
         ep_head_at[h] = cyc + rnd(3);
         if (ep_exit[h] == XM_IRQ) ep_t[h] = cyc + ep_k[h];
         if (ep_exit[h] == XM_DISABLE) ep_en_off_at[h] = cyc + ep_k[h];
+        edge_ovl[h] = chance(cfg_edge_rate) && ep_exit[h] == XM_FILL;
+        edge_k[h] = rnd(2);
+        edge_pf[h] = -1;
       end
       if (ra_exit_req_o[h] && ph[h] == PH_RA) begin
         ph[h]   = PH_RAX;
@@ -943,18 +998,12 @@ module jc_ra_harness #(
       flush_exit[h] = 0;
       case (ph[h])
         PH_IDLE: begin
-          if (edge_ovl[h] && ov_armed[h] && ov_dist[h] > 1) begin
-            // Commit up to the overlap distance exactly, then start a load
-            if (ov_commits[h] < ov_dist[h] - edge_k[h]) begin
-              commit_lane(h, 0, 0);
-            end else begin
-              edge_ovl[h] = 0;
-              hold_commits[h] = 1;
-              push_spec(h, EK_MISS, rnd(12), FM_LAT, 100 + rnd(200), 0, XM_FILL, 0, rnd(3));
-              start_episode(h);
-            end
-          end else begin
+          if (edge_ovl[h]) begin
+            // The next load joins the prefetch timed at half the blocking age
             edge_ovl[h] = 0;
+            if (edge_pf[h] >= 0) push_spec(h, EK_MISS, rnd(12), FM_LAT, 100 + rnd(200), 4, XM_FILL, 0, rnd(3));
+            if (irq_line[h] == 0) start_episode(h);
+          end else begin
             if (irq_line[h] == 0) start_episode(h);
             if (chance(300)) commit_lane(h, 0, chance(300));
             if (chance(150)) commit_lane(h, 0, 0);
@@ -1048,7 +1097,22 @@ module jc_ra_harness #(
             m = free_mshr();
             if (m >= 0 && int'(pf_busy_i) < cfg_pf_cap) begin
               alloc_mshr(m, 1, 30 + rnd(250));
+              mshr_alloc_pf_i[h*MSHR_N+m] = 1'b1;
               pf_next[h]++;
+            end
+          end
+          // A prefetch timed to be half as old as the blocking MSHR, or one cycle less, when
+          // the blocking fill comes
+          if (edge_ovl[h] && edge_pf[h] < 0 && ph[h] == PH_RA && ep_live(h) && !ms_hold[ep_mshr[h]] &&
+              cyc == ms_fill_at[ep_mshr[h]] - (ms_fill_at[ep_mshr[h]] - md_alloc[ep_mshr[h]]) / 2 +
+              edge_k[h]) begin
+            int m;
+            m = free_mshr();
+            if (m >= 0 && int'(pf_busy_i) < cfg_pf_cap) begin
+              alloc_mshr(m, 1, 400);
+              mshr_alloc_pf_i[h*MSHR_N+m] = 1'b1;
+              pf_next[h]++;
+              edge_pf[h] = m;
             end
           end
           if (ph[h] == PH_RA && ep_exit[h] == XM_IRQ && cyc >= ep_t[h] && !irq_line[h]) begin
@@ -1102,10 +1166,6 @@ module jc_ra_harness #(
           flush_ra_exit_i = flush_exit[h];
           for (int e = 0; e < LQ_N; e++) if (lq_owner[e] == h) lq_owner[e] = LQ_FREE;
           if (flush_exit[h]) begin
-            if (chance(cfg_edge_rate)) begin
-              edge_ovl[h] = 1;
-              edge_k[h]   = rnd(2);
-            end
             if (ep_en_forced_off[h]) begin
               if (cyc - en_off_since[h] > 16)
                 mismatch("exit after RA_CTRL.EN cleared", h, cyc - en_off_since[h], 16);
@@ -1352,6 +1412,7 @@ module jc_ra_harness #(
       st_pend[h] = 0;
       pf_next[h] = 0;
       edge_ovl[h] = 0;
+      edge_pf[h] = -1;
       hold_commits[h] = 0;
       sp_head[h] = sp_tail[h];
     end
@@ -1372,6 +1433,7 @@ module jc_ra_harness #(
     ds_lq_i = LANES'(rnd32());
     ld_res_valid_i = PIPES'(rnd32());
     mshr_alloc_i = MSHR_N'(rnd32());
+    mshr_alloc_pf_i = {H{MSHR_N'(rnd32())}};
     fill_valid_i = 1'(rnd32());
     flush_valid_i = 1'(rnd32());
     flush_ra_exit_i = 1'(rnd32());
@@ -1631,12 +1693,16 @@ module jc_ra_harness #(
     // blocked by short, which is counted although useless would block too
     push_spec(h, EK_MISS, 8, FM_LAT, 300, 0, XM_FILL, 0, 0);
     push_spec(h, EK_MISS, 8, FM_LAT, 0, 2, XM_FILL, 0, 0);
-    // A period with prefetches arms the overlap filter, which then blocks entry 8 before useless
-    push_spec(h, EK_MISS, 9, FM_LAT, 250, 0, XM_FILL, 0, 2);
-    push_spec(h, EK_MISS, 8, FM_LAT, 250, 0, XM_FILL, 0, 0);
+    // A period with prefetches marks its early ones, and a load of entry 8 that joins one is
+    // blocked by overlap before useless
+    repeat (2) begin
+      push_spec(h, EK_MISS, 9, FM_LAT, 250, 0, XM_FILL, 0, 2);
+      push_spec(h, EK_MISS, 8, FM_LAT, 250, 3, XM_FILL, 0, 0);
+    end
     push_spec(h, EK_MISS, 9, FM_LAT, 250, 0, XM_FILL, 0, 0);
     wait_idle(h, 20000);
-    // Loads decided with the age at the short limit and commits at the overlap distance
+    // Loads decided with the age at the short limit, and loads that join a prefetch timed at
+    // half the blocking age at the exit
     cfg_edge_rate = 1000;
     cfg_use_en[h] = 0;
     for (int i = 0; i < 6; i++) begin
@@ -1712,13 +1778,14 @@ module jc_ra_harness #(
     seen_name[CV_YIELD] = "cycles of yield";
     seen_name[CV_RESET_MID] = "resets in traffic";
     seen_name[CV_THRESHOLD0] = "decisions at threshold 0";
-    seen_name[CV_OVL_CLEARED] = "overlap disarmed by a period";
+    seen_name[CV_OVL_CLEARED] = "overlap marks dropped by an exit";
     seen_name[CV_IRQ_NORMAL] = "interrupts at a waiting head";
     seen_name[CV_DISABLE_BOUND] = "exit after EN cleared, in bound";
     seen_name[CV_EDGE_LIMIT] = "decisions with age at the limit";
-    seen_name[CV_EDGE_OVERLAP] = "decisions with commits at the distance";
+    seen_name[CV_EDGE_OVERLAP] = "prefetch at half the blocking age at exit";
     seen_name[CV_IRQ_AT_DECISION] = "interrupts in the decision cycle";
     seen_name[CV_RESULT_FILL] = "miss results with their fill";
+    seen_name[CV_OVL_LATE] = "decisions on a late prefetch, unmarked";
     if (H == 1) begin
       seen_need[CV_BOTH_ACTIVE] = 0;
       seen_need[CV_BOTH_FULL]   = 0;
