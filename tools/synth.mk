@@ -1,44 +1,44 @@
-# Synthesis of each unit at the slow corner
+# Synthesis at the slow corner, unit by unit and the whole core, by one script
 
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELL_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(g)_RVT_SS_nldm_2*.lib.gz))
 SYN_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
 SYN_DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYN_DONT_USE = $(foreach c,$(SYN_DONT_USE_CELLS),'$(c)')
 SYN_THREADS ?= $(shell nproc)
 SYN_SDC ?= syn/jc_unit.sdc
 
-.PHONY: synth
-synth:
-	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
-	@mkdir -p $(BUILD)/syn
-	@set -e; $(foreach u,$(filter-out jc_core,$(UNITS)), \
-	  echo "synth: $(u)"; \
-	  mkdir -p $(BUILD)/syn/$(u); \
-	  $(GATESYN) --top $(u) $(if $(filter $(u),$(HARTED_UNITS)),-G NUM_HARTS=2) \
-	    $(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(l)) \
-	    $(foreach d,$(SYN_DONT_USE),--dont-use $(d)) --sdc $(SYN_SDC) --same-polarity \
-	    --threads $(SYN_THREADS) --stat $(BUILD)/syn/$(u)/stat.txt -o $(BUILD)/syn/$(u)/$(u).v \
-	    $(foreach m,$(MACRO_MODELS),--blackbox $(basename $(notdir $(m)))) \
-	    -I rtl/include -F $(call unit_flist,$(u)) $(MACRO_MODELS) > $(BUILD)/syn/$(u)/synth.log 2>&1 \
-	    || { tail -20 $(BUILD)/syn/$(u)/synth.log; exit 1; }; \
-	  grep -h 'FLOW-040' $(BUILD)/syn/$(u)/synth.log | sed 's/^/synth: $(u): /' | head -1; \
-	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || { echo "synth: $(u) misses the clock"; exit 1; };)
-	@echo "synth: $(words $(filter-out jc_core,$(UNITS))) units meet the clock by the layout estimate"
-	@$(if $(filter jc_core,$(UNITS)),$(MAKE) --no-print-directory synth-core)
+# Run the script on one top: $(call syn_run,TOP,FILE LIST,PARAMETER or -,FOLDER)
+define syn_run
+mkdir -p $(4); \
+$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(SYN_SDC) $(4) $(SYN_THREADS) '$(SYN_DONT_USE_CELLS)' \
+  $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) > $(4)/synth.log 2>&1 || { tail -20 $(4)/synth.log; exit 1; }; \
+sed -n '/FLOW-040/{s/^/$(1): /p;q}' $(4)/synth.log; \
+sed -n '/FLOW-042/{s/^/$(1): /p;q}' $(4)/synth.log; \
+test -s $(4)/estimate.txt || { echo "$(1): no estimate report"; exit 1; }
+endef
 
-# Whole core at the slow corner, with its latest paths in estimate.txt
+# Each unit alone, then the whole core once
+SYN_UNITS = $(filter-out jc_core,$(UNITS))
+
+.PHONY: synth synth-units synth-core
+synth: synth-units $(if $(filter jc_core,$(UNITS)),synth-core)
+
+synth-units:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@set -e; failed=; $(foreach u,$(SYN_UNITS), \
+	  echo "synth: $(u)"; \
+	  $(call syn_run,$(u),$(call unit_flist,$(u)),$(if $(filter $(u),$(HARTED_UNITS)),NUM_HARTS=2,-),$(BUILD)/syn/$(u)); \
+	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || failed="$$failed $(u)";) \
+	test -z "$$failed" || { echo "synth: missed the clock:$$failed"; exit 1; }
+	@echo "synth: $(words $(SYN_UNITS)) units meet the clock by the layout estimate"
+
+# The whole core, with its latest paths by unit and by the boundary they cross
 SYN_CORE_DIR = $(BUILD)/syn/jc_core_full
-.PHONY: synth-core
 synth-core:
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth-core: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
-	@mkdir -p $(SYN_CORE_DIR)
 	@echo "synth-core: jc_core, NUM_HARTS=2"
-	@$(GATESYN) tools/synth_core.tcl jc_core rtl/jc_core.f NUM_HARTS=2 $(SYN_SDC) \
-	  $(SYN_CORE_DIR)/jc_core.v $(SYN_CORE_DIR)/estimate.txt $(SYN_THREADS) '$(SYN_DONT_USE_CELLS)' \
-	  $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
-	  > $(SYN_CORE_DIR)/synth.log 2>&1 || { tail -20 $(SYN_CORE_DIR)/synth.log; exit 1; }
-	@grep -h 'FLOW-040' $(SYN_CORE_DIR)/synth.log | sed 's/^/synth-core: /' | head -1
-	@test -s $(SYN_CORE_DIR)/estimate.txt || { echo "synth-core: no estimate report"; exit 1; }
+	@$(call syn_run,jc_core,rtl/jc_core.f,NUM_HARTS=2,$(SYN_CORE_DIR))
+	@$(PYTHON) tools/paths_by_unit.py $(SYN_CORE_DIR)/paths.txt
+	@! grep -q 'FLOW-042' $(SYN_CORE_DIR)/synth.log || { echo "synth-core: the clock was relaxed"; exit 1; }
 	@grep -q 'FLOW-040.*is met' $(SYN_CORE_DIR)/synth.log || { echo "synth-core: jc_core misses the clock"; exit 1; }
