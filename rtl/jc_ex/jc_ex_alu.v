@@ -34,13 +34,11 @@ module jc_ex_alu (
   wire [XLEN-1:0] ex_opa = (op_i == OP_ALU_AUIPC) ? ex_pc : rs1_i;
   wire [XLEN-1:0] ex_opb = (use_imm_i || ex_upper) ? ex_imm : rs2_i;
 
-  // Add, subtract and compare in one adder
-  wire ex_sub = (op_i == OP_ALU_SUB) || (op_i == OP_ALU_SLT) || (op_i == OP_ALU_SLTU);
-  wire ex_signed = (op_i == OP_ALU_SLT);
-  wire [XLEN:0] ex_sum_a = {ex_signed && ex_opa[XLEN-1], ex_opa};
-  wire [XLEN:0] ex_sum_b = {ex_signed && ex_opb[XLEN-1], ex_opb};
-  wire [XLEN:0] ex_sum = ex_sum_a + (ex_sub ? ~ex_sum_b : ex_sum_b) + {{XLEN{1'b0}}, ex_sub};
-  wire ex_less = ex_sum[XLEN];
+  // Add, subtract and compare apart, so that each is one carry tree from the operands
+  wire [XLEN-1:0] ex_add = ex_opa + ex_opb;
+  wire [XLEN-1:0] ex_diff = ex_opa - ex_opb;
+  wire ex_below = (ex_opa < ex_opb);
+  wire ex_less = ((op_i == OP_ALU_SLT) && (ex_opa[XLEN-1] != ex_opb[XLEN-1])) ? ex_opa[XLEN-1] : ex_below;
 
   // Shifts
   wire ex_arith = (op_i == OP_ALU_SRA);
@@ -63,7 +61,8 @@ module jc_ex_alu (
       OP_ALU_SLL: ex_result = ex_shl;
       OP_ALU_SRL, OP_ALU_SRA: ex_result = ex_shr;
       OP_ALU_LUI: ex_result = ex_imm;
-      default: ex_result = ex_sum[XLEN-1:0];
+      OP_ALU_SUB: ex_result = ex_diff;
+      default: ex_result = ex_add;
     endcase
   end
 
