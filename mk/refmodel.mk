@@ -11,12 +11,16 @@ REFMODEL_BUILD := $(BUILD)/refmodel
 REFMODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/common -Idv/refmodel
 
 # Model and DPI sources, also compiled into the testbench
-REFMODEL_SOURCES := $(filter-out dv/refmodel/jc_iss.cc dv/refmodel/jc_ref_selftest.cc,$(wildcard dv/refmodel/*.cc))
+REFMODEL_SOURCES := $(filter-out dv/refmodel/jc_iss.cc dv/refmodel/jc_ref_selftest.cc dv/refmodel/jc_ref_fpvec.cc,$(wildcard dv/refmodel/*.cc))
 REFMODEL_HEADERS := $(wildcard dv/refmodel/*.h) $(wildcard dv/common/*.h)
 JC_DPI_SOURCES := dv/common/jc_dpi.cc dv/common/jc_elf.cc dv/common/jc_sparse_mem.cc $(REFMODEL_SOURCES)
 JC_DPI_INCLUDES := -Idv/common -Idv/refmodel
 
 $(REFMODEL_BUILD)/jc_iss: dv/refmodel/jc_iss.cc $(REFMODEL_SOURCES) dv/common/jc_elf.cc dv/common/jc_sparse_mem.cc $(REFMODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -o $@ $(filter %.cc,$^)
+
+$(REFMODEL_BUILD)/jc_ref_fpvec: dv/refmodel/jc_ref_fpvec.cc dv/refmodel/jc_ref_softfloat.cc dv/refmodel/jc_ref_softfloat.h
 	@mkdir -p $(@D)
 	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -o $@ $(filter %.cc,$^)
 
@@ -102,8 +106,8 @@ $(RANDPROG_BUILD)/priv_seed%.elf: $(RANDPROG_BUILD)/priv_seed%.S $(CASES_DEPS)
 
 .PRECIOUS: $(RANDPROG_BUILD)/seed%.S $(RANDPROG_BUILD)/priv_seed%.S $(CASES_BUILD)/host/%.expected.h
 
-.PHONY: refmodel refmodel-cases test-refmodel test-refmodel-dpi
-refmodel: $(REFMODEL_BUILD)/jc_iss $(REFMODEL_BUILD)/jc_ref_selftest
+.PHONY: refmodel refmodel-cases test-refmodel test-refmodel-dpi test-fp-vectors
+refmodel: $(REFMODEL_BUILD)/jc_iss $(REFMODEL_BUILD)/jc_ref_selftest $(REFMODEL_BUILD)/jc_ref_fpvec
 refmodel-cases: $(CASES_ELFS) $(PRIV_ELFS)
 
 # Every program but the FP kernel on hart 0, the directed tests and one kernel on hart 1, the privilege programs and the
@@ -126,4 +130,8 @@ test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_EL
 	  $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
 	  $(CASES_BUILD)/hart0/traps.elf+$(CASES_BUILD)/hart1/rv64a.elf
 
-TESTS += test-refmodel test-refmodel-dpi
+# The model's FP arithmetic against softfloatpy, on special operands and random ones at every rounding mode
+test-fp-vectors: $(REFMODEL_BUILD)/jc_ref_fpvec
+	$(PYTHON) dv/scripts/fp_vectors.py --model $<
+
+TESTS += test-refmodel test-refmodel-dpi test-fp-vectors

@@ -118,6 +118,12 @@ const char* exception_name(unsigned cause) {
 
 const char* csr_name(unsigned number) {
   switch (number) {
+    case kCsrFflags:
+      return "fflags";
+    case kCsrFrm:
+      return "frm";
+    case kCsrFcsr:
+      return "fcsr";
     case kCsrMstatus:
       return "mstatus";
     case kCsrMisa:

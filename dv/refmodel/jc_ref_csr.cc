@@ -87,6 +87,10 @@ bool Hart::csr_exists(unsigned number) const {
     case kCsrMcounteren:
     case kCsrMenvcfg:
       return config_.has_u;
+    case kCsrFflags:
+    case kCsrFrm:
+    case kCsrFcsr:
+      return config_.ext_f;
     default:
       break;
   }
@@ -97,11 +101,6 @@ bool Hart::csr_exists(unsigned number) const {
   if (number >= kCsrPmpcfg0 && number <= kCsrPmpcfg15) return (number & 1) == 0;
   if (number >= kCsrPmpaddr0 && number <= kCsrPmpaddr63) return true;
   return false;
-}
-
-bool Hart::csr_known_unimplemented(unsigned number) const {
-  // CSRs this core has that the model does not model yet
-  return config_.ext_f && number >= kCsrFflags && number <= kCsrFcsr;
 }
 
 // Counters below M mode need their mcounteren bit, and in U mode their scounteren bit as well
@@ -171,6 +170,12 @@ uint64_t Hart::csr_read(unsigned number) const {
       return system_->mtime;
     case kCsrMhartid:
       return hart_id_;
+    case kCsrFflags:
+      return fflags_;
+    case kCsrFrm:
+      return frm_;
+    case kCsrFcsr:
+      return (frm_ << 5) | fflags_;
     default:
       break;
   }
@@ -180,6 +185,8 @@ uint64_t Hart::csr_read(unsigned number) const {
 }
 
 void Hart::csr_write(unsigned number, uint64_t value, Commit& commit) {
+  if (fp_csr_write(number, value, commit)) return;
+
   // The CSR whose write is logged, as Spike names it
   unsigned logged = number;
   switch (number) {
@@ -297,14 +304,8 @@ void Hart::execute_csr(uint32_t insn, Commit& commit) {
   const bool writes = op == 1 || source_field != 0;
 
   // Access checks
-  if (!csr_exists(number)) {
-    if (csr_known_unimplemented(number)) {
-      char text[64];
-      std::snprintf(text, sizeof(text), "CSR 0x%03x", number);
-      throw UnimplementedSignal{text};
-    }
-    throw TrapSignal{kCauseIllegal, insn};
-  }
+  if (!csr_exists(number)) throw TrapSignal{kCauseIllegal, insn};
+  if (number >= kCsrFflags && number <= kCsrFcsr && fp_off()) throw TrapSignal{kCauseIllegal, insn};
   if (((number >> 8) & 3) > priv_) throw TrapSignal{kCauseIllegal, insn};
   if (writes && (number >> 10) == 3) throw TrapSignal{kCauseIllegal, insn};
   if (!counter_enabled(number)) throw TrapSignal{kCauseIllegal, insn};

@@ -1,8 +1,6 @@
 // Reference hart execution
 #include "jc_ref_hart.h"
 
-#include <cstdio>
-
 #include "jc_ref_system.h"
 
 namespace jc {
@@ -124,6 +122,9 @@ Hart::Hart(System& system, unsigned index, uint64_t hart_id, const IsaConfig& co
 
 void Hart::reset(uint64_t boot_pc) {
   for (uint64_t& reg : x_) reg = 0;
+  for (uint64_t& reg : f_) reg = 0;
+  fflags_ = 0;
+  frm_ = 0;
   pc_ = boot_pc;
   priv_ = kPrivM;
   mstatus_ = 0;
@@ -277,20 +278,12 @@ void Hart::execute(uint32_t insn, Commit& commit) {
     case kOpNmsub:
     case kOpNmadd:
     case kOpFp:
-      floating_point(insn);
+      floating_point(insn, commit);
       return;
     default:
       break;
   }
   throw TrapSignal{kCauseIllegal, insn};
-}
-
-void Hart::floating_point(uint32_t insn) {
-  const bool fs_off = ((mstatus_ >> 13) & 3) == 0;
-  if (!config_.ext_f || fs_off) throw TrapSignal{kCauseIllegal, insn};
-  char text[96];
-  std::snprintf(text, sizeof(text), "floating-point instruction 0x%08x", insn);
-  throw UnimplementedSignal{text};
 }
 
 void Hart::execute_branch(uint32_t insn, Commit& commit) {
@@ -468,7 +461,7 @@ void Hart::execute_op(uint32_t insn, bool word, Commit& commit) {
   write_rd(rd, result, commit);
 }
 
-uint64_t Hart::load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit) {
+uint64_t Hart::load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit, bool fp) {
   commit.load_valid = true;
   commit.load_addr = addr;
   commit.load_paddr = paddr;
@@ -478,7 +471,8 @@ uint64_t Hart::load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned
 
   // I/O data and data last written by another hart come from the trace
   const bool from_trace = is_io(paddr) || other_writer;
-  if (from_trace && seen_ != nullptr && !seen_->trap && seen_->rd_we && seen_->rd == rd && rd != 0) {
+  const bool traced_rd = seen_ != nullptr && !seen_->trap && seen_->rd_we && seen_->rd_fp == fp && seen_->rd == rd;
+  if (from_trace && traced_rd && (fp || rd != 0)) {
     commit.rd_from_trace = true;
     return seen_->rd_data;
   }

@@ -46,6 +46,7 @@ enum InterruptCause : unsigned {
 // CSR numbers
 enum CsrNumber : unsigned {
   kCsrFflags = 0x001,
+  kCsrFrm = 0x002,
   kCsrFcsr = 0x003,
   kCsrSstatus = 0x100,
   kCsrSie = 0x104,
@@ -226,6 +227,7 @@ class Hart {
 
   uint64_t pc() const { return pc_; }
   uint64_t xreg(unsigned index) const { return x_[index]; }
+  uint64_t freg(unsigned index) const { return f_[index]; }
   unsigned priv() const { return priv_; }
   unsigned index() const { return index_; }
   uint64_t instret() const { return minstret_; }
@@ -244,7 +246,19 @@ class Hart {
   void execute_csr(uint32_t insn, Commit& commit);
   void execute_mret(Commit& commit);
   void execute_sret(Commit& commit);
-  void floating_point(uint32_t insn);
+
+  // F and D
+  void floating_point(uint32_t insn, Commit& commit);
+  void fp_load(uint32_t insn, Commit& commit);
+  void fp_store(uint32_t insn, Commit& commit);
+  void fp_fused(uint32_t insn, Commit& commit);
+  void fp_operation(uint32_t insn, Commit& commit);
+  unsigned fp_rounding(uint32_t insn) const;
+  void write_fd(unsigned rd, uint64_t value, Commit& commit);
+  void fp_accrue(unsigned flags, Commit& commit);
+  void fp_dirty(Commit& commit);
+  bool fp_off() const { return (mstatus_ & kStatusFs) == 0; }
+  bool fp_csr_write(unsigned number, uint64_t value, Commit& commit);
 
   // Translation and physical memory checks
   unsigned data_priv() const;
@@ -257,14 +271,13 @@ class Hart {
   void pmpaddr_write(unsigned entry, uint64_t value);
   uint64_t pmpcfg_read(unsigned number) const;
 
-  uint64_t load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit);
+  uint64_t load_value(uint64_t addr, uint64_t paddr, unsigned size, unsigned rd, Commit& commit, bool fp = false);
   void store_value(uint64_t addr, uint64_t paddr, uint64_t value, unsigned size, Commit& commit);
   void write_rd(unsigned rd, uint64_t value, Commit& commit);
   void next_pc(uint64_t target) { pc_next_ = target; }
 
   bool csr_exists(unsigned number) const;
   bool counter_enabled(unsigned number) const;
-  bool csr_known_unimplemented(unsigned number) const;
   uint64_t csr_read(unsigned number) const;
   void csr_write(unsigned number, uint64_t value, Commit& commit);
   uint64_t mstatus_read() const;
@@ -279,6 +292,9 @@ class Hart {
 
   // Architectural state
   uint64_t x_[32] = {};
+  uint64_t f_[32] = {};
+  unsigned fflags_ = 0;
+  unsigned frm_ = 0;
   uint64_t pc_ = 0;
   uint64_t pc_next_ = 0;
   unsigned priv_ = kPrivM;

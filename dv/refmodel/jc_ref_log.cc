@@ -28,7 +28,7 @@ void write_log(FILE* file, unsigned core, const Commit& commit) {
   }
 
   // Register, then CSRs by number, then the load and the store
-  if (slot.rd_we) std::fprintf(file, " x%-2u 0x%016" PRIx64, slot.rd, slot.rd_data);
+  if (slot.rd_we) std::fprintf(file, " %c%-2u 0x%016" PRIx64, slot.rd_fp ? 'f' : 'x', slot.rd, slot.rd_data);
   std::vector<CsrWrite> writes = commit.csr_writes;
   std::stable_sort(writes.begin(), writes.end(),
                    [](const CsrWrite& a, const CsrWrite& b) { return a.number < b.number; });

@@ -38,9 +38,8 @@ uint32_t enc_j(int32_t imm, uint32_t rd) {
 }
 
 constexpr uint32_t kIllegal = 0;
-constexpr uint32_t kFloatingPoint = 1;
 
-// Expand a 16-bit instruction, or flag it as reserved or floating point
+// Expand a 16-bit instruction, or flag it as reserved
 uint32_t expand(uint32_t c) {
   const uint32_t quadrant = c & 3;
   const uint32_t f3 = bits(c, 15, 13);
@@ -61,8 +60,9 @@ uint32_t expand(uint32_t c) {
         return enc_i(static_cast<int32_t>(imm), 2, 0, rd_short, 0x13);
       }
       case 1:
+        return enc_i(static_cast<int32_t>(offset_d), rs1_short, 3, rd_short, 0x07);
       case 5:
-        return kFloatingPoint;
+        return enc_s(static_cast<int32_t>(offset_d), rd_short, rs1_short, 3, 0x27);
       case 2:
         return enc_i(static_cast<int32_t>(offset_w), rs1_short, 2, rd_short, 0x03);
       case 3:
@@ -129,9 +129,14 @@ uint32_t expand(uint32_t c) {
     switch (f3) {
       case 0:
         return (shamt << 20) | (rd << 15) | (1 << 12) | (rd << 7) | 0x13;
-      case 1:
-      case 5:
-        return kFloatingPoint;
+      case 1: {
+        const uint32_t offset = (bit(c, 12) << 5) | (bits(c, 6, 5) << 3) | (bits(c, 4, 2) << 6);
+        return enc_i(static_cast<int32_t>(offset), 2, 3, rd, 0x07);
+      }
+      case 5: {
+        const uint32_t offset = (bits(c, 12, 10) << 3) | (bits(c, 9, 7) << 6);
+        return enc_s(static_cast<int32_t>(offset), rs2, 2, 3, 0x27);
+      }
       case 2: {
         if (rd == 0) return kIllegal;
         const uint32_t offset = (bit(c, 12) << 5) | (bits(c, 6, 4) << 2) | (bits(c, 3, 2) << 6);
@@ -174,10 +179,6 @@ void Hart::execute_rvc(uint32_t insn, Commit& commit) {
   if (!config_.ext_c) throw TrapSignal{kCauseIllegal, insn};
   const uint32_t expanded = expand(insn);
   if (expanded == kIllegal) throw TrapSignal{kCauseIllegal, insn};
-  if (expanded == kFloatingPoint) {
-    if (!config_.ext_d) throw TrapSignal{kCauseIllegal, insn};
-    floating_point(insn);
-  }
 
   // Run the 32-bit form, reporting the 16-bit bits in an illegal-instruction tval
   try {

@@ -14,8 +14,8 @@ import commitlog  # noqa: E402
 
 SPIKE_SLACK = 1000
 
-# Supervisor, envcfg and counter-inhibit CSRs, whose logged writes are compared as well
-EXTRA_CSRS = {0x105, 0x106, 0x10A, 0x140, 0x141, 0x142, 0x143, 0x180, 0x30A, 0x320}
+# FP, supervisor, envcfg and counter-inhibit CSRs, whose logged writes are compared as well
+EXTRA_CSRS = {0x001, 0x002, 0x105, 0x106, 0x10A, 0x140, 0x141, 0x142, 0x143, 0x180, 0x30A, 0x320}
 
 
 def compare_extra_csrs(expected, seen):
