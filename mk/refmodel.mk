@@ -68,7 +68,25 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$
 	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) $$(cases_link) \
 	  -include $(CASES_BUILD)/host/$(name).expected.h -o $$@ $(CASES_START) $$<)))
 
-CASES_ELFS := $(foreach hart,hart0 hart1,$(foreach name,$(CASES_ALL),$(CASES_BUILD)/$(hart)/$(name).elf))
+# FP programs: hand-written ones, and those that fp_ops.py writes for each group of operations
+CASES_FP_ASM := fp_csr fp_mem fp_spec fp_fma_rate
+CASES_FP_GROUPS := arith convert misc
+CASES_FP_GEN := $(addprefix fp_,$(CASES_FP_GROUPS))
+CASES_FP := $(CASES_FP_GEN) $(CASES_FP_ASM)
+
+$(foreach hart,hart0 hart1,$(foreach name,$(CASES_FP_ASM),$(eval \
+$(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).S $(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) $$(cases_link) -o $$@ $(CASES_START) $$<)))
+
+$(CASES_BUILD)/gen/fp_%.S: $(CASES_DIR)/fp_ops.py dv/scripts/fp_vectors.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --group $* --output $@
+
+$(foreach hart,hart0 hart1,$(foreach name,$(CASES_FP_GEN),$(eval \
+$(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_BUILD)/gen/$(name).S $(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) $$(cases_link) -o $$@ $(CASES_START) $$<)))
+
+CASES_ELFS := $(foreach hart,hart0 hart1,$(foreach name,$(CASES_ALL) $(CASES_FP),$(CASES_BUILD)/$(hart)/$(name).elf))
 
 # Privilege programs, on hart 0 only, with the ISA string's S and U modes
 PRIV_PROGRAMS := priv_modes priv_deleg priv_sv39 priv_pmp priv_itlb
@@ -104,7 +122,20 @@ $(RANDPROG_BUILD)/priv_seed%.elf: $(RANDPROG_BUILD)/priv_seed%.S $(CASES_DEPS)
 	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
 	  -o $@ $(CASES_START) $<
 
-.PRECIOUS: $(RANDPROG_BUILD)/seed%.S $(RANDPROG_BUILD)/priv_seed%.S $(CASES_BUILD)/host/%.expected.h
+# Random programs with F and D mixed in
+RANDFP_SEEDS ?= $(shell seq 1 12)
+RANDFP_ELFS := $(foreach seed,$(RANDFP_SEEDS),$(RANDPROG_BUILD)/fp_seed$(seed).elf)
+
+$(RANDPROG_BUILD)/fp_seed%.S: dv/scripts/randprog.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/randprog.py --seed $* --fp --output $@
+
+$(RANDPROG_BUILD)/fp_seed%.elf: $(RANDPROG_BUILD)/fp_seed%.S $(CASES_DEPS)
+	$(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
+	  -o $@ $(CASES_START) $<
+
+.PRECIOUS: $(RANDPROG_BUILD)/fp_seed%.S $(RANDPROG_BUILD)/seed%.S $(RANDPROG_BUILD)/priv_seed%.S $(CASES_BUILD)/host/%.expected.h \
+  $(CASES_BUILD)/gen/fp_%.S
 
 .PHONY: refmodel refmodel-cases test-refmodel test-refmodel-dpi test-fp-vectors
 refmodel: $(REFMODEL_BUILD)/jc_iss $(REFMODEL_BUILD)/jc_ref_selftest $(REFMODEL_BUILD)/jc_ref_fpvec
@@ -116,18 +147,27 @@ REFMODEL_TEST_PROGRAMS := $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(nam
   $(foreach name,$(CASES_ASM) compute,$(CASES_BUILD)/hart1/$(name).elf:1) $(RANDPROG_ELFS) $(PRIV_ELFS) \
   $(RANDPRIV_ELFS)
 
-test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS)
+# FP programs and sgemm on hart 0, the directed FP programs on hart 1, with F and D in both ISA strings
+REFMODEL_FP_ISA := rv64imafdc
+REFMODEL_FP_PROGRAMS := $(foreach name,$(CASES_FP) $(CASES_FP_KERNELS),$(CASES_BUILD)/hart0/$(name).elf) \
+  $(foreach name,$(CASES_FP_ASM),$(CASES_BUILD)/hart1/$(name).elf:1) $(RANDFP_ELFS)
+
+test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(RANDFP_ELFS)
 	$(PYTHON) dv/scripts/refmodel_test.py --iss $(REFMODEL_BUILD)/jc_iss --spike $(SPIKE) \
 	  --work $(REFMODEL_BUILD)/logs $(REFMODEL_TEST_PROGRAMS)
+	$(PYTHON) dv/scripts/refmodel_test.py --iss $(REFMODEL_BUILD)/jc_iss --spike $(SPIKE) \
+	  --model-isa $(REFMODEL_FP_ISA) --spike-isa $(REFMODEL_FP_ISA)_zicntr --work $(REFMODEL_BUILD)/logs \
+	  $(REFMODEL_FP_PROGRAMS)
 	$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(CASES_BUILD)/hart0/traps.elf \
 	  --log $(REFMODEL_BUILD)/logs/traps.model.log
 	$(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $(CASES_BUILD)/hart0/listwalk.elf \
 	  --log $(REFMODEL_BUILD)/logs/listwalk.model.log
 
 # The trace check the testbench calls, driven from a second copy of the model
-test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS)
-	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN),$(CASES_BUILD)/hart0/$(name).elf) \
-	  $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
+test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) \
+  $(RANDFP_ELFS)
+	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN) $(CASES_FP) sgemm,$(CASES_BUILD)/hart0/$(name).elf) \
+	  $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(RANDFP_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
 	  $(CASES_BUILD)/hart0/traps.elf+$(CASES_BUILD)/hart1/rv64a.elf
 
 # The model's FP arithmetic against softfloatpy, on special operands and random ones at every rounding mode

@@ -203,6 +203,30 @@ void test_program(Program& program) {
     caught++;
   }
 
+  // FP results: a flipped bit of the value, an integer register named instead of the FP one, and
+  // a result read after an FP flag would have been raised
+  unsigned fp_checks = 0;
+  for (unsigned variant = 0; variant < 3; variant++) {
+    size_t position = total;
+    for (size_t i = total / 3; i < total && position == total; i++) {
+      const jc::Slot& slot = program.slots[i];
+      const bool flags_read = variant == 2 && slot.rd_we && !slot.rd_fp && (slot.insn & 0x7f) == 0x73 &&
+                              (slot.insn >> 20) >= jc::kCsrFflags && (slot.insn >> 20) <= jc::kCsrFcsr;
+      if ((variant < 2 && slot.rd_we && slot.rd_fp) || flags_read) position = i;
+    }
+    if (position == total) continue;
+    if (!replay(program, position)) return;
+    jc::Slot slot = program.slots[position];
+    if (variant == 0) slot.rd_data ^= 1ull << 51;
+    if (variant == 1) slot.rd_fp = false;
+    if (variant == 2) slot.rd_data ^= 1;
+    if (check(slot) == 0) {
+      fail(program, "a corrupted FP result in slot " + std::to_string(position) + " was accepted");
+      return;
+    }
+    fp_checks++;
+  }
+
   // An interrupt that is pending but not enabled is refused
   start(program);
   jc_ref_set_irq(0, 1 << jc::kIrqMachineTimer);
@@ -239,8 +263,9 @@ void test_program(Program& program) {
   }
 
   if (failures != failures_before) return;
-  std::printf("test-refmodel-dpi: %s: ok: %zu slots match, %u of %u corrupted slots caught, %u interrupt and bus-fault cases checked\n",
-              program.name.c_str(), total, caught, tried, 1 + bus_checks);
+  std::printf("test-refmodel-dpi: %s: ok: %zu slots match, %u of %u corrupted slots and %u corrupted FP results caught, "
+              "%u interrupt and bus-fault cases checked\n",
+              program.name.c_str(), total, caught, tried, fp_checks, 1 + bus_checks);
 }
 
 // Two programs on two harts sharing the model's memory, with their slots interleaved at random

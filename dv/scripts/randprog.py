@@ -37,13 +37,30 @@ CSR_WRITES = {"m": "mscratch", "s": "sscratch", "u": "sscratch"}
 DELEGABLE = [2, 3, 4, 6, 13, 15]
 SUPERVISOR_INTERRUPTS = [0x2, 0x20, 0x200]
 
+# FP programs: operations by operand shape, rounding modes and starting values
+FP_BINARY = ["fadd", "fsub", "fmul", "fdiv", "fmin", "fmax", "fsgnj", "fsgnjn", "fsgnjx"]
+FP_ROUNDED = {"fadd", "fsub", "fmul", "fdiv", "fsqrt", "fmadd", "fmsub", "fnmsub", "fnmadd"}
+FP_FUSED = ["fmadd", "fmsub", "fnmsub", "fnmadd"]
+FP_COMPARES = ["feq", "flt", "fle"]
+FP_INTEGERS = ["w", "wu", "l", "lu"]
+FP_MODES = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
+FP_FS = 0x6000
+FP_VALUES = [0x0000000000000000, 0x8000000000000000, 0x3FF0000000000000, 0xBFF8000000000000, 0x7FF0000000000000,
+             0xFFF0000000000000, 0x7FF8000000000000, 0x7FF4000000000000, 0x0000000000000001, 0x000FFFFFFFFFFFFF,
+             0x0010000000000000, 0x7FEFFFFFFFFFFFFF, 0x41E0000000000000, 0xC3E0000000000000, 0x3FD5555555555555,
+             0x4340000000000001, 0xFFFFFFFF00000000, 0xFFFFFFFF80000000, 0xFFFFFFFF3F800000, 0xFFFFFFFFBFC00000,
+             0xFFFFFFFF7F800000, 0xFFFFFFFF7FC00000, 0xFFFFFFFF7FA00000, 0xFFFFFFFF00000001, 0xFFFFFFFF007FFFFF,
+             0xFFFFFFFF00800000, 0xFFFFFFFF7F7FFFFF, 0xFFFFFFFF4F000000, 0xFFFFFFFF3EAAAAAB, 0x000000003F800000,
+             0x7FFFFFFF40000000, 0x3FF0000000000001]
+
 
 class Generator:
-    def __init__(self, seed, privileged=False):
+    def __init__(self, seed, privileged=False, fp=False):
         self.rng = random.Random(seed)
         self.lines = []
         self.label = 0
         self.privileged = privileged
+        self.fp = fp
         self.mode = "m"
         self.translated = False
 
@@ -67,10 +84,16 @@ class Generator:
 
     def instruction(self, avoid):
         rng = self.rng
-        kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap"],
-                           [30, 14, 10, 3, 10, 8, 16, 3, 4, 2])[0]
+        if self.fp:
+            kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap", "fp"],
+                               [15, 7, 5, 2, 6, 5, 8, 2, 3, 2, 45])[0]
+        else:
+            kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap"],
+                               [30, 14, 10, 3, 10, 8, 16, 3, 4, 2])[0]
         rd = self.reg(avoid)
-        if kind == "r":
+        if kind == "fp":
+            self.fp_instruction(rd, avoid)
+        elif kind == "r":
             self.emit(f"{rng.choice(R_OPS)} {rd}, {self.reg()}, {self.reg()}")
         elif kind == "i":
             self.emit(f"{rng.choice(I_OPS)} {rd}, {self.reg()}, {rng.randint(-2048, 2047)}")
@@ -107,6 +130,94 @@ class Generator:
             self.privilege_trap(rd)
         else:
             self.trap()
+
+    def fp_instruction(self, rd, avoid):
+        """Emit one F or D instruction, now and then with a trap or an FP CSR access."""
+        rng = self.rng
+        fmt = rng.choice("sd")
+        fd, fa, fb, fc = (f"f{rng.randrange(32)}" for _ in range(4))
+        mode = rng.choice(FP_MODES)
+        kind = rng.choices(["binary", "sqrt", "fused", "compare", "class", "to_int", "from_int", "convert", "move",
+                            "load", "store", "compressed", "csr", "reload", "trap"],
+                           [24, 3, 14, 6, 2, 6, 5, 3, 5, 8, 6, 4, 4, 3, 2])[0]
+        if kind == "binary":
+            op = rng.choice(FP_BINARY)
+            suffix = f", {mode}" if op in FP_ROUNDED else ""
+            self.emit(f"{op}.{fmt} {fd}, {fa}, {fb}{suffix}")
+        elif kind == "sqrt":
+            self.emit(f"fsqrt.{fmt} {fd}, {fa}, {mode}")
+        elif kind == "fused":
+            self.emit(f"{rng.choice(FP_FUSED)}.{fmt} {fd}, {fa}, {fb}, {fc}, {mode}")
+        elif kind == "compare":
+            self.emit(f"{rng.choice(FP_COMPARES)}.{fmt} {rd}, {fa}, {fb}")
+        elif kind == "class":
+            self.emit(f"fclass.{fmt} {rd}, {fa}")
+        elif kind == "to_int":
+            self.emit(f"fcvt.{rng.choice(FP_INTEGERS)}.{fmt} {rd}, {fa}, {mode}")
+        elif kind == "from_int":
+            integer = rng.choice(FP_INTEGERS)
+            # The assembler takes no rounding mode for the exact conversions to double
+            exact = fmt == "d" and integer in ("w", "wu")
+            self.emit(f"fcvt.{fmt}.{integer} {fd}, {self.reg()}" + ("" if exact else f", {mode}"))
+        elif kind == "convert":
+            if fmt == "s":
+                self.emit(f"fcvt.s.d {fd}, {fa}, {mode}")
+            else:
+                self.emit(f"fcvt.d.s {fd}, {fa}")
+        elif kind == "move":
+            word = "w" if fmt == "s" else "d"
+            if rng.random() < 0.5:
+                self.emit(f"fmv.x.{word} {rd}, {fa}")
+            else:
+                self.emit(f"fmv.{word}.x {fd}, {self.reg()}")
+        elif kind == "load":
+            size = 4 if fmt == "s" else 8
+            self.emit(f"fl{'w' if fmt == 's' else 'd'} {fd}, {rng.randrange(0, DATA_BYTES, size)}(x3)")
+        elif kind == "store":
+            size = 4 if fmt == "s" else 8
+            self.emit(f"fs{'w' if fmt == 's' else 'd'} {fa}, {rng.randrange(0, DATA_BYTES, size)}(x3)")
+        elif kind == "compressed":
+            short = [r for r in SHORT_REGS if r not in avoid]
+            op = rng.choice(["c.fld", "c.fsd", "c.fldsp", "c.fsdsp"])
+            register = f"f{rng.randrange(8, 16)}" if op in ("c.fld", "c.fsd") else fd
+            if op in ("c.fldsp", "c.fsdsp") or not short:
+                self.emit(f"{op.replace('sp', '')}sp {register}, {rng.randrange(0, 249, 8)}(x2)")
+            else:
+                base = rng.choice(short)
+                self.emit(f"addi x{base}, x3, {rng.randrange(0, 256, 8)}")
+                self.emit(f"{op} {register}, {rng.randrange(0, 249, 8)}(x{base})")
+        elif kind == "csr":
+            choice = rng.randrange(5)
+            if choice == 0:
+                self.emit(f"frflags {rd}")
+            elif choice == 1:
+                self.emit(f"fsflags {rd}, {self.reg()}")
+            elif choice == 2:
+                self.emit(f"fsrmi {rd}, {rng.randrange(5)}")
+            elif choice == 3:
+                self.emit(f"frcsr {rd}")
+            else:
+                self.emit("fsflags x0")
+        elif kind == "reload":
+            self.emit(f"fld {fd}, {8 * rng.randrange(len(FP_VALUES))}(x3)")
+        else:
+            self.fp_trap(rd, fmt, fd, fa)
+
+    def fp_trap(self, rd, fmt, fd, fa):
+        """A misaligned FP access, or an FP instruction while FS is Off."""
+        rng = self.rng
+        size = 4 if fmt == "s" else 8
+        letter = "w" if fmt == "s" else "d"
+        choice = rng.randrange(3)
+        if choice == 0:
+            self.emit(f"fl{letter} {fd}, {rng.randrange(1, DATA_BYTES - size) | 1}(x3)")
+        elif choice == 1:
+            self.emit(f"fs{letter} {fa}, {rng.randrange(1, size) + 8 * rng.randrange(DATA_BYTES // 8 - 1)}(x3)")
+        else:
+            self.emit(f"li {rd}, {FP_FS:#x}")
+            self.emit(f"csrc mstatus, {rd}")
+            self.emit(f"fadd.{fmt} {fd}, {fa}, {fa}")
+            self.emit(f"csrs mstatus, {rd}")
 
     def compressed(self, avoid):
         rng = self.rng
@@ -346,6 +457,8 @@ class Generator:
         if self.privileged:
             self.translated = self.rng.random() < 0.7
         title = "RV64IMC program with S and U mode segments" if self.privileged else "RV64IMC program"
+        if self.fp:
+            title = "RV64IMAFDC program with F and D mixed into integer, memory and branch work"
         head = [
             f"// Random {title}, written by dv/scripts/randprog.py",
             '#include "jc_test.h"',
@@ -354,7 +467,12 @@ class Generator:
             "  .align 12" if self.privileged else "  .align 6",
             "rand_data:",
         ]
-        head += ["  .dword 0x%016x" % self.rng.getrandbits(64) for _ in range(DATA_BYTES // 8)]
+        if self.fp:
+            # The data starts with FP values that the registers are loaded from
+            head += ["  .dword 0x%016x" % value for value in FP_VALUES]
+            head += ["  .dword 0x%016x" % self.rng.getrandbits(64) for _ in range(DATA_BYTES // 8 - len(FP_VALUES))]
+        else:
+            head += ["  .dword 0x%016x" % self.rng.getrandbits(64) for _ in range(DATA_BYTES // 8)]
         if self.privileged:
             head += ["  .align 12", "rand_data_end:"]
             if self.translated:
@@ -374,6 +492,10 @@ class Generator:
         self.emit("addi x2, x3, 256")
         for register in REGS:
             self.emit(f"li x{register}, {self.value()}")
+        if self.fp:
+            for register in range(32):
+                self.emit(f"fld f{register}, {8 * self.rng.randrange(len(FP_VALUES))}(x3)")
+            self.emit(f"fsrmi {self.rng.randrange(5)}")
         user_lines, super_lines = [], []
         if self.privileged:
             user_lines, super_lines = self.segments(blocks)
@@ -470,8 +592,9 @@ def main():
     parser.add_argument("--blocks", type=int, default=60)
     parser.add_argument("--output", required=True)
     parser.add_argument("--priv", action="store_true", help="run blocks in M, S and U mode segments")
+    parser.add_argument("--fp", action="store_true", help="mix F and D instructions into the blocks")
     options = parser.parse_args()
-    text = Generator(options.seed, options.priv).program(options.blocks)
+    text = Generator(options.seed, options.priv, options.fp).program(options.blocks)
     with open(options.output, "w") as handle:
         handle.write(text)
     print(f"randprog: seed {options.seed} written to {options.output}")
