@@ -4,6 +4,8 @@
 import argparse
 import itertools
 import os
+import re
+import subprocess
 import sys
 import threading
 
@@ -19,17 +21,31 @@ def show(record):
     return record.text
 
 
+def program_isa(program, readelf="riscv64-unknown-elf-readelf"):
+    """Spike's ISA string for a program: with F and D when the program was built for them."""
+    try:
+        attributes = subprocess.run([readelf, "-A", program], capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return "rv64imac_zicntr"
+    match = re.search(r'Tag_RISCV_arch: "([^"]*)"', attributes)
+    if match and re.search(r"_d\d", match.group(1)):
+        return "rv64imafdc_zicntr"
+    return "rv64imac_zicntr"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--program", required=True, help="ELF file the hart ran")
     parser.add_argument("--log", required=True, help="commit log of the hart, in Spike's format")
     parser.add_argument("--spike", default="spike")
-    parser.add_argument("--isa", default="rv64imac_zicntr", help="ISA string for Spike")
+    parser.add_argument("--isa", help="ISA string for Spike; by default from the program's build attributes")
     parser.add_argument("--hartid", type=int, default=0, help="mhartid of the hart")
     parser.add_argument("--timeout", type=float, default=300.0)
     parser.add_argument("--spike-log", help="also keep Spike's log in this file")
     options = parser.parse_args()
     name = os.path.basename(options.program)
+    if not options.isa:
+        options.isa = program_isa(options.program)
 
     try:
         symbols = commitlog.elf_symbols(options.program, ["tohost"])
