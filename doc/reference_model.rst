@@ -16,6 +16,10 @@ same ELF files. A store of one hart ends the reservations that the other harts h
 +================================+============================================================+
 | dv/refmodel/jc_ref_hart.*      | Hart state, fetch and the RV64I, M and A instructions      |
 +--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_fp.cc       | F and D instructions, fflags, frm and fcsr, mstatus.FS     |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_softfloat.* | IEEE 754 binary32 and binary64 arithmetic                  |
++--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_rvc.cc      | Expansion of compressed instructions                       |
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_csr.cc      | CSRs, trap entry and delegation, MRET, SRET and interrupts |
@@ -32,13 +36,15 @@ same ELF files. A store of one hart ends the reservations that the other harts h
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_selftest.cc | Self-test of the trace check through the DPI functions     |
 +--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_fpvec.cc    | Runner of the FP arithmetic on test vectors                |
++--------------------------------+------------------------------------------------------------+
 | dv/common/                     | ELF loader, sparse memory, DPI functions and their package |
 +--------------------------------+------------------------------------------------------------+
 
 Scope
 -----
 
-The model implements RV64IMAC with Zicsr, Zifencei and Zicntr in M, S and U modes, with Sv39 translation under the
+The model implements RV64IMAFDC with Zicsr, Zifencei and Zicntr in M, S and U modes, with Sv39 translation under the
 Svade rules and 16 PMP entries. An instruction or CSR that the core has and the model does not implement yet stops
 the check with the message "unimplemented in the reference model", so it always fails and never passes unchecked.
 
@@ -73,7 +79,7 @@ the check with the message "unimplemented in the reference model", so it always 
 +-----------------------------------------+--------------------------------------------------------------+
 | Counters                                | cycle, time, instret, with mcounteren and scounteren         |
 +-----------------------------------------+--------------------------------------------------------------+
-| F and D instructions, fflags, frm, fcsr | Unimplemented in the reference model                         |
+| F and D instructions, fflags, frm, fcsr | Implemented, with mstatus.FS and NaN boxing                  |
 +-----------------------------------------+--------------------------------------------------------------+
 
 The model has no TLB. It walks the page tables on every fetch, load and store, so it behaves as if every PTE store
@@ -82,8 +88,48 @@ changes a PTE and uses the page again without SFENCE.VMA may legitimately see th
 the model then reports a difference. Every team program fences after a PTE store.
 
 An ISA string selects the extensions. The DPI functions configure the model as the core (RV64IMAFDC with M, S and U
-modes), so misa and the mstatus FS field read as the core's. With F present and FS set, a floating-point instruction
-is unimplemented. With FS clear it raises an illegal-instruction exception, as the specification requires.
+modes), so misa and the mstatus FS field read as the core's. Every floating-point instruction and every access of
+fflags, frm and fcsr raises an illegal-instruction exception while FS is Off.
+
+Floating point
+--------------
+
+The model's arithmetic is its own exact implementation of IEEE 754 binary32 and binary64 in C++
+(jc_ref_softfloat.cc), which uses no host FPU. Each operation forms the exact result, or the exact result down to a
+sticky bit well below the rounding point, and rounds it once. FMA is fused. ``make test-fp-vectors`` checks every
+operation against softfloatpy. The model follows the unprivileged specification's F and D chapters, with the
+choices below.
+
++----------------------------+---------------------------------------------------------------------------+
+| Item                       | Rule                                                                      |
++============================+===========================================================================+
+| NaN results                | Always the canonical NaN (0x7fc00000, 0x7ff8000000000000). A signalling   |
+|                            | NaN operand raises NV. FMIN and FMAX return the other operand when one is |
+|                            | a NaN.                                                                    |
++----------------------------+---------------------------------------------------------------------------+
+| NaN boxing                 | Single results and FLW values are written with bits 63 to 32 set. A       |
+|                            | single operand without them reads as the canonical NaN, except in FMV.X.W |
+|                            | and FSW, which take the low 32 bits as they are.                          |
++----------------------------+---------------------------------------------------------------------------+
+| Underflow                  | Tininess is detected after rounding. UF needs a tiny and inexact result.  |
++----------------------------+---------------------------------------------------------------------------+
+| Infinity times zero in FMA | NV, also when the addend is a quiet NaN.                                  |
++----------------------------+---------------------------------------------------------------------------+
+| FCVT to an integer         | NaN and values above the range give the largest value, values below it    |
+|                            | the smallest, with NV and without NX. W and WU results are sign-extended. |
++----------------------------+---------------------------------------------------------------------------+
+| Rounding mode              | A static mode of 5 or 6, and the dynamic mode while frm holds 5, 6 or 7,  |
+|                            | are illegal in every instruction with an rm field, FCVT.D.S and FCVT.D.W  |
+|                            | included. frm keeps all three bits that are written.                      |
++----------------------------+---------------------------------------------------------------------------+
+| mstatus.FS                 | Set to Dirty by an instruction that writes an FP register, raises a flag  |
+|                            | or writes fflags, frm or fcsr. FP stores, moves and compares to integer   |
+|                            | registers and reads of the FP CSRs without a flag leave it as it is. SD   |
+|                            | reads 1 exactly when FS is Dirty.                                         |
++----------------------------+---------------------------------------------------------------------------+
+| Misaligned FP accesses     | FLW, FLD, FSW, FSD and their compressed forms trap on any misaligned      |
+|                            | address, as the integer accesses do.                                      |
++----------------------------+---------------------------------------------------------------------------+
 
 Trace check rules
 -----------------
@@ -134,6 +180,11 @@ know the cycle on which something happens, so the following rules apply.
 | Exception slot                | cause and tval must match. insn must match except for an instruction |
 |                               | access fault or an instruction page fault. The slot must not write a |
 |                               | register or store.                                                   |
++-------------------------------+----------------------------------------------------------------------+
+| FP results                    | rd_fp, rd and the 64-bit value must match, single results with their |
+|                               | NaN box. A write of f0 is reported. fflags is not on the trace, so   |
+|                               | the flags an operation raises are checked when a later instruction   |
+|                               | reads fflags, fcsr or mstatus.                                       |
 +-------------------------------+----------------------------------------------------------------------+
 | Everything else               | Must match exactly: pc, insn, rd_we, rd_fp, rd, rd_data, st_valid,   |
 |                               | st_addr, st_mask.                                                    |
@@ -326,9 +377,13 @@ is one line. Each exception is one line, followed by a tval line for every cause
    core   0: exception trap_load_address_misaligned, epc 0x00000000800000ac
    core   0:           tval 0x0000000080001009
 
-A compressed instruction shows four hex digits. A store shows its byte address and its value at the access width.
+A compressed instruction shows four hex digits. An FP destination is named f0 to f31 and shows the register's 64
+bits. A store shows its byte address and its value at the access width. An instruction that raises FP flags also
+logs the accrued fflags as ``c1_fflags``, and a write of fcsr is logged as its fflags and frm fields, as Spike logs
+them.
 dv/scripts/cosim.py compares pc, instruction, destination register and value, store address and value, and each
-exception's name, epc and tval. It does not compare load addresses, CSR writes or the privilege field, which the
+exception's name, epc and tval. It gives Spike F and D (``rv64imafdc_zicntr``) when the program's build attributes
+name the D extension. It does not compare load addresses, CSR writes or the privilege field, which the
 trace does not carry. Values read from the counters or from I/O are not compared.
 
 .. code-block:: sh
@@ -378,11 +433,49 @@ specification. The kernels compare against a value that a host build of the same
 +--------------+-----------------------------------------------------------------+---------------+
 | compute      | 24 by 24 integer matrix multiply                                | 113,958       |
 +--------------+-----------------------------------------------------------------+---------------+
-| sgemm        | 16 by 16 single-precision matrix multiply, built for RV64IMAFDC | not run       |
+| sgemm        | 16 by 16 single-precision matrix multiply, built for RV64IMAFDC | 36,968        |
 +--------------+-----------------------------------------------------------------+---------------+
 
-The instruction counts are those that ``make test-refmodel`` compared on hart 0. sgemm is built but is not run in
-CI until the model implements F and D. Spike with ``--isa=rv64imafdc_zicntr`` runs it to a pass.
+The instruction counts are those that ``make test-refmodel`` compared on hart 0.
+
+The FP programs below are built with ``-march=rv64imafdc_zicsr_zifencei``, and the model and Spike run them with F
+and D. fp_ops.py writes fp_arith, fp_convert and fp_misc into the build folder. Their expected results and flags come
+from softfloatpy, with the canonical NaN and the RISC-V integer results of invalid conversions put in, and each test
+checks its result register and then reads and clears fflags.
+
++--------------+-----------------------------------------------------------------+---------------+
+| Program      | Contents                                                        | Instructions  |
++==============+=================================================================+===============+
+| fp_arith     | FADD, FSUB, FMUL, FDIV, FSQRT and the four FMA forms in S and D | 26,681        |
+|              | at each static rounding mode and the dynamic one, on both       |               |
+|              | zeros, subnormals, the largest and smallest normals,            |               |
+|              | infinities, quiet and signalling NaNs, random operands and      |               |
+|              | singles without their NaN box                                   |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_convert   | Every FCVT between S, D, W, WU, L and LU at every rounding      | 22,785        |
+|              | mode, out-of-range values, infinities and NaNs to integers      |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_misc      | Sign injection, FMIN, FMAX, FEQ, FLT, FLE, FCLASS and FMV in    | 9,253         |
+|              | both directions                                                 |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_csr       | fflags, frm and fcsr with every CSR instruction form, flags     | 1,896 and 39  |
+|              | accruing, FS after each kind of instruction, reserved static    | traps         |
+|              | and dynamic rounding modes, every FP instruction class and FP   |               |
+|              | CSR access with FS Off                                          |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_mem       | FLW, FLD, FSW and FSD at every offset within a doubleword,      | 1,090 and 30  |
+|              | misaligned ones trapping, NaN boxing of loads, stores of        | traps         |
+|              | unboxed values, compressed FP loads and stores at their largest |               |
+|              | offsets, FMV of boxed and unboxed values                        |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_spec      | FP operations that would raise every flag on the wrong paths of | 1,170 and 8   |
+|              | mispredicted returns, branches and loop exits, FDIV and FSQRT   | traps         |
+|              | flushed by frm writes and by traps and issued again at once     |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_fma_rate  | A chain of 256 dependent FMADD.D and a stream of 256            | 1,126         |
+|              | independent ones, timed with mcycle and stored to               |               |
+|              | fp_rate_cycles                                                  |               |
++--------------+-----------------------------------------------------------------+---------------+
 
 The privilege programs below are linked for hart 0 only and include priv_test.h, whose handlers record each trap
 in the registers that jc_test.h names, step over the trapping instruction and switch modes on request through
@@ -469,6 +562,12 @@ blocks and counted loops of ALU, multiply, divide, load, store, compressed and C
 branches, and takes ECALL, EBREAK, illegal-instruction and misaligned traps that its handler steps over. Loads and
 stores stay in a 512-byte data region. The file it writes says that it is generated.
 
+With ``--fp`` the generator mixes F and D instructions into the blocks at about half of the instructions: every
+arithmetic, fused, compare, classify, conversion and move instruction at random static and dynamic rounding modes,
+FP loads and stores in the data region and compressed ones, FP CSR reads and writes, misaligned FP accesses and FP
+instructions issued with FS Off. The FP registers start from a table of special values at the start of the data
+region, from which they are reloaded now and then. The other seeds' programs do not change.
+
 With ``--priv`` the generator also runs the blocks in segments of M, S and U mode. Each S or U segment is entered by
 MRET and returns to M mode by an ECALL that the machine handler recognizes by x31. U segments lie on pages of their
 own. For seven seeds in ten the program maps its first 2 MiB with 4 KiB pages under Sv39, with U set on the U code
@@ -486,19 +585,31 @@ Tests
 +------------------------+-----------------------------------------------------------------------------------+
 | Target                 | Check                                                                             |
 +========================+===================================================================================+
-| make test-refmodel     | Runs every program except sgemm on hart 0, the directed tests and compute on      |
-|                        | hart 1, the privilege programs, randprog seeds 1 to 20, and randprog ``--priv``   |
-|                        | seeds 1 to 10 in the runner and in Spike. The logs are compared record by record, |
-|                        | including exceptions, privilege, load addresses and the CSR writes named above,   |
-|                        | and both must end with a store of 1 to tohost. It then runs cosim.py on the       |
-|                        | runner's logs of traps and listwalk.                                              |
+| make test-refmodel     | Runs every integer program on hart 0, the directed tests and compute on hart 1,   |
+|                        | the privilege programs, randprog seeds 1 to 20, and randprog ``--priv`` seeds 1   |
+|                        | to 10 in the runner and in Spike. It then runs the FP programs and sgemm on hart  |
+|                        | 0, the hand-written FP programs on hart 1 and randprog ``--fp`` seeds 1 to 12     |
+|                        | with F and D in both. The logs are compared record by record, including           |
+|                        | exceptions, privilege, load addresses, the CSR writes named above and the writes  |
+|                        | of fflags and frm, and both must end with a store of 1 to tohost. It then runs    |
+|                        | cosim.py on the runner's logs of traps and listwalk.                              |
++------------------------+-----------------------------------------------------------------------------------+
+| make test-fp-vectors   | Runs every FP operation of the model in S and D on about 970,000 vectors and      |
+|                        | compares result and flags with softfloatpy: all pairs of 60 special operands      |
+|                        | (triples of 16 for the fused forms) at each of the five rounding modes,           |
+|                        | and 2,000 random operand sets per operation and format at each mode, a third of   |
+|                        | the FMA addends chosen to cancel the product. softfloatpy's NaN results are       |
+|                        | replaced by the canonical NaN, its integer results of invalid conversions by the  |
+|                        | specification's, and FMIN, FMAX and FCLASS are computed from its compares and the |
+|                        | specification.                                                                    |
 +------------------------+-----------------------------------------------------------------------------------+
 | make test-refmodel-dpi | Replays a trace from a second copy of the model through the DPI functions, with   |
 |                        | jitter in counter and I/O values, and checks that every slot matches, for the     |
 |                        | programs of make test-refmodel on hart 0 and the privilege programs. It corrupts  |
-|                        | 12 slots of each program one at a time and checks that each is reported. It also  |
-|                        | checks the interrupt and bus-fault rules, strobed testbench writes and two        |
-|                        | programs on two harts interleaved.                                                |
+|                        | 12 slots of each program one at a time and checks that each is reported, and in   |
+|                        | each FP program an FP result's value, its rd_fp bit and a value read from fflags. |
+|                        | It also checks the interrupt and bus-fault rules, strobed testbench writes and    |
+|                        | two programs on two harts interleaved.                                            |
 +------------------------+-----------------------------------------------------------------------------------+
 
 A missing tool, a crash, a time-out, an empty or unreadable log or a program that does not report a pass fails the
@@ -507,7 +618,9 @@ test. The last run of ``make test-refmodel`` compared 688,370 instructions of 60
 Known limits
 ------------
 
-- F and D are not implemented yet.
+- fflags is not on the trace, so a flag that the core raises wrongly is reported only when the program later reads
+  fflags, fcsr or mstatus. The directed FP programs read fflags after every operation, the random ones at random
+  points.
 - The model has no TLB (see `Scope`_), so it cannot check that the core keeps a stale translation only where the
   specification allows one. The trace check would report a core that uses a stale translation after a PTE store
   without SFENCE.VMA, which the specification permits.

@@ -167,13 +167,20 @@ run, and a run passes only on the testbench's PASS line.
      - Ten pairs with one program per hart and the traffic of test-core. Every team
        program runs once, random programs run against each other and beside kernels,
        and hash-probe runs beside compute.
+   * - make test-core-fp
+     - st1 and smt2
+     - The directed FP programs, sgemm and the random F and D programs of seeds 1 to 8 on
+       st1 with the traffic of test-core, each commit log also compared with Spike, and
+       eight smt2 pairs of FP programs beside each other, beside random FP programs and
+       beside integer kernels. It prints the cycles of fp_fma_rate's dependent chain and
+       independent stream of 256 FMAs each.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
        fault per checker that must be caught.
 
-Each of the first three targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN and
-SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
+Each of the first four targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN,
+SMT2_KNOWN, and FP_CORE_KNOWN with FP_SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
 entry names its fault in a comment and in the known issues.
 
 Directed programs
@@ -249,6 +256,26 @@ Directed programs
        holds, mixes atomics and loads and rewrites a routine.
      - The port checkers, the counts and sums in memory, every atomic once, and the
        final memory check.
+   * - fp_arith, fp_convert, fp_misc
+     - Every F and D operation at each static rounding mode and the dynamic one, on both
+       zeros, subnormals, the extreme normals, infinities, quiet and signalling NaNs,
+       random operands and unboxed singles.
+     - Each result and the flags it raised against softfloatpy, and the trace.
+   * - fp_csr
+     - fflags, frm and fcsr through every CSR form, accruing flags, FS after each kind of
+       instruction, reserved rounding modes, and every FP instruction class with FS Off.
+     - Values read back, cause and mtval of each trap, FS and SD, and the trace.
+   * - fp_mem
+     - FP loads and stores at every offset, compressed FP accesses, NaN boxing and moves.
+     - Values in registers and memory, misaligned traps, and the trace.
+   * - fp_spec
+     - Flag-raising FP operations on wrong paths, FDIV and FSQRT flushed by frm writes and
+       traps and issued again at once.
+     - No flag or register written from a wrong path, results under the new rounding
+       mode, and the trace.
+   * - fp_fma_rate
+     - A dependent chain and an independent stream of 256 FMADD.D each.
+     - Their cycle counts, printed by make test-core-fp, and the trace.
 
 The port checkers run in every run. They cover the SVA items of the specification: the
 AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity checks
