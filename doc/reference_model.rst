@@ -435,11 +435,15 @@ specification. The kernels compare against a value that a host build of the same
 +--------------+-----------------------------------------------------------------+---------------+
 | sgemm        | 16 by 16 single-precision matrix multiply, built for RV64IMAFDC | 36,968        |
 +--------------+-----------------------------------------------------------------+---------------+
+| fpstream     | FMA over two 20 KiB arrays of doubles, a gathered dot product   | 85,443        |
+|              | in both precisions with square roots, and divides, built for    |               |
+|              | RV64IMAFDC                                                      |               |
++--------------+-----------------------------------------------------------------+---------------+
 
 The instruction counts are those that ``make test-refmodel`` compared on hart 0.
 
 The FP programs below are built with ``-march=rv64imafdc_zicsr_zifencei``, and the model and Spike run them with F
-and D. fp_ops.py writes fp_arith, fp_convert and fp_misc into the build folder. Their expected results and flags come
+and D. fp_ops.py writes fp_arith, fp_convert, fp_misc and fp_stlf into the build folder. Their expected results and flags come
 from softfloatpy, with the canonical NaN and the RISC-V integer results of invalid conversions put in, and each test
 checks its result register and then reads and clears fflags.
 
@@ -457,6 +461,10 @@ checks its result register and then reads and clears fflags.
 +--------------+-----------------------------------------------------------------+---------------+
 | fp_misc      | Sign injection, FMIN, FMAX, FEQ, FLT, FLE, FCLASS and FMV in    | 9,253         |
 |              | both directions                                                 |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_stlf      | Every integer and FP store size and offset against every        | 3,693         |
+|              | integer and FP load size and offset of the same doubleword,     |               |
+|              | store data from FDIV, checked by the XOR of the loaded values   |               |
 +--------------+-----------------------------------------------------------------+---------------+
 | fp_csr       | fflags, frm and fcsr with every CSR instruction form, flags     | 1,896 and 39  |
 |              | accruing, FS after each kind of instruction, reserved static    | traps         |

@@ -32,7 +32,7 @@ $(REFMODEL_BUILD)/jc_ref_selftest: dv/refmodel/jc_ref_selftest.cc $(JC_DPI_SOURC
 CASES_DIR := dv/tests/cases
 CASES_ASM := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rv64c traps csr misc io
 CASES_KERNELS := intkernel hashprobe listwalk compute
-CASES_FP_KERNELS := sgemm
+CASES_FP_KERNELS := sgemm fpstream
 CASES_ALL := $(CASES_ASM) $(CASES_KERNELS) $(CASES_FP_KERNELS)
 CASES_RUN := $(CASES_ASM) $(CASES_KERNELS)
 CASES_BUILD := $(REFMODEL_BUILD)/cases
@@ -55,7 +55,7 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).S $(CASES_DEPS) ; \
 # Kernels check against a value from a host build of the same source
 $(CASES_BUILD)/host/%.expected.h: $(CASES_DIR)/%.c $(CASES_DIR)/jc_kernel.h
 	@mkdir -p $(@D)
-	$(HOST_CC) -O2 -ffp-contract=off -DJC_HOST -I$(CASES_DIR) -o $(@D)/$* $<
+	$(HOST_CC) -O2 -ffp-contract=off -DJC_HOST -I$(CASES_DIR) -o $(@D)/$* $< -lm
 	$(@D)/$* > $@
 
 $(foreach hart,hart0 hart1,$(foreach name,$(CASES_KERNELS),$(eval \
@@ -65,12 +65,12 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$
 
 $(foreach hart,hart0 hart1,$(foreach name,$(CASES_FP_KERNELS),$(eval \
 $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$(name).expected.h $(CASES_DEPS) ; \
-	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) $$(cases_link) \
+	@mkdir -p $$(@D) && $(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) -fno-math-errno $$(cases_link) \
 	  -include $(CASES_BUILD)/host/$(name).expected.h -o $$@ $(CASES_START) $$<)))
 
 # FP programs: hand-written ones, and those that fp_ops.py writes for each group of operations
 CASES_FP_ASM := fp_csr fp_mem fp_spec fp_fma_rate
-CASES_FP_GROUPS := arith convert misc
+CASES_FP_GROUPS := arith convert misc stlf
 CASES_FP_GEN := $(addprefix fp_,$(CASES_FP_GROUPS))
 CASES_FP := $(CASES_FP_GEN) $(CASES_FP_ASM)
 

@@ -33,6 +33,10 @@ UNROUNDED = [
     ("misc", "fclass", "f-x"), ("misc", "fmv.x", "f-x"), ("misc", "fmv.f", "x-f"),
 ]
 
+# Store and load pairs of the forwarding group, with their sizes
+STLF_STORES = [("sb", 1), ("sh", 2), ("sw", 4), ("sd", 8), ("fsw", 4), ("fsd", 8)]
+STLF_LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4), ("lwu", 4), ("ld", 8), ("flw", 4), ("fld", 8)]
+
 # Conversions the assembler takes only without a rounding mode, as funct7 and rs2
 EXACT_ENCODINGS = {("fcvt.f", "d"): (0x21, "x0"), ("fcvt.from.w", "d"): (0x69, "x0"),
                    ("fcvt.from.wu", "d"): (0x69, "x1")}
@@ -60,6 +64,7 @@ class Program:
         self.code = []
         self.table = []
         self.frm = 0
+        self.pairs = 0
 
     def fp_operands(self, fmt, count, source=None):
         """Operand registers: boxed specials, random values and now and then an unboxed single."""
@@ -183,7 +188,62 @@ class Program:
         self.code.append("  call fp_check_f" if result == "f" else "  call fp_check_x")
         self.table.append((regs + [0, 0, 0])[:3] + [value & MASK64, flags])
 
+    def forwarding(self):
+        """Every store size and offset against every load size and offset of the same doubleword,
+        integer and FP both ways, with store data from long FP operations. The trace check judges
+        each loaded value, and the program checks their XOR, worked out here."""
+        quotient = 0x3FFAAAAAAAAAAAAB
+        memory = bytearray(64)
+        a1, a2, a4, a5 = 0x0123456789ABCDEF, MASK64, 0x1F2E3D4C5B6A7988, 0
+        slot = 0
+        for store, store_size in STLF_STORES:
+            for store_offset in range(0, 8, store_size):
+                for load, load_size in STLF_LOADS:
+                    for load_offset in range(0, 8, load_size):
+                        base = 8 * (slot % 8)
+                        slot += 1
+                        self.code.append("  add a1, a1, a4")
+                        a1 = (a1 + a4) & MASK64
+                        self.code.append("  sd a2, %d(s1)" % base)
+                        memory[base:base + 8] = a2.to_bytes(8, "little")
+                        data = a1
+                        if store.startswith("f"):
+                            if slot % 4 == 0:
+                                self.code.append("  fdiv.d f1, f4, f5")
+                                data = quotient
+                            else:
+                                self.code.append("  fmv.%s.x f1, a1" % ("w" if store == "fsw" else "d"))
+                                data = box("s", a1 & 0xFFFFFFFF) if store == "fsw" else a1
+                            self.code.append("  %s f1, %d(s1)" % (store, base + store_offset))
+                        else:
+                            self.code.append("  %s a1, %d(s1)" % (store, base + store_offset))
+                        address = base + store_offset
+                        memory[address:address + store_size] = (data & ((1 << (8 * store_size)) - 1)).to_bytes(
+                            store_size, "little")
+                        target = "f3" if load.startswith("f") else "a3"
+                        self.code.append("  %s %s, %d(s1)" % (load, target, base + load_offset))
+                        address = base + load_offset
+                        value = int.from_bytes(memory[address:address + load_size], "little")
+                        if load in ("lb", "lh", "lw") and value >> (8 * load_size - 1):
+                            value |= MASK64 ^ ((1 << (8 * load_size)) - 1)
+                        if load == "flw":
+                            value = box("s", value)
+                        if load.startswith("f"):
+                            self.code.append("  fmv.x.d a3, f3")
+                        self.code.append("  xor a5, a5, a3")
+                        a5 ^= value
+                        self.code.append("  add a2, a2, a1")
+                        a2 = (a2 + a1) & MASK64
+        self.code += ["  li s11, 1", f"  li t0, {a5:#x}", "  beq a5, t0, 1f", "  j jc_fail", "1:"]
+        self.pairs = slot
+
     def build(self, group, sets):
+        if group == "stlf":
+            self.code += ["  la s1, fp_buffer", "  li a1, 0x0123456789abcdef", "  li a2, -1", "  li a4, 0x1f2e3d4c5b6a7988",
+                          "  li a5, 0", "  li t0, 0x4014000000000000", "  fmv.d.x f4, t0",
+                          "  li t0, 0x4008000000000000", "  fmv.d.x f5, t0"]
+            self.forwarding()
+            return
         for fmt in ("s", "d"):
             for _, name, kind, op in [entry for entry in ROUNDED if entry[0] == group]:
                 if kind.startswith("x"):
@@ -218,8 +278,8 @@ class Program:
                   "fp_check_x:", "  mv t0, a2",
                   "1:", "  ld t1, 24(s0)", "  bne t0, t1, 2f", "  fsflags t2, x0", "  ld t1, 32(s0)",
                   "  bne t2, t1, 2f", "  addi s0, s0, 40", "  addi s11, s11, 1", "  ret", "2:", "  j jc_fail", "",
-                  "  // Operands a, b and c, the result and the flags of each test", "  .data", "  .align 3",
-                  "fp_table:"]
+                  "  // Operands a, b and c, the result and the flags of each test", "  .data", "  .align 6",
+                  "fp_buffer:", "  .space 64", "fp_table:"]
         for row in self.table:
             lines.append("  .dword " + ", ".join(f"0x{value:016x}" for value in row))
         with open(path, "w") as handle:
@@ -228,7 +288,7 @@ class Program:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--group", choices=["arith", "convert", "misc"], required=True)
+    parser.add_argument("--group", choices=["arith", "convert", "misc", "stlf"], required=True)
     parser.add_argument("--sets", type=int, default=16, help="operand sets per operation and format")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--output", required=True)
@@ -236,7 +296,10 @@ def main():
     program = Program(options.seed)
     program.build(options.group, options.sets)
     program.write(options.output, options.group)
-    print(f"fp_ops.py: {options.output}: {len(program.table)} tests")
+    if options.group == "stlf":
+        print(f"fp_ops.py: {options.output}: {program.pairs} store and load pairs")
+    else:
+        print(f"fp_ops.py: {options.output}: {len(program.table)} tests")
 
 
 if __name__ == "__main__":
