@@ -35,14 +35,28 @@ main:
   fence
   csrr s2, mcycle
 
-  // Each FMA waits for the one before
-  .rept CHAIN
+  // Each FMA waits for the one before. The first takes a zero made from the mcycle value, so
+  // that no FMA starts before the count does.
+  and t0, s2, zero
+  fmv.d.x f12, t0
+  fmadd.d f1, f1, f2, f12
+  .rept CHAIN - 1
   fmadd.d f1, f1, f2, f3
   .endr
   csrr s3, mcycle
 
-  // Eight accumulators, so that no FMA waits for another
-  .rept STREAM_ROUNDS
+  // Eight accumulators, so that no FMA waits for another, started from the second count
+  and t0, s3, zero
+  fmv.d.x f12, t0
+  fmadd.d f4, f4, f2, f12
+  fmadd.d f5, f5, f2, f12
+  fmadd.d f6, f6, f2, f12
+  fmadd.d f7, f7, f2, f12
+  fmadd.d f8, f8, f2, f12
+  fmadd.d f9, f9, f2, f12
+  fmadd.d f10, f10, f2, f12
+  fmadd.d f11, f11, f2, f12
+  .rept STREAM_ROUNDS - 1
   fmadd.d f4, f4, f2, f3
   fmadd.d f5, f5, f2, f3
   fmadd.d f6, f6, f2, f3

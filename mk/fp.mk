@@ -1,0 +1,86 @@
+# F and D programs on the core: the directed FP programs, sgemm and the FP random seeds on st1,
+# and pairs of them on smt2, each hart checked commit by commit by the reference model
+
+FP_CORE_BUILD = $(BUILD)/core_fp
+FP_CORE_PROGRAMS = $(CASES_FP) $(CASES_FP_KERNELS)
+FP_CORE_SEEDS ?= 1 2 3 4 5 6 7 8
+FP_CORE_TRACE = +trace_log=$(FP_CORE_BUILD)/logs/$(1).trace
+
+# Each st1 case keeps its commit log, which goes to Spike afterwards, all but fp_fma_rate's, whose
+# stored cycle counts differ from Spike's by design
+FP_CORE_CASES = $(foreach n,$(FP_CORE_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1,$(call FP_CORE_TRACE,$(n))) \
+  $(foreach s,$(FP_CORE_SEEDS),randfp$(s),$(RANDPROG_BUILD)/fp_seed$(s).elf,$(s),$(call FP_CORE_TRACE,randfp$(s)))
+FP_CORE_ELFS = $(foreach n,$(FP_CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDFP_ELFS)
+
+# FP random programs are also linked at hart 1's boot address
+$(SMT2_RAND_BUILD)/fp_seed%.elf: $$(RANDPROG_BUILD)/fp_seed%.S $$(CASES_DEPS)
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) -DJC_HART=1 -Wl,--defsym=jc_boot_address=$(SMT2_HART1_BOOT) \
+	  -o $@ $(CASES_START) $<
+
+# Pairs as HART0+HART1:SEED. FP programs run beside each other, beside random FP programs and
+# beside integer kernels.
+FP_SMT2_PAIRS ?= fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1+randfp2:4 randfp3+listwalk:5 \
+  sgemm+randfp4:6 fp_fma_rate+compute:7 hashprobe+randfp5:8
+fp_smt2_elf = $(if $(filter randfp%,$(1)),$(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/fp_seed$(patsubst \
+  randfp%,%,$(1)).elf,$(CASES_BUILD)/hart$(2)/$(1).elf)
+FP_SMT2_CASES = $(foreach pair,$(FP_SMT2_PAIRS),smt2-$(call smt2_name,$(pair)),$(call fp_smt2_elf,$(call \
+  smt2_hart,$(pair),1),0),$(call smt2_seed,$(pair)),+elf1=$(call fp_smt2_elf,$(call smt2_hart,$(pair),2),1))
+FP_SMT2_ELFS = $(foreach pair,$(FP_SMT2_PAIRS),$(call fp_smt2_elf,$(call smt2_hart,$(pair),1),0) $(call \
+  fp_smt2_elf,$(call smt2_hart,$(pair),2),1))
+
+# Runs that fail on known core faults, each with its reason in the known issues
+FP_CORE_KNOWN ?=
+FP_SMT2_KNOWN ?=
+
+TESTS += test-core-fp
+COVERAGE_RUNS += core-fp-runs
+COVERAGE_DATA += $(FP_CORE_BUILD)/logs
+
+.PHONY: test-core-fp core-fp-runs core-fp-st1 core-fp-smt2
+
+# st1 runs, then each pass's commit log against Spike
+core-fp-st1: core-model $$(FP_CORE_ELFS)
+	@rm -rf $(FP_CORE_BUILD)/logs
+	@mkdir -p $(FP_CORE_BUILD)/logs
+	@status=0; \
+	$(PYTHON) dv/scripts/core_test.py --name test-core-fp --bin $(CORE_BIN) --work $(FP_CORE_BUILD)/logs \
+	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
+	  $(addprefix --known=,$(FP_CORE_KNOWN)) $(FP_CORE_CASES) || status=1; \
+	passed=0; failed=0; known=0; \
+	for case in $(filter-out fp_fma_rate$(comma)%,$(FP_CORE_CASES)); do \
+	  name=$${case%%,*}; elf=$$(echo $$case | cut -d, -f2); \
+	  if $(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $$elf --log $(FP_CORE_BUILD)/logs/$$name.trace \
+	      > $(FP_CORE_BUILD)/logs/$$name.cosim.log 2>&1; then \
+	    passed=$$((passed + 1)); \
+	  elif echo " $(FP_CORE_KNOWN) " | grep -q " $$name "; then \
+	    known=$$((known + 1)); echo "test-core-fp: $$name against Spike: FAIL (known issue of its run)"; \
+	  else \
+	    failed=$$((failed + 1)); echo "test-core-fp: $$name against Spike: FAIL"; \
+	    tail -3 $(FP_CORE_BUILD)/logs/$$name.cosim.log | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	echo "test-core-fp: Spike comparison: $$passed passed, $$failed failed, $$known failed with a known run"; \
+	test $$failed -eq 0 || status=1; \
+	addr=$$($(RISCV_PREFIX)nm $(CASES_BUILD)/hart0/fp_fma_rate.elf | awk '$$3 == "fp_rate_cycles" {print $$1}'); \
+	for part in 0:dependent 8:independent; do \
+	  at=$$(printf %016x $$((0x$$addr + $${part%%:*}))); \
+	  value=$$(grep -o "mem 0x$$at 0x[0-9a-f]*" $(FP_CORE_BUILD)/logs/fp_fma_rate.trace 2>/dev/null | tail -1 | \
+	    awk '{print $$3}'); \
+	  if [ -n "$$value" ]; then value=$$((value)); else value="an unrecorded number of"; fi; \
+	  echo "test-core-fp: fp_fma_rate: 256 $${part#*:} FMAs in $$value cycles"; \
+	done; \
+	echo $$status > $(FP_CORE_BUILD)/status.st1
+
+core-fp-smt2: core-model-smt2 $$(FP_SMT2_ELFS)
+	@rm -rf $(FP_CORE_BUILD)/smt2
+	@mkdir -p $(FP_CORE_BUILD)/smt2
+	@$(PYTHON) dv/scripts/core_test.py --name test-core-fp --bin $(SMT2_BIN) --work $(FP_CORE_BUILD)/smt2 \
+	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
+	  $(addprefix --known=,$(FP_SMT2_KNOWN)) $(FP_SMT2_CASES); \
+	  echo $$? > $(FP_CORE_BUILD)/status.smt2
+
+core-fp-runs: core-fp-st1 core-fp-smt2
+
+test-core-fp: core-fp-runs
+	@test "$$(cat $(FP_CORE_BUILD)/status.st1)" = 0 && test "$$(cat $(FP_CORE_BUILD)/status.smt2)" = 0
