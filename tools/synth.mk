@@ -22,7 +22,8 @@ endef
 SYN_UNITS = $(filter-out jc_core,$(UNITS))
 
 .PHONY: synth synth-units synth-core
-synth: synth-units $(if $(filter jc_core,$(UNITS)),synth-core)
+synth: synth-units
+	@$(if $(filter jc_core,$(UNITS)),$(MAKE) --no-print-directory synth-core)
 
 synth-units:
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
