@@ -228,7 +228,9 @@ module jc_ra_harness #(
   localparam int CV_IRQ_AT_DECISION = 30;
   localparam int CV_RESULT_FILL = 31;
   localparam int CV_OVL_LATE = 32;
-  localparam int CV_N = 33;
+  localparam int CV_BLK_REALLOC = 33;
+  localparam int CV_BLK_FILL_IRQ = 34;
+  localparam int CV_N = 35;
   int seen[CV_N];
   string seen_name[CV_N];
   int seen_need[CV_N];
@@ -255,6 +257,8 @@ module jc_ra_harness #(
   bit cfg_fill_all;
   int cfg_irq_rate;
   int cfg_edge_rate;
+  int cfg_realloc_rate;
+  int realloc_mshr;
   int cfg_irq_decision;
   int reset_req;
 
@@ -604,6 +608,7 @@ module jc_ra_harness #(
         end
       end else begin
         bit blk_fill;
+        bit marked;
         pr_ret[h] = sat(pr_ret[h] + lanes_of(h, 1));
         if (pfi(h) != 0) pr_pf[h] = 1;
         if (ms_mode[h] == 1 && mshr_busy_i < 16 && pf_busy_i < smt_pf_cap_i) pr_room[h] = 1;
@@ -611,6 +616,8 @@ module jc_ra_harness #(
         if (ms_mode[h] == 1) begin
           bit cause;
           int half;
+          marked = 0;
+          for (int m = 0; m < MSHR_N; m++) marked |= ov_mark[h][m];
           cause = blk_fill || irq_pending_i[h] || !ra_en_i[h];
           half = sat(int'(cyc - md_alloc[pr_blk[h]])) / 2;
           for (int m = 0; m < MSHR_N; m++) begin
@@ -633,6 +640,8 @@ module jc_ra_harness #(
           else if (irq_pending_i[h]) seen[CV_EXIT_IRQ]++;
           else seen[CV_EXIT_DISABLE]++;
           if (blk_fill && cyc == ra_since[h]) seen[CV_FILL_AT_ENTRY]++;
+          if (blk_fill && mshr_alloc_i[pr_blk[h]] && marked) seen[CV_BLK_REALLOC]++;
+          if (blk_fill && (irq_pending_i[h] || !ra_en_i[h])) seen[CV_BLK_FILL_IRQ]++;
         end
         if (ms_mode[h] == 2 && flush_of(h) && flush_ra_exit_i) begin
           mode_next = 0;
@@ -1338,6 +1347,16 @@ module jc_ra_harness #(
       fill_valid_i = 1'b1;
       fill_mshr_i  = MSHR_IDX_W'(pick);
     end
+
+    // Hand the blocking MSHR to a new demand miss in the cycle of its fill
+    realloc_mshr = -1;
+    for (int h = 0; h < H; h++) begin
+      if (cfg_realloc_rate > 0 && pick >= 0 && realloc_mshr < 0 && ms_mode[h] == 1 &&
+          pr_blk[h] == pick && chance(cfg_realloc_rate)) begin
+        mshr_alloc_i[pick] = 1'b1;
+        realloc_mshr = pick;
+      end
+    end
   endtask
 
   // World state over the clock edge
@@ -1378,6 +1397,7 @@ module jc_ra_harness #(
         end
       end
     end
+    if (realloc_mshr >= 0) alloc_mshr(realloc_mshr, 0, 20 + rnd(300));
     for (int h = 0; h < H; h++) begin
       if (ep_en_forced_off[h] && ra_active_o[h] && cyc - en_off_since[h] > 16) begin
         mismatch("exit bound after RA_CTRL.EN cleared", h, cyc - en_off_since[h], 16);
@@ -1586,6 +1606,7 @@ module jc_ra_harness #(
     cfg_pf_cap = 12;
     cfg_irq_rate = 0;
     cfg_edge_rate = 0;
+    cfg_realloc_rate = 0;
     cfg_irq_decision = 0;
     cfg_fill_all = 0;
     cfg_random_eps = 0;
@@ -1713,6 +1734,24 @@ module jc_ra_harness #(
     cfg_use_en[h] = 1;
   endtask
 
+  // The blocking MSHR allocated again in the cycle of its fill, with a prefetch timed at half
+  // the blocking age, so the marks must be compared with the age of the allocation filled
+  task automatic seq_realloc(int h);
+    $display("tb_jc_ra %s: blocking MSHR allocated again at its fill on hart %0d", NAME, h);
+    cfg_threshold[h] = 8;
+    cfg_limit[h] = 1000;
+    cfg_use_en[h] = 0;
+    cfg_edge_rate = 1000;
+    cfg_realloc_rate = 1000;
+    for (int i = 0; i < 6; i++) begin
+      push_spec(h, EK_MISS, 9, FM_LAT, 200, 0, XM_FILL, 0, 2);
+      wait_idle(h, 20000);
+    end
+    cfg_edge_rate = 0;
+    cfg_realloc_rate = 0;
+    cfg_use_en[h] = 1;
+  endtask
+
   // Both harts in runahead while every MSHR is taken
   task automatic seq_both_full();
     $display("tb_jc_ra %s: both harts in runahead with all 16 MSHRs taken", NAME);
@@ -1786,6 +1825,10 @@ module jc_ra_harness #(
     seen_name[CV_IRQ_AT_DECISION] = "interrupts in the decision cycle";
     seen_name[CV_RESULT_FILL] = "miss results with their fill";
     seen_name[CV_OVL_LATE] = "decisions on a late prefetch, unmarked";
+    seen_name[CV_BLK_REALLOC] = "blocking fill with its MSHR allocated again";
+    seen_name[CV_BLK_FILL_IRQ] = "blocking fill with an interrupt or EN clear";
+    // Not driven on purpose yet, so only counted
+    seen_need[CV_BLK_FILL_IRQ] = 0;
     if (H == 1) begin
       seen_need[CV_BOTH_ACTIVE] = 0;
       seen_need[CV_BOTH_FULL]   = 0;
@@ -1824,6 +1867,10 @@ module jc_ra_harness #(
     cfg_random_eps = 0;
     cfg_irq_rate   = 0;
     for (int h = 0; h < H; h++) wait_idle(h, 20000);
+
+    // Run after the random part, so that part keeps its own random sequence
+    cfg_default();
+    for (int h = 0; h < H; h++) seq_realloc(h);
 
     for (int i = 0; i < CV_N; i++) begin
       $display("tb_jc_ra %s: %s: %0d", NAME, seen_name[i], seen[i]);
