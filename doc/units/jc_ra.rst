@@ -127,6 +127,13 @@ as follows:
   down, the blocking MSHR's age in that cycle. An interrupt or EN cleared as the cause
   clears every mark of the hart. An allocation report in that cycle clears its mark.
 
+Both ages in this compare are the registered ages, taken before any allocation report of
+the same cycle. When jc_dc frees the blocking MSHR and allocates it again, so that
+``fill_valid_i`` and ``mshr_alloc_i`` name it in the same cycle, the half is taken from the
+age of the allocation that is being filled and not from the new allocation, whose age
+would be 0. When the blocking fill comes in the same cycle as an interrupt or with EN
+clear, the fill governs the marks, and they are kept or cleared by their age as above.
+
 The filter blocks a decision when the MSHR of the head's miss mark carries the mark of the
 head's hart. A mark is never set by the other hart's prefetches, so in smt2 a line that
 the other hart prefetched never blocks a period here (the short filter still sees its
@@ -229,6 +236,10 @@ Where requests meet
      - The allocation.
    * - The exit cause and an allocation report of a marked MSHR
      - The mark is cleared.
+   * - The blocking fill and a new allocation of the blocking MSHR
+     - The marks are compared with half the age of the allocation being filled.
+   * - The blocking fill and an interrupt or EN cleared
+     - The fill governs the marks.
    * - A prefetch allocation reported after the exit cause, up to the exit flush
      - No mark is set.
 
@@ -526,8 +537,11 @@ unmarked prefetches. A random part with changing controls, interrupts and a rese
 traffic follows. Both parts also aim at the edges of the rules: the short limit set to the
 MSHR's age or one below it in the decision cycle, a prefetch timed to be half the blocking
 MSHR's age or one below it at the exit and then joined by the next head load, an interrupt
-raised in the decision cycle, and a miss result in the cycle of its own fill. The run fails
-if any of 33 scenarios never occurred.
+raised in the decision cycle, and a miss result in the cycle of its own fill. After the
+random part, a directed sequence on each hart has jc_dc allocate the blocking MSHR again in
+the cycle of its fill while a prefetch is timed at half the blocking age. The run fails if
+any of 34 scenarios never occurred. A 35th, the blocking fill together with an interrupt or
+EN cleared, is counted but not required.
 
 The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
 into each hart's controller) assert the period rules and the guarantees. The guarantees
@@ -562,20 +576,20 @@ guarantee each, and each run must end with its assertion.
      - Verilator
      - Simulator
    * - Checks passed, both instances
-     - 1,611,552
-     - 1,611,552
+     - 1,698,989
+     - 1,698,989
    * - Checks failed
      - 0
      - 0
    * - Entry decisions, smt2 and st1
-     - 346 and 163
-     - 346 and 163
+     - 360 and 171
+     - 360 and 171
    * - Periods entered, smt2 and st1
-     - 136 and 92
-     - 136 and 92
+     - 144 and 96
+     - 144 and 96
    * - Decisions blocked by short, overlap and useless, smt2
-     - 74, 6 and 101
-     - 74, 6 and 101
+     - 79, 7 and 101
+     - 79, 7 and 101
    * - Eighth blocked decisions that ran, smt2 and st1
      - 4 and 3
      - 4 and 3
@@ -583,8 +597,14 @@ guarantee each, and each run must end with its assertion.
      - 17 and 9
      - 17 and 9
    * - Exits on the fill, an interrupt and EN cleared, smt2
-     - 89, 25 and 22
-     - 89, 25 and 22
+     - 97, 25 and 22
+     - 97, 25 and 22
+   * - Blocking fills with their MSHR allocated again and marks held, smt2 and st1
+     - 8 and 4
+     - 8 and 4
+   * - Blocking fills with an interrupt or EN cleared, smt2 and st1
+     - 0 and 0
+     - 0 and 0
    * - Periods without a free MSHR, counter kept, smt2 and st1
      - 8 and 9
      - 8 and 9
@@ -612,3 +632,7 @@ Known issues
        period that ends on the second fill, and only at a threshold of a few cycles.
    * - The planted violations run on Verilator only.
      - One model is enough to show that each assertion can fail.
+   * - The unit test never drives the blocking fill in the same cycle as an interrupt or
+       EN cleared, so the rule that the fill governs the marks is not exercised.
+     - The harness holds the blocking fill of a period that is to end on an interrupt or
+       EN, and a directed case for the pairing has not been written yet.
