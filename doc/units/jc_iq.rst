@@ -375,6 +375,80 @@ and jc_iq's tracking of loads and INV micro-ops. From the first cycle after rese
 is low, the free counts show empty queues and the used counts are zero. ``wb_int_*_o`` and
 ``wb_fp_*_o`` follow the write-back inputs, which the units hold low in reset.
 
+Structure
+---------
+
+Each queue is one instance of ``jc_iq_issue``, which holds the queue's entries, its two
+selects and the pipeline of each of its ports from select to EX. The instances differ only
+in their parameters (depth, dispatch writes, sources, payload width, head wait, FP sources,
+port count and grant broadcast), so the four queues share one description. The top module
+keeps what differs between the queues: the request rules of each port, the slot rules of
+the dividers, the payload fields on the port outputs, the broadcast bus and the register
+files.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``jc_iq``
+     - dispatch, port requests and slot rules, broadcast bus, port outputs
+   * - ``jc_iq_ds``
+     - dispatch decode into the queue layouts
+   * - ``jc_iq_issue``
+     - one queue with its selects and issue ports, one instance per queue
+   * - ``jc_iq_queue``
+     - entries, wakeup, allocation, age matrix and grant read-out
+   * - ``jc_iq_pick``
+     - oldest-first first and second select
+   * - ``jc_iq_port``
+     - RR and EX registers of one port and its grant broadcast
+   * - ``jc_iq_ldt``
+     - load wakeups in DA and LW
+   * - ``jc_iq_inv``
+     - completions and writes of INV micro-ops
+   * - ``jc_iq_regs``
+     - integer and FP register files with the bypass
+
+.. list-table:: Queue parameters
+   :header-rows: 1
+
+   * - queue
+     - depth
+     - dispatch writes
+     - sources
+     - ports
+     - grant broadcast
+     - head wait
+   * - integer A
+     - 20
+     - 4
+     - 2
+     - P0, P1
+     - yes
+     - no
+   * - integer B
+     - 20
+     - 4
+     - 2
+     - P2, P3
+     - yes
+     - yes
+   * - memory
+     - 24
+     - 8
+     - 1
+     - P4, P5
+     - no
+     - no
+   * - FP
+     - 20
+     - 4
+     - 3
+     - P6
+     - no
+     - no
+
 Timing
 ------
 

@@ -8,6 +8,7 @@ jc_iq_alloc.v
 jc_iq_queue.v
 jc_iq_ds.v
 jc_iq_port.v
+jc_iq_issue.v
 jc_iq_opnd.v
 jc_iq_rf.v
 jc_iq_regs.v

@@ -567,612 +567,36 @@ module jc_iq #(
       assign ab_wr_spec[k*2*DW+:2*DW] = ds_spec[k*O*DW+:2*DW];
     end
   endgenerate
+
+  // Grants of the issue ports
   wire p0_gnt;
-  wire [HART_W-1:0] p0_g_hart;
-  wire [ROB_ID_W-1:0] p0_g_rob_id;
-  wire [BR_MASK_W-1:0] p0_g_mask;
-  wire [PREG_W-1:0] p0_g_pdst;
-  wire p0_g_rd_we;
-  wire p0_g_rd_fp;
   wire [KW-1:0] p0_g_kind;
-  wire [PA_W-1:0] p0_g_pay;
-  wire [2*PREG_W-1:0] p0_g_tag;
-  wire [2-1:0] p0_g_sfp;
+  wire p0_g_rd_we;
   wire p0_g_inv;
-  wire [DW-1:0] p0_g_dcur;
-  wire [DW-1:0] p0_g_dnext;
-  wire p0_g_kill;
   wire p1_gnt;
-  wire [HART_W-1:0] p1_g_hart;
-  wire [ROB_ID_W-1:0] p1_g_rob_id;
-  wire [BR_MASK_W-1:0] p1_g_mask;
-  wire [PREG_W-1:0] p1_g_pdst;
-  wire p1_g_rd_we;
-  wire p1_g_rd_fp;
   wire [KW-1:0] p1_g_kind;
-  wire [PA_W-1:0] p1_g_pay;
-  wire [2*PREG_W-1:0] p1_g_tag;
-  wire [2-1:0] p1_g_sfp;
+  wire p1_g_rd_we;
   wire p1_g_inv;
-  wire [DW-1:0] p1_g_dcur;
-  wire [DW-1:0] p1_g_dnext;
-  wire p1_g_kill;
   wire p2_gnt;
-  wire [HART_W-1:0] p2_g_hart;
-  wire [ROB_ID_W-1:0] p2_g_rob_id;
-  wire [BR_MASK_W-1:0] p2_g_mask;
-  wire [PREG_W-1:0] p2_g_pdst;
-  wire p2_g_rd_we;
-  wire p2_g_rd_fp;
   wire [KW-1:0] p2_g_kind;
-  wire [PB_W-1:0] p2_g_pay;
-  wire [2*PREG_W-1:0] p2_g_tag;
-  wire [2-1:0] p2_g_sfp;
+  wire p2_g_rd_we;
   wire p2_g_inv;
-  wire [DW-1:0] p2_g_dcur;
-  wire [DW-1:0] p2_g_dnext;
-  wire p2_g_kill;
   wire p3_gnt;
-  wire [HART_W-1:0] p3_g_hart;
-  wire [ROB_ID_W-1:0] p3_g_rob_id;
-  wire [BR_MASK_W-1:0] p3_g_mask;
-  wire [PREG_W-1:0] p3_g_pdst;
-  wire p3_g_rd_we;
-  wire p3_g_rd_fp;
   wire [KW-1:0] p3_g_kind;
-  wire [PB_W-1:0] p3_g_pay;
-  wire [2*PREG_W-1:0] p3_g_tag;
-  wire [2-1:0] p3_g_sfp;
+  wire p3_g_rd_we;
   wire p3_g_inv;
-  wire [DW-1:0] p3_g_dcur;
-  wire [DW-1:0] p3_g_dnext;
-  wire p3_g_kill;
   wire p4_gnt;
-  wire [HART_W-1:0] p4_g_hart;
-  wire [ROB_ID_W-1:0] p4_g_rob_id;
-  wire [BR_MASK_W-1:0] p4_g_mask;
-  wire [PREG_W-1:0] p4_g_pdst;
-  wire p4_g_rd_we;
-  wire p4_g_rd_fp;
   wire [KW-1:0] p4_g_kind;
-  wire [PM_W-1:0] p4_g_pay;
-  wire [1*PREG_W-1:0] p4_g_tag;
-  wire [1-1:0] p4_g_sfp;
+  wire p4_g_rd_we;
   wire p4_g_inv;
-  wire [DW-1:0] p4_g_dcur;
-  wire [DW-1:0] p4_g_dnext;
-  wire p4_g_kill;
   wire p5_gnt;
-  wire [HART_W-1:0] p5_g_hart;
-  wire [ROB_ID_W-1:0] p5_g_rob_id;
-  wire [BR_MASK_W-1:0] p5_g_mask;
-  wire [PREG_W-1:0] p5_g_pdst;
-  wire p5_g_rd_we;
-  wire p5_g_rd_fp;
   wire [KW-1:0] p5_g_kind;
-  wire [PM_W-1:0] p5_g_pay;
-  wire [1*PREG_W-1:0] p5_g_tag;
-  wire [1-1:0] p5_g_sfp;
+  wire p5_g_rd_we;
   wire p5_g_inv;
-  wire [DW-1:0] p5_g_dcur;
-  wire [DW-1:0] p5_g_dnext;
-  wire p5_g_kill;
   wire p6_gnt;
-  wire [HART_W-1:0] p6_g_hart;
-  wire [ROB_ID_W-1:0] p6_g_rob_id;
-  wire [BR_MASK_W-1:0] p6_g_mask;
-  wire [PREG_W-1:0] p6_g_pdst;
-  wire p6_g_rd_we;
-  wire p6_g_rd_fp;
   wire [KW-1:0] p6_g_kind;
-  wire [PF_W-1:0] p6_g_pay;
-  wire [3*PREG_W-1:0] p6_g_tag;
-  wire [3-1:0] p6_g_sfp;
+  wire p6_g_rd_we;
   wire p6_g_inv;
-  wire [DW-1:0] p6_g_dcur;
-  wire [DW-1:0] p6_g_dnext;
-  wire p6_g_kill;
-  wire fq1_gnt;
-  wire [HART_W-1:0] fq1_g_hart;
-  wire [ROB_ID_W-1:0] fq1_g_rob_id;
-  wire [BR_MASK_W-1:0] fq1_g_mask;
-  wire [PREG_W-1:0] fq1_g_pdst;
-  wire fq1_g_rd_we;
-  wire fq1_g_rd_fp;
-  wire [KW-1:0] fq1_g_kind;
-  wire [PF_W-1:0] fq1_g_pay;
-  wire [3*PREG_W-1:0] fq1_g_tag;
-  wire [3-1:0] fq1_g_sfp;
-  wire fq1_g_inv;
-  wire [DW-1:0] fq1_g_dcur;
-  wire [DW-1:0] fq1_g_dnext;
-  wire fq1_g_kill;
-
-  // Integer queue A: P0 and P1
-  wire [IQ_INT_N-1:0] qa_valid;
-  wire [IQ_INT_N-1:0] qa_rdy;
-  wire [IQ_INT_N-1:0] qa_inv;
-  wire [IQ_INT_N*KW-1:0] qa_kind;
-  wire [IQ_INT_N-1:0] qa_head;
-  wire [IQ_INT_N*IQ_INT_N-1:0] qa_older;
-  wire [IQ_INT_N-1:0] qa_first;
-  wire [IQ_INT_N-1:0] qa_second;
-  wire [IQ_INT_N-1:0] qa_gnt0;
-  wire [IQ_INT_N-1:0] qa_gnt1;
-  wire [CW-1:0] qa_free;
-  wire [H*CW-1:0] qa_used;
-
-  jc_iq_queue #(
-      .NUM_HARTS(H),
-      .N        (IQ_INT_N),
-      .NW       (L),
-      .NS       (2),
-      .PW       (PA_W),
-      .NB       (NB),
-      .HEAD     (0),
-      .SRC_FP   (0)
-  ) u_qa (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .bc_valid_i      (bc_valid),
-      .bc_fp_i         (bc_fp),
-      .bc_preg_i       (bc_preg),
-      .bc_inv_i        (bc_inv),
-      .bc_dcur_i       (bc_dcur),
-      .bc_dnext_i      (bc_dnext),
-      .wr_valid_i      (a_wr_valid),
-      .wr_hart_i       (ds_hart_i),
-      .wr_rob_id_i     (ds_rob_id),
-      .wr_mask_i       (ds_mask_i),
-      .wr_pdst_i       (ds_pdst_i),
-      .wr_rd_we_i      (ds_pdst_we_i),
-      .wr_rd_fp_i      (ds_rd_fp),
-      .wr_kind_i       (a_wr_kind),
-      .wr_pay_i        (a_wr_pay),
-      .wr_tag_i        (ab_wr_tag),
-      .wr_sfp_i        ({2 * L{1'b0}}),
-      .wr_ready_i      (ab_wr_ready),
-      .wr_inv_i        (ab_wr_inv),
-      .wr_spec_i       (ab_wr_spec),
-      .head_valid_i    (head_valid_i),
-      .head_id_i       (head_id_i),
-      .valid_o         (qa_valid),
-      .rdy_o           (qa_rdy),
-      .inv_o           (qa_inv),
-      .kind_o          (qa_kind),
-      .head_o          (qa_head),
-      .older_o         (qa_older),
-      .gnt0_i          (qa_gnt0),
-      .gnt1_i          (qa_gnt1),
-      .g0_hart_o    (p0_g_hart),
-      .g0_rob_id_o  (p0_g_rob_id),
-      .g0_mask_o    (p0_g_mask),
-      .g0_pdst_o    (p0_g_pdst),
-      .g0_rd_we_o   (p0_g_rd_we),
-      .g0_rd_fp_o   (p0_g_rd_fp),
-      .g0_kind_o    (p0_g_kind),
-      .g0_pay_o     (p0_g_pay),
-      .g0_tag_o     (p0_g_tag),
-      .g0_sfp_o     (p0_g_sfp),
-      .g0_inv_o     (p0_g_inv),
-      .g0_dcur_o    (p0_g_dcur),
-      .g0_dnext_o   (p0_g_dnext),
-      .g0_kill_o    (p0_g_kill),
-      .g1_hart_o    (p1_g_hart),
-      .g1_rob_id_o  (p1_g_rob_id),
-      .g1_mask_o    (p1_g_mask),
-      .g1_pdst_o    (p1_g_pdst),
-      .g1_rd_we_o   (p1_g_rd_we),
-      .g1_rd_fp_o   (p1_g_rd_fp),
-      .g1_kind_o    (p1_g_kind),
-      .g1_pay_o     (p1_g_pay),
-      .g1_tag_o     (p1_g_tag),
-      .g1_sfp_o     (p1_g_sfp),
-      .g1_inv_o     (p1_g_inv),
-      .g1_dcur_o    (p1_g_dcur),
-      .g1_dnext_o   (p1_g_dnext),
-      .g1_kill_o    (p1_g_kill),
-      .free_o          (qa_free),
-      .used_o          (qa_used)
-  );
-
-  jc_iq_pick #(
-      .N(IQ_INT_N)
-  ) u_pick_qa (
-      .older_i     (qa_older),
-      .first_i     (qa_first),
-      .second_i    (qa_second),
-      .gnt_first_o (qa_gnt0),
-      .gnt_second_o(qa_gnt1)
-  );
-
-  assign p0_gnt = |qa_gnt0;
-  assign p1_gnt = |qa_gnt1;
-
-  // Integer queue B: P2 and P3
-  wire [IQ_INT_N-1:0] qb_valid;
-  wire [IQ_INT_N-1:0] qb_rdy;
-  wire [IQ_INT_N-1:0] qb_inv;
-  wire [IQ_INT_N*KW-1:0] qb_kind;
-  wire [IQ_INT_N-1:0] qb_head;
-  wire [IQ_INT_N*IQ_INT_N-1:0] qb_older;
-  wire [IQ_INT_N-1:0] qb_first;
-  wire [IQ_INT_N-1:0] qb_second;
-  wire [IQ_INT_N-1:0] qb_gnt0;
-  wire [IQ_INT_N-1:0] qb_gnt1;
-  wire [CW-1:0] qb_free;
-  wire [H*CW-1:0] qb_used;
-
-  jc_iq_queue #(
-      .NUM_HARTS(H),
-      .N        (IQ_INT_N),
-      .NW       (L),
-      .NS       (2),
-      .PW       (PB_W),
-      .NB       (NB),
-      .HEAD     (1),
-      .SRC_FP   (0)
-  ) u_qb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .bc_valid_i      (bc_valid),
-      .bc_fp_i         (bc_fp),
-      .bc_preg_i       (bc_preg),
-      .bc_inv_i        (bc_inv),
-      .bc_dcur_i       (bc_dcur),
-      .bc_dnext_i      (bc_dnext),
-      .wr_valid_i      (b_wr_valid),
-      .wr_hart_i       (ds_hart_i),
-      .wr_rob_id_i     (ds_rob_id),
-      .wr_mask_i       (ds_mask_i),
-      .wr_pdst_i       (ds_pdst_i),
-      .wr_rd_we_i      (ds_pdst_we_i),
-      .wr_rd_fp_i      (ds_rd_fp),
-      .wr_kind_i       (b_wr_kind),
-      .wr_pay_i        (b_wr_pay),
-      .wr_tag_i        (ab_wr_tag),
-      .wr_sfp_i        ({2 * L{1'b0}}),
-      .wr_ready_i      (ab_wr_ready),
-      .wr_inv_i        (ab_wr_inv),
-      .wr_spec_i       (ab_wr_spec),
-      .head_valid_i    (head_valid_i),
-      .head_id_i       (head_id_i),
-      .valid_o         (qb_valid),
-      .rdy_o           (qb_rdy),
-      .inv_o           (qb_inv),
-      .kind_o          (qb_kind),
-      .head_o          (qb_head),
-      .older_o         (qb_older),
-      .gnt0_i          (qb_gnt0),
-      .gnt1_i          (qb_gnt1),
-      .g0_hart_o    (p2_g_hart),
-      .g0_rob_id_o  (p2_g_rob_id),
-      .g0_mask_o    (p2_g_mask),
-      .g0_pdst_o    (p2_g_pdst),
-      .g0_rd_we_o   (p2_g_rd_we),
-      .g0_rd_fp_o   (p2_g_rd_fp),
-      .g0_kind_o    (p2_g_kind),
-      .g0_pay_o     (p2_g_pay),
-      .g0_tag_o     (p2_g_tag),
-      .g0_sfp_o     (p2_g_sfp),
-      .g0_inv_o     (p2_g_inv),
-      .g0_dcur_o    (p2_g_dcur),
-      .g0_dnext_o   (p2_g_dnext),
-      .g0_kill_o    (p2_g_kill),
-      .g1_hart_o    (p3_g_hart),
-      .g1_rob_id_o  (p3_g_rob_id),
-      .g1_mask_o    (p3_g_mask),
-      .g1_pdst_o    (p3_g_pdst),
-      .g1_rd_we_o   (p3_g_rd_we),
-      .g1_rd_fp_o   (p3_g_rd_fp),
-      .g1_kind_o    (p3_g_kind),
-      .g1_pay_o     (p3_g_pay),
-      .g1_tag_o     (p3_g_tag),
-      .g1_sfp_o     (p3_g_sfp),
-      .g1_inv_o     (p3_g_inv),
-      .g1_dcur_o    (p3_g_dcur),
-      .g1_dnext_o   (p3_g_dnext),
-      .g1_kill_o    (p3_g_kill),
-      .free_o          (qb_free),
-      .used_o          (qb_used)
-  );
-
-  jc_iq_pick #(
-      .N(IQ_INT_N)
-  ) u_pick_qb (
-      .older_i     (qb_older),
-      .first_i     (qb_first),
-      .second_i    (qb_second),
-      .gnt_first_o (qb_gnt0),
-      .gnt_second_o(qb_gnt1)
-  );
-
-  assign p2_gnt = |qb_gnt0;
-  assign p3_gnt = |qb_gnt1;
-
-  // Memory queue: P4 and P5
-  wire [IQ_MEM_N-1:0] qm_valid;
-  wire [IQ_MEM_N-1:0] qm_rdy;
-  wire [IQ_MEM_N-1:0] qm_inv;
-  wire [IQ_MEM_N*KW-1:0] qm_kind;
-  wire [IQ_MEM_N-1:0] qm_head;
-  wire [IQ_MEM_N*IQ_MEM_N-1:0] qm_older;
-  wire [IQ_MEM_N-1:0] qm_first;
-  wire [IQ_MEM_N-1:0] qm_second;
-  wire [IQ_MEM_N-1:0] qm_gnt0;
-  wire [IQ_MEM_N-1:0] qm_gnt1;
-  wire [CW-1:0] qm_free;
-  wire [H*CW-1:0] qm_used;
-
-  jc_iq_queue #(
-      .NUM_HARTS(H),
-      .N        (IQ_MEM_N),
-      .NW       (MW),
-      .NS       (1),
-      .PW       (PM_W),
-      .NB       (NB),
-      .HEAD     (0),
-      .SRC_FP   (1)
-  ) u_qm (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .bc_valid_i      (bc_valid),
-      .bc_fp_i         (bc_fp),
-      .bc_preg_i       (bc_preg),
-      .bc_inv_i        (bc_inv),
-      .bc_dcur_i       (bc_dcur),
-      .bc_dnext_i      (bc_dnext),
-      .wr_valid_i      (m_wr_valid),
-      .wr_hart_i       (ds_hart_i),
-      .wr_rob_id_i     (m_wr_rob_id),
-      .wr_mask_i       (m_wr_mask),
-      .wr_pdst_i       (m_wr_pdst),
-      .wr_rd_we_i      (m_wr_rd_we),
-      .wr_rd_fp_i      (m_wr_rd_fp),
-      .wr_kind_i       (m_wr_kind),
-      .wr_pay_i        (m_wr_pay),
-      .wr_tag_i        (m_wr_tag),
-      .wr_sfp_i        (m_wr_sfp),
-      .wr_ready_i      (m_wr_ready),
-      .wr_inv_i        (m_wr_inv),
-      .wr_spec_i       (m_wr_spec),
-      .head_valid_i    (head_valid_i),
-      .head_id_i       (head_id_i),
-      .valid_o         (qm_valid),
-      .rdy_o           (qm_rdy),
-      .inv_o           (qm_inv),
-      .kind_o          (qm_kind),
-      .head_o          (qm_head),
-      .older_o         (qm_older),
-      .gnt0_i          (qm_gnt0),
-      .gnt1_i          (qm_gnt1),
-      .g0_hart_o    (p4_g_hart),
-      .g0_rob_id_o  (p4_g_rob_id),
-      .g0_mask_o    (p4_g_mask),
-      .g0_pdst_o    (p4_g_pdst),
-      .g0_rd_we_o   (p4_g_rd_we),
-      .g0_rd_fp_o   (p4_g_rd_fp),
-      .g0_kind_o    (p4_g_kind),
-      .g0_pay_o     (p4_g_pay),
-      .g0_tag_o     (p4_g_tag),
-      .g0_sfp_o     (p4_g_sfp),
-      .g0_inv_o     (p4_g_inv),
-      .g0_dcur_o    (p4_g_dcur),
-      .g0_dnext_o   (p4_g_dnext),
-      .g0_kill_o    (p4_g_kill),
-      .g1_hart_o    (p5_g_hart),
-      .g1_rob_id_o  (p5_g_rob_id),
-      .g1_mask_o    (p5_g_mask),
-      .g1_pdst_o    (p5_g_pdst),
-      .g1_rd_we_o   (p5_g_rd_we),
-      .g1_rd_fp_o   (p5_g_rd_fp),
-      .g1_kind_o    (p5_g_kind),
-      .g1_pay_o     (p5_g_pay),
-      .g1_tag_o     (p5_g_tag),
-      .g1_sfp_o     (p5_g_sfp),
-      .g1_inv_o     (p5_g_inv),
-      .g1_dcur_o    (p5_g_dcur),
-      .g1_dnext_o   (p5_g_dnext),
-      .g1_kill_o    (p5_g_kill),
-      .free_o          (qm_free),
-      .used_o          (qm_used)
-  );
-
-  jc_iq_pick #(
-      .N(IQ_MEM_N)
-  ) u_pick_qm (
-      .older_i     (qm_older),
-      .first_i     (qm_first),
-      .second_i    (qm_second),
-      .gnt_first_o (qm_gnt0),
-      .gnt_second_o(qm_gnt1)
-  );
-
-  assign p4_gnt = |qm_gnt0;
-  assign p5_gnt = |qm_gnt1;
-
-  // FP queue: P6
-  wire [IQ_FP_N-1:0] qf_valid;
-  wire [IQ_FP_N-1:0] qf_rdy;
-  wire [IQ_FP_N-1:0] qf_inv;
-  wire [IQ_FP_N*KW-1:0] qf_kind;
-  wire [IQ_FP_N-1:0] qf_head;
-  wire [IQ_FP_N*IQ_FP_N-1:0] qf_older;
-  wire [IQ_FP_N-1:0] qf_first;
-  wire [IQ_FP_N-1:0] qf_second;
-  wire [IQ_FP_N-1:0] qf_gnt0;
-  wire [IQ_FP_N-1:0] qf_gnt1;
-  wire [CW-1:0] qf_free;
-  wire [H*CW-1:0] qf_used;
-
-  jc_iq_queue #(
-      .NUM_HARTS(H),
-      .N        (IQ_FP_N),
-      .NW       (L),
-      .NS       (3),
-      .PW       (PF_W),
-      .NB       (NB),
-      .HEAD     (0),
-      .SRC_FP   (7)
-  ) u_qf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .bc_valid_i      (bc_valid),
-      .bc_fp_i         (bc_fp),
-      .bc_preg_i       (bc_preg),
-      .bc_inv_i        (bc_inv),
-      .bc_dcur_i       (bc_dcur),
-      .bc_dnext_i      (bc_dnext),
-      .wr_valid_i      (f_wr_valid),
-      .wr_hart_i       (ds_hart_i),
-      .wr_rob_id_i     (ds_rob_id),
-      .wr_mask_i       (ds_mask_i),
-      .wr_pdst_i       (ds_pdst_i),
-      .wr_rd_we_i      (ds_pdst_we_i),
-      .wr_rd_fp_i      (ds_rd_fp),
-      .wr_kind_i       (f_wr_kind),
-      .wr_pay_i        (f_wr_pay),
-      .wr_tag_i        (ds_psrc_i),
-      .wr_sfp_i        (ds_sfp),
-      .wr_ready_i      (ds_ready),
-      .wr_inv_i        (ds_inv),
-      .wr_spec_i       (ds_spec),
-      .head_valid_i    (head_valid_i),
-      .head_id_i       (head_id_i),
-      .valid_o         (qf_valid),
-      .rdy_o           (qf_rdy),
-      .inv_o           (qf_inv),
-      .kind_o          (qf_kind),
-      .head_o          (qf_head),
-      .older_o         (qf_older),
-      .gnt0_i          (qf_gnt0),
-      .gnt1_i          (qf_gnt1),
-      .g0_hart_o    (p6_g_hart),
-      .g0_rob_id_o  (p6_g_rob_id),
-      .g0_mask_o    (p6_g_mask),
-      .g0_pdst_o    (p6_g_pdst),
-      .g0_rd_we_o   (p6_g_rd_we),
-      .g0_rd_fp_o   (p6_g_rd_fp),
-      .g0_kind_o    (p6_g_kind),
-      .g0_pay_o     (p6_g_pay),
-      .g0_tag_o     (p6_g_tag),
-      .g0_sfp_o     (p6_g_sfp),
-      .g0_inv_o     (p6_g_inv),
-      .g0_dcur_o    (p6_g_dcur),
-      .g0_dnext_o   (p6_g_dnext),
-      .g0_kill_o    (p6_g_kill),
-      .g1_hart_o    (fq1_g_hart),
-      .g1_rob_id_o  (fq1_g_rob_id),
-      .g1_mask_o    (fq1_g_mask),
-      .g1_pdst_o    (fq1_g_pdst),
-      .g1_rd_we_o   (fq1_g_rd_we),
-      .g1_rd_fp_o   (fq1_g_rd_fp),
-      .g1_kind_o    (fq1_g_kind),
-      .g1_pay_o     (fq1_g_pay),
-      .g1_tag_o     (fq1_g_tag),
-      .g1_sfp_o     (fq1_g_sfp),
-      .g1_inv_o     (fq1_g_inv),
-      .g1_dcur_o    (fq1_g_dcur),
-      .g1_dnext_o   (fq1_g_dnext),
-      .g1_kill_o    (fq1_g_kill),
-      .free_o          (qf_free),
-      .used_o          (qf_used)
-  );
-
-  jc_iq_pick #(
-      .N(IQ_FP_N)
-  ) u_pick_qf (
-      .older_i     (qf_older),
-      .first_i     (qf_first),
-      .second_i    (qf_second),
-      .gnt_first_o (qf_gnt0),
-      .gnt_second_o(qf_gnt1)
-  );
-
-  assign p6_gnt = |qf_gnt0;
-  assign fq1_gnt = |qf_gnt1;
-
-  // Slot rules of the divider and the FP divider: no divide within two cycles of another
-  reg iq_div_g1_q;
-  reg iq_div_g2_q;
-  reg iq_fdiv_g1_q;
-  reg iq_fdiv_g2_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iq_div_g1_q <= 1'b0;
-      iq_div_g2_q <= 1'b0;
-      iq_fdiv_g1_q <= 1'b0;
-      iq_fdiv_g2_q <= 1'b0;
-    end else begin
-      iq_div_g1_q <= p2_gnt && (p2_g_kind == KB_DIV);
-      iq_div_g2_q <= iq_div_g1_q;
-      iq_fdiv_g1_q <= p6_gnt && (p6_g_kind == KF_FDIV) && !p6_g_inv;
-      iq_fdiv_g2_q <= iq_fdiv_g1_q;
-    end
-  end
-
-  wire iq_div_ok = !div_busy_i && !iq_div_g1_q && !iq_div_g2_q;
-
-  // A multiply in EX on P0 owns the P0 write slot three cycles later, the write-back cycle of
-  // an ALU micro-op selected now. The EX register is used rather than jc_ex, to keep select
-  // free of paths through the execute unit.
-  wire iq_mul_ex;
-  wire iq_fdiv_ok = !fdiv_busy_i && !iq_fdiv_g1_q && !iq_fdiv_g2_q;
-
-  // Requests of each port. INV micro-ops of queues A and B take the P1 and P3 slots, whose
-  // write-back is free because no unit gets the micro-op.
-  genvar e;
-
-  generate
-    for (e = 0; e < IQ_INT_N; e = e + 1) begin : g_req_int
-      wire [KW-1:0] ka = qa_kind[e*KW+:KW];
-      wire [KW-1:0] kb = qb_kind[e*KW+:KW];
-
-      assign qa_first[e] = qa_rdy[e] && !qa_inv[e] &&
-          ((ka == KA_MUL) || ((ka == KA_ALU) && !iq_mul_ex));
-      assign qa_second[e] = qa_rdy[e] && (qa_inv[e] || (ka == KA_BRU));
-      assign qb_first[e] = qb_rdy[e] && !qb_inv[e] &&
-          (((kb == KB_DIV) && iq_div_ok) || ((kb == KB_ALU) && !div_wb_req_i));
-      assign qb_second[e] = qb_rdy[e] &&
-          (qb_inv[e] || (kb == KB_ALU) || ((kb == KB_HEAD) && qb_head[e]));
-    end
-
-    for (e = 0; e < IQ_MEM_N; e = e + 1) begin : g_req_mem
-      assign qm_first[e] = qm_rdy[e] && (qm_kind[e*KW+:KW] == KM_LOAD) && !lsu_slot_req_i[0];
-      assign qm_second[e] = qm_rdy[e] && !lsu_slot_req_i[1];
-    end
-
-    for (e = 0; e < IQ_FP_N; e = e + 1) begin : g_req_fp
-      assign qf_first[e] = qf_rdy[e] && !fdiv_wb_req_i &&
-          (qf_inv[e] || (qf_kind[e*KW+:KW] == KF_FPU) || iq_fdiv_ok);
-      assign qf_second[e] = 1'b0;
-    end
-  endgenerate
 
   // Issue pipelines
   wire p0_ex_valid;
@@ -1260,23 +684,37 @@ module jc_iq #(
   wire p6_ex_inv;
   wire [3*PREG_W-1:0] p6_rr_tag;
 
-  assign iq_mul_ex = p0_ex_valid && (p0_ex_kind == KA_MUL);
-
   // Grant broadcasts of the single-cycle and INV micro-ops
-  wire [3+PREG_W+DW-1:0] p4_bc_unused;
-  wire [3+PREG_W+DW-1:0] p5_bc_unused;
-  wire [3+PREG_W+DW-1:0] p6_bc_unused;
   wire [3:0] pg_bc_valid;
   wire [3:0] pg_bc_fp;
   wire [4*PREG_W-1:0] pg_bc_preg;
   wire [3:0] pg_bc_inv;
   wire [4*DW-1:0] pg_bc_dcur;
+  wire [2*(3+PREG_W+DW)-1:0] qm_bc_unused;
+  wire [3+PREG_W+DW-1:0] qf_bc_unused;
 
-  jc_iq_port #(
-      .NS(2),
-      .PW(PA_W),
-      .BC(1)
-  ) u_p0 (
+  // Integer queue A: P0 and P1
+  wire [IQ_INT_N-1:0] qa_rdy;
+  wire [IQ_INT_N-1:0] qa_inv;
+  wire [IQ_INT_N*KW-1:0] qa_kind;
+  wire [IQ_INT_N-1:0] qa_head;
+  wire [IQ_INT_N-1:0] qa_first;
+  wire [IQ_INT_N-1:0] qa_second;
+  wire [CW-1:0] qa_free;
+  wire [H*CW-1:0] qa_used;
+
+  jc_iq_issue #(
+      .NUM_HARTS(H),
+      .N        (IQ_INT_N),
+      .NW       (L),
+      .NS       (2),
+      .PW       (PA_W),
+      .NB       (NB),
+      .HEAD     (0),
+      .SRC_FP   (0),
+      .PORTS    (2),
+      .BC       (1)
+  ) u_qa (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .brk_valid_i     (brk_valid_i),
@@ -1285,94 +723,168 @@ module jc_iq #(
       .flush_valid_i   (flush_valid_i),
       .flush_hart_i    (flush_hart_i),
       .cancel_i        (iq_cancel),
-      .gnt_i           (p0_gnt),
-      .g_hart_i        (p0_g_hart),
-      .g_rob_id_i      (p0_g_rob_id),
-      .g_mask_i        (p0_g_mask),
-      .g_pdst_i        (p0_g_pdst),
-      .g_rd_we_i       (p0_g_rd_we),
-      .g_rd_fp_i       (p0_g_rd_fp),
-      .g_kind_i        (p0_g_kind),
-      .g_pay_i         (p0_g_pay),
-      .g_tag_i         (p0_g_tag),
-      .g_sfp_i         (p0_g_sfp),
-      .g_inv_i         (p0_g_inv),
-      .g_dcur_i        (p0_g_dcur),
-      .g_dnext_i       (p0_g_dnext),
-      .g_kill_i        (p0_g_kill),
-      .g_bc_i          (p0_g_rd_we && (p0_g_kind == KA_ALU)),
-      .rr_tag_o        (p0_rr_tag),
-      .ex_valid_o      (p0_ex_valid),
-      .ex_hart_o       (p0_ex_hart),
-      .ex_rob_id_o     (p0_ex_rob_id),
-      .ex_mask_o       (p0_ex_mask),
-      .ex_pdst_o       (p0_ex_pdst),
-      .ex_rd_we_o      (p0_ex_rd_we),
-      .ex_rd_fp_o      (p0_ex_rd_fp),
-      .ex_kind_o       (p0_ex_kind),
-      .ex_pay_o        (p0_ex_pay),
-      .ex_sfp_o        (p0_ex_sfp),
-      .ex_inv_o        (p0_ex_inv),
-      .bc_valid_o      (pg_bc_valid[0]),
-      .bc_fp_o         (pg_bc_fp[0]),
-      .bc_preg_o       (pg_bc_preg[0*PREG_W+:PREG_W]),
-      .bc_inv_o        (pg_bc_inv[0]),
-      .bc_dcur_o       (pg_bc_dcur[0*DW+:DW])
+      .bc_valid_i      (bc_valid),
+      .bc_fp_i         (bc_fp),
+      .bc_preg_i       (bc_preg),
+      .bc_inv_i        (bc_inv),
+      .bc_dcur_i       (bc_dcur),
+      .bc_dnext_i      (bc_dnext),
+      .wr_valid_i      (a_wr_valid),
+      .wr_hart_i       (ds_hart_i),
+      .wr_rob_id_i     (ds_rob_id),
+      .wr_mask_i       (ds_mask_i),
+      .wr_pdst_i       (ds_pdst_i),
+      .wr_rd_we_i      (ds_pdst_we_i),
+      .wr_rd_fp_i      (ds_rd_fp),
+      .wr_kind_i       (a_wr_kind),
+      .wr_pay_i        (a_wr_pay),
+      .wr_tag_i        (ab_wr_tag),
+      .wr_sfp_i        ({2 * L{1'b0}}),
+      .wr_ready_i      (ab_wr_ready),
+      .wr_inv_i        (ab_wr_inv),
+      .wr_spec_i       (ab_wr_spec),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .rdy_o           (qa_rdy),
+      .inv_o           (qa_inv),
+      .kind_o          (qa_kind),
+      .head_o          (qa_head),
+      .free_o          (qa_free),
+      .used_o          (qa_used),
+      .first_i         (qa_first),
+      .second_i        (qa_second),
+      .gnt_o           ({p1_gnt, p0_gnt}),
+      .g_kind_o        ({p1_g_kind, p0_g_kind}),
+      .g_rd_we_o       ({p1_g_rd_we, p0_g_rd_we}),
+      .g_inv_o         ({p1_g_inv, p0_g_inv}),
+      .g_bc_i          ({p1_g_rd_we, p0_g_rd_we && (p0_g_kind == KA_ALU)}),
+      .rr_tag_o        ({p1_rr_tag, p0_rr_tag}),
+      .ex_valid_o      ({p1_ex_valid, p0_ex_valid}),
+      .ex_hart_o       ({p1_ex_hart, p0_ex_hart}),
+      .ex_rob_id_o     ({p1_ex_rob_id, p0_ex_rob_id}),
+      .ex_mask_o       ({p1_ex_mask, p0_ex_mask}),
+      .ex_pdst_o       ({p1_ex_pdst, p0_ex_pdst}),
+      .ex_rd_we_o      ({p1_ex_rd_we, p0_ex_rd_we}),
+      .ex_rd_fp_o      ({p1_ex_rd_fp, p0_ex_rd_fp}),
+      .ex_kind_o       ({p1_ex_kind, p0_ex_kind}),
+      .ex_pay_o        ({p1_ex_pay, p0_ex_pay}),
+      .ex_sfp_o        ({p1_ex_sfp, p0_ex_sfp}),
+      .ex_inv_o        ({p1_ex_inv, p0_ex_inv}),
+      .bc_valid_o      (pg_bc_valid[1:0]),
+      .bc_fp_o         (pg_bc_fp[1:0]),
+      .bc_preg_o       (pg_bc_preg[0*PREG_W+:2*PREG_W]),
+      .bc_inv_o        (pg_bc_inv[1:0]),
+      .bc_dcur_o       (pg_bc_dcur[0*DW+:2*DW])
   );
 
-  jc_iq_port #(
-      .NS(2),
-      .PW(PA_W),
-      .BC(1)
-  ) u_p1 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
+  // Integer queue B: P2 and P3
+  wire [IQ_INT_N-1:0] qb_rdy;
+  wire [IQ_INT_N-1:0] qb_inv;
+  wire [IQ_INT_N*KW-1:0] qb_kind;
+  wire [IQ_INT_N-1:0] qb_head;
+  wire [IQ_INT_N-1:0] qb_first;
+  wire [IQ_INT_N-1:0] qb_second;
+  wire [CW-1:0] qb_free;
+  wire [H*CW-1:0] qb_used;
+
+  jc_iq_issue #(
+      .NUM_HARTS(H),
+      .N        (IQ_INT_N),
+      .NW       (L),
+      .NS       (2),
+      .PW       (PB_W),
+      .NB       (NB),
+      .HEAD     (1),
+      .SRC_FP   (0),
+      .PORTS    (2),
+      .BC       (1)
+  ) u_qb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .brk_valid_i(brk_valid_i),
       .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .gnt_i           (p1_gnt),
-      .g_hart_i        (p1_g_hart),
-      .g_rob_id_i      (p1_g_rob_id),
-      .g_mask_i        (p1_g_mask),
-      .g_pdst_i        (p1_g_pdst),
-      .g_rd_we_i       (p1_g_rd_we),
-      .g_rd_fp_i       (p1_g_rd_fp),
-      .g_kind_i        (p1_g_kind),
-      .g_pay_i         (p1_g_pay),
-      .g_tag_i         (p1_g_tag),
-      .g_sfp_i         (p1_g_sfp),
-      .g_inv_i         (p1_g_inv),
-      .g_dcur_i        (p1_g_dcur),
-      .g_dnext_i       (p1_g_dnext),
-      .g_kill_i        (p1_g_kill),
-      .g_bc_i          (p1_g_rd_we),
-      .rr_tag_o        (p1_rr_tag),
-      .ex_valid_o      (p1_ex_valid),
-      .ex_hart_o       (p1_ex_hart),
-      .ex_rob_id_o     (p1_ex_rob_id),
-      .ex_mask_o       (p1_ex_mask),
-      .ex_pdst_o       (p1_ex_pdst),
-      .ex_rd_we_o      (p1_ex_rd_we),
-      .ex_rd_fp_o      (p1_ex_rd_fp),
-      .ex_kind_o       (p1_ex_kind),
-      .ex_pay_o        (p1_ex_pay),
-      .ex_sfp_o        (p1_ex_sfp),
-      .ex_inv_o        (p1_ex_inv),
-      .bc_valid_o      (pg_bc_valid[1]),
-      .bc_fp_o         (pg_bc_fp[1]),
-      .bc_preg_o       (pg_bc_preg[1*PREG_W+:PREG_W]),
-      .bc_inv_o        (pg_bc_inv[1]),
-      .bc_dcur_o       (pg_bc_dcur[1*DW+:DW])
+      .brk_tag_i(brk_tag_i),
+      .flush_valid_i(flush_valid_i),
+      .flush_hart_i(flush_hart_i),
+      .cancel_i(iq_cancel),
+      .bc_valid_i(bc_valid),
+      .bc_fp_i(bc_fp),
+      .bc_preg_i(bc_preg),
+      .bc_inv_i(bc_inv),
+      .bc_dcur_i(bc_dcur),
+      .bc_dnext_i(bc_dnext),
+      .wr_valid_i(b_wr_valid),
+      .wr_hart_i(ds_hart_i),
+      .wr_rob_id_i(ds_rob_id),
+      .wr_mask_i(ds_mask_i),
+      .wr_pdst_i(ds_pdst_i),
+      .wr_rd_we_i(ds_pdst_we_i),
+      .wr_rd_fp_i(ds_rd_fp),
+      .wr_kind_i(b_wr_kind),
+      .wr_pay_i(b_wr_pay),
+      .wr_tag_i(ab_wr_tag),
+      .wr_sfp_i({2 * L{1'b0}}),
+      .wr_ready_i(ab_wr_ready),
+      .wr_inv_i(ab_wr_inv),
+      .wr_spec_i(ab_wr_spec),
+      .head_valid_i(head_valid_i),
+      .head_id_i(head_id_i),
+      .rdy_o(qb_rdy),
+      .inv_o(qb_inv),
+      .kind_o(qb_kind),
+      .head_o(qb_head),
+      .free_o(qb_free),
+      .used_o(qb_used),
+      .first_i(qb_first),
+      .second_i(qb_second),
+      .gnt_o({p3_gnt, p2_gnt}),
+      .g_kind_o({p3_g_kind, p2_g_kind}),
+      .g_rd_we_o({p3_g_rd_we, p2_g_rd_we}),
+      .g_inv_o({p3_g_inv, p2_g_inv}),
+      .g_bc_i({
+        p3_g_rd_we && ((p3_g_kind == KB_ALU) || p3_g_inv), p2_g_rd_we && (p2_g_kind == KB_ALU)
+      }),
+      .rr_tag_o({p3_rr_tag, p2_rr_tag}),
+      .ex_valid_o({p3_ex_valid, p2_ex_valid}),
+      .ex_hart_o({p3_ex_hart, p2_ex_hart}),
+      .ex_rob_id_o({p3_ex_rob_id, p2_ex_rob_id}),
+      .ex_mask_o({p3_ex_mask, p2_ex_mask}),
+      .ex_pdst_o({p3_ex_pdst, p2_ex_pdst}),
+      .ex_rd_we_o({p3_ex_rd_we, p2_ex_rd_we}),
+      .ex_rd_fp_o({p3_ex_rd_fp, p2_ex_rd_fp}),
+      .ex_kind_o({p3_ex_kind, p2_ex_kind}),
+      .ex_pay_o({p3_ex_pay, p2_ex_pay}),
+      .ex_sfp_o({p3_ex_sfp, p2_ex_sfp}),
+      .ex_inv_o({p3_ex_inv, p2_ex_inv}),
+      .bc_valid_o(pg_bc_valid[3:2]),
+      .bc_fp_o(pg_bc_fp[3:2]),
+      .bc_preg_o(pg_bc_preg[2*PREG_W+:2*PREG_W]),
+      .bc_inv_o(pg_bc_inv[3:2]),
+      .bc_dcur_o(pg_bc_dcur[2*DW+:2*DW])
   );
 
-  jc_iq_port #(
-      .NS(2),
-      .PW(PB_W),
-      .BC(1)
-  ) u_p2 (
+  // Memory queue: P4 and P5
+  wire [IQ_MEM_N-1:0] qm_rdy;
+  wire [IQ_MEM_N-1:0] qm_inv;
+  wire [IQ_MEM_N*KW-1:0] qm_kind;
+  wire [IQ_MEM_N-1:0] qm_head;
+  wire [IQ_MEM_N-1:0] qm_first;
+  wire [IQ_MEM_N-1:0] qm_second;
+  wire [CW-1:0] qm_free;
+  wire [H*CW-1:0] qm_used;
+
+  jc_iq_issue #(
+      .NUM_HARTS(H),
+      .N        (IQ_MEM_N),
+      .NW       (MW),
+      .NS       (1),
+      .PW       (PM_W),
+      .NB       (NB),
+      .HEAD     (0),
+      .SRC_FP   (1),
+      .PORTS    (2),
+      .BC       (0)
+  ) u_qm (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .brk_valid_i     (brk_valid_i),
@@ -1381,94 +893,82 @@ module jc_iq #(
       .flush_valid_i   (flush_valid_i),
       .flush_hart_i    (flush_hart_i),
       .cancel_i        (iq_cancel),
-      .gnt_i           (p2_gnt),
-      .g_hart_i        (p2_g_hart),
-      .g_rob_id_i      (p2_g_rob_id),
-      .g_mask_i        (p2_g_mask),
-      .g_pdst_i        (p2_g_pdst),
-      .g_rd_we_i       (p2_g_rd_we),
-      .g_rd_fp_i       (p2_g_rd_fp),
-      .g_kind_i        (p2_g_kind),
-      .g_pay_i         (p2_g_pay),
-      .g_tag_i         (p2_g_tag),
-      .g_sfp_i         (p2_g_sfp),
-      .g_inv_i         (p2_g_inv),
-      .g_dcur_i        (p2_g_dcur),
-      .g_dnext_i       (p2_g_dnext),
-      .g_kill_i        (p2_g_kill),
-      .g_bc_i          (p2_g_rd_we && (p2_g_kind == KB_ALU)),
-      .rr_tag_o        (p2_rr_tag),
-      .ex_valid_o      (p2_ex_valid),
-      .ex_hart_o       (p2_ex_hart),
-      .ex_rob_id_o     (p2_ex_rob_id),
-      .ex_mask_o       (p2_ex_mask),
-      .ex_pdst_o       (p2_ex_pdst),
-      .ex_rd_we_o      (p2_ex_rd_we),
-      .ex_rd_fp_o      (p2_ex_rd_fp),
-      .ex_kind_o       (p2_ex_kind),
-      .ex_pay_o        (p2_ex_pay),
-      .ex_sfp_o        (p2_ex_sfp),
-      .ex_inv_o        (p2_ex_inv),
-      .bc_valid_o      (pg_bc_valid[2]),
-      .bc_fp_o         (pg_bc_fp[2]),
-      .bc_preg_o       (pg_bc_preg[2*PREG_W+:PREG_W]),
-      .bc_inv_o        (pg_bc_inv[2]),
-      .bc_dcur_o       (pg_bc_dcur[2*DW+:DW])
+      .bc_valid_i      (bc_valid),
+      .bc_fp_i         (bc_fp),
+      .bc_preg_i       (bc_preg),
+      .bc_inv_i        (bc_inv),
+      .bc_dcur_i       (bc_dcur),
+      .bc_dnext_i      (bc_dnext),
+      .wr_valid_i      (m_wr_valid),
+      .wr_hart_i       (ds_hart_i),
+      .wr_rob_id_i     (m_wr_rob_id),
+      .wr_mask_i       (m_wr_mask),
+      .wr_pdst_i       (m_wr_pdst),
+      .wr_rd_we_i      (m_wr_rd_we),
+      .wr_rd_fp_i      (m_wr_rd_fp),
+      .wr_kind_i       (m_wr_kind),
+      .wr_pay_i        (m_wr_pay),
+      .wr_tag_i        (m_wr_tag),
+      .wr_sfp_i        (m_wr_sfp),
+      .wr_ready_i      (m_wr_ready),
+      .wr_inv_i        (m_wr_inv),
+      .wr_spec_i       (m_wr_spec),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .rdy_o           (qm_rdy),
+      .inv_o           (qm_inv),
+      .kind_o          (qm_kind),
+      .head_o          (qm_head),
+      .free_o          (qm_free),
+      .used_o          (qm_used),
+      .first_i         (qm_first),
+      .second_i        (qm_second),
+      .gnt_o           ({p5_gnt, p4_gnt}),
+      .g_kind_o        ({p5_g_kind, p4_g_kind}),
+      .g_rd_we_o       ({p5_g_rd_we, p4_g_rd_we}),
+      .g_inv_o         ({p5_g_inv, p4_g_inv}),
+      .g_bc_i          (2'b00),
+      .rr_tag_o        ({p5_rr_tag, p4_rr_tag}),
+      .ex_valid_o      ({p5_ex_valid, p4_ex_valid}),
+      .ex_hart_o       ({p5_ex_hart, p4_ex_hart}),
+      .ex_rob_id_o     ({p5_ex_rob_id, p4_ex_rob_id}),
+      .ex_mask_o       ({p5_ex_mask, p4_ex_mask}),
+      .ex_pdst_o       ({p5_ex_pdst, p4_ex_pdst}),
+      .ex_rd_we_o      ({p5_ex_rd_we, p4_ex_rd_we}),
+      .ex_rd_fp_o      ({p5_ex_rd_fp, p4_ex_rd_fp}),
+      .ex_kind_o       ({p5_ex_kind, p4_ex_kind}),
+      .ex_pay_o        ({p5_ex_pay, p4_ex_pay}),
+      .ex_sfp_o        ({p5_ex_sfp, p4_ex_sfp}),
+      .ex_inv_o        ({p5_ex_inv, p4_ex_inv}),
+      .bc_valid_o      (qm_bc_unused[0+:2]),
+      .bc_fp_o         (qm_bc_unused[2+:2]),
+      .bc_preg_o       (qm_bc_unused[2*2+:2*PREG_W]),
+      .bc_inv_o        (qm_bc_unused[2*2+2*PREG_W+:2]),
+      .bc_dcur_o       (qm_bc_unused[3*2+2*PREG_W+:2*DW])
   );
 
-  jc_iq_port #(
-      .NS(2),
-      .PW(PB_W),
-      .BC(1)
-  ) u_p3 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .gnt_i           (p3_gnt),
-      .g_hart_i        (p3_g_hart),
-      .g_rob_id_i      (p3_g_rob_id),
-      .g_mask_i        (p3_g_mask),
-      .g_pdst_i        (p3_g_pdst),
-      .g_rd_we_i       (p3_g_rd_we),
-      .g_rd_fp_i       (p3_g_rd_fp),
-      .g_kind_i        (p3_g_kind),
-      .g_pay_i         (p3_g_pay),
-      .g_tag_i         (p3_g_tag),
-      .g_sfp_i         (p3_g_sfp),
-      .g_inv_i         (p3_g_inv),
-      .g_dcur_i        (p3_g_dcur),
-      .g_dnext_i       (p3_g_dnext),
-      .g_kill_i        (p3_g_kill),
-      .g_bc_i          (p3_g_rd_we && ((p3_g_kind == KB_ALU) || p3_g_inv)),
-      .rr_tag_o        (p3_rr_tag),
-      .ex_valid_o      (p3_ex_valid),
-      .ex_hart_o       (p3_ex_hart),
-      .ex_rob_id_o     (p3_ex_rob_id),
-      .ex_mask_o       (p3_ex_mask),
-      .ex_pdst_o       (p3_ex_pdst),
-      .ex_rd_we_o      (p3_ex_rd_we),
-      .ex_rd_fp_o      (p3_ex_rd_fp),
-      .ex_kind_o       (p3_ex_kind),
-      .ex_pay_o        (p3_ex_pay),
-      .ex_sfp_o        (p3_ex_sfp),
-      .ex_inv_o        (p3_ex_inv),
-      .bc_valid_o      (pg_bc_valid[3]),
-      .bc_fp_o         (pg_bc_fp[3]),
-      .bc_preg_o       (pg_bc_preg[3*PREG_W+:PREG_W]),
-      .bc_inv_o        (pg_bc_inv[3]),
-      .bc_dcur_o       (pg_bc_dcur[3*DW+:DW])
-  );
+  // FP queue: P6
+  wire [IQ_FP_N-1:0] qf_rdy;
+  wire [IQ_FP_N-1:0] qf_inv;
+  wire [IQ_FP_N*KW-1:0] qf_kind;
+  wire [IQ_FP_N-1:0] qf_head;
+  wire [IQ_FP_N-1:0] qf_first;
+  wire [IQ_FP_N-1:0] qf_second;
+  wire [CW-1:0] qf_free;
+  wire [H*CW-1:0] qf_used;
 
-  jc_iq_port #(
-      .NS(1),
-      .PW(PM_W),
-      .BC(0)
-  ) u_p4 (
+  jc_iq_issue #(
+      .NUM_HARTS(H),
+      .N        (IQ_FP_N),
+      .NW       (L),
+      .NS       (3),
+      .PW       (PF_W),
+      .NB       (NB),
+      .HEAD     (0),
+      .SRC_FP   (7),
+      .PORTS    (1),
+      .BC       (0)
+  ) u_qf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .brk_valid_i     (brk_valid_i),
@@ -1477,117 +977,40 @@ module jc_iq #(
       .flush_valid_i   (flush_valid_i),
       .flush_hart_i    (flush_hart_i),
       .cancel_i        (iq_cancel),
-      .gnt_i           (p4_gnt),
-      .g_hart_i        (p4_g_hart),
-      .g_rob_id_i      (p4_g_rob_id),
-      .g_mask_i        (p4_g_mask),
-      .g_pdst_i        (p4_g_pdst),
-      .g_rd_we_i       (p4_g_rd_we),
-      .g_rd_fp_i       (p4_g_rd_fp),
-      .g_kind_i        (p4_g_kind),
-      .g_pay_i         (p4_g_pay),
-      .g_tag_i         (p4_g_tag),
-      .g_sfp_i         (p4_g_sfp),
-      .g_inv_i         (p4_g_inv),
-      .g_dcur_i        (p4_g_dcur),
-      .g_dnext_i       (p4_g_dnext),
-      .g_kill_i        (p4_g_kill),
-      .g_bc_i          (1'b0),
-      .rr_tag_o        (p4_rr_tag),
-      .ex_valid_o      (p4_ex_valid),
-      .ex_hart_o       (p4_ex_hart),
-      .ex_rob_id_o     (p4_ex_rob_id),
-      .ex_mask_o       (p4_ex_mask),
-      .ex_pdst_o       (p4_ex_pdst),
-      .ex_rd_we_o      (p4_ex_rd_we),
-      .ex_rd_fp_o      (p4_ex_rd_fp),
-      .ex_kind_o       (p4_ex_kind),
-      .ex_pay_o        (p4_ex_pay),
-      .ex_sfp_o        (p4_ex_sfp),
-      .ex_inv_o        (p4_ex_inv),
-      .bc_valid_o      (p4_bc_unused[0]),
-      .bc_fp_o         (p4_bc_unused[1]),
-      .bc_preg_o       (p4_bc_unused[2+:PREG_W]),
-      .bc_inv_o        (p4_bc_unused[2+PREG_W]),
-      .bc_dcur_o       (p4_bc_unused[3+PREG_W+:DW])
-  );
-
-  jc_iq_port #(
-      .NS(1),
-      .PW(PM_W),
-      .BC(0)
-  ) u_p5 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .gnt_i           (p5_gnt),
-      .g_hart_i        (p5_g_hart),
-      .g_rob_id_i      (p5_g_rob_id),
-      .g_mask_i        (p5_g_mask),
-      .g_pdst_i        (p5_g_pdst),
-      .g_rd_we_i       (p5_g_rd_we),
-      .g_rd_fp_i       (p5_g_rd_fp),
-      .g_kind_i        (p5_g_kind),
-      .g_pay_i         (p5_g_pay),
-      .g_tag_i         (p5_g_tag),
-      .g_sfp_i         (p5_g_sfp),
-      .g_inv_i         (p5_g_inv),
-      .g_dcur_i        (p5_g_dcur),
-      .g_dnext_i       (p5_g_dnext),
-      .g_kill_i        (p5_g_kill),
-      .g_bc_i          (1'b0),
-      .rr_tag_o        (p5_rr_tag),
-      .ex_valid_o      (p5_ex_valid),
-      .ex_hart_o       (p5_ex_hart),
-      .ex_rob_id_o     (p5_ex_rob_id),
-      .ex_mask_o       (p5_ex_mask),
-      .ex_pdst_o       (p5_ex_pdst),
-      .ex_rd_we_o      (p5_ex_rd_we),
-      .ex_rd_fp_o      (p5_ex_rd_fp),
-      .ex_kind_o       (p5_ex_kind),
-      .ex_pay_o        (p5_ex_pay),
-      .ex_sfp_o        (p5_ex_sfp),
-      .ex_inv_o        (p5_ex_inv),
-      .bc_valid_o      (p5_bc_unused[0]),
-      .bc_fp_o         (p5_bc_unused[1]),
-      .bc_preg_o       (p5_bc_unused[2+:PREG_W]),
-      .bc_inv_o        (p5_bc_unused[2+PREG_W]),
-      .bc_dcur_o       (p5_bc_unused[3+PREG_W+:DW])
-  );
-
-  jc_iq_port #(
-      .NS(3),
-      .PW(PF_W),
-      .BC(0)
-  ) u_p6 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .brk_valid_i     (brk_valid_i),
-      .brk_mispredict_i(brk_mispredict_i),
-      .brk_tag_i       (brk_tag_i),
-      .flush_valid_i   (flush_valid_i),
-      .flush_hart_i    (flush_hart_i),
-      .cancel_i        (iq_cancel),
-      .gnt_i           (p6_gnt),
-      .g_hart_i        (p6_g_hart),
-      .g_rob_id_i      (p6_g_rob_id),
-      .g_mask_i        (p6_g_mask),
-      .g_pdst_i        (p6_g_pdst),
-      .g_rd_we_i       (p6_g_rd_we),
-      .g_rd_fp_i       (p6_g_rd_fp),
-      .g_kind_i        (p6_g_kind),
-      .g_pay_i         (p6_g_pay),
-      .g_tag_i         (p6_g_tag),
-      .g_sfp_i         (p6_g_sfp),
-      .g_inv_i         (p6_g_inv),
-      .g_dcur_i        (p6_g_dcur),
-      .g_dnext_i       (p6_g_dnext),
-      .g_kill_i        (p6_g_kill),
+      .bc_valid_i      (bc_valid),
+      .bc_fp_i         (bc_fp),
+      .bc_preg_i       (bc_preg),
+      .bc_inv_i        (bc_inv),
+      .bc_dcur_i       (bc_dcur),
+      .bc_dnext_i      (bc_dnext),
+      .wr_valid_i      (f_wr_valid),
+      .wr_hart_i       (ds_hart_i),
+      .wr_rob_id_i     (ds_rob_id),
+      .wr_mask_i       (ds_mask_i),
+      .wr_pdst_i       (ds_pdst_i),
+      .wr_rd_we_i      (ds_pdst_we_i),
+      .wr_rd_fp_i      (ds_rd_fp),
+      .wr_kind_i       (f_wr_kind),
+      .wr_pay_i        (f_wr_pay),
+      .wr_tag_i        (ds_psrc_i),
+      .wr_sfp_i        (ds_sfp),
+      .wr_ready_i      (ds_ready),
+      .wr_inv_i        (ds_inv),
+      .wr_spec_i       (ds_spec),
+      .head_valid_i    (head_valid_i),
+      .head_id_i       (head_id_i),
+      .rdy_o           (qf_rdy),
+      .inv_o           (qf_inv),
+      .kind_o          (qf_kind),
+      .head_o          (qf_head),
+      .free_o          (qf_free),
+      .used_o          (qf_used),
+      .first_i         (qf_first),
+      .second_i        (qf_second),
+      .gnt_o           (p6_gnt),
+      .g_kind_o        (p6_g_kind),
+      .g_rd_we_o       (p6_g_rd_we),
+      .g_inv_o         (p6_g_inv),
       .g_bc_i          (1'b0),
       .rr_tag_o        (p6_rr_tag),
       .ex_valid_o      (p6_ex_valid),
@@ -1601,12 +1024,72 @@ module jc_iq #(
       .ex_pay_o        (p6_ex_pay),
       .ex_sfp_o        (p6_ex_sfp),
       .ex_inv_o        (p6_ex_inv),
-      .bc_valid_o      (p6_bc_unused[0]),
-      .bc_fp_o         (p6_bc_unused[1]),
-      .bc_preg_o       (p6_bc_unused[2+:PREG_W]),
-      .bc_inv_o        (p6_bc_unused[2+PREG_W]),
-      .bc_dcur_o       (p6_bc_unused[3+PREG_W+:DW])
+      .bc_valid_o      (qf_bc_unused[0+:1]),
+      .bc_fp_o         (qf_bc_unused[1+:1]),
+      .bc_preg_o       (qf_bc_unused[2*1+:1*PREG_W]),
+      .bc_inv_o        (qf_bc_unused[2*1+1*PREG_W+:1]),
+      .bc_dcur_o       (qf_bc_unused[3*1+1*PREG_W+:1*DW])
   );
+
+  // Slot rules of the divider and the FP divider: no divide within two cycles of another
+  reg iq_div_g1_q;
+  reg iq_div_g2_q;
+  reg iq_fdiv_g1_q;
+  reg iq_fdiv_g2_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_div_g1_q  <= 1'b0;
+      iq_div_g2_q  <= 1'b0;
+      iq_fdiv_g1_q <= 1'b0;
+      iq_fdiv_g2_q <= 1'b0;
+    end else begin
+      iq_div_g1_q  <= p2_gnt && (p2_g_kind == KB_DIV);
+      iq_div_g2_q  <= iq_div_g1_q;
+      iq_fdiv_g1_q <= p6_gnt && (p6_g_kind == KF_FDIV) && !p6_g_inv;
+      iq_fdiv_g2_q <= iq_fdiv_g1_q;
+    end
+  end
+
+  wire iq_div_ok = !div_busy_i && !iq_div_g1_q && !iq_div_g2_q;
+
+  // A multiply in EX on P0 owns the P0 write slot three cycles later, the write-back cycle of
+  // an ALU micro-op selected now. The EX register is used rather than jc_ex, to keep select
+  // free of paths through the execute unit.
+  wire iq_mul_ex;
+  wire iq_fdiv_ok = !fdiv_busy_i && !iq_fdiv_g1_q && !iq_fdiv_g2_q;
+
+  // Requests of each port. INV micro-ops of queues A and B take the P1 and P3 slots, whose
+  // write-back is free because no unit gets the micro-op.
+  genvar e;
+
+  generate
+    for (e = 0; e < IQ_INT_N; e = e + 1) begin : g_req_int
+      wire [KW-1:0] ka = qa_kind[e*KW+:KW];
+      wire [KW-1:0] kb = qb_kind[e*KW+:KW];
+
+      assign qa_first[e] = qa_rdy[e] && !qa_inv[e] &&
+          ((ka == KA_MUL) || ((ka == KA_ALU) && !iq_mul_ex));
+      assign qa_second[e] = qa_rdy[e] && (qa_inv[e] || (ka == KA_BRU));
+      assign qb_first[e] = qb_rdy[e] && !qb_inv[e] &&
+          (((kb == KB_DIV) && iq_div_ok) || ((kb == KB_ALU) && !div_wb_req_i));
+      assign qb_second[e] = qb_rdy[e] &&
+          (qb_inv[e] || (kb == KB_ALU) || ((kb == KB_HEAD) && qb_head[e]));
+    end
+
+    for (e = 0; e < IQ_MEM_N; e = e + 1) begin : g_req_mem
+      assign qm_first[e]  = qm_rdy[e] && (qm_kind[e*KW+:KW] == KM_LOAD) && !lsu_slot_req_i[0];
+      assign qm_second[e] = qm_rdy[e] && !lsu_slot_req_i[1];
+    end
+
+    for (e = 0; e < IQ_FP_N; e = e + 1) begin : g_req_fp
+      assign qf_first[e] = qf_rdy[e] && !fdiv_wb_req_i &&
+          (qf_inv[e] || (qf_kind[e*KW+:KW] == KF_FPU) || iq_fdiv_ok);
+      assign qf_second[e] = 1'b0;
+    end
+  endgenerate
+
+  assign iq_mul_ex = p0_ex_valid && (p0_ex_kind == KA_MUL);
 
   // Loads: speculative wakeup in DA, so that dependents reach EX four cycles after the load
   localparam LT_W = PREG_W + 1;
@@ -1749,12 +1232,7 @@ module jc_iq #(
   };
   assign bc_inv = {ld5_wb_inv_i, ld4_wb_inv_i, hx_wb_inv_i, 6'b000000, 1'b1, pg_bc_inv};
   assign bc_dcur = {{(NB - 4) * DW{1'b0}}, pg_bc_dcur};
-  assign bc_dnext = {
-    {(NB - IQ_BC_LD5 - 1) * DW{1'b0}},
-    2'b10,
-    2'b01,
-    {IQ_BC_LD4 * DW{1'b0}}
-  };
+  assign bc_dnext = {{(NB - IQ_BC_LD5 - 1) * DW{1'b0}}, 2'b10, 2'b01, {IQ_BC_LD4 * DW{1'b0}}};
 
   // Register files and bypass
   localparam IRP = 11;
@@ -2010,35 +1488,26 @@ module jc_iq #(
     iop_inv[7:0],
     iop_inv[10],
     fop_inv[2:0],
-    qa_valid,
     qa_head,
-    qb_valid,
-    qm_valid,
     qm_inv,
     qm_head,
-    qf_valid,
     qf_head,
-    qf_gnt1,
-    fq1_g_hart,
-    fq1_g_rob_id,
-    fq1_g_mask,
-    fq1_g_pdst,
-    fq1_g_rd_we,
-    fq1_g_rd_fp,
-    fq1_g_kind,
-    fq1_g_pay,
-    fq1_g_tag,
-    fq1_g_sfp,
-    fq1_g_inv,
-    fq1_g_dcur,
-    fq1_g_dnext,
-    fq1_g_kill,
-    fq1_gnt,
-    p0_g_sfp,
-    p1_g_sfp,
-    p2_g_sfp,
-    p3_g_sfp,
-    p4_g_sfp
+    p0_gnt,
+    p1_gnt,
+    p3_gnt,
+    p4_gnt,
+    p5_gnt,
+    p0_g_inv,
+    p1_g_kind,
+    p1_g_inv,
+    p2_g_inv,
+    p4_g_kind,
+    p4_g_rd_we,
+    p4_g_inv,
+    p5_g_kind,
+    p5_g_rd_we,
+    p5_g_inv,
+    p6_g_rd_we
   };
 
 endmodule

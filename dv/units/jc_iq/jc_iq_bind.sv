@@ -19,52 +19,16 @@ bind jc_iq_queue jc_iq_queue_checker #(
     .used_o  (used_o)
 );
 
-bind jc_iq jc_iq_pick_checker #(
-    .N(20)
-) u_pick_a_chk (
+bind jc_iq_issue jc_iq_pick_checker #(
+    .N(N)
+) u_pick_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .older_i     (qa_older),
-    .first_i     (qa_first),
-    .second_i    (qa_second),
-    .gnt_first_o (qa_gnt0),
-    .gnt_second_o(qa_gnt1)
-);
-
-bind jc_iq jc_iq_pick_checker #(
-    .N(20)
-) u_pick_b_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .older_i     (qb_older),
-    .first_i     (qb_first),
-    .second_i    (qb_second),
-    .gnt_first_o (qb_gnt0),
-    .gnt_second_o(qb_gnt1)
-);
-
-bind jc_iq jc_iq_pick_checker #(
-    .N(24)
-) u_pick_m_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .older_i     (qm_older),
-    .first_i     (qm_first),
-    .second_i    (qm_second),
-    .gnt_first_o (qm_gnt0),
-    .gnt_second_o(qm_gnt1)
-);
-
-bind jc_iq jc_iq_pick_checker #(
-    .N(20)
-) u_pick_f_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .older_i     (qf_older),
-    .first_i     (qf_first),
-    .second_i    (qf_second),
-    .gnt_first_o (qf_gnt0),
-    .gnt_second_o(qf_gnt1)
+    .older_i     (iq_older),
+    .first_i     (first_i),
+    .second_i    (second_i),
+    .gnt_first_o (iq_gnt0),
+    .gnt_second_o(iq_gnt1)
 );
 
 bind jc_iq jc_iq_checker #(
