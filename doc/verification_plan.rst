@@ -693,6 +693,24 @@ The fill, write-back and back-invalidate protocol between the L1s and the L2 is 
 checked with Murphi models run by make model, outside CI. Each counterexample they find
 becomes a directed test in this plan.
 
+Mutants
+=======
+
+The mutant table holds 30 one-line faults (deliberate test bugs), each with the test that
+must catch it. ``make mutants`` applies each fault to a copy of the tree and runs that test
+there. A fault the test does not catch is proved equal to the original by eqy, or it is
+waived with the reason given in its row, and at most two rows are waived.
+
+The eqy proof of a row compares the whole unit at every hart count, unless the row has a
+proof of its own beside the table. M19 has one, because the whole-unit proof of jc_rob
+splits into thousands of partitions. It flattens the readers of the commit priority into
+jc_rob and reads every other submodule as a black box, which holds for the whole unit
+because those sources are the same on both sides and their inputs are compared.
+
+M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
+simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
+it and instead checks that the elaboration check refuses the mutated line.
+
 Targets
 =======
 

@@ -10,11 +10,16 @@ formal: $$(FORMAL)
 	@echo "formal: $(words $(FORMAL)) proofs passed"
 
 # Rows that have no verdict yet, each listed in the known issues with its reason
-MUTANT_KNOWN ?= M24
+MUTANT_KNOWN ?=
+
+# Waived rows whose fault stalls the simulator in zero simulated time. They are not simulated,
+# and their waiver holds only while the elaboration check refuses the mutated line.
+MUTANT_STALL ?= M24
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  --known $(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))
+	  --known "$(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))" \
+	  --stall "$(subst $(space),$(comma),$(strip $(MUTANT_STALL)))"
 
 # Line and branch coverage of the RTL over the top-level runs. Other top-level test targets
 # add their run target to COVERAGE_RUNS and the folder of their coverage data to COVERAGE_DATA.

@@ -30,8 +30,26 @@ def flist_files(path):
     return sources, includes
 
 
-def prove_equivalent(tree, path, unit, timeout):
+def run_eqy(tree, name, timeout):
+    """Run one eqy job in the mutant tree; True only on a full pass."""
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", f"{name}.eqy"], cwd=tree, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    (tree / f"{name}.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
+def prove_equivalent(tree, path, unit, timeout, ident):
     """Prove the mutated design equal to the original with eqy, at every hart count; True only on full passes."""
+    # A row with a proof of its own names the original tree as {gold} and the copy as {gate}
+    own = TABLE.with_name(f"{ident}.eqy")
+    if own.exists():
+        text = own.read_text().replace("{gold}", str(Path.cwd().resolve())).replace("{gate}", str(tree.resolve()))
+        (tree / "own.eqy").write_text(text)
+        return run_eqy(tree, "own", timeout)
+
     flist = Path("rtl", unit, f"{unit}.f")
     if not flist.exists():
         return False
@@ -60,18 +78,12 @@ read_verilog -sv {incs} {gate}
 use sat
 depth 5
 """)
-        try:
-            result = subprocess.run(["eqy", "-f", f"{name}.eqy"], cwd=tree, capture_output=True, text=True,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return False
-        (tree / f"{name}.log").write_text(result.stdout + result.stderr)
-        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+        if not run_eqy(tree, name, timeout):
             return False
     return True
 
 
-def run_one(row, build, timeout):
+def run_one(row, build, timeout, proof_timeout, stall):
     ident, unit, path, line, _kind, old, new, test, waiver = (row.split("\t") + [""])[:9]
     tree = build / ident
     if tree.exists():
@@ -100,6 +112,17 @@ def run_one(row, build, timeout):
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
 
+    # A fault that stalls the simulator is waived only while the elaboration check refuses it
+    if ident in stall:
+        if not waiver:
+            return ident, "no-verdict", "stalls the simulator and has no waiver"
+        result = subprocess.run(["make", "-s", "elab", f"UNITS={unit}", "BUILD=build"], cwd=tree,
+                                capture_output=True, text=True)
+        (build / f"{ident}.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 or f"{path}:{index + 1}" not in result.stdout + result.stderr:
+            return ident, "no-verdict", "the elaboration check does not refuse its line, so its waiver does not hold"
+        return ident, "survived", waiver
+
     try:
         # Two jobs, so that a test's Verilator builds of one and two harts run side by side
         result = subprocess.run(["make", "-s", "-j2", test, "BUILD=build"], cwd=tree, capture_output=True, text=True,
@@ -111,7 +134,7 @@ def run_one(row, build, timeout):
     if result.returncode == 0:
         if waiver:
             return ident, "survived", waiver
-        if prove_equivalent(tree, path, unit, timeout):
+        if prove_equivalent(tree, path, unit, proof_timeout, ident):
             return ident, "equivalent", "proved equal to the original by eqy"
         return ident, "survived", waiver
     # A build error is no kill
@@ -125,7 +148,9 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-timeout", type=int, default=2700)
     parser.add_argument("--known", default="", help="rows listed in the known issues, reported and not run")
+    parser.add_argument("--stall", default="", help="waived rows whose fault stalls the simulator, checked by elaboration")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -141,7 +166,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: running {len(rows)} faults, {args.jobs} at a time")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, build, args.timeout), rows))
+        stall = set(filter(None, args.stall.split(",")))
+        results = list(pool.map(lambda r: run_one(r, build, args.timeout, args.proof_timeout, stall), rows))
 
     killed = survived = failed = waived = 0
     for ident, status, note in results:
