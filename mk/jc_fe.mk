@@ -8,7 +8,7 @@ FEF_BUILD := $(BUILD)/fefetch
 FEF_LIST := rtl/jc_fe/jc_fe.f
 FEF_BP := $(addprefix rtl/jc_bp/,$(filter %.v,$(file < rtl/jc_bp/jc_bp.f)))
 FEF_TB := dv/sva/jc_sva_pkg.sv dv/sva/jc_bp_checker.sv dv/sva/jc_fe_decode_checker.sv \
-  dv/sva/jc_fe_checker.sv dv/units/jc_fe/jc_fe_env.sv dv/units/jc_fe/jc_fe_itw_env.sv \
+  dv/sva/jc_fe_checker.sv dv/units/jc_fe/jc_fe_dut.sv dv/units/jc_fe/jc_fe_env.sv dv/units/jc_fe/jc_fe_itw_env.sv \
   dv/units/jc_fe/tb_jc_fe.sv
 FEF_SRCS := -Irtl/include -Irtl/jc_bp -F $(FEF_LIST) $(FEF_BP) $(MACRO_MODELS) $(FEF_TB)
 FEF_GREP := '^jc_fe_env\|^jc_fe_itw_env\|^tb_jc_fe\|Assertion\|%Error\|ERROR\|FATAL'

@@ -52,8 +52,7 @@ module jc_fe_itw_env #(
   bit case_flush[CASES] = '{0, 0, 0, 0, 0, 1, 1};
 
   // ---------------------------------------------------------------------------
-  // Design under test and predictor
-
+  // Design under test and predictor, with the inputs this bench holds constant
   logic rst_n;
   logic [NUM_HARTS*PC_W-1:0] boot_pc;
   logic brk_valid;
@@ -67,23 +66,6 @@ module jc_fe_itw_env #(
   logic flush_valid;
   logic [HART_W-1:0] flush_hart;
   logic [PC_W-1:0] flush_pc;
-
-  logic bp_f1_valid;
-  logic [HART_W-1:0] bp_f1_hart;
-  logic [PC_W-1:1] bp_f1_pc;
-  logic bp_f2_taken;
-  logic [PC_W-1:0] bp_f2_target;
-  logic bp_f3_valid;
-  logic [7:0] bp_pd_cond;
-  logic [7:0] bp_pd_jump;
-  logic [7:0] bp_pd_call;
-  logic [7:0] bp_pd_ret;
-  logic bp_f3_taken;
-  logic [2:0] bp_f3_pos;
-  logic [PC_W-1:0] bp_f3_npc;
-  logic bp_f3_redirect;
-  logic bp_f3_stall;
-  logic [BPQ_IDX_W-1:0] bp_f3_bpq;
 
   logic [NUM_HARTS*6-1:0] iq_count;
   logic [NUM_HARTS-1:0] iq_full;
@@ -123,143 +105,37 @@ module jc_fe_itw_env #(
   logic [HART_W-1:0] pmp_hart;
   logic [BLOCK_ADDR_W-1:0] pmp_block;
 
-  jc_fe #(
-      .NUM_HARTS(NUM_HARTS)
-  ) u_fe (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .boot_pc_i         (boot_pc),
-      .be_icount_i       ('0),
-      .ra_active_i       ('0),
-      .ra_fetch_stop_i   ('0),
-      .smt_ra_yield_i    (4'd1),
-      .brk_valid_i       (brk_valid),
-      .brk_mispredict_i  (brk_mispredict),
-      .rs_hart_i         (rs_hart),
-      .rs_pc_i           (rs_pc),
-      .flush_valid_i     (flush_valid),
-      .flush_hart_i      (flush_hart),
-      .flush_pc_i        (flush_pc),
-      .fencei_req_i      (1'b0),
-      .fencei_done_o     (fencei_done),
-      .bp_f1_valid_o     (bp_f1_valid),
-      .bp_f1_hart_o      (bp_f1_hart),
-      .bp_f1_pc_o        (bp_f1_pc),
-      .bp_f2_taken_i     (bp_f2_taken),
-      .bp_f2_target_i    (bp_f2_target),
-      .bp_f3_valid_o     (bp_f3_valid),
-      .bp_f3_pd_cond_o   (bp_pd_cond),
-      .bp_f3_pd_jump_o   (bp_pd_jump),
-      .bp_f3_pd_call_o   (bp_pd_call),
-      .bp_f3_pd_ret_o    (bp_pd_ret),
-      .bp_f3_taken_i     (bp_f3_taken),
-      .bp_f3_pos_i       (bp_f3_pos),
-      .bp_f3_npc_i       (bp_f3_npc),
-      .bp_f3_redirect_i  (bp_f3_redirect),
-      .bp_f3_stall_i     (bp_f3_stall),
-      .bp_f3_bpq_i       (bp_f3_bpq),
-      .iq_count_o        (iq_count),
-      .iq_full_o         (iq_full),
-      .iq_valid_o        (iq_valid),
-      .iq_uop_o          (iq_uop),
-      .ren_pop_hart_i    (pop_hart),
-      .ren_pop_count_i   (pop_count),
-      .fe_rd_req_valid_o (rd_req_valid),
-      .fe_rd_req_ready_i (1'b1),
-      .fe_rd_req_hart_o  (rd_req_hart),
-      .fe_rd_req_line_o  (rd_req_line),
-      .fe_fill_valid_i   (fill_valid),
-      .fe_fill_ready_o   (fill_ready),
-      .fe_fill_hart_i    (fill_hart),
-      .fe_fill_beat_i    (fill_beat),
-      .fe_fill_last_i    (fill_last),
-      .fe_fill_data_i    (fill_data),
-      .fe_fill_err_i     (1'b0),
-      .bi_inv_valid_i    (1'b0),
-      .bi_inv_slot_i     ('0),
-      .bi_inv_line_i     ('0),
-      .bi_fe_done_valid_o(bi_done_valid),
-      .bi_fe_done_slot_o (bi_done_slot),
-      .inj_arm_i         (1'b0),
-      .inj_double_i      (1'b0),
-      .inj_target_i      ('0),
-      .inj_bit0_i        ('0),
-      .inj_bit1_i        ('0),
-      .inj_done_o        (inj_done),
-      .err_evt_valid_o   (evt_valid),
-      .err_evt_code_o    (evt_code),
-      .err_evt_array_o   (evt_array),
-      .err_evt_hart_o    (evt_hart),
-      .err_evt_addr_o    (evt_addr),
-      .csr_priv_i        ({NUM_HARTS{PRIV_S}}),
-      .csr_sum_i         ('0),
-      .csr_mxr_i         ('0),
-      .csr_sv39_i        ({NUM_HARTS{1'b1}}),
-      .csr_asid_i        ({NUM_HARTS{ASID}}),
-      .itlb_fill_valid_i (itlb_fill_valid),
-      .itlb_fill_entry_i (itlb_fill_entry),
-      .sf_valid_i        (1'b0),
-      .sf_hart_i         ('0),
-      .sf_addr_valid_i   (1'b0),
-      .sf_vpn_i          ('0),
-      .sf_asid_valid_i   (1'b0),
-      .sf_asid_i         ('0),
-      .itw_req_valid_o   (itw_req_valid),
-      .itw_req_ready_i   (itw_req_ready),
-      .itw_req_hart_o    (itw_req_hart),
-      .itw_req_vpn_o     (itw_req_vpn),
-      .itw_cancel_o      (itw_cancel),
-      .itw_rsp_valid_i   (itw_rsp_valid),
-      .itw_rsp_hart_i    (itw_rsp_hart),
-      .itw_rsp_fault_i   (1'b0),
-      .itw_rsp_cause_i   ('0),
-      .fe_pmp_hart_o     (pmp_hart),
-      .fe_pmp_block_o    (pmp_block),
-      .fe_pmp_ok_i       (4'hf)
-  );
+  wire [NUM_HARTS*7-1:0] be_icount = '0;
+  wire [NUM_HARTS-1:0] ra_active = '0;
+  wire [NUM_HARTS-1:0] ra_fetch_stop = '0;
+  wire [3:0] smt_ra_yield = 4'd1;
+  wire rs_taken = 1'b1;
+  wire [1:0] rs_kind = 2'd0;
+  wire fencei_req = 1'b0;
+  wire cm_valid = 1'b0;
+  wire [HART_W-1:0] cm_hart = '0;
+  wire [BPQ_IDX_W-1:0] cm_bpq = '0;
+  wire cm_taken = 1'b0;
+  wire [PC_W-1:0] cm_target = '0;
+  wire [1:0] cm_kind = '0;
+  wire rd_req_ready = 1'b1;
+  wire fill_err = 1'b0;
+  wire bi_valid = 1'b0;
+  wire [1:0] bi_slot = '0;
+  wire [LINE_ADDR_W-1:0] bi_line = '0;
+  wire inj_arm = 1'b0;
+  wire inj_double = 1'b0;
+  wire [2:0] inj_target = '0;
+  wire [7:0] inj_bit0 = '0;
+  wire [7:0] inj_bit1 = '0;
+  wire [NUM_HARTS*2-1:0] csr_priv = {NUM_HARTS{PRIV_S}};
+  wire [NUM_HARTS-1:0] csr_sv39 = {NUM_HARTS{1'b1}};
+  wire [NUM_HARTS*ASID_W-1:0] csr_asid = {NUM_HARTS{ASID}};
+  wire [PMP_WORDS-1:0] pmp_ok = 4'hf;
 
-  jc_bp #(
+  jc_fe_dut #(
       .NUM_HARTS(NUM_HARTS)
-  ) u_bp (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .f1_valid_i      (bp_f1_valid),
-      .f1_hart_i       (bp_f1_hart),
-      .f1_pc_i         (bp_f1_pc),
-      .f2_taken_o      (bp_f2_taken),
-      .f2_target_o     (bp_f2_target),
-      .f3_valid_i      (bp_f3_valid),
-      .f3_pd_cond_i    (bp_pd_cond),
-      .f3_pd_jump_i    (bp_pd_jump),
-      .f3_pd_call_i    (bp_pd_call),
-      .f3_pd_ret_i     (bp_pd_ret),
-      .f3_taken_o      (bp_f3_taken),
-      .f3_pos_o        (bp_f3_pos),
-      .f3_npc_o        (bp_f3_npc),
-      .f3_redirect_o   (bp_f3_redirect),
-      .f3_stall_o      (bp_f3_stall),
-      .f3_bpq_o        (bp_f3_bpq),
-      .ex_valid_i      (ex_valid),
-      .ex_hart_i       (ex_hart),
-      .ex_bpq_i        (ex_bpq),
-      .brk_valid_i     (brk_valid),
-      .brk_mispredict_i(brk_mispredict),
-      .flush_valid_i   (flush_valid),
-      .flush_hart_i    (flush_hart),
-      .rs_hart_i       (rs_hart),
-      .rs_bpq_i        (rs_bpq),
-      .rs_taken_i      (1'b1),
-      .rs_kind_i       (2'd0),
-      .cm_valid_i      (1'b0),
-      .cm_hart_i       ('0),
-      .cm_bpq_i        ('0),
-      .cm_taken_i      (1'b0),
-      .cm_target_i     ('0),
-      .cm_kind_i       ('0),
-      .cm_train_i      (1'b1),
-      .ra_checkpoint_i ('0),
-      .ra_restore_i    ('0)
-  );
+  ) u_dut (.*);
 
   // ---------------------------------------------------------------------------
   // Memory, checks and the walk model

@@ -151,12 +151,12 @@ module tb_jc_fe;
   int n_joined;
   int n_behind;
   always @(posedge clk) begin
-    if (u_env_one.u_fe.u_f3.left_v_q && u_env_one.u_fe.u_f3.f3_valid_i) begin
-      if (u_env_one.u_fe.u_f3.deliver) n_joined++;
+    if (u_env_one.u_dut.u_fe.u_f3.left_v_q && u_env_one.u_dut.u_fe.u_f3.f3_valid_i) begin
+      if (u_env_one.u_dut.u_fe.u_f3.deliver) n_joined++;
       else n_behind++;
     end
-    if (u_env_two.u_fe.u_f3.left_v_q && u_env_two.u_fe.u_f3.f3_valid_i) begin
-      if (u_env_two.u_fe.u_f3.deliver) n_joined++;
+    if (u_env_two.u_dut.u_fe.u_f3.left_v_q && u_env_two.u_dut.u_fe.u_f3.f3_valid_i) begin
+      if (u_env_two.u_dut.u_fe.u_f3.deliver) n_joined++;
       else n_behind++;
     end
   end
