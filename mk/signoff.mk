@@ -2,6 +2,9 @@
 
 MUTANT_JOBS ?= $(shell nproc)
 
+# test-jc_iq alone took 22 minutes on a loaded 8-core machine
+MUTANT_TIMEOUT ?= 2400
+
 .PHONY: formal mutants coverage ra-sweep pnr
 
 .SECONDEXPANSION:
@@ -17,7 +20,7 @@ MUTANT_KNOWN ?=
 MUTANT_STALL ?= M24
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --known "$(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))" \
 	  --stall "$(subst $(space),$(comma),$(strip $(MUTANT_STALL)))"
 

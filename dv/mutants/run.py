@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Apply each fault of the mutant table to a copy of the tree and run the test that must catch it."""
 import argparse
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -123,12 +125,17 @@ def run_one(row, build, timeout, proof_timeout, stall):
             return ident, "no-verdict", "the elaboration check does not refuse its line, so its waiver does not hold"
         return ident, "survived", waiver
 
+    # Two jobs, so that a test's Verilator builds of one and two harts run side by side. The test
+    # runs in a session of its own, so that a time-out ends its builds and simulators too.
+    proc = subprocess.Popen(["make", "-s", "-j2", test, "BUILD=build"], cwd=tree, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        # Two jobs, so that a test's Verilator builds of one and two harts run side by side
-        result = subprocess.run(["make", "-s", "-j2", test, "BUILD=build"], cwd=tree, capture_output=True, text=True,
-                                timeout=timeout)
+        output, _ = proc.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return ident, "timeout", "wall-clock time-out, counted as no kill"
+    result = subprocess.CompletedProcess(proc.args, proc.returncode, output, "")
     log = (result.stdout + result.stderr)
     (build / f"{ident}.log").write_text(log)
     if result.returncode == 0:
