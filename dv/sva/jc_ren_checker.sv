@@ -208,6 +208,17 @@ module jc_ren_file_checker #(
         flush_i[h] |=> spec == was_next && (owned & ~was_next_hold & ~was_guard) == '0)
     else $error("jc_ren_file_checker: hart %0d flush kept a register or the wrong map", h);
 
+    // A whole period seen by these checks
+    logic period_open;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) period_open <= 1'b0;
+      else if (enter_i[h]) period_open <= 1'b1;
+      else if (exit_i[h]) period_open <= 1'b0;
+    end
+
+    cp_ren_ra_period :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) exit_i[h] && period_open);
+
     // Mispredict restores the snapshot and frees the recorded registers and no other
     a_recover :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -389,6 +389,8 @@ module tb
   end
 
   // Single-bit error injection, one flip armed at a time
+  longint unsigned ra_disable_times;
+  longint unsigned ra_disable_gap;
   longint unsigned inj_every;
   longint unsigned inj_targets;
   longint unsigned inj_armed;
@@ -867,6 +869,32 @@ module tb
     end
   endtask
 
+  // Clears RA_CTRL.EN of hart 0 while the hart runs ahead, then sets it again after a while
+  task automatic ra_disable_mid(longint unsigned times);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    bit done;
+    longint unsigned cleared;
+    addr = APB_HART_BASE_OFS + APB_RA_CTRL_OFS;
+    cleared = 0;
+    while (cleared < times && !u_trace.all_done()) begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      u_apb.read(addr, value, slverr, done);
+      if (!done || slverr || !value[APB_RA_CTRL_ACTIVE_BIT]) continue;
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK & ~(32'(1) << APB_RA_CTRL_EN_BIT));
+      cleared++;
+      $display("tb: RA_CTRL.EN of hart 0 cleared in runahead at cycle %0d", cycle);
+      repeat (int'(ra_disable_gap)) @(posedge clk);
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK);
+    end
+    if (cleared < times) begin
+      $error("tb: RA_CTRL.EN was cleared in runahead %0d times of %0d", cleared, times);
+      errors++;
+    end
+  endtask
+
   // No AXI, back-invalidate or APB transfer open or offered
   localparam int IDLE_BEFORE_RESET = 16;
   function automatic bit ports_idle();
@@ -890,6 +918,10 @@ module tb
     if (inj_every != 0)
       fork
         inject_errors();
+      join_none
+    if (ra_disable_times != 0)
+      fork
+        ra_disable_mid(ra_disable_times);
       join_none
     forever begin
       @(posedge clk);
@@ -975,6 +1007,8 @@ module tb
     reset_idle = plus_dec("reset_idle", 0);
     reset_idle_gap = plus_dec("reset_idle_gap", 2_000);
     idle_resets = 0;
+    ra_disable_times = plus_dec("ra_disable_mid", 0);
+    ra_disable_gap = plus_dec("ra_disable_gap", 300);
     inj_every = plus_dec("inj_every", 0);
     inj_targets = plus_hex("inj_targets", 'hF);
     inj_armed = 0;
