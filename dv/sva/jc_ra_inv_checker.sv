@@ -542,7 +542,6 @@ module jc_ra_inv_checker #(
 
   // Overlap distance of the last period and the commits since its exit
   logic [15:0] ra_retired[NUM_HARTS];
-  logic [15:0] ra_retired_d1[NUM_HARTS];
   logic [15:0] ra_at_pf[NUM_HARTS];
   logic [15:0] ov_distance[NUM_HARTS];
   logic [15:0] ov_commits[NUM_HARTS];
@@ -551,7 +550,6 @@ module jc_ra_inv_checker #(
     if (!rst_ni) begin
       for (int h = 0; h < NUM_HARTS; h++) begin
         ra_retired[h] <= '0;
-        ra_retired_d1[h] <= '0;
         ra_at_pf[h] <= '0;
         ov_distance[h] <= '0;
         ov_commits[h] <= '0;
@@ -573,10 +571,10 @@ module jc_ra_inv_checker #(
             (32'(ra_retired[h]) + pseudo > 65535 ? 16'hFFFF : ra_retired[h] + 16'(pseudo));
         at_pf = ra_enter_i[h] ? '0 : ra_at_pf[h];
 
-        // The jc_ra prefetch event is jc_dc's report one cycle later
-        if (evt_pf_issued_i[h*2+:2] != 2'b00) at_pf = ra_retired_d1[h];
+        // The jc_ra prefetch event is jc_dc's report one cycle later, when the count already
+        // holds the lanes of the report's own cycle
+        if (evt_pf_issued_i[h*2+:2] != 2'b00) at_pf = ra_retired[h];
         ra_retired[h] <= retired;
-        ra_retired_d1[h] <= ra_retired[h];
         ra_at_pf[h] <= at_pf;
         if (ra_exit_i[h]) begin
           ov_distance[h] <= at_pf;
@@ -660,6 +658,8 @@ module jc_ra_inv_checker #(
   assign exit_no_free = ra_exit_i & ~free_seen;
   assign exit_uninstalled = ra_exit_i & cause_fill & blk_bi;
   assign exit_div = ra_exit_i & {NUM_HARTS{div_busy_i}};
+  logic [NUM_HARTS-1:0] exit_br_open;
+  always_comb for (int h = 0; h < NUM_HARTS; h++) exit_br_open[h] = ra_exit_i[h] && div_busy_i && br_open[h] != '0;
 
   // Prefetch of the named line, and a prefetch whose fill failed
   logic probe_hit;
@@ -851,6 +851,8 @@ module jc_ra_inv_checker #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) |br_late);
   cp_ra_exit_div_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |exit_div);
+  cp_ra_exit_branch_open :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |exit_br_open);
   cp_walk_across_exit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       ptw_rsp_valid_i && walk_crossed[ptw_rsp_id_i]);
