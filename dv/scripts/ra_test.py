@@ -103,13 +103,31 @@ def trace_slots(path):
     return harts
 
 
-def compare_traces(on_path, off_path):
+def until_exit(slots, tohost):
+    """The slots of a hart up to and including its store to tohost; the hart then spins."""
+    mark = f"mem 0x{tohost:016x} "
+    for index, text in enumerate(slots):
+        if mark in text:
+            return slots[:index + 1]
+    return slots
+
+
+def symbol(nm, elf, name):
+    output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
+    for line in output.splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == name:
+            return int(fields[0], 16)
+    raise ValueError(f"{elf} has no symbol {name}")
+
+
+def compare_traces(on_path, off_path, tohost):
     """First difference of the two commit logs, hart by hart, or None."""
     on = trace_slots(on_path)
     off = trace_slots(off_path)
     for hart in sorted(set(on) | set(off)):
-        a = on.get(hart, [])
-        b = off.get(hart, [])
+        a = until_exit(on.get(hart, []), tohost[hart])
+        b = until_exit(off.get(hart, []), tohost[hart])
         for index, (x, y) in enumerate(zip(a, b)):
             if x != y:
                 return f"hart {hart} slot {index}: with runahead '{x}', without '{y}'"
@@ -152,12 +170,14 @@ def judge(case, results, options):
             for hart in range(case.harts):
                 if off_counters.get(hart, {}).get("entered", 1) != 0:
                     problems.append(f"hart {hart} entered runahead with RA_CTRL.EN clear")
+            elfs = [case.base.elf] + [p.split("=", 1)[1] for p in case.base.plusargs if p.startswith("+elf1=")]
+            tohost = [symbol(options.nm, elf, "tohost") for elf in elfs]
             difference = compare_traces(os.path.join(options.work, f"{case.name}.on.trace"),
-                                        os.path.join(options.work, f"{case.name}.off.trace"))
+                                        os.path.join(options.work, f"{case.name}.off.trace"), tohost)
             if difference:
                 problems.append(f"commit logs differ: {difference}")
             else:
-                notes.append("commit logs identical")
+                notes.append("commit logs identical up to tohost")
         elif name == "enter":
             hart = int(argument)
             if counters[hart]["entered"] == 0:
