@@ -95,23 +95,33 @@ Invariants
    * - Invariant
      - Check
    * - The commit stream is identical with runahead on and off.
-     - ra_onoff runs every kernel and a set of random programs twice, once with
-       RA_CTRL.EN set and once with it cleared on both harts, and compares the two traces
-       of each hart slot by slot, together with the final memory image. These programs
-       share no written data between harts and take no asynchronous interrupt, and the
-       values of cycle, mcycle, time and mip reads are excluded from the compare.
+     - Each onoff run of make test-ra, test-ra-smt2 and ra-full runs a program twice, once
+       with RA_CTRL at its reset value and once with it cleared on both harts, and compares
+       the two commit logs of each hart line by line up to the hart's store to tohost.
+       Both runs are also checked against the reference model, and the run with runahead
+       must enter at least one period on every hart. The programs share no written data
+       between harts and take no asynchronous interrupt, and the values of cycle, mcycle,
+       time and mip reads are left out of the comparison. make test-ra runs ten random
+       programs of 20 chase steps on st1 and make test-ra-smt2 two pairs on smt2. make
+       ra-full runs 30 programs of 60 steps, every kernel and five smt2 pairs.
    * - Physical registers are conserved.
      - A checker bound to jc_ren checks every cycle that each integer and FP register is
        either free or owned by exactly one hart, and that the counts add up to 192 and
-       128. At the end of each test both harts are idle and the free counts are checked
-       against the committed maps. The SymbiYosys proof of the free lists covers the
-       same property at small sizes.
+       128. It also checks that entry copies the committed map, that the checkpoint is
+       kept through the period and that exit restores it, and cp_ren_ra_period shows a
+       whole period under these checks. At the end of each test both harts are idle and
+       the free counts are checked against the committed maps. The SymbiYosys proof of
+       the free lists covers the same property at small sizes.
    * - A hart in runahead never writes memory or CSRs and never traps.
-     - Checkers bound to jc_ra, jc_rob, jc_lsu and jc_dc check that, while a hart is in
-       runahead, no commit, trap or CSR write of that hart happens, no store of that
-       hart drains to the L1D, no I/O access of that hart is sent, and the locked
-       read-modify-write path accepts nothing from it. ra_onoff checks the same from the
-       ports.
+     - jc_ra_inv_checker, bound inside jc_core in every top-level run, checks on the nets
+       between the units that while a hart is in runahead it has no commit lane and no
+       trace slot, is flushed only by its exit, writes no PMP CSR and keeps its mode,
+       frm, mstatus and satp outputs, that the locked read-modify-write path accepts
+       nothing from it and takes no write for it, and that it requests no I/O read. At
+       all times every store drained to the L1D must belong to an SQ entry that committed
+       for real and has not been written yet, and every I/O write must match an I/O
+       store on the trace. The cp_ra_watch points show each path busy for the other hart,
+       or tried by the hart in runahead, during a period.
    * - Every load returns a value that RVWMO allows.
      - The RVWMO checker below.
 
@@ -167,6 +177,10 @@ run, and a run passes only on the testbench's PASS line.
      - Ten pairs with one program per hart and the traffic of test-core. Every team
        program runs once, random programs run against each other and beside kernels,
        and hash-probe runs beside compute.
+   * - make test-ra, make test-ra-smt2
+     - st1, smt2
+     - The runahead invariants and corner cases below, at a 300-cycle miss latency and a
+       14-cycle L2 hit with no backpressure. make ra-full runs the longer lists.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
@@ -340,6 +354,35 @@ Design review rows 13 to 18
        stores to it, and the agent then reads it.
      - The model never answers an L1D read without ownership, back-invalidates the core
        before the agent's read, and the agent sees the stored value.
+
+The corner cases run in make test-ra (st1) and make test-ra-smt2 (smt2), with the
+settings of the table below, and each fails unless its cover points were hit in its own
+run. Programs are in dv/tests/cases (ra_*.S). Four more cases of the same targets go beyond
+the requirements' list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ra_pf_bus_err
+     - Each chase step is followed by a load into an SLVERR window that waits for a divide
+       chain, so it issues as a runahead prefetch.
+     - cp_ra_pf_bus_err, PF_DROPPED above zero, BUS_ERR by the testbench, and the precise
+       load access fault of the demand load after the exit by the reference model.
+   * - ra_st_ld
+     - In one period a runahead store writes the address of a probe line to a slot, and
+       a younger runahead load of the slot feeds a further load. The slot held the address
+       of a line that nothing else reads.
+     - cp_ra_probe_prefetch (a prefetch of a probe line), and the other line is never read.
+   * - ra_disable_mid
+     - The testbench clears RA_CTRL.EN when RA_CTRL.ACTIVE reads 1, ten times.
+     - The exit within 16 cycles, cp_ra_exit_disable.
+   * - ra_irq_fill (make ra-full)
+     - A chase of 4,000 steps with random external interrupt pulses.
+     - cp_ra_irq_with_fill, an interrupt pending in the cycle of the blocking fill.
 
 Design review rows 1 to 12
 --------------------------
@@ -630,6 +673,30 @@ Cover points
      - A branch resolution arrives after its hart's runahead exit.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
+   * - cp_ra_fill_at_entry, cp_ra_irq_with_fill
+     - The blocking fill in the entry cycle, and in the cycle an interrupt is pending.
+   * - cp_ra_irq_at_load
+     - The first trace slot after an exit by interrupt is the interrupt, at the blocking
+       load's PC.
+   * - cp_ra_exit_div_busy, cp_ra_exit_branch_open
+     - An exit while the divider is busy, and while a branch of the hart is unresolved.
+   * - cp_ra_bi_reserved, cp_ra_amo_other_resv
+     - A back-invalidate of a hart's reserved line while it runs ahead, and an AMO
+       dispatched in runahead while the other hart holds a reservation.
+   * - cp_ra_detach, cp_ra_detach_reused
+     - Entry with two or more waiting loads, and a period in which the other hart took a
+       detached LQ entry.
+   * - cp_ra_pf_bus_err, cp_ra_probe_prefetch
+     - A prefetch fill with an error response, and a prefetch of a line the test names.
+   * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io
+     - During a period: a store drain, a pseudo-retired store of the hart, a locked access
+       of the other hart or an atomic of the hart, an I/O access of the other hart.
+   * - cp_ra_watch_csr, cp_ra_watch_trap, cp_ra_watch_commit, cp_ra_watch_fence
+     - During a period: a CSR access of the hart or PMP write of the other, an ECALL,
+       EBREAK or faulting access of the hart or a trap of the other, a commit of the other
+       hart, a fence of the hart.
+   * - cp_ren_ra_period
+     - The register checks of jc_ren see a period from entry to exit.
    * - cp_bi_mshr, cp_bi_l1i_miss
      - A back-invalidate meets an MSHR or an L1I miss of its line.
    * - cp_bi_dirty, cp_bi_wb_pending
