@@ -546,6 +546,7 @@ module jc_ra_inv_checker #(
   logic [15:0] ov_distance[NUM_HARTS];
   logic [15:0] ov_commits[NUM_HARTS];
   logic [15:0] ov_commits_d1[NUM_HARTS];
+  logic [1:0] ov_late[NUM_HARTS];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int h = 0; h < NUM_HARTS; h++) begin
@@ -554,6 +555,7 @@ module jc_ra_inv_checker #(
         ov_distance[h] <= '0;
         ov_commits[h] <= '0;
         ov_commits_d1[h] <= '0;
+        ov_late[h] <= '0;
       end
     end else begin
       for (int h = 0; h < NUM_HARTS; h++) begin
@@ -573,14 +575,21 @@ module jc_ra_inv_checker #(
 
         // The jc_ra prefetch event is jc_dc's report one cycle later, when the count already
         // holds the lanes of the report's own cycle
-        if (evt_pf_issued_i[h*2+:2] != 2'b00) at_pf = ra_retired[h];
+        if (evt_pf_issued_i[h*2+:2] != 2'b00 && !ra_enter_i[h]) at_pf = ra_retired[h];
         ra_retired[h] <= retired;
         ra_at_pf[h] <= at_pf;
+        // A prefetch reported in the exit cycle or just after it may still count for the
+        // period, so the distance then takes every instruction of the period
         if (ra_exit_i[h]) begin
           ov_distance[h] <= at_pf;
           ov_commits[h] <= '0;
-        end else if (32'(ov_commits[h]) + real_lanes > 65535) ov_commits[h] <= 16'hFFFF;
-        else ov_commits[h] <= ov_commits[h] + 16'(real_lanes);
+          ov_late[h] <= 2'd2;
+        end else begin
+          if (ov_late[h] != 2'd0) ov_late[h] <= ov_late[h] - 2'd1;
+          if (ov_late[h] != 2'd0 && evt_pf_issued_i[h*2+:2] != 2'b00) ov_distance[h] <= ra_retired[h];
+          if (32'(ov_commits[h]) + real_lanes > 65535) ov_commits[h] <= 16'hFFFF;
+          else ov_commits[h] <= ov_commits[h] + 16'(real_lanes);
+        end
         ov_commits_d1[h] <= ov_commits[h];
       end
     end
