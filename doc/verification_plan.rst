@@ -386,9 +386,9 @@ The corner cases run in make test-ra (st1) and make test-ra-smt2 (smt2), and eac
 unless its cover points were hit in its own run. Programs are in dv/tests/cases (ra_*.S). In
 make test-ra-smt2, ra_both_full runs a pointer chase with eight independent misses a step on
 both harts, and make ra-full adds list-walk on both harts. ra_inv_branch_exit shows its case
-with cp_ra_exit_branch_open and cp_ra_exit_div_busy: the kill drops a branch of the exited
-hart inside jc_ex, so no resolution of it reaches the resolution port and
-cp_br_resolve_after_exit stays at zero. A case that fails on a known fault is listed in
+with cp_ra_exit_branch_open and cp_ra_exit_div_busy. In its runs no branch of the exited hart
+reached the resolution port after the exit, as the kill rule of the architecture document
+expects, so cp_br_resolve_after_exit stays at zero. A case that fails on a known fault is listed in
 RA_KNOWN. Four more cases of the same targets go beyond the requirements' list:
 
 .. list-table::
