@@ -528,6 +528,7 @@ module jc_core #(
 
   // Data cache
   wire [1:0] dc_ld_lw_ok;
+  wire [1:0] dc_ld_lw_hit;
   wire [1:0] dc_ld_res_valid;
   wire [2*DC_STATUS_W-1:0] dc_ld_res_status;
   wire [2*XLEN-1:0] dc_ld_res_data;
@@ -564,6 +565,7 @@ module jc_core #(
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
   wire [MSHR_N-1:0] dc_mshr_alloc;
+  wire [NUM_HARTS*MSHR_N-1:0] dc_mshr_alloc_pf;
   wire [MSHR_CNT_W-1:0] dc_mshr_busy;
   wire [MSHR_CNT_W-1:0] dc_pf_busy;
   wire [NUM_HARTS*2-1:0] dc_evt_pf_issued;
@@ -1583,6 +1585,7 @@ module jc_core #(
       .dc_da_fwd_data_o(lsu_dc_da_fwd_data),
       .dc_da_fwd_stall_o(lsu_dc_da_fwd_stall),
       .dc_lw_ok_i(dc_ld_lw_ok),
+      .dc_lw_hit_i(dc_ld_lw_hit),
       .dc_res_valid_i(dc_ld_res_valid),
       .dc_res_status_i(dc_ld_res_status),
       .dc_res_data_i(dc_ld_res_data),
@@ -1691,6 +1694,7 @@ module jc_core #(
       .ld_fwd_data_i(lsu_dc_da_fwd_data),
       .ld_fwd_stall_i(lsu_dc_da_fwd_stall),
       .ld_lw_ok_o(dc_ld_lw_ok),
+      .ld_lw_hit_o(dc_ld_lw_hit),
       .ld_res_valid_o(dc_ld_res_valid),
       .ld_res_status_o(dc_ld_res_status),
       .ld_res_data_o(dc_ld_res_data),
@@ -1748,6 +1752,7 @@ module jc_core #(
       .fill_valid_o(dc_fill_valid),
       .fill_mshr_o(dc_fill_mshr),
       .mshr_alloc_o(dc_mshr_alloc),
+      .mshr_alloc_pf_o(dc_mshr_alloc_pf),
       .mshr_busy_o(dc_mshr_busy),
       .pf_busy_o(dc_pf_busy),
       .evt_pf_issued_o(dc_evt_pf_issued),
@@ -2090,6 +2095,7 @@ module jc_core #(
       .ld_res_lq_idx_i(dc_ld_res_lq_idx),
       .ld_res_mshr_i(dc_ld_res_mshr),
       .mshr_alloc_i(dc_mshr_alloc),
+      .mshr_alloc_pf_i(dc_mshr_alloc_pf),
       .fill_valid_i(dc_fill_valid),
       .fill_mshr_i(dc_fill_mshr),
       .mshr_busy_i(dc_mshr_busy),
