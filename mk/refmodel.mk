@@ -32,7 +32,7 @@ $(REFMODEL_BUILD)/jc_ref_selftest: dv/refmodel/jc_ref_selftest.cc $(JC_DPI_SOURC
 CASES_DIR := dv/tests/cases
 CASES_ASM := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rv64c traps csr misc io
 CASES_KERNELS := intkernel hashprobe listwalk compute
-CASES_FP_KERNELS := sgemm fpstream
+CASES_FP_KERNELS := sgemm fpstream fplist
 CASES_ALL := $(CASES_ASM) $(CASES_KERNELS) $(CASES_FP_KERNELS)
 CASES_RUN := $(CASES_ASM) $(CASES_KERNELS)
 CASES_BUILD := $(REFMODEL_BUILD)/cases
@@ -166,7 +166,7 @@ test-refmodel: $(REFMODEL_BUILD)/jc_iss $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_EL
 # The trace check the testbench calls, driven from a second copy of the model
 test-refmodel-dpi: $(REFMODEL_BUILD)/jc_ref_selftest $(CASES_ELFS) $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) \
   $(RANDFP_ELFS)
-	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN) $(CASES_FP) sgemm,$(CASES_BUILD)/hart0/$(name).elf) \
+	$(REFMODEL_BUILD)/jc_ref_selftest $(foreach name,$(CASES_RUN) $(CASES_FP) $(CASES_FP_KERNELS),$(CASES_BUILD)/hart0/$(name).elf) \
 	  $(RANDPROG_ELFS) $(PRIV_ELFS) $(RANDPRIV_ELFS) $(RANDFP_ELFS) $(CASES_BUILD)/hart0/hashprobe.elf+$(CASES_BUILD)/hart1/compute.elf \
 	  $(CASES_BUILD)/hart0/traps.elf+$(CASES_BUILD)/hart1/rv64a.elf
 
