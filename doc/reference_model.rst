@@ -439,6 +439,10 @@ specification. The kernels compare against a value that a host build of the same
 |              | in both precisions with square roots, and divides, built for    |               |
 |              | RV64IMAFDC                                                      |               |
 +--------------+-----------------------------------------------------------------+---------------+
+| fplist       | Walk of 512 three-node lists built into the image, with FP      | 37,089        |
+|              | payloads, FP work on a record per node and an FP store into     |               |
+|              | each node, built for RV64IMAFDC                                 |               |
++--------------+-----------------------------------------------------------------+---------------+
 
 The instruction counts are those that ``make test-refmodel`` compared on hart 0.
 
@@ -480,7 +484,11 @@ checks its result register and then reads and clears fflags.
 |              | mispredicted returns, branches and loop exits, FDIV and FSQRT   | traps         |
 |              | flushed by frm writes and by traps and issued again at once     |               |
 +--------------+-----------------------------------------------------------------+---------------+
-| fp_fma_rate  | A chain of 256 dependent FMADD.D and a stream of 256            | 1,126         |
+| fp_irq       | FDIV, FSQRT and FMA work under every rounding mode with machine | 8,152 and 20  |
+|              | interrupts enabled, a handler that counts in an FP register,    | interrupts    |
+|              | the same work without interrupts, results and flags compared    |               |
++--------------+-----------------------------------------------------------------+---------------+
+| fp_fma_rate  | A chain of 256 dependent FMADD.D and a stream of 256            | 1,134         |
 |              | independent ones, timed with mcycle and stored to               |               |
 |              | fp_rate_cycles                                                  |               |
 +--------------+-----------------------------------------------------------------+---------------+

@@ -169,11 +169,11 @@ run, and a run passes only on the testbench's PASS line.
        and hash-probe runs beside compute.
    * - make test-core-fp
      - st1 and smt2
-     - The directed FP programs, sgemm and the random F and D programs of seeds 1 to 8 on
-       st1 with the traffic of test-core, each commit log also compared with Spike, and
-       eight smt2 pairs of FP programs beside each other, beside random FP programs and
-       beside integer kernels. It prints the cycles of fp_fma_rate's dependent chain and
-       independent stream of 256 FMAs each.
+     - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
+       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
+       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
+       other, beside random FP programs and beside integer kernels. It prints the cycles of
+       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
@@ -273,6 +273,11 @@ Directed programs
        traps and issued again at once.
      - No flag or register written from a wrong path, results under the new rounding
        mode, and the trace.
+   * - fp_irq
+     - FP work under every rounding mode while MTIP, MSIP and MEIP pulse, with a handler
+       that counts in an FP register.
+     - The same results and flags as without interrupts, each interrupt slot accepted by
+       the model.
    * - fp_fma_rate
      - A dependent chain and an independent stream of 256 FMADD.D each.
      - Their cycle counts, printed by make test-core-fp, and the trace.

@@ -6,10 +6,15 @@ FP_CORE_PROGRAMS = $(CASES_FP) $(CASES_FP_KERNELS)
 FP_CORE_SEEDS ?= 1 2 3 4 5 6 7 8
 FP_CORE_TRACE = +trace_log=$(FP_CORE_BUILD)/logs/$(1).trace
 
-# Each st1 case keeps its commit log, which goes to Spike afterwards, all but fp_fma_rate's, whose
-# stored cycle counts differ from Spike's by design
-FP_CORE_CASES = $(foreach n,$(FP_CORE_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1,$(call FP_CORE_TRACE,$(n))) \
+# fp_irq runs under the interrupt pulses of irq_load
+FP_CORE_ARGS_fp_irq := +irq_rate=400 +irq_width=60 +irq_mask=7 +mtimecmp0=3000 +mtip_width=50 +mtip_period=2500
+
+# Each st1 case keeps its commit log, which goes to Spike afterwards, all but two: fp_fma_rate
+# stores cycle counts and fp_irq takes interrupts, both of which differ from Spike's by design
+fp_core_args = $(call FP_CORE_TRACE,$(1))$(if $(FP_CORE_ARGS_$(1)),$(comma)$(subst $(space),$(comma),$(FP_CORE_ARGS_$(1))))
+FP_CORE_CASES = $(foreach n,$(FP_CORE_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1,$(call fp_core_args,$(n))) \
   $(foreach s,$(FP_CORE_SEEDS),randfp$(s),$(RANDPROG_BUILD)/fp_seed$(s).elf,$(s),$(call FP_CORE_TRACE,randfp$(s)))
+FP_CORE_COSIM = $(filter-out fp_fma_rate$(comma)% fp_irq$(comma)%,$(FP_CORE_CASES))
 FP_CORE_ELFS = $(foreach n,$(FP_CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDFP_ELFS)
 
 # FP random programs are also linked at hart 1's boot address
@@ -21,7 +26,7 @@ $(SMT2_RAND_BUILD)/fp_seed%.elf: $$(RANDPROG_BUILD)/fp_seed%.S $$(CASES_DEPS)
 # Pairs as HART0+HART1:SEED. FP programs run beside each other, beside random FP programs and
 # beside integer kernels.
 FP_SMT2_PAIRS ?= fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1+randfp2:4 randfp3+listwalk:5 \
-  sgemm+randfp4:6 fp_fma_rate+compute:7 hashprobe+randfp5:8
+  sgemm+randfp4:6 fp_fma_rate+compute:7 hashprobe+randfp5:8 fplist+fp_stlf:9 fpstream+randfp6:10
 fp_smt2_elf = $(if $(filter randfp%,$(1)),$(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/fp_seed$(patsubst \
   randfp%,%,$(1)).elf,$(CASES_BUILD)/hart$(2)/$(1).elf)
 FP_SMT2_CASES = $(foreach pair,$(FP_SMT2_PAIRS),smt2-$(call smt2_name,$(pair)),$(call fp_smt2_elf,$(call \
@@ -48,7 +53,7 @@ core-fp-st1: core-model $$(FP_CORE_ELFS)
 	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
 	  $(addprefix --known=,$(FP_CORE_KNOWN)) $(FP_CORE_CASES) || status=1; \
 	passed=0; failed=0; known=0; \
-	for case in $(filter-out fp_fma_rate$(comma)%,$(FP_CORE_CASES)); do \
+	for case in $(FP_CORE_COSIM); do \
 	  name=$${case%%,*}; elf=$$(echo $$case | cut -d, -f2); \
 	  if $(PYTHON) dv/scripts/cosim.py --spike $(SPIKE) --program $$elf --log $(FP_CORE_BUILD)/logs/$$name.trace \
 	      > $(FP_CORE_BUILD)/logs/$$name.cosim.log 2>&1; then \

@@ -69,7 +69,7 @@ $(CASES_BUILD)/$(hart)/$(name).elf: $(CASES_DIR)/$(name).c $(CASES_BUILD)/host/$
 	  -include $(CASES_BUILD)/host/$(name).expected.h -o $$@ $(CASES_START) $$<)))
 
 # FP programs: hand-written ones, and those that fp_ops.py writes for each group of operations
-CASES_FP_ASM := fp_csr fp_mem fp_spec fp_fma_rate
+CASES_FP_ASM := fp_csr fp_mem fp_spec fp_fma_rate fp_irq
 CASES_FP_GROUPS := arith convert misc stlf
 CASES_FP_GEN := $(addprefix fp_,$(CASES_FP_GROUPS))
 CASES_FP := $(CASES_FP_GEN) $(CASES_FP_ASM)
