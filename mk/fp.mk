@@ -34,6 +34,9 @@ FP_SMT2_CASES = $(foreach pair,$(FP_SMT2_PAIRS),smt2-$(call smt2_name,$(pair)),$
 FP_SMT2_ELFS = $(foreach pair,$(FP_SMT2_PAIRS),$(call fp_smt2_elf,$(call smt2_hart,$(pair),1),0) $(call \
   fp_smt2_elf,$(call smt2_hart,$(pair),2),1))
 
+# The smt2 pairs with a kernel on each hart run longest
+FP_CORE_TIMEOUT ?= 1800
+
 # Runs that fail on known core faults, each with its reason in the known issues
 FP_CORE_KNOWN ?=
 FP_SMT2_KNOWN ?=
@@ -50,7 +53,7 @@ core-fp-st1: core-model $$(FP_CORE_ELFS)
 	@mkdir -p $(FP_CORE_BUILD)/logs
 	@status=0; \
 	$(PYTHON) dv/scripts/core_test.py --name test-core-fp --bin $(CORE_BIN) --work $(FP_CORE_BUILD)/logs \
-	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
+	  --jobs $(CORE_JOBS) --timeout $(FP_CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
 	  $(addprefix --known=,$(FP_CORE_KNOWN)) $(FP_CORE_CASES) || status=1; \
 	passed=0; failed=0; known=0; \
 	for case in $(FP_CORE_COSIM); do \
@@ -81,7 +84,7 @@ core-fp-smt2: core-model-smt2 $$(FP_SMT2_ELFS)
 	@rm -rf $(FP_CORE_BUILD)/smt2
 	@mkdir -p $(FP_CORE_BUILD)/smt2
 	@$(PYTHON) dv/scripts/core_test.py --name test-core-fp --bin $(SMT2_BIN) --work $(FP_CORE_BUILD)/smt2 \
-	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
+	  --jobs $(CORE_JOBS) --timeout $(FP_CORE_TIMEOUT) $(addprefix --plusarg=,$(CORE_PLUSARGS)) \
 	  $(addprefix --known=,$(FP_SMT2_KNOWN)) $(FP_SMT2_CASES); \
 	  echo $$? > $(FP_CORE_BUILD)/status.smt2
 
