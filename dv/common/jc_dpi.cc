@@ -67,6 +67,13 @@ int jc_mem_load_elf(const char* path, long long* entry) {
     }
   }
   if (entry != nullptr) *entry = static_cast<long long>(image.entry);
+
+  // A program names the region it shares with the other hart by two symbols
+  auto begin = image.symbols.find("jc_shared");
+  auto end = image.symbols.find("jc_shared_end");
+  if (begin != image.symbols.end() && end != image.symbols.end()) {
+    model().memory_order.add_region(begin->second, end->second);
+  }
   return 0;
 }
 
@@ -148,4 +155,22 @@ int jc_ref_last_store(long long* paddr) {
 
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});
+}
+
+int jc_ref_final_byte(long long paddr, int value) {
+  if (!model().memory_order.final_byte(static_cast<uint64_t>(paddr), static_cast<uint8_t>(value))) {
+    last_error() = model().memory_order.error();
+    return 1;
+  }
+  return 0;
+}
+
+const char* jc_ref_memory_order_summary(void) {
+  static std::string text;
+  text = model().memory_order.summary();
+  return text.c_str();
+}
+
+long long jc_ref_read64(long long paddr) {
+  return static_cast<long long>(model().memory.read(static_cast<uint64_t>(paddr) & ~7ull, 8));
 }

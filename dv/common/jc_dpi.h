@@ -25,6 +25,11 @@ int jc_ref_last_load(long long* addr);
 int jc_ref_last_store(long long* paddr);
 void jc_ref_read_error_window(long long lo, long long hi);
 
+// Memory-order checker of shared data
+int jc_ref_final_byte(long long paddr, int value);
+const char* jc_ref_memory_order_summary(void);
+long long jc_ref_read64(long long paddr);
+
 #ifdef __cplusplus
 }
 #endif

@@ -57,4 +57,12 @@ package jc_dpi_pkg;
     input longint hi
   );
 
+  // Memory-order checker of shared data
+  import "DPI-C" function int jc_ref_final_byte(
+    input longint paddr,
+    input int value
+  );
+  import "DPI-C" function string jc_ref_memory_order_summary();
+  import "DPI-C" function longint jc_ref_read64(input longint paddr);
+
 endpackage

@@ -53,23 +53,44 @@ void System::configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfi
   }
   ready_commits_.assign(num_harts, 0);
   writer_.clear();
+  memory_order.configure(num_harts);
 }
 
 uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const {
   other_writer = false;
-  if (harts_.size() > 1) {
-    auto it = writer_.find(addr >> 3);
-    other_writer = it != writer_.end() && it->second != hart;
+  const uint64_t value = memory.read(addr, size);
+  if (harts_.size() < 2) return value;
+
+  // Loads of shared data take the trace's value once the memory-order checker allows it
+  System& self = const_cast<System&>(*this);
+  if (in_check_ && memory_order.enabled() && memory_order.shared(addr, size)) {
+    bool use_trace = false;
+    if (!self.memory_order.load(addr, size, value, use_trace) && self.load_error_.empty()) {
+      self.load_error_ = memory_order.error();
+    }
+    other_writer = use_trace;
+    return value;
   }
-  return memory.read(addr, size);
+  auto it = writer_.find(addr >> 3);
+  other_writer = it != writer_.end() && it->second != hart;
+  if (other_writer && in_check_ && memory_order.enabled() && self.load_error_.empty()) {
+    self.load_error_ = "RVWMO checker: hart " + std::to_string(hart) + " loads " + hex(addr) +
+                       ", which the other hart wrote outside the shared regions, so no check can judge it";
+  }
+  return value;
 }
 
 void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) {
+  const bool shared = in_check_ && harts_.size() > 1 && memory_order.enabled() && memory_order.shared(addr, size);
+  if (shared) memory_order.store(addr, value, size, memory.read(addr, size));
   memory.write(addr, value, size);
   if (harts_.size() < 2) return;
   writer_[addr >> 3] = hart;
 
-  // A store of one hart ends the other harts' reservations on the line
+  // A store of one hart ends the other harts' reservations on the line. In a shared region
+  // a plain store reaches the L1D at a time after its commit that the trace does not show,
+  // so only an AMO or SC, which is performed at commit, ends them there.
+  if (shared && !memory_order.atomic_store()) return;
   for (auto& other : harts_) {
     if (other->index() != hart && other->reservation_valid() &&
         (other->reservation_addr() >> kLineShift) == (addr >> kLineShift)) {
@@ -169,7 +190,18 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
   if (bus_fault) before.reset(new Hart(hart));
 
   Commit commit;
+  const bool judged = memory_order.enabled();
+  if (judged) {
+    memory_order.begin(index, seen.insn, seen.trap, seen.rd_we && !seen.rd_fp && seen.rd != 0, seen.rd_data);
+  }
+  load_error_.clear();
+  in_check_ = true;
   hart.step(&seen, commit);
+  in_check_ = false;
+  if (!load_error_.empty() || (judged && !memory_order.end(commit.slot.trap))) {
+    error = std::string(prefix) + (load_error_.empty() ? memory_order.error() : load_error_);
+    return 1;
+  }
   last_load_valid = commit.load_valid;
   last_load_addr = commit.load_paddr;
   last_store_valid = commit.slot.st_valid;

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "jc_ref_hart.h"
+#include "jc_ref_rvwmo.h"
 #include "jc_sparse_mem.h"
 
 namespace jc {
@@ -38,6 +39,9 @@ class System {
   SparseMemory memory;
   uint64_t mtime = 0;
 
+  // Judges every load of data that both harts can write
+  MemoryOrderChecker memory_order;
+
   // The memory read of the last checked slot, also when a bus error turned it into a fault
   bool last_load_valid = false;
   uint64_t last_load_addr = 0;
@@ -58,6 +62,8 @@ class System {
   std::vector<std::unique_ptr<Hart>> harts_;
   std::vector<unsigned> ready_commits_;
   std::unordered_map<uint64_t, unsigned> writer_;
+  bool in_check_ = false;
+  std::string load_error_;
 };
 
 // Describe the first difference between expected and seen slots
