@@ -652,6 +652,10 @@ module tb
         if (is_io(PADDR_W'(addr)) || u_mem.write_fails(PADDR_W'(addr))) continue;
         word  = jc_mem_read64(addr & ~longint'(7));
         value = word[8*(addr%8)+:8];
+        if (jc_ref_final_byte(addr, int'(value)) != 0) begin
+          $error("tb: %s", jc_ref_last_error());
+          bad++;
+        end
         match = 1'b0;
         for (int g = 0; g < NUM_HARTS; g++)
         if (u_trace.stored[g].exists(addr) && u_trace.stored[g][addr] == value) match = 1'b1;
@@ -728,11 +732,27 @@ module tb
     core_counters_read = 1'b1;
   endtask
 
+  // Prints the outcome counts a program keeps between its jc_counts and jc_counts_end symbols
+  task automatic print_counts(int h);
+    longint first;
+    longint last;
+    string text;
+    first = jc_elf_symbol(elf[h], "jc_counts");
+    last  = jc_elf_symbol(elf[h], "jc_counts_end");
+    if (first == -1 || last == -1) return;
+    text = "";
+    for (longint addr = first; addr < last; addr += 8)
+      text = {text, $sformatf(" %0d", jc_ref_read64(addr))};
+    $display("tb: hart %0d counts:%s", h, text);
+  endtask
+
   // Prints the report from the counters, and the trace's own figures beside them
   task automatic final_report();
     longint unsigned cycles;
     while (!core_counters_read) @(posedge clk);
     for (int h = 0; h < NUM_HARTS; h++) while (!hart_counters[h].read) @(posedge clk);
+    if (NUM_HARTS > 1) $display("tb: %s", jc_ref_memory_order_summary());
+    for (int h = 0; h < NUM_HARTS; h++) print_counts(h);
     for (int h = 0; h < NUM_HARTS; h++) begin
       hart_counters_t c;
       longint unsigned slots;
