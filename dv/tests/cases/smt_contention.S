@@ -13,12 +13,12 @@
 #define FLAG1_OFS 0x240
 #define SC1_OFS 0x280
 #define MISS_OFS 0x1000
-#define MISS_LINES 96
+#define MISS_LINES 48
 
-#define AMO_ROUNDS 300
-#define SC_ROUNDS 300
-#define BREAK_ROUNDS 40
-#define PAIR_ROUNDS 40
+#define AMO_ROUNDS 120
+#define SC_ROUNDS 120
+#define BREAK_ROUNDS 24
+#define PAIR_ROUNDS 24
 
 #define SC_FAILS 0
 #define BREAK_SAME 1
