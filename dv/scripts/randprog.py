@@ -9,6 +9,13 @@ REGS = [1] + list(range(5, 31))
 SHORT_REGS = list(range(8, 16))
 DATA_BYTES = 512
 
+# With --shared, x30 points at a region that both harts' programs read and write
+SHARED_BASE = 0x82000000
+SHARED_BYTES = 256
+SHARED_REG = 30
+AMO_OPS = ["amoadd", "amoswap", "amoxor", "amoand", "amoor", "amomin", "amomax", "amominu", "amomaxu"]
+FENCES = ["fence rw, rw", "fence r, r", "fence w, w", "fence r, rw", "fence rw, w", "fence.tso"]
+
 R_OPS = ["add", "sub", "sll", "srl", "sra", "slt", "sltu", "xor", "or", "and", "addw", "subw", "sllw", "srlw",
          "sraw", "mul", "mulh", "mulhsu", "mulhu", "mulw", "div", "divu", "rem", "remu", "divw", "divuw", "remw",
          "remuw"]
@@ -39,8 +46,10 @@ SUPERVISOR_INTERRUPTS = [0x2, 0x20, 0x200]
 
 
 class Generator:
-    def __init__(self, seed, privileged=False):
+    def __init__(self, seed, privileged=False, shared=False):
         self.rng = random.Random(seed)
+        self.shared = shared
+        self.stamp = (seed & 0xFFFF) << 40
         self.lines = []
         self.label = 0
         self.privileged = privileged
@@ -55,7 +64,8 @@ class Generator:
         return f"L{self.label}"
 
     def reg(self, avoid=()):
-        return "x%d" % self.rng.choice([r for r in REGS if r not in avoid])
+        taken = set(avoid) | ({SHARED_REG} if self.shared else set())
+        return "x%d" % self.rng.choice([r for r in REGS if r not in taken])
 
     def short_reg(self, avoid=()):
         return "x%d" % self.rng.choice([r for r in SHORT_REGS if r not in avoid])
@@ -67,9 +77,12 @@ class Generator:
 
     def instruction(self, avoid):
         rng = self.rng
-        kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap"],
-                           [30, 14, 10, 3, 10, 8, 16, 3, 4, 2])[0]
+        kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap", "shared"],
+                           [30, 14, 10, 3, 10, 8, 16, 3, 4, 2, 30 if self.shared else 0])[0]
         rd = self.reg(avoid)
+        if kind == "shared":
+            self.shared_access(rd, avoid)
+            return
         if kind == "r":
             self.emit(f"{rng.choice(R_OPS)} {rd}, {self.reg()}, {self.reg()}")
         elif kind == "i":
@@ -107,6 +120,41 @@ class Generator:
             self.privilege_trap(rd)
         else:
             self.trap()
+
+    def shared_access(self, rd, avoid):
+        """Loads, stores, AMOs, LR/SC and fences on the region both harts write; each store writes a value of its own"""
+        rng = self.rng
+        kind = rng.choices(["load", "store", "amo", "lrsc", "fence"], [35, 30, 15, 8, 12])[0]
+        if kind == "load":
+            op, size = rng.choice(LOADS)
+            self.emit(f"{op} {rd}, {rng.randrange(0, SHARED_BYTES, size)}(x{SHARED_REG})")
+        elif kind == "store":
+            op, size = rng.choice(STORES)
+            self.stamp += 1
+            self.emit(f"li {rd}, {self.stamp ^ (rng.getrandbits(8) << 56) | (self.stamp & 0xFF)}")
+            self.emit(f"{op} {rd}, {rng.randrange(0, SHARED_BYTES, size)}(x{SHARED_REG})")
+        elif kind == "amo":
+            size = rng.choice([4, 8])
+            suffix = rng.choice(["", ".aq", ".rl", ".aqrl"])
+            address = self.reg(set(avoid) | {int(rd[1:])})
+            source = self.reg(set(avoid) | {int(address[1:])})
+            self.stamp += 1
+            self.emit(f"addi {address}, x{SHARED_REG}, {rng.randrange(0, SHARED_BYTES, size)}")
+            self.emit(f"li {source}, {self.stamp | (self.stamp & 0xFF) << 24}")
+            op = rng.choice(AMO_OPS)
+            self.emit(f"{op}.{'w' if size == 4 else 'd'}{suffix} {rd}, {source}, ({address})")
+        elif kind == "lrsc":
+            size = rng.choice([4, 8])
+            width = "w" if size == 4 else "d"
+            address = self.reg(set(avoid) | {int(rd[1:])})
+            value = self.reg(set(avoid) | {int(rd[1:]), int(address[1:])})
+            self.emit(f"addi {address}, x{SHARED_REG}, {rng.randrange(0, SHARED_BYTES, size)}")
+            self.emit(f"lr.{width}{rng.choice(['', '.aq'])} {value}, ({address})")
+            self.stamp += 1
+            self.emit(f"addi {value}, {value}, {(self.stamp & 0x3FF) | 1}")
+            self.emit(f"sc.{width}{rng.choice(['', '.rl'])} {rd}, {value}, ({address})")
+        else:
+            self.emit(rng.choice(FENCES))
 
     def compressed(self, avoid):
         rng = self.rng
@@ -222,7 +270,7 @@ class Generator:
                 self.instruction(avoid)
 
     def loop(self):
-        counter_number = self.rng.choice(REGS)
+        counter_number = self.rng.choice([r for r in REGS if not (self.shared and r == SHARED_REG)])
         counter = f"x{counter_number}"
         label = self.new_label()
         self.emit(f"li {counter}, {self.rng.randint(2, 8)}")
@@ -346,6 +394,8 @@ class Generator:
         if self.privileged:
             self.translated = self.rng.random() < 0.7
         title = "RV64IMC program with S and U mode segments" if self.privileged else "RV64IMC program"
+        if self.shared:
+            title = "RV64IMAC program on a region shared with the other hart"
         head = [
             f"// Random {title}, written by dv/scripts/randprog.py",
             '#include "jc_test.h"',
@@ -367,6 +417,9 @@ class Generator:
             "  la t0, rand_trap",
             "  csrw mtvec, t0",
         ]
+        if self.shared:
+            head[2:2] = ["  .globl jc_shared", "  .globl jc_shared_end", f"  .set jc_shared, {SHARED_BASE:#x}",
+                         f"  .set jc_shared_end, {SHARED_BASE + SHARED_BYTES:#x}"]
         self.lines = head
         if self.privileged:
             self.privileged_setup()
@@ -374,6 +427,8 @@ class Generator:
         self.emit("addi x2, x3, 256")
         for register in REGS:
             self.emit(f"li x{register}, {self.value()}")
+        if self.shared:
+            self.emit(f"li x{SHARED_REG}, {SHARED_BASE:#x}")
         user_lines, super_lines = [], []
         if self.privileged:
             user_lines, super_lines = self.segments(blocks)
@@ -470,8 +525,9 @@ def main():
     parser.add_argument("--blocks", type=int, default=60)
     parser.add_argument("--output", required=True)
     parser.add_argument("--priv", action="store_true", help="run blocks in M, S and U mode segments")
+    parser.add_argument("--shared", action="store_true", help="also access a region the other hart's program shares")
     options = parser.parse_args()
-    text = Generator(options.seed, options.priv).program(options.blocks)
+    text = Generator(options.seed, options.priv, options.shared).program(options.blocks)
     with open(options.output, "w") as handle:
         handle.write(text)
     print(f"randprog: seed {options.seed} written to {options.output}")
