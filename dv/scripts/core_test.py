@@ -11,7 +11,9 @@ import time
 
 RESULT_RE = re.compile(r"^tb: (PASS|FAIL)")
 FIGURE_RE = re.compile(r"^tb: hart (\d+) counters: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
-ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)", re.IGNORECASE)
+COUNTS_RE = re.compile(r"^tb: hart (\d+) counts: (.*)")
+ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|(?!tb: error registers).*\berror\b|trace mismatch|tb: FAIL)",
+                      re.IGNORECASE)
 
 
 class Case:
@@ -56,6 +58,9 @@ def run(case, options):
             figure = FIGURE_RE.match(line)
             if figure:
                 figures.append(f"cycles {figure.group(2)} ipc {figure.group(4)}")
+            counts = COUNTS_RE.match(line)
+            if counts:
+                figures.append(f"hart {counts.group(1)} counts {counts.group(2)}")
             if not first_error and ERROR_RE.match(line):
                 first_error = line
     elapsed = time.time() - start
