@@ -77,13 +77,16 @@ $(SMT2_RAND_BUILD)/seed%.elf: $$(RANDPROG_BUILD)/seed%.S $$(CASES_DEPS)
 
 smt2_team = $(CASES_BUILD)/hart$(2)/$(1).elf
 smt2_rand = $(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/seed$(1).elf
-smt2_elf = $(if $(filter rand%,$(1)),$(call smt2_rand,$(patsubst rand%,%,$(1)),$(2)),$(call smt2_team,$(1),$(2)))
+smt2_srand = $(SMT_SHARED_BUILD)/hart$(2)/seed$(1).elf
+smt2_elf = $(if $(filter srand%,$(1)),$(call smt2_srand,$(patsubst srand%,%,$(1)),$(2)),$(if $(filter \
+  rand%,$(1)),$(call smt2_rand,$(patsubst rand%,%,$(1)),$(2)),$(call smt2_team,$(1),$(2))))
 
 # Pairs as HART0+HART1:SEED, the longest first. Every team program runs once, the hash-probe
 # and compute pair of the SMT target among them, and random programs run against each other
-# and beside kernels.
+# and beside kernels. The srand programs share a region, whose loads the RVWMO checker judges.
 SMT2_PAIRS ?= hashprobe+compute:1 rand5+listwalk:8 intkernel+rand3:7 rv64m+rv64i_alu:2 rv64a+rv64i_mem:3 \
-  rv64i_branch+rv64c:4 io+misc:5 csr+traps:6 rand9+rand12:9 rand19+rand20:10
+  rv64i_branch+rv64c:4 io+misc:5 csr+traps:6 rand9+rand12:9 rand19+rand20:10 srand1+srand2:11 srand3+srand4:12 \
+  srand5+srand6:13
 smt2_name = $(subst +,-,$(word 1,$(subst :, ,$(1))))
 smt2_hart = $(word $(2),$(subst +, ,$(word 1,$(subst :, ,$(1)))))
 smt2_seed = $(word 2,$(subst :, ,$(1)))
