@@ -9,7 +9,9 @@ in Spike's format, so the model and Spike check each other on every team program
 
 Every hart of the model holds its registers, program counter, privilege mode and CSRs. The harts share one memory,
 which is separate from the testbench memory that the AXI model reads and writes. Both memories are loaded from the
-same ELF files. A store of one hart ends the reservations that the other harts hold on the same 64-byte line.
+same ELF files. A store of one hart ends the reservations that the other harts hold on the same 64-byte line, except
+that in a shared region only an AMO or SC does, because a plain store reaches the L1D at a time the trace does not show.
+Loads in a shared region are judged by the RVWMO checker that the verification plan describes.
 
 +--------------------------------+------------------------------------------------------------+
 | Source                         | Contents                                                   |
@@ -23,6 +25,10 @@ same ELF files. A store of one hart ends the reservations that the other harts h
 | dv/refmodel/jc_ref_mmu.cc      | Sv39 translation, PMA and PMP checks, PMP CSRs             |
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_system.*    | Shared memory, reservations and the trace check            |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/jc_ref_rvwmo.*     | RVWMO checker of the loads and stores of shared regions    |
++--------------------------------+------------------------------------------------------------+
+| dv/refmodel/tests/             | Self-test of the RVWMO checker on hand-made traces         |
 +--------------------------------+------------------------------------------------------------+
 | dv/refmodel/jc_ref_config.cc   | ISA strings, misa and names                                |
 +--------------------------------+------------------------------------------------------------+
@@ -113,9 +119,13 @@ know the cycle on which something happens, so the following rules apply.
 | Loads below 0x8000_0000 (I/O) | The value comes from the slot. The address must match. The model     |
 |                               | decides what is I/O on the physical address, after translation.      |
 +-------------------------------+----------------------------------------------------------------------+
-| Loads of data the other hart  | The value comes from the slot, because the order in which the harts  |
-| wrote last                    | see each other's stores depends on timing. The memory-order checker  |
-|                               | judges these values.                                                 |
+| Loads of a shared region      | The value comes from the slot once the RVWMO checker accepts it,     |
+|                               | because the order in which the harts see each other's stores depends |
+|                               | on timing. A refusal is reported as a mismatch that starts with      |
+|                               | "RVWMO checker".                                                     |
++-------------------------------+----------------------------------------------------------------------+
+| Loads of data the other hart  | Refused, because no check could judge the value.                     |
+| wrote outside shared regions  |                                                                      |
 +-------------------------------+----------------------------------------------------------------------+
 | SC                            | A failure in the slot is always accepted. A success is accepted only |
 |                               | when the model holds a reservation for the same address.             |
@@ -514,10 +524,11 @@ Known limits
 - The model follows the core's specification where Spike differs (MPP on a write of 2, satp modes, pmpaddr width).
   The privilege programs avoid those cases, so they are compared with Spike nowhere.
 - Interrupt priority is not checked in the trace, and the bound of 4,096 commits is the model's, not the core's.
-- Loads of data that the other hart wrote last take their values from the trace, so this model checks no
-  communication between harts. The cross-hart reservation rule has no test yet. Page-table walks read the model's
-  memory directly and are not subject to that rule, so a hart that walks tables the other hart writes is not
-  checked.
+- Loads of shared regions take their values from the trace after the RVWMO checker accepts them, and that checker
+  can miss a violation that needs a coherence edge it cannot observe (see the verification plan). A plain store of
+  the other hart does not end a reservation in a shared region, so an SC that wrongly succeeds after such a store is
+  caught only by the checker. Page-table walks read the model's memory directly, so a hart that walks tables the
+  other hart writes is not checked.
 - The directed tests rely on some of the choices above (the mtval of EBREAK, medeleg bits 8 and 9, mideleg bits 1,
   5 and 9, mcounteren bits 0 to 2, hpmcounter3 to 31 illegal). If the core's specification chooses otherwise,
   those tests and the model change together.

@@ -118,20 +118,48 @@ Invariants
 RVWMO checker
 -------------
 
-Tests of shared memory write a distinct value with every store, so each load value names
-the store it read. From the trace the checker builds program order and the reads-from
-relation for both harts. It derives coherence edges from them: the program order of each
-hart's own stores to an address, the order implied by a hart reading one store and later
-another, and the final value of each address read back after the test, which fixes the
-last store. It then checks the axioms of the RISC-V unprivileged specification, chapter
-RVWMO Memory Consistency Model: every load reads a store to its address that was
-committed before the load, never a store of its own hart that follows it in program
-order, and never a store older in coherence order than one its hart has already seen
-for that address. LR and SC pairs keep atomicity, and the global order built from
-preserved program order, reads-from, coherence and from-reads has no cycle. The checker
-fails a test only when the known edges already form a cycle, so it never rejects a legal
-execution, and it can miss a violation that would need a coherence edge it cannot
-observe.
+A program declares the memory it shares with the other hart by two symbols, jc_shared and
+jc_shared_end, and the ELF loader registers that range with the reference model. Every
+load of either hart in a shared range is judged by the checker before the model takes its
+value from the trace, and every other field of the slot is still compared. A load of
+data that the other hart wrote outside every shared range fails the run, because nothing
+could judge it.
+
+The checker follows the RISC-V unprivileged specification, chapter "RVWMO Memory
+Consistency Model". Every access to shared data is a node of a graph whose edges are
+orders of the global memory order:
+
+* preserved program order from FENCE (its predecessor and successor sets, FENCE.TSO as
+  two fences), from AMOs and LRs with aq, from AMOs and SCs with rl, between two RCsc
+  atomics and from an LR to its SC, over the last 64 shared accesses of the hart,
+* reads-from between the harts,
+* coherence per byte: each hart's own stores in program order, a store after every store
+  its hart has read or written (CoRW, CoWW), a store after every store any hart read from
+  the L1D before the store committed, because a store is written to the L1D after its
+  commit (jc_core interface, commit trace), and the final value after the flush naming the
+  last store,
+* from-reads, from a load to every store after its source in coherence.
+
+The store that an AMO or a successful SC writes follows its source at once, so a store of
+the other hart can never come between them, and a second atomic store that read the same
+source is refused. A byte value is accepted when a committed store of that value, or the
+initial value, can be the source without closing a cycle, and no older source than the
+hart has already seen (CoRR, CoWR). When several stores of one value could be the source,
+the load is accepted and adds no reads-from or coherence edge, so the checker never
+rejects a legal execution on a guess. A load value must also be the sign or zero extension
+of its bytes. The search for a cycle stops after four million visits and then fails the
+run, so an undecided load is never accepted.
+
+The checker cannot see when a plain store reaches the L1D, so the model ends the other
+hart's reservation only on an AMO or SC of that hart. An SC that succeeds although a plain
+store of the other hart was written between its LR and itself is found only when
+coherence edges already place that store there. Syntactic dependencies (address, data
+and control) are not part of the preserved program order it builds, which makes it weaker
+and never stricter. make test-rvwmo replays 21 hand-made traces through it: 15 forbidden
+ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, MP, SB, LB
+and 2+2W with fences, MP with release and acquire, two AMOs reading one value, an SC after
+the other hart's AMO, an AMO older than its hart's view) that it must refuse, and 6 allowed
+ones that it must accept.
 
 Top-level test lists
 ====================
@@ -164,17 +192,131 @@ run, and a run passes only on the testbench's PASS line.
        are also compared with Spike.
    * - make test-core-smt2
      - smt2
-     - Ten pairs with one program per hart and the traffic of test-core. Every team
+     - Thirteen pairs with one program per hart and the traffic of test-core. Every team
        program runs once, random programs run against each other and beside kernels,
-       and hash-probe runs beside compute.
+       hash-probe runs beside compute, and three pairs of random programs share a
+       256-byte region with loads, stores, AMOs, LR/SC and fences.
+   * - make test-smt-litmus
+     - smt2
+     - The litmus programs below, 40 iterations each, with the traffic of test-core.
+   * - make test-smt-contention
+     - smt2
+     - The contention program at the traffic of test-core and at a 20-cycle miss without
+       backpressure.
+   * - make test-smt-isolation
+     - smt2
+     - The isolation runs below.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
        fault per checker that must be caught.
 
-Each of the first three targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN and
-SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
+Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN
+and SMT_KNOWN). A listed run is still run and reported, but does not fail the target. Every
 entry names its fault in a comment and in the known issues.
+
+Two-hart programs
+-----------------
+
+Both harts run the same source, built for each hart's boot address, on a shared region at
+0x8200_0000. A litmus program runs its pattern for many iterations. The harts meet at a
+barrier (an AMOADD with aq and rl and a spin), each waits 0 to 63 rounds drawn from a
+generator of its own, and both run the pattern with values tagged by the iteration, so
+every store writes a value of its own. Hart 1 publishes its results, and after a second
+barrier hart 0 reads them and the final values, counts the outcome in jc_counts and fails
+with code 0x200 plus the outcome if the outcome is outside the set allowed by RVWMO,
+which each program states. The testbench prints the counts as ``tb: hart 0 counts``.
+Each pattern is built without ordering (o0), with fences (o1) and with acquire and
+release atomics (o2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Program
+     - Pattern and outcome bits
+     - Forbidden with o1 and o2
+   * - litmus_mp
+     - Hart 0 writes x then y, hart 1 reads y then x. Bit 0: new y, bit 1: new x.
+     - 1 (new y, old x). o1: FENCE w,w and FENCE r,r. o2: AMOSWAP.rl and LR.aq.
+   * - litmus_sb
+     - Each hart writes its location and reads the other's. Bit 0: hart 0 read new y,
+       bit 1: hart 1 read new x.
+     - 0 (both old). o1: FENCE rw,rw. o2: AMOSWAP.aqrl and LR.aqrl.
+   * - litmus_lb
+     - Each hart reads the other's location and writes its own. Bit 0: hart 0 read new
+       x, bit 1: hart 1 read new y.
+     - 3 (both new). o1: FENCE r,w. o2: LR.aq.
+   * - litmus_s
+     - Hart 0 writes x then y, hart 1 reads y then writes x. Bit 0: new y, bit 1: x ends
+       with hart 0's value.
+     - 3. o1: FENCE w,w and FENCE r,w. o2: AMOSWAP.rl and LR.aq.
+   * - litmus_r
+     - Hart 0 writes x then y, hart 1 writes y then reads x. Bit 0: y ends with hart 1's
+       value, bit 1: new x.
+     - 1. o1: FENCE w,w and FENCE w,r. o2: AMOSWAP.rl, then AMOSWAP.aqrl and LR.aqrl.
+   * - litmus_2p2w
+     - Hart 0 writes x then y, hart 1 writes y then x. Bit 0: x ends with hart 0's
+       value, bit 1: y ends with hart 1's value.
+     - 3. o1: FENCE w,w. o2: AMOSWAP.rl for the second store.
+   * - litmus_corr
+     - Hart 0 writes x twice, hart 1 reads it twice. Each read is 0 (older), 1 or 2, and
+       the outcome is the first plus three times the second.
+     - 1, 2 and 5 (the second read older than the first), with no ordering.
+
+smt_contention runs these phases on both harts, with hart 0's counts of SC failures,
+broken reservations, failed SCs after the other hart's SC, and old and new values seen
+in jc_counts:
+
+* 120 AMOADDs each to one counter, which must end at exactly 240,
+* 120 LR/SC increments each to a second counter, which must end at exactly 240,
+* 24 rounds in which hart 1 stores to the word, or in odd rounds to another word of the
+  line, that hart 0 holds reserved, after which hart 0's SC must fail,
+* 24 rounds in which hart 1 takes the line with its own LR and SC while hart 0 holds a
+  reservation, after which hart 0's SC must fail if hart 1's succeeded,
+* 48 rounds in which hart 0 loads a line that nothing has touched, twice, while hart 1
+  stores to it after a random delay, so the store can meet the load's miss. The second
+  load must not be older than the first, and after a barrier the new value must show.
+
+smt_isolate holds one program per kind. The smt checker bound inside jc_core checks
+that no hart grows a resource past its cap (ROB rows, the four issue queues, LQ and SQ)
+once the cap has been stable for four cycles, except by one group from holding none as
+the jc_ren document allows, and that no hart commits more than its commit cap in a cycle.
+It checks that a hart in WFI holds no ROB row, queue entry or LQ entry two cycles after
+it sleeps and takes no SQ entry, and that with +commit_gap_max no hart goes longer
+without a commit outside WFI. At the end it prints the cycles at a small cap, the
+interrupts, flushes, longest commit gap, WFI cycles and wakes of each hart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Run
+     - Stimulus
+     - Check
+   * - iso-flood-compute, iso-rand-flood
+     - One hart traps and flushes on almost every iteration (ECALL, EBREAK, illegal
+       instruction, misaligned load, a random branch, FENCE.I, SFENCE.VMA), beside
+       compute or a random program on the other hart.
+     - Every commit of both harts against the model, and no gap of more than 3,000
+       cycles between the other hart's commits.
+   * - iso-caps-min0, iso-caps-min1, iso-caps-minall, iso-caps-max
+     - CAP_A, CAP_B and CAP_C written after reset: one hart at 1 and the other at its
+       whole structures, both at 1, and both at their structure sizes or above them.
+     - The cap assertions, and both programs complete against the model.
+   * - iso-irq-both
+     - The timer of both harts rises in one cycle every 1,500 cycles, and each hart
+       counts 12 interrupts.
+     - Every interrupt slot against the model.
+   * - iso-wfi-runahead
+     - Hart 0 waits in WFI for ten timer pulses while hart 1 loads 1,200 lines that
+       nothing has touched at a 300-cycle miss latency, entering runahead.
+     - The WFI assertion, and the count of wakes while hart 1 ran ahead.
+   * - iso-sv39
+     - Both harts run S and U mode under Sv39 with their own satp and ASID (1 and 2), map
+       one virtual window to pages of their own, and every fourth round remap it and fence
+       it by SFENCE.VMA with each operand form.
+     - Each hart always sees its own page, checked by the program and the model.
 
 Directed programs
 -----------------
