@@ -34,7 +34,8 @@ module jc_smt_checker #(
     input logic flush_hart_i
 );
 
-  // Structures, and the most one group can take when the hart holds none
+  // Structures, and the most one group can take when the hart holds none. A store, AMO,
+  // LR or SC takes two memory queue entries.
   localparam int RESOURCES = 7;
   localparam int ROB = 0;
   localparam int IQA = 1;
@@ -44,7 +45,7 @@ module jc_smt_checker #(
   localparam int LQ = 5;
   localparam int SQ = 6;
   localparam int SIZE[RESOURCES] = '{32, 20, 20, 24, 20, 32, 24};
-  localparam int GROUP[RESOURCES] = '{1, 4, 4, 4, 4, 4, 4};
+  localparam int GROUP[RESOURCES] = '{1, 4, 4, 8, 4, 4, 4};
   localparam int COMMIT_SIZE = 4;
   localparam int SETTLE = 4;
 
@@ -152,10 +153,13 @@ module jc_smt_checker #(
       mtip_q   <= irq_mtip_i;
     end
 
+  bit sleep_check;
+  initial sleep_check = !$test$plusargs("no_wfi_hold_check");
+
   for (genvar h = 0; h < NUM_HARTS; h++) begin : g_sleep
     a_sleep_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sleep_i[h] && sleep_q[h] && sleep_qq[h] |->
+      sleep_check && sleep_i[h] && sleep_q[h] && sleep_qq[h] |->
         used[h][ROB] == 0 && used[h][IQA] == 0 && used[h][IQB] == 0 && used[h][IQM] == 0 &&
         used[h][IQF] == 0 && used[h][LQ] == 0 && used[h][SQ] <= used_q[h][SQ])
     else
