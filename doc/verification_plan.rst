@@ -289,11 +289,13 @@ in jc_counts:
 smt_isolate holds one program per kind. The smt checker bound inside jc_core checks
 that no hart grows a resource past its cap (ROB rows, the four issue queues, LQ and SQ)
 once the cap has been stable for four cycles, except by one group from holding none as
-the jc_ren document allows, and that no hart commits more than its commit cap in a cycle.
-It checks that a hart in WFI holds no ROB row, queue entry or LQ entry two cycles after
-it sleeps and takes no SQ entry, and that with +commit_gap_max no hart goes longer
-without a commit outside WFI. At the end it prints the cycles at a small cap, the
-interrupts, flushes, longest commit gap, WFI cycles and wakes of each hart.
+the jc_ren document allows (a store, AMO, LR or SC takes two memory queue entries), and
+that no hart commits more than its commit cap in a cycle. Snapshots are not checked,
+because no net of jc_core counts a hart's snapshots. It checks that a hart in WFI holds
+no ROB row, queue entry or LQ entry two cycles after it sleeps and takes no SQ entry
+(unless +no_wfi_hold_check), and that with +commit_gap_max no hart goes longer without a
+commit outside WFI. At the end it prints the cycles at a small cap, the interrupts,
+flushes, longest commit gap, WFI cycles and wakes of each hart.
 
 .. list-table::
    :header-rows: 1
@@ -302,24 +304,26 @@ interrupts, flushes, longest commit gap, WFI cycles and wakes of each hart.
    * - Run
      - Stimulus
      - Check
-   * - iso-flood-compute, iso-rand-flood
+   * - iso-flood-rand, iso-rand-flood
      - One hart traps and flushes on almost every iteration (ECALL, EBREAK, illegal
-       instruction, misaligned load, a random branch, FENCE.I, SFENCE.VMA), beside
-       compute or a random program on the other hart.
-     - Every commit of both harts against the model, and no gap of more than 3,000
+       instruction, misaligned load, a random branch, FENCE.I, SFENCE.VMA) for 300
+       rounds, beside a random program on the other hart.
+     - Every commit of both harts against the model, and no gap of more than 1,000
        cycles between the other hart's commits.
    * - iso-caps-min0, iso-caps-min1, iso-caps-minall, iso-caps-max
      - CAP_A, CAP_B and CAP_C written after reset: one hart at 1 and the other at its
-       whole structures, both at 1, and both at their structure sizes or above them.
+       whole structures, both at 1, and both at their structure sizes or above them,
+       beside random programs and, in the last, a trap flood.
      - The cap assertions, and both programs complete against the model.
    * - iso-irq-both
      - The timer of both harts rises in one cycle every 1,500 cycles, and each hart
        counts 12 interrupts.
      - Every interrupt slot against the model.
-   * - iso-wfi-runahead
+   * - iso-wfi-runahead, iso-wfi-wake
      - Hart 0 waits in WFI for ten timer pulses while hart 1 loads 1,200 lines that
        nothing has touched at a 300-cycle miss latency, entering runahead.
-     - The WFI assertion, and the count of wakes while hart 1 ran ahead.
+     - The WFI assertion (iso-wfi-wake leaves it out with +no_wfi_hold_check), every
+       commit against the model, and the count of wakes while hart 1 ran ahead.
    * - iso-sv39
      - Both harts run S and U mode under Sv39 with their own satp and ASID (1 and 2), map
        one virtual window to pages of their own, and every fourth round remap it and fence

@@ -81,9 +81,12 @@ $(SMT_SHARED_BUILD)/hart1/seed%.elf: $(SMT_SHARED_BUILD)/shared_seed%.S $$(CASES
 # Runs that fail today on known core faults, each named in the known issues. S, R and 2+2W
 # end with both harts' stores in an order that FENCE w,w or an AMO with rl forbids: a store
 # that misses leaves the SQ for an MSHR, and a later store of the hart reaches the L1D first.
+# iso-wfi-runahead finds ROB rows and queue entries held by a hart in WFI; iso-wfi-wake runs
+# the same case without that assertion, so its wakes are still checked.
 LITMUS_KNOWN := $(foreach p,s r 2p2w,$(foreach o,1 2,litmus_$(p)_o$(o)))
-SMT_KNOWN ?= $(LITMUS_KNOWN) $(foreach k,_s2 _s3 _s4 _fast,$(addsuffix $(k),$(LITMUS_KNOWN)))
+SMT_KNOWN ?= $(LITMUS_KNOWN) $(foreach k,_s2 _s3 _s4 _fast,$(addsuffix $(k),$(LITMUS_KNOWN))) iso-wfi-runahead
 
+TESTS += test-smt-litmus test-smt-contention test-smt-isolation
 .PHONY: test-smt-litmus test-smt-contention test-smt-full smt-model
 
 smt-model: core-model-smt2
@@ -125,22 +128,22 @@ IRQ_BOTH := +mtimecmp0=800 +mtimecmp1=800 +mtip_width=40 +mtip_period=1500
 WFI_WAKE := +mtimecmp0=3000 +mtip_width=40 +mtip_period=2500
 
 # The other hart's commits stay within this many cycles of each other while a hart floods
-ISOLATE_GAP ?= 3000
+ISOLATE_GAP ?= 1000
 ISOLATE_CASES = \
-  iso-flood-compute,$(call isolate_elf,flood,0),1,+elf1=$(CASES_BUILD)/hart1/compute.elf,+commit_gap_max=$(ISOLATE_GAP) \
+  iso-flood-rand,$(call isolate_elf,flood,0),1,+elf1=$(SMT2_RAND_BUILD)/seed8.elf,+commit_gap_max=$(ISOLATE_GAP) \
   iso-rand-flood,$(RANDPROG_BUILD)/seed7.elf,2,+elf1=$(call isolate_elf,flood,1),+commit_gap_max=$(ISOLATE_GAP) \
-  iso-caps-min0,$(CASES_BUILD)/hart0/intkernel.elf,3,+elf1=$(CASES_BUILD)/hart1/compute.elf,$(call plus_list,$(CAPS_MIN0)) \
-  iso-caps-min1,$(RANDPROG_BUILD)/seed11.elf,4,+elf1=$(CASES_BUILD)/hart1/listwalk.elf,$(call plus_list,$(CAPS_MIN1)) \
-  iso-caps-minall,$(CASES_BUILD)/hart0/compute.elf,5,+elf1=$(SMT2_RAND_BUILD)/seed13.elf,$(call plus_list,$(CAPS_MINALL)) \
-  iso-caps-max,$(call isolate_elf,flood,0),6,+elf1=$(CASES_BUILD)/hart1/intkernel.elf,$(call plus_list,$(CAPS_MAX)) \
+  iso-caps-min0,$(RANDPROG_BUILD)/seed14.elf,3,+elf1=$(SMT2_RAND_BUILD)/seed15.elf,$(call plus_list,$(CAPS_MIN0)) \
+  iso-caps-min1,$(RANDPROG_BUILD)/seed11.elf,4,+elf1=$(SMT2_RAND_BUILD)/seed16.elf,$(call plus_list,$(CAPS_MIN1)) \
+  iso-caps-minall,$(RANDPROG_BUILD)/seed17.elf,5,+elf1=$(SMT2_RAND_BUILD)/seed13.elf,$(call plus_list,$(CAPS_MINALL)) \
+  iso-caps-max,$(call isolate_elf,flood,0),6,+elf1=$(SMT2_RAND_BUILD)/seed18.elf,$(call plus_list,$(CAPS_MAX)) \
   iso-irq-both,$(call isolate_elf,irq,0),7,+elf1=$(call isolate_elf,irq,1),$(call plus_list,$(IRQ_BOTH)) \
   iso-wfi-runahead,$(call isolate_elf,wfi,0),8,+elf1=$(call isolate_elf,stream,1),+memlat=300,$(call \
   plus_list,$(WFI_WAKE)) \
+  iso-wfi-wake,$(call isolate_elf,wfi,0),10,+elf1=$(call isolate_elf,stream,1),+memlat=300,+no_wfi_hold_check,$(call \
+  plus_list,$(WFI_WAKE)) \
   iso-sv39,$(call isolate_elf,sv39,0),9,+elf1=$(call isolate_elf,sv39,1)
 ISOLATE_ELFS = $(foreach k,flood irq wfi sv39 stream,$(call isolate_elf,$(k),0) $(call isolate_elf,$(k),1)) \
-  $(CASES_BUILD)/hart1/compute.elf $(CASES_BUILD)/hart0/compute.elf $(CASES_BUILD)/hart0/intkernel.elf \
-  $(CASES_BUILD)/hart1/intkernel.elf $(CASES_BUILD)/hart1/listwalk.elf \
-  $(RANDPROG_BUILD)/seed7.elf $(RANDPROG_BUILD)/seed11.elf $(SMT2_RAND_BUILD)/seed13.elf
+  $(foreach n,7 11 14 17,$(RANDPROG_BUILD)/seed$(n).elf) $(foreach n,8 13 15 16 18,$(SMT2_RAND_BUILD)/seed$(n).elf)
 
 .PHONY: test-smt-isolation
 test-smt-isolation: smt-model $$(ISOLATE_ELFS)

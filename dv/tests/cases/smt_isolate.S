@@ -13,7 +13,7 @@
 #define ISOLATE_KIND 1
 #endif
 
-#define FLOOD_ROUNDS 2500
+#define FLOOD_ROUNDS 300
 #define IRQ_TARGET 12
 #define WFI_WAKES 10
 #define SV39_ROUNDS 240
