@@ -78,13 +78,10 @@ $(SMT_SHARED_BUILD)/hart1/seed%.elf: $(SMT_SHARED_BUILD)/shared_seed%.S $$(CASES
 
 .PRECIOUS: $(SMT_SHARED_BUILD)/shared_seed%.S
 
-# Runs that fail today on known core faults, each named in the known issues. S, R and 2+2W
-# end with both harts' stores in an order that FENCE w,w or an AMO with rl forbids: a store
-# that misses leaves the SQ for an MSHR, and a later store of the hart reaches the L1D first.
-# iso-wfi-runahead finds ROB rows and queue entries held by a hart in WFI; iso-wfi-wake runs
-# the same case without that assertion, so its wakes are still checked.
-LITMUS_KNOWN := $(foreach p,s r 2p2w,$(foreach o,1 2,litmus_$(p)_o$(o)))
-SMT_KNOWN ?= $(LITMUS_KNOWN) $(foreach k,_s2 _s3 _s4 _fast,$(addsuffix $(k),$(LITMUS_KNOWN))) iso-wfi-runahead
+# Runs that fail today on known core faults, each named in the known issues. iso-wfi-runahead
+# finds ROB rows and queue entries held by a hart in WFI; iso-wfi-wake runs the same case
+# without that assertion, so its wakes are still checked.
+SMT_KNOWN ?= iso-wfi-runahead
 
 TESTS += test-smt-litmus test-smt-contention test-smt-isolation
 .PHONY: test-smt-litmus test-smt-contention test-smt-full smt-model

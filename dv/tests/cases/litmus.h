@@ -60,10 +60,11 @@
   j 8002b;                 \
 8003:
 
-// Sets a0 to 1 when reg holds the value of tag plus k, else to 0
+// Sets dst to 1 when reg holds the value of tag plus k, else to 0. Uses t5, so reg must
+// be another register.
 #define IS_VALUE(dst, reg, k) \
-  ori t0, TAG, k;          \
-  sub dst, reg, t0;        \
+  ori t5, TAG, k;          \
+  sub dst, reg, t5;        \
   seqz dst, dst
 
   .globl jc_shared
