@@ -321,7 +321,8 @@ flushes, longest commit gap, WFI cycles and wakes of each hart.
      - Every interrupt slot against the model.
    * - iso-wfi-runahead, iso-wfi-wake
      - Hart 0 waits in WFI for ten timer pulses while hart 1 loads 1,200 lines that
-       nothing has touched at a 300-cycle miss latency, entering runahead.
+       nothing has touched at a 300-cycle miss latency, entering runahead with its
+       filters off (RA_CTRL of 1).
      - The WFI assertion (iso-wfi-wake leaves it out with +no_wfi_hold_check), every
        commit against the model, and the count of wakes while hart 1 ran ahead.
    * - iso-sv39

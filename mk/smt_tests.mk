@@ -120,9 +120,10 @@ CAPS_MINALL := +apbw0=110:01010101 +apbw1=114:01010101 +apbw2=118:1 +apbw3=210:0
 CAPS_MAX := +apbw0=110:10182020 +apbw1=114:14181414 +apbw2=118:4 +apbw3=210:1f1f3f3f +apbw4=214:1f1f1f1f +apbw5=218:7
 plus_list = $(subst $(space),$(comma),$(strip $(1)))
 
-# Timer pulses rise on both harts in one cycle; hart 0 alone is woken from WFI
+# Timer pulses rise on both harts in one cycle; hart 0 alone is woken from WFI, while the
+# runahead filters are off so that hart 1 runs ahead on most misses
 IRQ_BOTH := +mtimecmp0=800 +mtimecmp1=800 +mtip_width=40 +mtip_period=1500
-WFI_WAKE := +mtimecmp0=3000 +mtip_width=40 +mtip_period=2500
+WFI_WAKE := +mtimecmp0=3000 +mtip_width=40 +mtip_period=2500 +ra_ctrl=1
 
 # The other hart's commits stay within this many cycles of each other while a hart floods
 ISOLATE_GAP ?= 1000
