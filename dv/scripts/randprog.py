@@ -305,8 +305,8 @@ class Generator:
             base = rng.choice(short)
             op, size = rng.choice([("c.lw", 4), ("c.ld", 8), ("c.sw", 4), ("c.sd", 8)])
             self.emit(f"addi x{base}, x3, {rng.randrange(0, 256, 8)}")
-            # FP programs also keep loop counters out of the loaded register
-            self.emit(f"{op} {self.short_reg(avoid if self.fp else ())}, "
+            # FP and shared-region programs also keep loop counters out of the loaded register
+            self.emit(f"{op} {self.short_reg(avoid if self.fp or self.shared else ())}, "
                       f"{rng.randrange(0, 125 if size == 4 else 249, size)}(x{base})")
 
     def trap(self):
