@@ -1,11 +1,4 @@
 // RVWMO checker of shared memory
-//
-// Every access to a shared region is an event of a graph whose edges are the orders that
-// RVWMO puts into the global memory order: preserved program order from fences, acquire,
-// release and LR/SC pairs, reads-from between harts, coherence and from-reads. Each byte
-// location keeps its stores, and a store of an AMO or a successful SC is chained to the
-// store it read, so nothing can come between them. A load is accepted only when one of the
-// stores of its byte values can be its source without closing a cycle.
 #include "jc_ref_rvwmo.h"
 
 #include <cinttypes>
