@@ -9,6 +9,13 @@ REGS = [1] + list(range(5, 31))
 SHORT_REGS = list(range(8, 16))
 DATA_BYTES = 512
 
+# With --shared, x30 points at a region that both harts' programs read and write
+SHARED_BASE = 0x82000000
+SHARED_BYTES = 256
+SHARED_REG = 30
+AMO_OPS = ["amoadd", "amoswap", "amoxor", "amoand", "amoor", "amomin", "amomax", "amominu", "amomaxu"]
+FENCES = ["fence rw, rw", "fence r, r", "fence w, w", "fence r, rw", "fence rw, w", "fence.tso"]
+
 R_OPS = ["add", "sub", "sll", "srl", "sra", "slt", "sltu", "xor", "or", "and", "addw", "subw", "sllw", "srlw",
          "sraw", "mul", "mulh", "mulhsu", "mulhu", "mulw", "div", "divu", "rem", "remu", "divw", "divuw", "remw",
          "remuw"]
@@ -55,8 +62,10 @@ FP_VALUES = [0x0000000000000000, 0x8000000000000000, 0x3FF0000000000000, 0xBFF80
 
 
 class Generator:
-    def __init__(self, seed, privileged=False, fp=False):
+    def __init__(self, seed, privileged=False, fp=False, shared=False):
         self.rng = random.Random(seed)
+        self.shared = shared
+        self.stamp = (seed & 0xFFFF) << 40
         self.lines = []
         self.label = 0
         self.privileged = privileged
@@ -72,7 +81,8 @@ class Generator:
         return f"L{self.label}"
 
     def reg(self, avoid=()):
-        return "x%d" % self.rng.choice([r for r in REGS if r not in avoid])
+        taken = set(avoid) | ({SHARED_REG} if self.shared else set())
+        return "x%d" % self.rng.choice([r for r in REGS if r not in taken])
 
     def short_reg(self, avoid=()):
         return "x%d" % self.rng.choice([r for r in SHORT_REGS if r not in avoid])
@@ -88,10 +98,12 @@ class Generator:
             kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap", "fp"],
                                [15, 7, 5, 2, 6, 5, 8, 2, 3, 2, 45])[0]
         else:
-            kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap"],
-                               [30, 14, 10, 3, 10, 8, 16, 3, 4, 2])[0]
+            kind = rng.choices(["r", "i", "shift", "lui", "load", "store", "rvc", "csr", "li", "trap", "shared"],
+                               [30, 14, 10, 3, 10, 8, 16, 3, 4, 2, 30 if self.shared else 0])[0]
         rd = self.reg(avoid)
-        if kind == "fp":
+        if kind == "shared":
+            self.shared_access(rd, avoid)
+        elif kind == "fp":
             self.fp_instruction(rd, avoid)
         elif kind == "r":
             self.emit(f"{rng.choice(R_OPS)} {rd}, {self.reg()}, {self.reg()}")
@@ -130,6 +142,41 @@ class Generator:
             self.privilege_trap(rd)
         else:
             self.trap()
+
+    def shared_access(self, rd, avoid):
+        """Loads, stores, AMOs, LR/SC and fences on the region both harts write; each store writes a value of its own"""
+        rng = self.rng
+        kind = rng.choices(["load", "store", "amo", "lrsc", "fence"], [35, 30, 15, 8, 12])[0]
+        if kind == "load":
+            op, size = rng.choice(LOADS)
+            self.emit(f"{op} {rd}, {rng.randrange(0, SHARED_BYTES, size)}(x{SHARED_REG})")
+        elif kind == "store":
+            op, size = rng.choice(STORES)
+            self.stamp += 1
+            self.emit(f"li {rd}, {self.stamp ^ (rng.getrandbits(8) << 56) | (self.stamp & 0xFF)}")
+            self.emit(f"{op} {rd}, {rng.randrange(0, SHARED_BYTES, size)}(x{SHARED_REG})")
+        elif kind == "amo":
+            size = rng.choice([4, 8])
+            suffix = rng.choice(["", ".aq", ".rl", ".aqrl"])
+            address = self.reg(set(avoid) | {int(rd[1:])})
+            source = self.reg(set(avoid) | {int(address[1:])})
+            self.stamp += 1
+            self.emit(f"addi {address}, x{SHARED_REG}, {rng.randrange(0, SHARED_BYTES, size)}")
+            self.emit(f"li {source}, {self.stamp | (self.stamp & 0xFF) << 24}")
+            op = rng.choice(AMO_OPS)
+            self.emit(f"{op}.{'w' if size == 4 else 'd'}{suffix} {rd}, {source}, ({address})")
+        elif kind == "lrsc":
+            size = rng.choice([4, 8])
+            width = "w" if size == 4 else "d"
+            address = self.reg(set(avoid) | {int(rd[1:])})
+            value = self.reg(set(avoid) | {int(rd[1:]), int(address[1:])})
+            self.emit(f"addi {address}, x{SHARED_REG}, {rng.randrange(0, SHARED_BYTES, size)}")
+            self.emit(f"lr.{width}{rng.choice(['', '.aq'])} {value}, ({address})")
+            self.stamp += 1
+            self.emit(f"addi {value}, {value}, {(self.stamp & 0x3FF) | 1}")
+            self.emit(f"sc.{width}{rng.choice(['', '.rl'])} {rd}, {value}, ({address})")
+        else:
+            self.emit(rng.choice(FENCES))
 
     def fp_instruction(self, rd, avoid):
         """Emit one F or D instruction, now and then with a trap or an FP CSR access."""
@@ -258,8 +305,8 @@ class Generator:
             base = rng.choice(short)
             op, size = rng.choice([("c.lw", 4), ("c.ld", 8), ("c.sw", 4), ("c.sd", 8)])
             self.emit(f"addi x{base}, x3, {rng.randrange(0, 256, 8)}")
-            # FP programs also keep loop counters out of the loaded register
-            self.emit(f"{op} {self.short_reg(avoid if self.fp else ())}, "
+            # FP and shared-region programs also keep loop counters out of the loaded register
+            self.emit(f"{op} {self.short_reg(avoid if self.fp or self.shared else ())}, "
                       f"{rng.randrange(0, 125 if size == 4 else 249, size)}(x{base})")
 
     def trap(self):
@@ -335,7 +382,7 @@ class Generator:
                 self.instruction(avoid)
 
     def loop(self):
-        counter_number = self.rng.choice(REGS)
+        counter_number = self.rng.choice([r for r in REGS if not (self.shared and r == SHARED_REG)])
         counter = f"x{counter_number}"
         label = self.new_label()
         self.emit(f"li {counter}, {self.rng.randint(2, 8)}")
@@ -459,6 +506,8 @@ class Generator:
         if self.privileged:
             self.translated = self.rng.random() < 0.7
         title = "RV64IMC program with S and U mode segments" if self.privileged else "RV64IMC program"
+        if self.shared:
+            title = "RV64IMAC program on a region shared with the other hart"
         if self.fp:
             title = "RV64IMAFDC program with F and D mixed into integer, memory and branch work"
         head = [
@@ -487,6 +536,9 @@ class Generator:
             "  la t0, rand_trap",
             "  csrw mtvec, t0",
         ]
+        if self.shared:
+            head[2:2] = ["  .globl jc_shared", "  .globl jc_shared_end", f"  .set jc_shared, {SHARED_BASE:#x}",
+                         f"  .set jc_shared_end, {SHARED_BASE + SHARED_BYTES:#x}"]
         self.lines = head
         if self.privileged:
             self.privileged_setup()
@@ -494,6 +546,8 @@ class Generator:
         self.emit("addi x2, x3, 256")
         for register in REGS:
             self.emit(f"li x{register}, {self.value()}")
+        if self.shared:
+            self.emit(f"li x{SHARED_REG}, {SHARED_BASE:#x}")
         if self.fp:
             for register in range(32):
                 self.emit(f"fld f{register}, {8 * self.rng.randrange(len(FP_VALUES))}(x3)")
@@ -595,8 +649,9 @@ def main():
     parser.add_argument("--output", required=True)
     parser.add_argument("--priv", action="store_true", help="run blocks in M, S and U mode segments")
     parser.add_argument("--fp", action="store_true", help="mix F and D instructions into the blocks")
+    parser.add_argument("--shared", action="store_true", help="also access a region the other hart's program shares")
     options = parser.parse_args()
-    text = Generator(options.seed, options.priv, options.fp).program(options.blocks)
+    text = Generator(options.seed, options.priv, options.fp, options.shared).program(options.blocks)
     with open(options.output, "w") as handle:
         handle.write(text)
     print(f"randprog: seed {options.seed} written to {options.output}")
