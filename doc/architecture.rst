@@ -407,7 +407,10 @@ four a cycle, freeing their ROB rows, queue entries and registers. Pseudo-retire
 reaches the commit trace, the CSRs or memory.
 
 An instruction with an INV source at dispatch skips the issue queues and completes INV
-at once. One whose source turns INV while it waits leaves its queue at its next select. A
+at once. One whose source turns INV while it waits leaves its queue at its next select.
+An integer or FP micro-op then completes INV on its queue's INV port and never reaches
+jc_ex or jc_fp, so those units only see valid operands. A memory micro-op goes to the LSU
+marked INV, which completes it INV without an access. A
 branch with an INV operand follows its prediction. A branch with valid operands resolves
 and recovers as usual.
 

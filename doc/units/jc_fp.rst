@@ -6,7 +6,9 @@ a five-stage pipeline for the fused multiply-add group, conversions, compares, s
 injection, classification and moves, and an iterative unit for divide and square root.
 Register read and bypass happen in jc_iq, so jc_fp receives operand values at the start
 of EX. Results leave jc_fp on two write-back ports, one for the FP register file and one
-for the integer register file, each from a register.
+for the integer register file, each from a register. jc_fp has no INV input. In runahead,
+an FP micro-op with an INV source leaves the FP queue on its INV port and never reaches
+jc_fp, so every operation that jc_fp completes has valid operands.
 
 The unit implements the F and D extensions as the RISC-V Instruction Set Manual, Volume
 I: Unprivileged ISA, defines them in its chapters on the "F" and "D" standard extensions,

@@ -579,10 +579,10 @@ Ports
      - 2, 2, 2*7
      - completions of jc_fp (port 0 ``p6_fp``, port 1 ``p6_int``)
      - W
-   * - ``fp_cmp_exc_i``, ``fp_cmp_cause_i``, ``fp_cmp_fflags_i``, ``fp_cmp_inv_i``
+   * - ``fp_cmp_exc_i``, ``fp_cmp_fflags_i``
      - in
-     - 2, 2*6, 2*5, 2
-     - exception (illegal for ``pfx_illegal_o``), cause, flags, INV
+     - 2, 2*5
+     - illegal instruction (``pfx_illegal_o``), flags
      - W
    * - ``iq_inv_valid_i``, ``iq_inv_hart_i``, ``iq_inv_rob_id_i``
      - in
@@ -826,7 +826,9 @@ Requirements on the neighbours
 * The LSU completes loads, stores and atomics on two ports, performs an I/O load, LR, SC or AMO
   only after ``hold_ack_o``, answers store lookups for the trace, and keeps ``drain_done_i`` high
   only when no committed store of the hart waits.
-* jc_bp takes the branch commit port as it is. jc_fp takes ``frm_o``.
+* jc_bp takes the branch commit port as it is. jc_fp takes ``frm_o``, raises no exception but
+  the illegal instruction exception, and never completes INV, because an INV micro-op of the
+  FP queue completes on ``fq_inv_*`` and never reaches jc_fp.
 * jc_fe stops fetching a hart while ``sleep_o`` is high, and takes ``flush_pc_o``.
 * jc_ra raises ``ra_mode_i`` in a cycle where it sees ``ra_head_valid_o`` or in the next, keeps it
   until the exit flush, and drives ``ra_exit_i`` of rename and ``ra_restore_i`` of the predictor

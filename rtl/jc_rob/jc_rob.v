@@ -47,9 +47,7 @@ module jc_rob #(
     fp_cmp_hart_i,
     fp_cmp_rob_id_i,
     fp_cmp_exc_i,
-    fp_cmp_cause_i,
     fp_cmp_fflags_i,
-    fp_cmp_inv_i,
     iq_inv_valid_i,
     iq_inv_hart_i,
     iq_inv_rob_id_i,
@@ -237,9 +235,7 @@ module jc_rob #(
   input wire [2*HART_W-1:0] fp_cmp_hart_i;
   input wire [2*ROB_ID_W-1:0] fp_cmp_rob_id_i;
   input wire [1:0] fp_cmp_exc_i;
-  input wire [2*CAUSE_W-1:0] fp_cmp_cause_i;
   input wire [2*FFLAGS_W-1:0] fp_cmp_fflags_i;
-  input wire [1:0] fp_cmp_inv_i;
   input wire [1:0] iq_inv_valid_i;
   input wire [2*HART_W-1:0] iq_inv_hart_i;
   input wire [2*ROB_ID_W-1:0] iq_inv_rob_id_i;
@@ -684,9 +680,7 @@ module jc_rob #(
       .fp_hart_i       (fp_cmp_hart_i),
       .fp_rob_id_i     (fp_cmp_rob_id_i),
       .fp_exc_i        (fp_cmp_exc_i),
-      .fp_cause_i      (fp_cmp_cause_i),
       .fp_fflags_i     (fp_cmp_fflags_i),
-      .fp_inv_i        (fp_cmp_inv_i),
       .iq_valid_i      ({fq_inv_valid_i, iq_inv_valid_i}),
       .iq_hart_i       ({fq_inv_hart_i, iq_inv_hart_i}),
       .iq_rob_id_i     ({fq_inv_rob_id_i, iq_inv_rob_id_i}),

@@ -36,9 +36,7 @@ module jc_rob_slots #(
     fp_hart_i,
     fp_rob_id_i,
     fp_exc_i,
-    fp_cause_i,
     fp_fflags_i,
-    fp_inv_i,
     iq_valid_i,
     iq_hart_i,
     iq_rob_id_i,
@@ -119,9 +117,7 @@ module jc_rob_slots #(
   input wire [FP_N*HART_W-1:0] fp_hart_i;
   input wire [FP_N*ROB_ID_W-1:0] fp_rob_id_i;
   input wire [FP_N-1:0] fp_exc_i;
-  input wire [FP_N*CAUSE_W-1:0] fp_cause_i;
   input wire [FP_N*FFLAGS_W-1:0] fp_fflags_i;
-  input wire [FP_N-1:0] fp_inv_i;
   input wire [IQ_N-1:0] iq_valid_i;
   input wire [IQ_N*HART_W-1:0] iq_hart_i;
   input wire [IQ_N*ROB_ID_W-1:0] iq_rob_id_i;
@@ -310,9 +306,7 @@ module jc_rob_slots #(
   // Completion effects
   wire [SLOTS_N-1:0] cmp_set = ex_hit | mem0_hit | mem1_hit | fp0_hit | fp1_hit | iq_hit | hx_hit;
   wire [SLOTS_N-1:0] inv_set = (mem0_hit & {SLOTS_N{mem_inv_i[0]}}) |
-      (mem1_hit & {SLOTS_N{mem_inv_i[1]}}) | (fp0_hit & {SLOTS_N{fp_inv_i[0]}}) |
-      (fp1_hit & {SLOTS_N{fp_inv_i[1]}}) | iq_hit |
-      (hx_hit & {SLOTS_N{hx_inv_i}});
+      (mem1_hit & {SLOTS_N{mem_inv_i[1]}}) | iq_hit | (hx_hit & {SLOTS_N{hx_inv_i}});
   wire [SLOTS_N-1:0] replay_set = (mem0_hit & {SLOTS_N{mem_replay_i[0]}}) |
       (mem1_hit & {SLOTS_N{mem_replay_i[1]}});
   wire [SLOTS_N-1:0] exc_set = (mem0_hit & {SLOTS_N{mem_exc_i[0]}}) |
@@ -389,15 +383,15 @@ module jc_rob_slots #(
     if (fp0_go && !alloc_hit[fp0_id]) begin
       fflags_q[fp0_id] <= fp_fflags_i[0*FFLAGS_W+:FFLAGS_W];
       if (fp_exc_i[0]) begin
-        cause_q[fp0_id] <= fp_cause_i[0*CAUSE_W+:CAUSE_W];
-        tsrc_q[fp0_id] <= (fp_cause_i[0*CAUSE_W+:CAUSE_W] == CAUSE_ILLEGAL) ? TSRC_INSN : TSRC_ZERO;
+        cause_q[fp0_id] <= CAUSE_ILLEGAL;
+        tsrc_q[fp0_id] <= TSRC_INSN;
       end
     end
     if (fp1_go && !alloc_hit[fp1_id]) begin
       fflags_q[fp1_id] <= fp_fflags_i[1*FFLAGS_W+:FFLAGS_W];
       if (fp_exc_i[1]) begin
-        cause_q[fp1_id] <= fp_cause_i[1*CAUSE_W+:CAUSE_W];
-        tsrc_q[fp1_id] <= (fp_cause_i[1*CAUSE_W+:CAUSE_W] == CAUSE_ILLEGAL) ? TSRC_INSN : TSRC_ZERO;
+        cause_q[fp1_id] <= CAUSE_ILLEGAL;
+        tsrc_q[fp1_id] <= TSRC_INSN;
       end
     end
     if (hx_go && hx_illegal_i && !alloc_hit[hx_rob_id_i]) begin

@@ -128,10 +128,8 @@ package tb_jc_rob_pkg;
     logic [2*XLEN-1:0] mem_cmp_tval_i;
     logic [1:0] fp_cmp_valid_i;
     logic [1:0] fp_cmp_exc_i;
-    logic [1:0] fp_cmp_inv_i;
     logic [2*HART_W-1:0] fp_cmp_hart_i;
     logic [2*ROB_ID_W-1:0] fp_cmp_rob_id_i;
-    logic [2*CAUSE_W-1:0] fp_cmp_cause_i;
     logic [2*5-1:0] fp_cmp_fflags_i;
     logic [1:0] iq_inv_valid_i;
     logic [2*HART_W-1:0] iq_inv_hart_i;
@@ -1310,9 +1308,7 @@ package tb_jc_rob_pkg;
       fp_cmp_hart_i = '0;
       fp_cmp_rob_id_i = '0;
       fp_cmp_exc_i = 0;
-      fp_cmp_cause_i = '0;
       fp_cmp_fflags_i = '0;
-      fp_cmp_inv_i = 0;
       iq_inv_valid_i = 0;
       iq_inv_hart_i = '0;
       iq_inv_rob_id_i = '0;
@@ -2316,7 +2312,8 @@ package tb_jc_rob_pkg;
     function void complete(int uid, int port_kind, int port);
       ins_t x = db[uid];
       int   id = rob_id(x.row, x.slot);
-      bit   inv = ra_on[x.hart] && (x.inv || chance(100));
+      // jc_fp never completes INV, because INV micro-ops leave the FP queue on its INV port
+      bit   inv = ra_on[x.hart] && (x.inv || chance(100)) && port_kind != 2;
       x.completed = 1;
       if (x.rd_we && !inv) rf[x.rd_fp][x.pdst] = x.value;
       case (port_kind)
@@ -2356,15 +2353,8 @@ package tb_jc_rob_pkg;
           fp_cmp_valid_i[port] = 1;
           fp_cmp_hart_i[port*HART_W+:HART_W] = HART_W'(x.hart);
           fp_cmp_rob_id_i[port*ROB_ID_W+:ROB_ID_W] = ROB_ID_W'(id);
-          fp_cmp_exc_i[port] = x.exc && !inv;
-          fp_cmp_cause_i[port*CAUSE_W+:CAUSE_W] = 6'(x.cause);
-          fp_cmp_fflags_i[port*5+:5] = inv ? 5'd0 : x.fflags;
-          fp_cmp_inv_i[port] = inv;
-          if (inv) begin
-            x.exc = 0;
-            x.fflags = 0;
-            x.inv = 1;
-          end
+          fp_cmp_exc_i[port] = x.exc;
+          fp_cmp_fflags_i[port*5+:5] = x.fflags;
         end
         4: begin
           fq_inv_valid_i = 1;
@@ -3092,10 +3082,9 @@ module tb_jc_rob #(
   logic [2*ROB_ID_W-1:0] mem_cmp_rob_id_i;
   logic [2*CAUSE_W-1:0] mem_cmp_cause_i;
   logic [2*XLEN-1:0] mem_cmp_tval_i;
-  logic [1:0] fp_cmp_valid_i, fp_cmp_exc_i, fp_cmp_inv_i;
+  logic [1:0] fp_cmp_valid_i, fp_cmp_exc_i;
   logic [2*HART_W-1:0] fp_cmp_hart_i;
   logic [2*ROB_ID_W-1:0] fp_cmp_rob_id_i;
-  logic [2*CAUSE_W-1:0] fp_cmp_cause_i;
   logic [2*5-1:0] fp_cmp_fflags_i;
   logic [1:0] iq_inv_valid_i;
   logic [2*HART_W-1:0] iq_inv_hart_i;
@@ -3217,9 +3206,7 @@ module tb_jc_rob #(
       .fp_cmp_hart_i(fp_cmp_hart_i),
       .fp_cmp_rob_id_i(fp_cmp_rob_id_i),
       .fp_cmp_exc_i(fp_cmp_exc_i),
-      .fp_cmp_cause_i(fp_cmp_cause_i),
       .fp_cmp_fflags_i(fp_cmp_fflags_i),
-      .fp_cmp_inv_i(fp_cmp_inv_i),
       .iq_inv_valid_i(iq_inv_valid_i),
       .iq_inv_hart_i(iq_inv_hart_i),
       .iq_inv_rob_id_i(iq_inv_rob_id_i),
@@ -3481,10 +3468,8 @@ module tb_jc_rob #(
     mem_cmp_tval_i = env.mem_cmp_tval_i;
     fp_cmp_valid_i = env.fp_cmp_valid_i;
     fp_cmp_exc_i = env.fp_cmp_exc_i;
-    fp_cmp_inv_i = env.fp_cmp_inv_i;
     fp_cmp_hart_i = env.fp_cmp_hart_i;
     fp_cmp_rob_id_i = env.fp_cmp_rob_id_i;
-    fp_cmp_cause_i = env.fp_cmp_cause_i;
     fp_cmp_fflags_i = env.fp_cmp_fflags_i;
     iq_inv_valid_i = env.iq_inv_valid_i;
     iq_inv_hart_i = env.iq_inv_hart_i;
