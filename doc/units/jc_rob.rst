@@ -71,9 +71,7 @@ cycles.
      - commit lanes to rename, the LSU and the predictor, hart flush, trap entry written to the
        CSRs, register file and store queue reads for the trace
    * - CM+3
-     - read data returns from jc_iq and the LSU
-   * - CM+4
-     - commit trace on ``trc_*``
+     - commit trace on ``trc_*``, with the read data that returns from jc_iq and the LSU
 
 A hart commits only from its head row, in slot order, at most one row a cycle. The choice
 takes the completed slots from the oldest one on, up to the hart's commit cap, until the
@@ -425,8 +423,10 @@ its value on ``rf_rd_data_i`` in CM+3 from a register. A lane that commits a sto
 sends its SQ index on ``sq_lk_*`` to the LSU in CM+2. The LSU returns in CM+3 whether the
 instruction performs a store (clear for a failed SC), its virtual address, byte mask and data in
 the trace format. Both reads happen before rename or the LSU can reuse the register or the SQ
-entry, because those are freed by the commit lanes of CM+2 at the earliest. The trace is
-registered, so every ``trc_*`` output comes from a flop.
+entry, because those are freed by the commit lanes of CM+2 at the earliest. The lanes of the
+trace are registered in CM+3. The register and store values are the registered read data of
+jc_iq and the LSU, passed through with only the lane's write enable or store flag gating them,
+so every ``trc_*`` output comes from a flop and an AND gate at most.
 
 Where requests meet
 -------------------
@@ -710,7 +710,7 @@ Ports
      - out
      - as the core's trace ports
      - commit trace
-     - CM+4, from flops
+     - CM+3
 
 .. list-table:: Hold, fences, hart state and runahead
    :header-rows: 1

@@ -87,51 +87,9 @@ module jc_rob_trc (
   output reg [LN*8-1:0] trc_st_mask_o;
   output reg [LN*XLEN-1:0] trc_st_data_o;
 
-  // C3 lanes, waiting for the reads
-  reg [LN-1:0] c3_valid_q;
-  reg [LN*HART_W-1:0] c3_hart_q;
-  reg [LN*XLEN-1:0] c3_pc_q;
-  reg [LN*INSN_W-1:0] c3_insn_q;
-  reg [LN-1:0] c3_trap_q;
-  reg [LN-1:0] c3_intr_q;
-  reg [LN*CAUSE_W-1:0] c3_cause_q;
-  reg [LN*XLEN-1:0] c3_tval_q;
-  reg [LN-1:0] c3_rd_we_q;
-  reg [LN-1:0] c3_rd_fp_q;
-  reg [LN*AREG_W-1:0] c3_rd_q;
+  // Lanes of CM+3, beside the read data that returns in the same cycle
   reg [LN-1:0] c3_st_q;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c3_valid_q <= {LN{1'b0}};
-      c3_hart_q <= {LN * HART_W{1'b0}};
-      c3_pc_q <= {LN * XLEN{1'b0}};
-      c3_insn_q <= {LN * INSN_W{1'b0}};
-      c3_trap_q <= {LN{1'b0}};
-      c3_intr_q <= {LN{1'b0}};
-      c3_cause_q <= {LN * CAUSE_W{1'b0}};
-      c3_tval_q <= {LN * XLEN{1'b0}};
-      c3_rd_we_q <= {LN{1'b0}};
-      c3_rd_fp_q <= {LN{1'b0}};
-      c3_rd_q <= {LN * AREG_W{1'b0}};
-      c3_st_q <= {LN{1'b0}};
-    end else begin
-      c3_valid_q <= tr_valid_i;
-      c3_hart_q <= tr_hart_i;
-      c3_pc_q <= tr_pc_i;
-      c3_insn_q <= tr_insn_i;
-      c3_trap_q <= tr_trap_i;
-      c3_intr_q <= tr_intr_i;
-      c3_cause_q <= tr_cause_i;
-      c3_tval_q <= tr_tval_i;
-      c3_rd_we_q <= tr_rd_we_i;
-      c3_rd_fp_q <= tr_rd_fp_i;
-      c3_rd_q <= tr_rd_i;
-      c3_st_q <= tr_st_i;
-    end
-  end
-
-  // Trace outputs, all from flops
   integer j;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,33 +104,35 @@ module jc_rob_trc (
       trc_rd_we_o <= {LN{1'b0}};
       trc_rd_fp_o <= {LN{1'b0}};
       trc_rd_o <= {LN * AREG_W{1'b0}};
-      trc_rd_data_o <= {LN * XLEN{1'b0}};
-      trc_st_valid_o <= {LN{1'b0}};
-      trc_st_addr_o <= {LN * XLEN{1'b0}};
-      trc_st_mask_o <= {LN * 8{1'b0}};
-      trc_st_data_o <= {LN * XLEN{1'b0}};
+      c3_st_q <= {LN{1'b0}};
     end else begin
       for (j = 0; j < LN; j = j + 1) begin
-        trc_valid_o[j] <= c3_valid_q[j];
-        trc_hart_o[j] <= c3_valid_q[j] && (c3_hart_q[j*HART_W+:HART_W] != {HART_W{1'b0}});
-        trc_pc_o[j*XLEN+:XLEN] <= c3_valid_q[j] ? c3_pc_q[j*XLEN+:XLEN] : {XLEN{1'b0}};
-        trc_insn_o[j*INSN_W+:INSN_W] <= c3_valid_q[j] ? c3_insn_q[j*INSN_W+:INSN_W] :
+        trc_valid_o[j] <= tr_valid_i[j];
+        trc_hart_o[j] <= tr_valid_i[j] && (tr_hart_i[j*HART_W+:HART_W] != {HART_W{1'b0}});
+        trc_pc_o[j*XLEN+:XLEN] <= tr_valid_i[j] ? tr_pc_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
+        trc_insn_o[j*INSN_W+:INSN_W] <= tr_valid_i[j] ? tr_insn_i[j*INSN_W+:INSN_W] :
             {INSN_W{1'b0}};
-        trc_trap_o[j] <= c3_valid_q[j] && c3_trap_q[j];
-        trc_intr_o[j] <= c3_valid_q[j] && c3_intr_q[j];
-        trc_cause_o[j*CAUSE_W+:CAUSE_W] <= c3_cause_q[j*CAUSE_W+:CAUSE_W];
-        trc_tval_o[j*XLEN+:XLEN] <= c3_tval_q[j*XLEN+:XLEN];
-        trc_rd_we_o[j] <= c3_rd_we_q[j];
-        trc_rd_fp_o[j] <= c3_rd_we_q[j] && c3_rd_fp_q[j];
-        trc_rd_o[j*AREG_W+:AREG_W] <= c3_rd_we_q[j] ? c3_rd_q[j*AREG_W+:AREG_W] : {AREG_W{1'b0}};
-        trc_rd_data_o[j*XLEN+:XLEN] <= c3_rd_we_q[j] ? rf_rd_data_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
-        trc_st_valid_o[j] <= c3_st_q[j] && sq_lk_store_i[j];
-        trc_st_addr_o[j*XLEN+:XLEN] <= (c3_st_q[j] && sq_lk_store_i[j]) ?
-            sq_lk_addr_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
-        trc_st_mask_o[j*8+:8] <= (c3_st_q[j] && sq_lk_store_i[j]) ? sq_lk_mask_i[j*8+:8] : 8'd0;
-        trc_st_data_o[j*XLEN+:XLEN] <= (c3_st_q[j] && sq_lk_store_i[j]) ?
-            sq_lk_data_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
+        trc_trap_o[j] <= tr_valid_i[j] && tr_trap_i[j];
+        trc_intr_o[j] <= tr_valid_i[j] && tr_intr_i[j];
+        trc_cause_o[j*CAUSE_W+:CAUSE_W] <= tr_cause_i[j*CAUSE_W+:CAUSE_W];
+        trc_tval_o[j*XLEN+:XLEN] <= tr_tval_i[j*XLEN+:XLEN];
+        trc_rd_we_o[j] <= tr_rd_we_i[j];
+        trc_rd_fp_o[j] <= tr_rd_we_i[j] && tr_rd_fp_i[j];
+        trc_rd_o[j*AREG_W+:AREG_W] <= tr_rd_we_i[j] ? tr_rd_i[j*AREG_W+:AREG_W] : {AREG_W{1'b0}};
+        c3_st_q[j] <= tr_st_i[j];
       end
+    end
+  end
+
+  // Register and store values, taken from the registered reads of jc_iq and the LSU
+  always @* begin
+    for (j = 0; j < LN; j = j + 1) begin
+      trc_rd_data_o[j*XLEN+:XLEN] = trc_rd_we_o[j] ? rf_rd_data_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
+      trc_st_valid_o[j] = c3_st_q[j] && sq_lk_store_i[j];
+      trc_st_addr_o[j*XLEN+:XLEN] = trc_st_valid_o[j] ? sq_lk_addr_i[j*XLEN+:XLEN] : {XLEN{1'b0}};
+      trc_st_mask_o[j*8+:8] = trc_st_valid_o[j] ? sq_lk_mask_i[j*8+:8] : 8'd0;
+      trc_st_data_o[j*XLEN+:XLEN] = trc_st_valid_o[j] ? sq_lk_data_i[j*XLEN+:XLEN] :
+          {XLEN{1'b0}};
     end
   end
 

@@ -16,6 +16,8 @@ package tb_jc_rob_pkg;
     localparam int PLW = PC_W;
     localparam int ERROR_LIMIT = 20;
     localparam int PROGRESS_LIMIT = 6000;
+    // Cycles from the commit decision to its trace slot
+    localparam int TRACE_LAG = 3;
 
     // Instruction kinds of the testbench
     localparam int K_ALU = 0;
@@ -1585,9 +1587,9 @@ package tb_jc_rob_pkg;
       bit [63:0] sepc_before = arch[h].sepc;
 
       // Translation state seen by jc_mmu and jc_fe when the instruction committed
-      if (!is_serial(x.kind) && xl_hist.exists(cyc - 4)) begin
-        bit [63:0] xl_got = xl_hist[cyc-4][h];
-        bit [63:0] ppn_got = ppn_hist[cyc-4][h];
+      if (!is_serial(x.kind) && xl_hist.exists(cyc - TRACE_LAG)) begin
+        bit [63:0] xl_got = xl_hist[cyc-TRACE_LAG][h];
+        bit [63:0] ppn_got = ppn_hist[cyc-TRACE_LAG][h];
         bit [63:0] xl_exp = xl_of(h);
         bit [63:0] ppn_exp = {20'd0, arch[h].satp[43:0]};
         if (xl_got != xl_exp || ppn_got != ppn_exp)
@@ -1704,7 +1706,7 @@ package tb_jc_rob_pkg;
               arch[h].mcycle_known = (!fuzzy || (f3[1:0] == 2'b01) || trc_rd_we_o[j]) &&
                   !arch[h].inhibit[0];
               arch[h].mcycle_val = nv;
-              arch[h].mcycle_at = cyc - 4;
+              arch[h].mcycle_at = cyc - TRACE_LAG;
               wrote_cycle = 1;
             end
             12'h320: begin
@@ -1885,7 +1887,7 @@ package tb_jc_rob_pkg;
         fail($sformatf("hart %0d: trapping instruction uid %0d not at the next pc", h, e.uid));
       if (trc_rd_we_o[j] || trc_st_valid_o[j]) fail("trap slot writes a register or stores");
       if (intr) begin
-        longint dec = cyc - 4;
+        longint dec = cyc - TRACE_LAG;
         bit [3:0] lines = line_hist.exists(dec - 1) ? line_hist[dec-1][h] : 4'd0;
         bit [11:0] mip = arch[h].mip_sw | {lines[0], 1'b0, lines[1], 1'b0, lines[2], 3'd0, lines[3], 3'd0};
         bit [11:0] pend = irq_taken(h, mip);
@@ -2044,21 +2046,9 @@ package tb_jc_rob_pkg;
 
     // ---------------------------------------------------------------- reads for the trace
     function void answer_reads();
-      for (int j = 0; j < LN; j++) begin
-        rf_rd_data_i[j*XLEN+:XLEN] = rf_pend_v[j] ? rf_pend_val[j] : rnd64();
-        if (sq_pend_v[j] && db.exists(sq_pend_uid[j])) begin
-          ins_t x = db[sq_pend_uid[j]];
-          sq_lk_store_i[j] = x.st_perf;
-          sq_lk_addr_i[j*XLEN+:XLEN] = x.st_addr;
-          sq_lk_mask_i[j*8+:8] = x.st_mask;
-          sq_lk_data_i[j*XLEN+:XLEN] = x.st_data;
-        end else begin
-          sq_lk_store_i[j] = rnd(2);
-          sq_lk_addr_i[j*XLEN+:XLEN] = rnd64();
-          sq_lk_mask_i[j*8+:8] = 8'(rnd(256));
-          sq_lk_data_i[j*XLEN+:XLEN] = rnd64();
-        end
-      end
+      // The ROB passes the read data straight to the trace of the next cycle, and the
+      // outputs of that cycle are sampled before its inputs are driven. So the data is
+      // driven in the cycle of the request and held through the sample point of the next.
       while (sq_free_later.size() != 0) sq_free.push_back(sq_free_later.pop_front());
       for (int j = 0; j < LN; j++) begin
         rf_pend_v[j]   = rf_rd_valid_o[j];
@@ -2081,6 +2071,21 @@ package tb_jc_rob_pkg;
             end
           end
           if (sq_pend_uid[j] < 0) fail("store lookup of an index that no committed store holds");
+        end
+      end
+      for (int j = 0; j < LN; j++) begin
+        rf_rd_data_i[j*XLEN+:XLEN] = rf_pend_v[j] ? rf_pend_val[j] : rnd64();
+        if (sq_pend_v[j] && db.exists(sq_pend_uid[j])) begin
+          ins_t x = db[sq_pend_uid[j]];
+          sq_lk_store_i[j] = x.st_perf;
+          sq_lk_addr_i[j*XLEN+:XLEN] = x.st_addr;
+          sq_lk_mask_i[j*8+:8] = x.st_mask;
+          sq_lk_data_i[j*XLEN+:XLEN] = x.st_data;
+        end else begin
+          sq_lk_store_i[j] = rnd(2);
+          sq_lk_addr_i[j*XLEN+:XLEN] = rnd64();
+          sq_lk_mask_i[j*8+:8] = 8'(rnd(256));
+          sq_lk_data_i[j*XLEN+:XLEN] = rnd64();
         end
       end
     endfunction
@@ -2983,7 +2988,7 @@ package tb_jc_rob_pkg;
       p_stall = 2;
       p_stall_irq = 0;
       p_fson = 850;
-      p_wide = 50;
+      p_wide = 30;
       case (phase)
         1: begin
           p_csr   = 120;
