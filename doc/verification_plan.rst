@@ -657,6 +657,13 @@ Cover points
      - A branch resolution arrives after its hart's runahead exit.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
+   * - cp_ra_fp_load_head
+     - A hart enters runahead on an FP load, whose FP destination is marked INV.
+   * - cp_ra_fp_inv, cp_ra_fp_exec
+     - An FP micro-op leaves the FP queue INV in runahead, and one with valid operands
+       executes in jc_fp in runahead.
+   * - cp_ra_fp_store
+     - An FP store is dispatched in runahead, so that its data goes to the runahead cache.
    * - cp_bi_mshr, cp_bi_l1i_miss
      - A back-invalidate meets an MSHR or an L1I miss of its line.
    * - cp_bi_dirty, cp_bi_wb_pending
