@@ -16,8 +16,9 @@ CORE_MEMLAT ?= 100
 CORE_PLUSARGS := +memlat=$(CORE_MEMLAT) +axi_bp=20 +axi_jitter=40 +bi_rate=2 +bi_max_open=4 \
   +max_cycles=3000000 +stall_cycles=20000
 
-# Every RV64IMC program of the team on hart 0 and the random programs, each on its own seed
-CORE_PROGRAMS = $(CASES_RUN)
+# Every RV64IMC program of the team and the FP kernel on hart 0, and the random programs, each
+# on its own seed
+CORE_PROGRAMS = $(CASES_RUN) $(CASES_FP_KERNELS)
 CORE_RAND_SEEDS = $(RANDPROG_SEEDS)
 CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(CORE_PROGRAMS)),$(CASES_BUILD)/hart0/$(word $(i),$(CORE_PROGRAMS)).elf,$(i)) \
   $(foreach s,$(CORE_RAND_SEEDS),rand$(s),$(RANDPROG_BUILD)/seed$(s).elf,$(s))
