@@ -1,7 +1,7 @@
 # Two-hart tests on smt2: the RVWMO checker, litmus programs, contention and hart isolation
 
 # Checkers of caps, WFI and isolation events, bound inside jc_core in every top-level build
-TB_EXTRA ?= dv/sva/jc_smt_checker.sv dv/sva/jc_smt_bind.sv
+TB_EXTRA += dv/sva/jc_smt_checker.sv dv/sva/jc_smt_bind.sv
 
 SMT_BUILD = $(BUILD)/smt
 SMT_BIN = $(TB_BUILD)/smt2/obj/Vtb
