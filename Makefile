@@ -23,6 +23,7 @@ TESTS :=
 UNITS :=
 HARTED_UNITS :=
 FORMAL :=
+FULL_TARGETS :=
 
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 LINT_WAIVERS := rtl/lint/verilator.vlt
@@ -59,3 +60,13 @@ elab:
 
 test: $(TESTS)
 	@echo "test: $(words $(TESTS)) targets passed"
+
+# make test with every seed and pair of the top-level lists, then the longer lists that make test
+# leaves out. FULL_TARGETS is filled in by the fragments under mk/.
+FULL_LISTS = CORE_RAND_SEEDS="$(RANDPROG_SEEDS)" CORE_RANDPRIV_SEEDS="$(RANDPRIV_SEEDS)" \
+  FP_CORE_SEEDS="$(FP_CORE_SEEDS_FULL)" FP_SMT2_PAIRS="$(FP_SMT2_PAIRS_FULL)"
+.PHONY: test-full
+test-full:
+	@status=0; $(MAKE) --no-print-directory test $(FULL_LISTS) || status=1; \
+	  for target in $(FULL_TARGETS); do $(MAKE) --no-print-directory $$target || status=1; done; \
+	  exit $$status

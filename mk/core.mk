@@ -17,9 +17,10 @@ CORE_PLUSARGS := +memlat=$(CORE_MEMLAT) +axi_bp=20 +axi_jitter=40 +bi_rate=2 +bi
   +max_cycles=3000000 +stall_cycles=20000
 
 # Every RV64IMC program of the team and the FP kernel on hart 0, and the random programs, each
-# on its own seed
+# on its own seed. make test runs the first seeds, make test-full every seed of the generator.
 CORE_PROGRAMS = $(CASES_RUN) $(CASES_FP_KERNELS)
-CORE_RAND_SEEDS = $(RANDPROG_SEEDS)
+CORE_RAND_SEEDS ?= 1 2 3 4 5 6 7 8
+CORE_RANDPRIV_SEEDS ?= 1 2 3 4 5
 CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(CORE_PROGRAMS)),$(CASES_BUILD)/hart0/$(word $(i),$(CORE_PROGRAMS)).elf,$(i)) \
   $(foreach s,$(CORE_RAND_SEEDS),rand$(s),$(RANDPROG_BUILD)/seed$(s).elf,$(s))
 
@@ -27,7 +28,7 @@ CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(
 CORE_PRIV_ARGS_priv_deleg := +mtimecmp0=0
 CORE_PRIV_CASES = $(foreach n,$(PRIV_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1$(if \
   $(CORE_PRIV_ARGS_$(n)),$(comma)$(CORE_PRIV_ARGS_$(n)))) \
-  $(foreach s,$(RANDPRIV_SEEDS),randpriv$(s),$(RANDPROG_BUILD)/priv_seed$(s).elf,$(s))
+  $(foreach s,$(CORE_RANDPRIV_SEEDS),randpriv$(s),$(RANDPROG_BUILD)/priv_seed$(s).elf,$(s))
 
 # Reset in mid-traffic and accesses in the first cycle after it
 CORE_RESET_PLUSARGS := +reset_traffic +axi_ready_in_reset +bi_rate=60 +reset_traffic_from=100

@@ -3,7 +3,8 @@
 
 FP_CORE_BUILD = $(BUILD)/core_fp
 FP_CORE_PROGRAMS = $(CASES_FP) $(CASES_FP_KERNELS)
-FP_CORE_SEEDS ?= 1 2 3 4 5 6 7 8
+FP_CORE_SEEDS ?= 1 2 3 4
+FP_CORE_SEEDS_FULL := 1 2 3 4 5 6 7 8
 FP_CORE_TRACE = +trace_log=$(FP_CORE_BUILD)/logs/$(1).trace
 
 # fp_irq runs under the interrupt pulses of irq_load
@@ -25,8 +26,9 @@ $(SMT2_RAND_BUILD)/fp_seed%.elf: $$(RANDPROG_BUILD)/fp_seed%.S $$(CASES_DEPS)
 
 # Pairs as HART0+HART1:SEED. FP programs run beside each other, beside random FP programs and
 # beside integer kernels.
-FP_SMT2_PAIRS ?= fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1+randfp2:4 randfp3+listwalk:5 \
+FP_SMT2_PAIRS_FULL := fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1+randfp2:4 randfp3+listwalk:5 \
   sgemm+randfp4:6 fp_fma_rate+compute:7 hashprobe+randfp5:8 fplist+fp_stlf:9 fpstream+randfp6:10
+FP_SMT2_PAIRS ?= fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1+randfp2:4 fplist+fp_stlf:9
 fp_smt2_elf = $(if $(filter randfp%,$(1)),$(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/fp_seed$(patsubst \
   randfp%,%,$(1)).elf,$(CASES_BUILD)/hart$(2)/$(1).elf)
 FP_SMT2_CASES = $(foreach pair,$(FP_SMT2_PAIRS),smt2-$(call smt2_name,$(pair)),$(call fp_smt2_elf,$(call \

@@ -145,3 +145,4 @@ ra-full:
 TESTS += test-ra test-ra-smt2
 COVERAGE_RUNS += ra-runs ra-smt2-runs
 COVERAGE_DATA += $(RA_BUILD)/st1 $(RA_BUILD)/smt2
+FULL_TARGETS += ra-full

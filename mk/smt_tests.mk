@@ -146,3 +146,4 @@ ISOLATE_ELFS = $(foreach k,flood irq wfi sv39 stream,$(call isolate_elf,$(k),0) 
 .PHONY: test-smt-isolation
 test-smt-isolation: smt-model $$(ISOLATE_ELFS)
 	@$(call smt_run,$@,$(ISOLATE_CASES))
+FULL_TARGETS += test-smt-full
