@@ -136,6 +136,12 @@ const char* jc_ref_last_error(void) { return last_error().c_str(); }
 
 void jc_ref_accept_bus_faults(int enable) { model().accept_bus_faults = enable != 0; }
 
+void jc_ref_accept_poison(int enable) { model().accept_poison = enable != 0; }
+
+void jc_ref_mem_write64(long long paddr, long long data) {
+  model().memory.write(static_cast<uint64_t>(paddr) & ~7ull, static_cast<uint64_t>(data), 8);
+}
+
 int jc_ref_last_load(long long* addr) {
   if (addr != nullptr) *addr = static_cast<long long>(model().last_load_addr);
   return model().last_load_valid ? 1 : 0;

@@ -21,6 +21,8 @@ int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause
                  long long st_data);
 const char* jc_ref_last_error(void);
 void jc_ref_accept_bus_faults(int enable);
+void jc_ref_accept_poison(int enable);
+void jc_ref_mem_write64(long long paddr, long long data);
 int jc_ref_last_load(long long* addr);
 int jc_ref_last_store(long long* paddr);
 void jc_ref_read_error_window(long long lo, long long hi);

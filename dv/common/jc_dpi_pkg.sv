@@ -50,6 +50,13 @@ package jc_dpi_pkg;
   );
   import "DPI-C" function string jc_ref_last_error();
   import "DPI-C" function void jc_ref_accept_bus_faults(input int enable);
+  import "DPI-C" function void jc_ref_accept_poison(input int enable);
+
+  // A write of another agent, seen by the model's memory from now on
+  import "DPI-C" function void jc_ref_mem_write64(
+    input longint paddr,
+    input longint data
+  );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
   import "DPI-C" function void jc_ref_read_error_window(

@@ -31,6 +31,7 @@ enum ExceptionCause : unsigned {
   kCauseFetchPageFault = 12,
   kCauseLoadPageFault = 13,
   kCauseStorePageFault = 15,
+  kCausePoison = 24,
 };
 
 // Interrupt codes
@@ -229,6 +230,14 @@ class Hart {
   unsigned priv() const { return priv_; }
   unsigned index() const { return index_; }
   uint64_t instret() const { return minstret_; }
+
+  // PTE reads of the walks of the last step, for bus errors that the testbench places on them
+  struct WalkRead {
+    Access access;
+    uint64_t vaddr;
+    uint64_t pte_paddr;
+  };
+  mutable std::vector<WalkRead> walk_reads;
 
  private:
   uint32_t fetch(Commit& commit);

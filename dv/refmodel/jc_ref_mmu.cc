@@ -96,6 +96,7 @@ uint64_t Hart::walk_sv39(uint64_t vaddr, Access access, unsigned priv) const {
     if (is_io(pte_addr) || outside_physical(pte_addr) || !pmp_allows(pte_addr, kPteBytes, Access::kLoad, kPrivS)) {
       throw TrapSignal{access_fault(access), vaddr};
     }
+    walk_reads.push_back({access, vaddr, pte_addr});
     const uint64_t pte = system_->memory.read(pte_addr, kPteBytes);
     const uint64_t ppn = (pte >> kPtePpnShift) & kPtePpnMask;
 

@@ -162,13 +162,17 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     return 0;
   }
 
-  // Bus errors on fetch or load give access faults the model cannot predict
+  // Bus errors on fetch or load give access faults the model cannot predict, and an uncorrectable
+  // word in a dirty line gives cause 24
   const bool bus_fault = accept_bus_faults && seen.trap &&
-                         (seen.cause == kCauseFetchAccess || seen.cause == kCauseLoadAccess);
+                         (seen.cause == kCauseFetchAccess || seen.cause == kCauseLoadAccess ||
+                          seen.cause == kCauseStoreAccess);
+  const bool poison = accept_poison && seen.trap && !seen.intr && seen.cause == kCausePoison;
   std::unique_ptr<Hart> before;
-  if (bus_fault) before.reset(new Hart(hart));
+  if (bus_fault || poison) before.reset(new Hart(hart));
 
   Commit commit;
+  hart.walk_reads.clear();
   hart.step(&seen, commit);
   last_load_valid = commit.load_valid;
   last_load_addr = commit.load_paddr;
@@ -178,7 +182,27 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
     return 2;
   }
-  if (bus_fault && !commit.slot.trap) {
+  // A PTE read in a failing window ends its walk with an access fault of the access type, also
+  // where the model's walk went on to a page fault
+  bool walk_fault = false;
+  bool fetch_walk = false;
+  if (bus_fault) {
+    for (const Hart::WalkRead& read : hart.walk_reads) {
+      const unsigned cause = read.access == Access::kFetch  ? kCauseFetchAccess
+                             : read.access == Access::kLoad ? kCauseLoadAccess
+                                                            : kCauseStoreAccess;
+      if (line_read_fails(read.pte_paddr) && cause == seen.cause && read.vaddr == seen.tval) {
+        walk_fault = true;
+        fetch_walk = read.access == Access::kFetch;
+      }
+    }
+  }
+  if (walk_fault) {
+    const uint32_t insn = fetch_walk ? 0 : commit.slot.insn;
+    hart = *before;
+    hart.take_exception(seen.cause, seen.tval, commit);
+    commit.slot.insn = insn;
+  } else if (bus_fault && !commit.slot.trap) {
     // With the failing windows known, tval is the first part of the instruction whose line fails
     const bool upper_fails = commit.length == 4 && line_read_fails(commit.fetch_paddr[1]);
     const bool lower_fails = line_read_fails(commit.fetch_paddr[0]);
@@ -197,6 +221,16 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
       hart.take_exception(seen.cause, seen.tval, commit);
       commit.slot.insn = insn;
     }
+  }
+
+  // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
+  if (poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
+      seen.tval == commit.load_addr) {
+    const uint32_t insn = commit.slot.insn;
+    hart = *before;
+    hart.take_exception(seen.cause, seen.tval, commit);
+    commit.slot.insn = insn;
+    poison_traps++;
   }
 
   const std::string difference = compare_slots(commit.slot, seen);

@@ -45,6 +45,10 @@ class System {
   uint64_t last_store_paddr = 0;
   bool accept_bus_faults = false;
 
+  // Cause 24 at a load, LR or AMO, which only an injected error in the L1D decides
+  bool accept_poison = false;
+  unsigned poison_traps = 0;
+
   // Address windows whose line reads fail; when any is known, a fetch fault names its part
   struct Window {
     uint64_t lo;
