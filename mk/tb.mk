@@ -29,7 +29,7 @@ TB_MODELS := dv/tb/jc_axi_mem.sv dv/tb/jc_bi_source.sv dv/tb/jc_irq_source.sv \
 TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_tb.sv
 
 # Monitors bound inside jc_core, which the self-test leaves out
-TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv
+TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv dv/tb/jc_mmu_monitor.sv
 
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
   dv/tb/tests/jc_selftest_bind.sv dv/tb/tests/jc_tb_selftest.sv

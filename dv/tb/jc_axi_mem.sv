@@ -84,6 +84,9 @@ module jc_axi_mem
   logic [PADDR_W-1:0] fixlat_lo = PADDR_W'(plus_hex("axi_lat_lo", 0));
   logic [PADDR_W-1:0] fixlat_hi = PADDR_W'(plus_hex("axi_lat_hi", 0));
   longint unsigned fixlat = plus_dec("axi_lat", plus_dec("memlat", 300));
+  logic [PADDR_W-1:0] b_hold_lo = PADDR_W'(plus_hex("axi_b_hold_lo", 0));
+  logic [PADDR_W-1:0] b_hold_hi = PADDR_W'(plus_hex("axi_b_hold_hi", 0));
+  longint unsigned b_hold = plus_dec("axi_b_hold", 0);
 
   // State
   jc_rng rng = new(plus_seed(), 64'h41);
@@ -132,6 +135,27 @@ module jc_axi_mem
   logic [PADDR_W-1:0] watch_addr[WATCH_N] = '{default: '1};
   bit watch_seen[WATCH_N] = '{default: 1'b0};
   logic [63:0] watch_data[WATCH_N] = '{default: '0};
+
+  // Writes of the program's mailbox region, in the order performed, for the testbench
+  logic [PADDR_W-1:0] mbox_lo = '1;
+  logic [PADDR_W-1:0] mbox_hi = '0;
+  logic [PADDR_W-1:0] mbox_addr[$];
+  logic [63:0] mbox_data[$];
+
+  // Lines that a second agent holds, with the word it wrote there, given back on the next read
+  logic [63:0] agent_word[longint unsigned];
+  logic [PADDR_W-1:0] agent_addr[longint unsigned];
+  longint unsigned stat_agent_recalls = 0;
+
+  // Reads of the fixed-latency region between AR and their last beat
+  int fixlat_open = 0;
+
+  // B responses per line, to see a write-back that follows the B of an earlier one at once
+  localparam longint unsigned WB_AFTER_B_CYCLES = 64;
+  longint unsigned last_b[longint unsigned];
+  bit last_b_held[longint unsigned];
+  longint unsigned stat_wb_after_held_b = 0;
+  bit wb_after_held_b = 1'b0;
 
   // Statistics, read by tests
   longint unsigned stat_reads = 0;
@@ -308,6 +332,17 @@ module jc_axi_mem
       contract($sformatf("read of line %h while its write-back waits for B", t.addr));
     t.due  = cycle + read_latency(t) + rng.below(int'(jitter) + 1);
     t.resp = burst_resp(t, 1'b0);
+
+    // The L2 takes a line back from the second agent before it answers a read of it
+    if (!is_io(t.addr) && agent_word.exists(line)) begin
+      jc_mem_write64(longint'(agent_addr[line]), longint'(agent_word[line]), 8'hFF);
+      jc_ref_mem_write64(longint'(agent_addr[line]), longint'(agent_word[line]));
+      $display("jc_axi_mem: cycle %0d: read of line %h takes it back from the second agent, which wrote %h at %h",
+               cycle, t.addr, agent_word[line], agent_addr[line]);
+      agent_word.delete(line);
+      agent_addr.delete(line);
+      stat_agent_recalls++;
+    end
     for (int i = 0; i <= t.len; i++) begin
       if (t.resp != AXI_RESP_OKAY) begin
         t.data.push_back({rng.next(), rng.next()});
@@ -325,6 +360,7 @@ module jc_axi_mem
     rd_q[t.id].push_back(t);
     rd_count++;
     stat_reads++;
+    if (t.addr >= fixlat_lo && t.addr < fixlat_hi) fixlat_open++;
   endfunction
 
   // Accepts a write address
@@ -358,6 +394,12 @@ module jc_axi_mem
       if (wb_open.exists(line))
         contract($sformatf("second write-back of line %h while an earlier one waits for B", t.addr
                  ));
+      wb_after_held_b = last_b.exists(line) && last_b_held[line] && cycle - last_b[line] <= WB_AFTER_B_CYCLES;
+      if (wb_after_held_b) begin
+        stat_wb_after_held_b++;
+        $display("jc_axi_mem: cycle %0d: write-back of line %h %0d cycles after the held B of the last one",
+                 cycle, t.addr, cycle - last_b[line]);
+      end
       wb_open[line] = wb_open.exists(line) ? wb_open[line] + 1 : 1;
     end
     aw_q.push_back(t);
@@ -418,6 +460,10 @@ module jc_axi_mem
       end
       t.resp = burst_resp(t, 1'b1);
       t.due  = cycle + (is_io(t.addr) ? io_lat : l2_lat) + rng.below(int'(jitter) + 1);
+
+      // Writes of the hold region are performed and answered late
+      t.held = t.addr >= b_hold_lo && t.addr < b_hold_hi;
+      if (t.held) t.due += b_hold;
       wr_q[t.id].push_back(t);
     end
   endfunction
@@ -435,6 +481,10 @@ module jc_axi_mem
         d64 = t.data[i][64*half+:64];
         if (s8 != 0) begin
           jc_mem_write64(base + 8 * half, d64, byte'(s8));
+          if (base + 8 * half >= longint'(mbox_lo) && base + 8 * half < longint'(mbox_hi)) begin
+            mbox_addr.push_back(PADDR_W'(base + 8 * half));
+            mbox_data.push_back(jc_mem_read64(base + 8 * half));
+          end
           for (int w = 0; w < WATCH_N; w++)
           if ((longint'(watch_addr[w]) & ~longint'(7)) == base + 8 * half) begin
             watch_seen[w] = 1'b1;
@@ -471,6 +521,8 @@ module jc_axi_mem
     if (is_io(t.addr)) begin
       io_wr_count--;
     end else begin
+      last_b[line] = cycle;
+      last_b_held[line] = t.held;
       wb_count--;
       if (wb_open.exists(line)) begin
         wb_open[line] = wb_open[line] - 1;
@@ -535,6 +587,7 @@ module jc_axi_mem
       end
       count_read(t, -1);
       rd_count--;
+      if (t.addr >= fixlat_lo && t.addr < fixlat_hi) fixlat_open--;
     end
   endfunction
 
@@ -572,6 +625,7 @@ module jc_axi_mem
     wb_open.delete();
     w_cur_beats = 0;
     rd_count = 0;
+    fixlat_open = 0;
     wr_count = 0;
     io_wr_count = 0;
     wb_count = 0;
@@ -607,6 +661,7 @@ module jc_axi_mem
       axi_rlast_o <= 1'b0;
     end else begin
       cycle++;
+      wb_after_held_b = 1'b0;
 
       // Handshakes of this edge
       if (axi_wvalid_i) check_w_order();
@@ -640,5 +695,8 @@ module jc_axi_mem
       end
     end
   end
+
+  cp_wb_after_wb :
+  cover property (@(posedge clk_i) wb_after_held_b);
 
 endmodule

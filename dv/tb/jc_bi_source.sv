@@ -2,6 +2,7 @@
 
 module jc_bi_source
   import jc_tb_pkg::*;
+  import jc_dpi_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -63,6 +64,22 @@ module jc_bi_source
   longint unsigned closing[$];
   logic req_valid_n;
   longint unsigned req_line_n;
+
+  // What each request met: a read or a write-back of its line open at acceptance, a write-back
+  // issued after it, and the responses per line
+  bit met_read[longint unsigned];
+  bit met_wb[longint unsigned];
+  bit wb_after[longint unsigned];
+  int unsigned rsp_count[longint unsigned];
+  bit last_met_read[longint unsigned];
+  bit last_wb_after[longint unsigned];
+  bit rsp_met_read;
+  bit rsp_met_wb;
+  bit rsp_wb_after;
+
+  // A second agent's write at the response of a line's request, in memory and the model
+  logic [PADDR_W-1:0] agent_addr[longint unsigned];
+  logic [63:0] agent_data[longint unsigned];
 
   // Statistics and errors, read by tests
   longint unsigned stat_requests = 0;
@@ -131,6 +148,23 @@ module jc_bi_source
     bi_open.delete(line);
     closing.push_back(line);
     stat_responses++;
+    rsp_count[line] = rsp_count.exists(line) ? rsp_count[line] + 1 : 1;
+    rsp_met_read = met_read.exists(line);
+    rsp_met_wb = met_wb.exists(line);
+    rsp_wb_after = wb_after.exists(line);
+    last_met_read[line] = rsp_met_read;
+    last_wb_after[line] = rsp_wb_after;
+    met_read.delete(line);
+    met_wb.delete(line);
+    wb_after.delete(line);
+    if (agent_addr.exists(line)) begin
+      jc_mem_write64(longint'(agent_addr[line]), longint'(agent_data[line]), 8'hFF);
+      jc_ref_mem_write64(longint'(agent_addr[line]), longint'(agent_data[line]));
+      $display("jc_bi_source: cycle %0d: after the response for line %h the second agent wrote %h at %h", cycle,
+               line << LINE_OFF_W, agent_data[line], agent_addr[line]);
+      agent_addr.delete(line);
+      agent_data.delete(line);
+    end
   endfunction
 
   // No read of a line is issued between the acceptance of its back-invalidate and the response
@@ -177,6 +211,7 @@ module jc_bi_source
       line = is_io(axi_awaddr_i) ? NO_LINE : longint'(line_of(axi_awaddr_i));
       wr_lines[axi_awid_i].push_back(line);
       if (line != NO_LINE) wb_count(line, 1);
+      if (line != NO_LINE && bi_open.exists(line)) wb_after[line] = 1'b1;
     end
     if (axi_bvalid_i && axi_bready_i && wr_lines[axi_bid_i].size() != 0) begin
       line = wr_lines[axi_bid_i].pop_front();
@@ -222,6 +257,11 @@ module jc_bi_source
       wr_lines[id].delete();
     end
     bi_open.delete();
+    met_read.delete();
+    met_wb.delete();
+    wb_after.delete();
+    agent_addr.delete();
+    agent_data.delete();
     rd_open.delete();
     wb_open.delete();
     forced.delete();
@@ -248,8 +288,13 @@ module jc_bi_source
       rsp_held = bi_rsp_valid_i && !bi_rsp_ready_o;
       if (axi_arvalid_i && !ar_held) check_read_issue();
       ar_held = axi_arvalid_i && !axi_arready_i;
+      rsp_met_read = 1'b0;
+      rsp_met_wb = 1'b0;
+      rsp_wb_after = 1'b0;
       if (bi_req_valid_o && bi_req_ready_i) begin
         bi_open[longint'(bi_req_addr_o)] = cycle;
+        if (rd_open.exists(longint'(bi_req_addr_o))) met_read[longint'(bi_req_addr_o)] = 1'b1;
+        if (wb_open.exists(longint'(bi_req_addr_o))) met_wb[longint'(bi_req_addr_o)] = 1'b1;
         stat_requests++;
         if (longint'(bi_open.num()) > longint'(stat_max_open)) stat_max_open = bi_open.num();
       end
@@ -275,5 +320,14 @@ module jc_bi_source
       bi_rsp_ready_o <= !rng.chance(int'(rsp_bp_pct));
     end
   end
+
+  cp_bi_mshr :
+  cover property (@(posedge clk_i) rsp_met_read);
+
+  cp_bi_wb_pending :
+  cover property (@(posedge clk_i) rsp_met_wb);
+
+  cp_bi_dirty :
+  cover property (@(posedge clk_i) rsp_wb_after);
 
 endmodule

@@ -318,6 +318,8 @@ module tb
   bit bi_on_evict;
   bit err_irq_ok;
   longint unsigned err_irq_expect;
+  longint unsigned expect_wb_after_wb;
+  longint unsigned expect_flipped;
   bit reset_traffic;
   longint unsigned reset_traffic_from;
   longint unsigned reset_traffic_limit;
@@ -387,6 +389,20 @@ module tb
       end
     end
   end
+
+  // Commits of one PC while a read of the L2 model's fixed-latency region is open, to show that a
+  // fence met a walk in flight
+  logic [63:0] across_pc;
+  longint unsigned expect_across;
+  longint unsigned across_hits = 0;
+  always @(posedge clk)
+    if (rst_n && expect_across != 0)
+      for (int s = 0; s < SLOTS; s++)
+      if (trc_valid[s] && !trc_trap[s] && trc_pc[64*s+:64] == across_pc && u_mem.fixlat_open > 0) begin
+        across_hits++;
+        $display("tb: pc %h committed at cycle %0d with %0d reads of the slow region open", across_pc,
+                 u_trace.cycle, u_mem.fixlat_open);
+      end
 
   // Single-bit error injection, one flip armed at a time
   longint unsigned inj_every;
@@ -504,6 +520,388 @@ module tb
   cp_parity_tlb :
   cover property (@(posedge clk) inj_seen_parity_tlb);
 
+
+  // One injection at a chosen cycle (+inj_word, +inj_at) or on the program's request through an
+  // I/O mailbox (+inj_mailbox), each logged error event with its address, and err_irq cleared as
+  // software would clear it (+err_clear)
+  localparam longint unsigned MAILBOX_ACK_OFS = 16;
+  localparam int ERR_POLL_CYCLES = 8;
+  localparam int ERR_CLEAR_CYCLES = 4;
+
+  typedef struct {
+    int code;
+    int array;
+    int hart;
+    logic [PADDR_W-1:0] addr;
+    longint unsigned cycle;
+  } err_event_t;
+
+  bit err_watch;
+  bit err_clear;
+  bit poison_ok;
+  logic [APB_DATA_W-1:0] inj_word;
+  longint unsigned inj_at;
+  longint unsigned inj_mailbox;
+  longint unsigned inj_acks;
+  bit inj_pending;
+  logic [APB_DATA_W-1:0] inj_current;
+  logic [APB_DATA_W-1:0] inj_history[$];
+  err_event_t err_events[$];
+  logic [63:0] err_expected[$];
+  logic [APB_DATA_W-1:0] err_seen_status;
+  longint unsigned err_overflows;
+  longint unsigned err_clears;
+  bit wb_poison_line[longint unsigned];
+  logic [15:0] seen_event[8];
+  bit tag_loss_line[longint unsigned];
+
+  function automatic string err_event_name(int code);
+    case (code)
+      1: return "CORRECTED";
+      2: return "REFETCHED";
+      3: return "POISON_TRAP";
+      4: return "WB_POISON";
+      5: return "TAG_LOSS";
+      6: return "BUS_WB";
+      7: return "BUS_IO_ST";
+      8: return "BUS_ST_FILL";
+      9: return "BUS_FAULT";
+      10: return "BUS_PF";
+      default: return $sformatf("event%0d", code);
+    endcase
+  endfunction
+
+  // Arms ERR_INJ with a value and reads it back
+  task automatic inj_arm(logic [APB_DATA_W-1:0] value);
+    inj_current = value;
+    inj_history.push_back(value);
+    apb_write_checked(APB_ERR_INJ_OFS, value);
+    inj_pending = value[APB_ERR_INJ_ARM_BIT];
+    $display("tb: injection ERR_INJ %h armed at cycle %0d", value, u_trace.cycle);
+  endtask
+
+  // Clears every ERR_STATUS bit that is set, as a handler of err_irq would, and checks that
+  // err_irq falls unless a new interrupting event came in between
+  task automatic err_irq_clear();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] after;
+    bit slverr;
+    bit done;
+    u_apb.read(APB_ERR_STATUS_OFS, status, slverr, done);
+    if (!done || slverr) begin
+      $error("tb: ERR_STATUS read failed (done %0d slverr %0d)", done, slverr);
+      errors++;
+      return;
+    end
+    err_seen_status |= status;
+    apb_write_checked(APB_ERR_STATUS_OFS, status);
+    repeat (ERR_CLEAR_CYCLES) @(posedge clk);
+    u_apb.read(APB_ERR_STATUS_OFS, after, slverr, done);
+    err_seen_status |= after;
+    if ((after & APB_ERR_STATUS_IRQ_MASK) == 0 && err_irq !== 1'b0) begin
+      $error("tb: err_irq still high %0d cycles after ERR_STATUS %h was cleared", ERR_CLEAR_CYCLES, status);
+      errors++;
+    end else if ((status & APB_ERR_STATUS_IRQ_MASK) != 0) begin
+      err_clears++;
+      $display("tb: ERR_STATUS %h cleared at cycle %0d, now %h, err_irq %b", status, u_trace.cycle, after,
+               err_irq);
+    end
+  endtask
+
+  // Takes the event that ERR_LOG holds with its address, sees whether the armed flip was applied,
+  // and clears err_irq
+  task automatic err_poll();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    bit slverr;
+    bit done;
+    u_apb.read(APB_ERR_LOG_OFS, value, slverr, done);
+    if (!done || slverr) begin
+      $error("tb: ERR_LOG read failed (done %0d slverr %0d)", done, slverr);
+      errors++;
+      return;
+    end
+    if (value[APB_ERR_LOG_VALID_BIT]) begin
+      err_event_t e;
+      u_apb.read(APB_ERR_ADDR_LO_OFS, low, slverr, done);
+      u_apb.read(APB_ERR_ADDR_HI_OFS, high, slverr, done);
+      e.code = int'(value[APB_ERR_LOG_EVENT_LSB+:APB_ERR_EVT_W]);
+      e.array = int'(value[APB_ERR_LOG_ARRAY_LSB+:APB_ARRAY_W]);
+      e.hart = int'(value[APB_ERR_LOG_HART_BIT]);
+      e.addr = {high[APB_ERR_ADDR_HI_W-1:0], low};
+      e.cycle = u_trace.cycle;
+      err_events.push_back(e);
+      err_seen_status[e.code] = 1'b1;
+      if (value[APB_ERR_LOG_OVERFLOW_BIT]) err_overflows++;
+      $display("tb: error event %s array %0d hart %0d address %h at cycle %0d%s", err_event_name(e.code),
+               e.array, e.hart, e.addr, e.cycle, value[APB_ERR_LOG_OVERFLOW_BIT] ? " (overflow)" : "");
+      seen_event[e.array][e.code] = 1'b1;
+      inj_seen_ecc_single = seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_CORRECTED];
+      inj_seen_tag_single = seen_event[APB_ARRAY_L1D_TAG][APB_ERR_EVT_CORRECTED];
+      inj_seen_parity_l1i = seen_event[APB_ARRAY_L1I_TAG][APB_ERR_EVT_REFETCHED] ||
+          seen_event[APB_ARRAY_L1I_DATA][APB_ERR_EVT_REFETCHED];
+      inj_seen_parity_tlb = seen_event[APB_ARRAY_ITLB][APB_ERR_EVT_REFETCHED] ||
+          seen_event[APB_ARRAY_DTLB][APB_ERR_EVT_REFETCHED] || seen_event[APB_ARRAY_L2TLB][APB_ERR_EVT_REFETCHED];
+      if (e.array <= APB_ARRAY_L1D_DATA && !u_bi.ever_read.exists(longint'(line_of(e.addr)))) begin
+        $error("tb: %s of array %0d names line %h, which the core never read", err_event_name(e.code), e.array,
+               e.addr);
+        errors++;
+      end
+      if (e.code == APB_ERR_EVT_WB_POISON) wb_poison_line[longint'(line_of(e.addr))] = 1'b1;
+      if (e.code == APB_ERR_EVT_TAG_LOSS) tag_loss_line[longint'(line_of(e.addr))] = 1'b1;
+      apb_write_checked(APB_ERR_LOG_OFS, APB_ERR_LOG_W1C_MASK);
+    end
+    if (inj_pending) begin
+      u_apb.read(APB_ERR_INJ_OFS, value, slverr, done);
+      if (done && !slverr && !value[APB_ERR_INJ_ARM_BIT]) begin
+        inj_pending = 1'b0;
+        $display("tb: injection ERR_INJ %h applied by cycle %0d", inj_current, u_trace.cycle);
+      end
+    end
+    if (err_clear && err_irq === 1'b1) err_irq_clear();
+  endtask
+
+  // Requests of the program through the mailbox: offset 0 arms ERR_INJ, 8 names an event that
+  // must be logged (code in bits 51:48, array in 54:52, address below), 24 is a command of the L2
+  // and its second agent (operation in bits 63:56, flags in 55:48, address below) with its data
+  // at 32, and 16 answers with the number of arms and commands served
+  localparam int MBOX_ARM = 0;
+  localparam int MBOX_EXPECT = 8;
+  localparam int MBOX_CMD = 24;
+  localparam int MBOX_DATA = 32;
+  localparam int MBOX_BYTES = 40;
+  localparam int CMD_BI_ADD = 1;
+  localparam int CMD_BI_SEND = 2;
+  localparam int CMD_BI_AGENT_WRITE = 3;
+  localparam int CMD_AGENT_READ = 4;
+  localparam int CMD_AGENT_TAKE = 5;
+  localparam int CMD_FLAG_DIRTY = 0;
+  localparam int CMD_FLAG_READ = 1;
+  localparam int CMD_FLAG_WAIT_READ = 2;
+  localparam int CMD_WAIT_CYCLES = 5000;
+  logic [63:0] mbox_value;
+  logic [63:0] bi_batch[$];
+  longint unsigned cmd_count;
+
+  task automatic mbox_ack();
+    inj_acks++;
+    jc_mem_write64(longint'(inj_mailbox + MAILBOX_ACK_OFS), longint'(inj_acks), 8'hFF);
+  endtask
+
+  // Back-invalidates a line and waits for its response
+  task automatic bi_and_wait(longint unsigned line, output bit met_read, output bit wb_after);
+    int unsigned responses;
+    responses = u_bi.rsp_count.exists(line) ? u_bi.rsp_count[line] : 0;
+    u_bi.force_line(line);
+    while (!(u_bi.rsp_count.exists(line) && u_bi.rsp_count[line] > responses)) @(posedge clk);
+    met_read = u_bi.last_met_read[line];
+    wb_after = u_bi.last_wb_after[line];
+  endtask
+
+  // The batch leaves together, and each line's response must show what the program said of it
+  task automatic bi_send(logic [63:0] batch[$]);
+    foreach (batch[i])
+      fork
+        automatic logic [63:0] cmd = batch[i];
+        begin
+          longint unsigned line;
+          bit met_read;
+          bit wb_after;
+          line = longint'(line_of(cmd[PADDR_W-1:0]));
+          bi_and_wait(line, met_read, wb_after);
+          $display("tb: back-invalidate of line %h answered at cycle %0d, read open at acceptance %0d, write-back before the response %0d",
+                   line << LINE_OFF_W, u_trace.cycle, met_read, wb_after);
+          if (cmd[48+CMD_FLAG_DIRTY] && !wb_after) begin
+            $error("tb: back-invalidate of dirty line %h answered without a write-back", line << LINE_OFF_W);
+            errors++;
+          end
+          if (cmd[48+CMD_FLAG_READ] && !met_read) begin
+            $error("tb: back-invalidate of line %h met no read in flight, which the program asked for",
+                   line << LINE_OFF_W);
+            errors++;
+          end
+        end
+      join_none
+  endtask
+
+  task automatic mbox_command(logic [63:0] cmd, logic [63:0] data);
+    longint unsigned line;
+    bit met_read;
+    bit wb_after;
+    line = longint'(line_of(cmd[PADDR_W-1:0]));
+    cmd_count++;
+    $display("tb: mailbox command %0d for %h data %h at cycle %0d", cmd[63:56], cmd[PADDR_W-1:0], data, u_trace.cycle);
+    case (int'(cmd[63:56]))
+      CMD_BI_ADD: bi_batch.push_back(cmd);
+      CMD_BI_SEND: begin
+        bi_send(bi_batch);
+        bi_batch.delete();
+      end
+      CMD_BI_AGENT_WRITE: begin
+        u_bi.agent_addr[line] = cmd[PADDR_W-1:0];
+        u_bi.agent_data[line] = data;
+        if (cmd[48+CMD_FLAG_WAIT_READ])
+          fork
+            automatic logic [63:0] held = cmd;
+            automatic longint unsigned held_line = line;
+            begin
+              int waited;
+              waited = 0;
+              while (!u_bi.rd_open.exists(held_line) && waited < CMD_WAIT_CYCLES) begin
+                @(posedge clk);
+                waited++;
+              end
+              bi_send('{held});
+            end
+          join_none
+        else bi_send('{cmd});
+      end
+      CMD_AGENT_READ: begin
+        logic [63:0] value;
+        bi_and_wait(line, met_read, wb_after);
+        value = jc_mem_read64(longint'(cmd[PADDR_W-1:0]));
+        $display("tb: the second agent reads %h at %h after the response (write-back before it %0d)", value,
+                 cmd[PADDR_W-1:0], wb_after);
+        if (value != data) begin
+          $error("tb: the second agent read %h at %h, the core stored %h", value, cmd[PADDR_W-1:0], data);
+          errors++;
+        end
+        if (cmd[48+CMD_FLAG_DIRTY] && !wb_after) begin
+          $error("tb: back-invalidate of dirty line %h answered without a write-back", line << LINE_OFF_W);
+          errors++;
+        end
+      end
+      CMD_AGENT_TAKE: begin
+        bi_and_wait(line, met_read, wb_after);
+        u_mem.agent_word[line] = data;
+        u_mem.agent_addr[line] = cmd[PADDR_W-1:0];
+        $display("tb: the second agent holds line %h and writes %h at %h", line << LINE_OFF_W, data,
+                 cmd[PADDR_W-1:0]);
+      end
+      default: begin
+        $error("tb: mailbox command %h is not known", cmd);
+        errors++;
+      end
+    endcase
+  endtask
+
+  task automatic err_mailbox();
+    logic [PADDR_W-1:0] addr;
+    logic [63:0] value;
+    while (u_mem.mbox_addr.size() != 0) begin
+      addr  = u_mem.mbox_addr.pop_front();
+      value = u_mem.mbox_data.pop_front();
+      case (int'(addr - PADDR_W'(inj_mailbox)))
+        MBOX_ARM: begin
+          inj_arm(value[APB_DATA_W-1:0]);
+          mbox_ack();
+        end
+        MBOX_EXPECT: err_expected.push_back(value);
+        MBOX_DATA: mbox_value = value;
+        MBOX_CMD: begin
+          mbox_command(value, mbox_value);
+          mbox_ack();
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  task automatic err_watch_loop();
+    bit armed;
+    armed = 1'b0;
+    while (!u_trace.all_done()) begin
+      @(posedge clk);
+      if (!rst_n || released < 3) continue;
+      if (inj_mailbox != 0) err_mailbox();
+      if (!armed && inj_at != 0 && u_trace.cycle >= inj_at) begin
+        armed = 1'b1;
+        inj_arm(inj_word);
+      end
+      if (u_trace.cycle % ERR_POLL_CYCLES == 0) err_poll();
+    end
+  endtask
+
+  // Every named event was logged, and every POISON_TRAP names the line of a load that took cause 24
+  task automatic err_final_check();
+    if (inj_pending) $display("tb: injection ERR_INJ %h not applied by the end", inj_current);
+    foreach (err_expected[i]) begin
+      int code;
+      int array;
+      bit found;
+      code  = int'(err_expected[i][51:48]);
+      array = int'(err_expected[i][54:52]);
+      found = 1'b0;
+      foreach (err_events[k])
+      if (err_events[k].code == code && err_events[k].array == array &&
+          (array >= APB_ARRAY_ITLB && array <= APB_ARRAY_L2TLB ?
+           err_events[k].addr[38:12] == err_expected[i][38:12] :
+           line_of(err_events[k].addr) == line_of(err_expected[i][PADDR_W-1:0])))
+        found = 1'b1;
+      if (found) $display("tb: expected event %s array %0d address %h logged", err_event_name(code), array,
+                          err_expected[i][PADDR_W-1:0]);
+      else begin
+        $error("tb: expected event %s array %0d address %h was not logged", err_event_name(code), array,
+               err_expected[i][PADDR_W-1:0]);
+        errors++;
+      end
+    end
+    foreach (err_events[k])
+    if (err_events[k].code == APB_ERR_EVT_POISON_TRAP && !u_trace.poison_line.exists(
+            longint'(line_of(err_events[k].addr)))) begin
+      $error("tb: POISON_TRAP names line %h, where no load took cause 24", err_events[k].addr);
+      errors++;
+    end
+    if (u_trace.poison_traps != 0 && !err_seen_status[APB_ERR_EVT_POISON_TRAP]) begin
+      $error("tb: %0d loads took cause 24 and no POISON_TRAP was logged", u_trace.poison_traps);
+      errors++;
+    end
+    foreach (tag_loss_line[line]) begin
+      bit dirty;
+      dirty = 1'b0;
+      for (int h = 0; h < NUM_HARTS; h++)
+      for (int b = 0; b < LINE_BYTES; b++) if (u_trace.stored[h].exists((line << LINE_OFF_W) + b)) dirty = 1'b1;
+      if (!dirty) begin
+        $error("tb: TAG_LOSS names line %h, which no committed store wrote", line << LINE_OFF_W);
+        errors++;
+      end
+    end
+    $display("tb: error events seen %h, %0d logged, %0d overflows, %0d err_irq clears, %0d loads took cause 24",
+             err_seen_status, err_events.size(), err_overflows, err_clears, u_trace.poison_traps);
+  endtask
+
+  cp_ecc_double_clean :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_REFETCHED]);
+
+  cp_ecc_poison_trap :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_POISON_TRAP]);
+
+  cp_ecc_poison_wb :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_WB_POISON]);
+
+  cp_tag_double_clean :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_TAG][APB_ERR_EVT_REFETCHED]);
+
+  cp_tag_double_dirty :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_TAG][APB_ERR_EVT_TAG_LOSS]);
+
+  // Data bits that the armed L1D data flips invert
+  function automatic logic [63:0] inj_data_mask();
+    logic [63:0] mask;
+    mask = '0;
+    foreach (inj_history[i])
+    if (inj_history[i][APB_ERR_INJ_TARGET_LSB+:APB_ARRAY_W] == APB_ARRAY_L1D_DATA) begin
+      int bit0;
+      int bit1;
+      bit0 = int'(inj_history[i][APB_ERR_INJ_BIT0_LSB+:APB_ERR_INJ_POS_W]);
+      bit1 = int'(inj_history[i][APB_ERR_INJ_BIT1_LSB+:APB_ERR_INJ_POS_W]);
+      if (bit0 < 64) mask[bit0] = 1'b1;
+      if (inj_history[i][APB_ERR_INJ_DOUBLE_BIT] && bit1 < 64) mask[bit1] = 1'b1;
+    end
+    return mask;
+  endfunction
+
   // Prints the error registers in one line for the scripts that read the log
   task automatic print_error_registers();
     logic [APB_DATA_W-1:0] value[5];
@@ -620,6 +1018,9 @@ module tb
     longint unsigned lines[$];
     int round;
     int bad;
+    int lost;
+    int flipped;
+    logic [63:0] poison_mask;
     repeat (int'(drain_cycles)) @(posedge clk);
     u_bi.pause(1'b1);
     foreach (u_bi.ever_read[line]) lines.push_back(line);
@@ -643,7 +1044,11 @@ module tb
       $error("tb: stored lines still read again after %0d flush rounds", round);
       errors++;
     end
+    if (err_watch) err_poll();
+    poison_mask = inj_data_mask();
     bad = 0;
+    lost = 0;
+    flipped = 0;
     for (int h = 0; h < NUM_HARTS; h++)
       foreach (u_trace.stored[h][addr]) begin
         logic [63:0] word;
@@ -655,6 +1060,17 @@ module tb
         match = 1'b0;
         for (int g = 0; g < NUM_HARTS; g++)
         if (u_trace.stored[g].exists(addr) && u_trace.stored[g][addr] == value) match = 1'b1;
+
+        // A dirty line lost to a tag error, and a poisoned word written back as read
+        if (!match && tag_loss_line.exists(addr >> LINE_OFF_W)) begin
+          lost++;
+          continue;
+        end
+        if (!match && wb_poison_line.exists(addr >> LINE_OFF_W) &&
+            (value ^ u_trace.stored[h][addr]) == poison_mask[8*(addr%8)+:8]) begin
+          flipped++;
+          continue;
+        end
         if (!match) begin
           if (bad < 8)
             $error(
@@ -669,6 +1085,14 @@ module tb
       end
     if (bad != 0) errors++;
     $display("tb: final memory check of %0d stored bytes, %0d wrong", u_trace.stored[0].num(), bad);
+    if (flipped < expect_flipped) begin
+      $error("tb: %0d written-back bytes differ by the injected bits, expected at least %0d", flipped,
+             expect_flipped);
+      errors++;
+    end
+    if (lost != 0 || flipped != 0)
+      $display("tb: %0d stored bytes lost with a tag, %0d differ by the injected bits of a poisoned write-back",
+               lost, flipped);
   endtask
 
   // Trace cycle, or testbench cycle less the counter lag, in which the last low-word read began
@@ -799,6 +1223,17 @@ module tb
         failed++;
       end
     end
+    failed += u_core.u_mmu_monitor.check();
+    if (across_hits < expect_across) begin
+      $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
+             across_hits, expect_across);
+      failed++;
+    end
+    if (u_mem.stat_wb_after_held_b < expect_wb_after_wb) begin
+      $error("tb: %0d write-backs followed a held B of their line at once, expected at least %0d",
+             u_mem.stat_wb_after_held_b, expect_wb_after_wb);
+      failed++;
+    end
     if (err_irq_events < err_irq_expect) begin
       $error("tb: err_irq rose %0d times, expected at least %0d", err_irq_events, err_irq_expect);
       failed++;
@@ -891,6 +1326,10 @@ module tb
       fork
         inject_errors();
       join_none
+    else if (err_watch)
+      fork
+        err_watch_loop();
+      join_none
     forever begin
       @(posedge clk);
       since_reset++;
@@ -969,12 +1408,29 @@ module tb
     flush_check = plus_dec("flush_check", 1) != 0;
     bi_on_evict = plus_dec("bi_on_evict", 1) != 0;
     err_irq_expect = plus_dec("err_irq_expect", 0);
+    expect_wb_after_wb = plus_dec("expect_wb_after_wb", 0);
+    expect_flipped = plus_dec("expect_flipped", 0);
+    across_pc = plus_hex("across_pc", 0);
+    expect_across = plus_dec("expect_across", 0);
+    foreach (seen_event[a]) seen_event[a] = '0;
     err_irq_ok = $test$plusargs("err_irq_ok") || err_irq_expect != 0;
     hart_id_base = plus_hex("hart_id_base", 0);
     reset_at = plus_dec("reset_at", 0);
     reset_idle = plus_dec("reset_idle", 0);
     reset_idle_gap = plus_dec("reset_idle_gap", 2_000);
     idle_resets = 0;
+    inj_word = APB_DATA_W'(plus_hex("inj_word", 0));
+    inj_at = plus_dec("inj_at", 0);
+    inj_mailbox = plus_hex("inj_mailbox", 0);
+    inj_acks = 0;
+    inj_pending = 1'b0;
+    inj_current = '0;
+    err_seen_status = '0;
+    err_overflows = 0;
+    err_clears = 0;
+    err_clear = $test$plusargs("err_clear");
+    poison_ok = $test$plusargs("poison_ok");
+    err_watch = inj_at != 0 || inj_mailbox != 0 || err_clear || $test$plusargs("err_watch");
     inj_every = plus_dec("inj_every", 0);
     inj_targets = plus_hex("inj_targets", 'hF);
     inj_armed = 0;
@@ -1001,6 +1457,12 @@ module tb
              max_cycles, reset_at);
 
     jc_ref_init(NUM_HARTS, hart_id_base);
+    if (poison_ok) jc_ref_accept_poison(1);
+    cmd_count = 0;
+    if (inj_mailbox != 0) begin
+      u_mem.mbox_lo = PADDR_W'(inj_mailbox);
+      u_mem.mbox_hi = PADDR_W'(inj_mailbox + MBOX_BYTES);
+    end
 
     // Error regions make access faults that only the bus decides
     if (u_mem.slverr_hi > u_mem.slverr_lo || u_mem.decerr_hi > u_mem.decerr_lo)
@@ -1014,9 +1476,11 @@ module tb
     watch();
     if (u_trace.all_done()) begin
       if (inj_every != 0) inj_check();
+      if (err_watch) err_poll();
       print_error_registers();
       read_core_counters();
       if (errors == 0 && flush_check && u_trace.physical_stores) final_memory_check();
+      if (err_watch) err_final_check();
       final_report();
     end
     finish_test();

@@ -104,6 +104,7 @@ package jc_tb_pkg;
     longint unsigned accept_cycle;
     longint unsigned due;
     int beat;
+    bit held;
     logic [AXI_DATA_W-1:0] data[$];
     logic [AXI_STRB_W-1:0] strb[$];
 

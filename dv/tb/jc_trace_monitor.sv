@@ -52,11 +52,16 @@ module jc_trace_monitor
   logic [63:0] tohost_word[NUM_HARTS];
   bit mismatch;
 
+  // Lines of the loads that took cause 24, which the model accepts with +poison_ok
+  bit poison_line[longint unsigned];
+  longint unsigned poison_traps;
+
   // Stored bytes per hart, for the final memory check
   logic [7:0] stored[NUM_HARTS][longint unsigned];
   bit physical_stores;
 
   int log_fd;
+  localparam int CAUSE_POISON = 24;
 
   initial begin
     string path;
@@ -87,6 +92,8 @@ module jc_trace_monitor
       tohost_word[h] = '0;
       stored[h].delete();
     end
+    poison_line.delete();
+    poison_traps = 0;
   endfunction
 
   // Commits of hart h counted at the end of cycle 'when', which lies in the last HISTORY cycles
@@ -371,6 +378,13 @@ module jc_trace_monitor
       $finish;
     end
     check_io_load(s, h);
+    if (trc_trap_i[s] && !trc_intr_i[s] && trc_cause_i[6*s+:6] == CAUSE_POISON) begin
+      longint paddr;
+      if (jc_ref_last_load(paddr) == 1) poison_line[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
+      poison_traps++;
+      $display("jc_trace_monitor: cause 24 at pc %h tval %h, physical address %h, cycle %0d",
+               trc_pc_i[64*s+:64], trc_tval_i[64*s+:64], paddr, cycle);
+    end
     last_pc[h] = trc_pc_i[64*s+:64];
     if (trc_trap_i[s]) begin
       traps[h]++;
