@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Error injection runs on the core testbench"""
+"""Error injection at random points of a run, one verdict per injection"""
 
 import argparse
 import concurrent.futures
@@ -11,7 +11,6 @@ import sys
 import time
 
 # ERR_INJ fields and targets, from the APB registers of the interface document
-ERR_INJ_OFFSET = 0x030
 ARM_BIT = 0
 DOUBLE_BIT = 1
 TARGET_LSB = 4
@@ -21,39 +20,56 @@ BIT1_LSB = 16
 L1I_TAG, L1I_DATA, L1D_TAG, L1D_DATA, ITLB, DTLB, L2TLB = range(7)
 TARGET_NAMES = ["L1I tag", "L1I data", "L1D tag", "L1D data", "ITLB", "DTLB", "L2 TLB"]
 TARGET_WIDTHS = [28, 132, 35, 72, 64, 64, 64]
-TLB_TARGETS = (ITLB, DTLB, L2TLB)
 L1I_PARITY_GROUP_BITS = 32
 L1I_DATA_BITS = 128
 
-# ERR_STATUS and ERR_LOG
-EVENT_NAMES = {1: "CORRECTED", 2: "REFETCHED", 3: "POISON_TRAP", 4: "WB_POISON", 5: "TAG_LOSS",
-               6: "BUS_WB", 7: "BUS_IO_ST", 8: "BUS_ST_FILL", 9: "BUS_FAULT", 10: "BUS_PF"}
-CORRECTED, REFETCHED, POISON_TRAP, WB_POISON, TAG_LOSS = 1, 2, 3, 4, 5
-RECOVERED_EVENTS = (CORRECTED, REFETCHED)
-LOG_VALID_BIT = 0
-LOG_EVENT_LSB = 4
-LOG_ARRAY_LSB = 8
-POISON_CAUSE = 24
-FAILURE_TEXT_MAX = 240
-DATA_BITS = 64
+# Program pools: cache programs, the three L1D streams and programs that translate
+CACHE, CONSUME, WRITEBACK, READ, TLB = "cache", "consume", "writeback", "read", "tlb"
+
+# Each kind: target, double, the case it must reach, the pool it runs on and the event that shows it
+KINDS = [
+    (L1I_TAG, False, "single", CACHE),
+    (L1I_TAG, True, "unprotected", CACHE),
+    (L1I_DATA, False, "single", CACHE),
+    (L1I_DATA, True, "two parity groups", CACHE),
+    (L1D_TAG, False, "single", CONSUME),
+    (L1D_TAG, True, "dirty line", WRITEBACK),
+    (L1D_TAG, True, "clean line", READ),
+    (L1D_DATA, False, "single", CONSUME),
+    (L1D_DATA, True, "clean line", READ),
+    (L1D_DATA, True, "dirty, consumed", CONSUME),
+    (L1D_DATA, True, "dirty, written back", WRITEBACK),
+    (ITLB, False, "single", TLB),
+    (ITLB, True, "unprotected", TLB),
+    (DTLB, False, "single", TLB),
+    (DTLB, True, "unprotected", TLB),
+    (L2TLB, False, "single", TLB),
+    (L2TLB, True, "unprotected", TLB),
+]
+
+# Part of the baseline run in which an injection is armed
+POINT_FIRST = 0.03
+POINT_LAST = 0.75
 
 RESULT_RE = re.compile(r"^tb: (PASS|FAIL)")
-MISMATCH_RE = re.compile(r"trace mismatch: .* cycle (\d+) hart (\d+) slot \d+ expected (.*) seen pc ([0-9a-fx]+) "
-                         r"insn ([0-9a-fx]+) trap (\d) intr (\d) cause (\d+)")
+DONE_RE = re.compile(r"^jc_trace_monitor: hart 0 wrote tohost \S+ at cycle (\d+)")
+APPLIED_RE = re.compile(r"^tb: injection ERR_INJ ([0-9a-f]+) applied by cycle (\d+)")
+EVENT_RE = re.compile(r"^tb: error event (\w+) array (\d+) hart (\d+) address ([0-9a-f]+) at cycle (\d+)")
 IRQ_RE = re.compile(r"^tb: err_irq asserted at cycle (\d+)")
-REGISTERS_RE = re.compile(r"^tb: error registers ERR_INJ ([0-9a-f]+) ERR_STATUS ([0-9a-f]+) ERR_LOG ([0-9a-f]+)",
-                          re.IGNORECASE)
-STATUS_RE = re.compile(r"^tb: ERR_STATUS ([0-9a-f]+) ERR_LOG ([0-9a-f]+)", re.IGNORECASE)
-MEMORY_RE = re.compile(r"tb: memory byte ([0-9a-f]+) holds ([0-9a-f]+) after the flush, hart \d+ stored ([0-9a-f]+)")
-ERROR_RE = re.compile(r"^(?!tb: error registers)(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)",
-                      re.IGNORECASE)
+POISON_RE = re.compile(r"^jc_trace_monitor: cause 24 at pc ([0-9a-f]+) tval ([0-9a-f]+), physical address "
+                       r"([0-9a-f]+), cycle (\d+)")
+CLEARED_RE = re.compile(r"^tb: ERR_STATUS ([0-9a-f]+) cleared at cycle (\d+)")
+MEMORY_RE = re.compile(r"^tb: (\d+) stored bytes lost with a tag, (\d+) differ by the injected bits")
+MISMATCH_RE = re.compile(r"trace mismatch: .* cycle (\d+) hart \d+ slot \d+ .*expected commit x\d+=0x([0-9a-f]+), "
+                         r"seen commit x\d+=0x([0-9a-f]+)")
+ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)", re.IGNORECASE)
+FAILURE_TEXT_MAX = 200
 
 
 class Injection:
-    def __init__(self, number, target, double, bit0, bit1, program, elf, seed):
+    def __init__(self, number, kind, bit0, bit1, program, elf, seed):
         self.number = number
-        self.target = target
-        self.double = double
+        self.target, self.double, self.case, self.pool = kind
         self.bit0 = bit0
         self.bit1 = bit1
         self.program = program
@@ -65,31 +81,14 @@ class Injection:
         return f"inj{self.number:02d}"
 
     def value(self):
-        word = 1 << ARM_BIT
-        word |= (1 if self.double else 0) << DOUBLE_BIT
-        word |= self.target << TARGET_LSB
-        word |= self.bit0 << BIT0_LSB
-        word |= self.bit1 << BIT1_LSB
-        return word
+        word = 1 << ARM_BIT | (1 if self.double else 0) << DOUBLE_BIT | self.target << TARGET_LSB
+        return word | self.bit0 << BIT0_LSB | (self.bit1 if self.double else 0) << BIT1_LSB
 
     def bits_text(self):
         return f"bits {self.bit0},{self.bit1}" if self.double else f"bit {self.bit0}"
 
-    def judged(self):
-        """Whether the specification defines the outcome that the target asks for"""
-        if not self.double:
-            return True
-        if self.target == L1D_DATA:
-            return True
-        if self.target == L1I_DATA:
-            return l1i_groups_differ(self.bit0, self.bit1)
-        return False
-
-
-def l1i_groups_differ(bit0, bit1):
-    def group(bit):
-        return bit - L1I_DATA_BITS if bit >= L1I_DATA_BITS else bit // L1I_PARITY_GROUP_BITS
-    return group(bit0) != group(bit1)
+    def title(self):
+        return f"{TARGET_NAMES[self.target]} {'double' if self.double else 'single'} ({self.case})"
 
 
 class RunLog:
@@ -97,70 +96,49 @@ class RunLog:
         self.status = status
         self.timed_out = timed_out
         self.result = None
-        self.mismatch = None
+        self.done_cycle = None
+        self.applied = None
+        self.events = []
         self.irq_cycles = []
-        self.err_inj = None
-        self.err_status = None
-        self.err_log = None
-        self.memory_errors = 0
-        self.memory_bytes = []
-        self.irq_after_registers = False
+        self.poison = []
+        self.clears = 0
+        self.lost = 0
+        self.flipped = 0
         self.first_error = ""
-        if not os.path.exists(path):
-            return
-        with open(path, errors="replace") as log:
-            log.readline()
-            for line in log:
-                self.read_line(line.rstrip())
+        self.mismatch = None
+        if os.path.exists(path):
+            with open(path, errors="replace") as log:
+                log.readline()
+                for line in log:
+                    self.read_line(line.rstrip())
 
     def read_line(self, line):
-        match = RESULT_RE.match(line)
+        for pattern, action in ((RESULT_RE, lambda m: setattr(self, "result", m.group(1))),
+                                (DONE_RE, lambda m: setattr(self, "done_cycle", int(m.group(1)))),
+                                (APPLIED_RE, lambda m: setattr(self, "applied", int(m.group(2)))),
+                                (IRQ_RE, lambda m: self.irq_cycles.append(int(m.group(1))))):
+            match = pattern.match(line)
+            if match:
+                action(match)
+        match = EVENT_RE.match(line)
         if match:
-            self.result = match.group(1)
+            self.events.append((match.group(1), int(match.group(2)), int(match.group(4), 16), int(match.group(5))))
+        match = POISON_RE.match(line)
+        if match:
+            self.poison.append((int(match.group(1), 16), int(match.group(3), 16), int(match.group(4))))
         match = MISMATCH_RE.search(line)
         if match and self.mismatch is None:
-            self.mismatch = {"cycle": int(match.group(1)), "expected": match.group(3),
-                             "pc": int(match.group(4), 16), "insn": int(match.group(5), 16),
-                             "trap": int(match.group(6)), "intr": int(match.group(7)),
-                             "cause": int(match.group(8))}
-        match = IRQ_RE.match(line)
+            self.mismatch = (int(match.group(1)), int(match.group(2), 16) ^ int(match.group(3), 16))
+        if CLEARED_RE.match(line):
+            self.clears += 1
+        match = MEMORY_RE.match(line)
         if match:
-            self.irq_cycles.append(int(match.group(1)))
-            self.irq_after_registers = self.irq_after_registers or self.err_status is not None
-        match = REGISTERS_RE.match(line)
-        if match:
-            self.err_inj = int(match.group(1), 16)
-            self.err_status = int(match.group(2), 16)
-            self.err_log = int(match.group(3), 16)
-        match = STATUS_RE.match(line)
-        if match and self.err_status is None:
-            self.err_status = int(match.group(1), 16)
-            self.err_log = int(match.group(2), 16)
-        match = MEMORY_RE.search(line)
-        if match:
-            self.memory_errors += 1
-            self.memory_bytes.append((int(match.group(1), 16), int(match.group(2), 16), int(match.group(3), 16)))
+            self.lost, self.flipped = int(match.group(1)), int(match.group(2))
         if not self.first_error and ERROR_RE.match(line):
             self.first_error = line
 
     def passed(self):
         return self.status == 0 and self.result == "PASS" and not self.timed_out
-
-    def events(self):
-        if self.err_status is None:
-            return set()
-        return {code for code in EVENT_NAMES if self.err_status >> code & 1}
-
-    def events_text(self):
-        if self.err_status is None:
-            return "error registers not printed"
-        names = [EVENT_NAMES[code] for code in sorted(self.events())]
-        return "ERR_STATUS " + ("+".join(names) if names else "clear")
-
-    def logged_array(self):
-        if self.err_log is None or not self.err_log >> LOG_VALID_BIT & 1:
-            return None
-        return self.err_log >> LOG_ARRAY_LSB & 7
 
     def failure_text(self):
         if self.timed_out:
@@ -169,27 +147,20 @@ class RunLog:
         text = re.sub(r"^.*Assertion failed in \S+: ", "", text)
         return text[:FAILURE_TEXT_MAX] + ("..." if len(text) > FAILURE_TEXT_MAX else "")
 
+    def named(self, name, array):
+        return [event for event in self.events if event[0] == name and event[1] == array]
 
-def is_consuming_access(insn):
-    """Load, FP load, LR or AMO, in full or compressed encoding"""
-    if insn & 3 == 3:
-        return insn & 0x7F in (0x03, 0x07, 0x2F)
-    quadrant = insn & 3
-    funct3 = insn >> 13 & 7
-    return quadrant in (0, 2) and funct3 in (1, 2, 3)
-
-
-def flipped_byte(injection, address):
-    """Flipped data bits of one byte of the word at byte offset 0 of a line"""
-    mask = 1 << injection.bit0 | (1 << injection.bit1 if injection.double else 0)
-    mask &= (1 << DATA_BITS) - 1
-    return mask >> 8 * (address % 8) & 0xFF
+    def events_text(self):
+        if not self.events:
+            return "no event logged"
+        return ", ".join(f"{name} array {array} at {addr:x}" for name, array, addr, _ in self.events[:4])
 
 
 def run_model(options, name, elf, seed, plusargs):
     log_path = os.path.join(options.work, f"{name}.log")
     command = [options.bin, f"+elf0={elf}", f"+seed={seed}", f"+verilator+seed+{seed}",
-               "+verilator+rand+reset+2"] + plusargs + options.plusarg
+               "+verilator+rand+reset+2", f"+trace_log={os.path.join(options.work, name + '.trace')}"]
+    command += plusargs + options.plusarg
     command.append(f"+verilator+coverage+file+{os.path.join(options.work, name + '.dat')}")
     timed_out = False
     status = None
@@ -208,198 +179,224 @@ def run_model(options, name, elf, seed, plusargs):
     return RunLog(log_path, status, timed_out), log_path
 
 
-def applied(injection, run):
-    """True, False or None when the run does not tell"""
-    if run.events() or run.irq_cycles:
-        return True
-    if run.mismatch and run.mismatch["trap"] and run.mismatch["cause"] == POISON_CAUSE:
-        return True
+def spike_matches(options, name, elf):
+    """The run's commit log equals Spike's, commit by commit"""
+    trace = os.path.join(options.work, name + ".trace")
+    out = os.path.join(options.work, name + ".cosim.log")
+    with open(out, "w") as log:
+        status = subprocess.run([sys.executable, options.cosim, "--spike", options.spike, "--program", elf,
+                                 "--log", trace], stdout=log, stderr=subprocess.STDOUT).returncode
+    if status == 0:
+        return True, "commits equal Spike's"
+    with open(out, errors="replace") as log:
+        last = [line.strip() for line in log if line.strip()][-1:]
+    return False, f"commit log differs from Spike's ({last[0] if last else 'no output'})"
 
-    # ERR_INJ is read as the program ends, so a store still draining can take the flip later
-    if run.err_inj is not None:
-        return not run.err_inj >> ARM_BIT & 1
-    return None
+
+def data_mask(injection):
+    bits = [injection.bit0] + ([injection.bit1] if injection.double else [])
+    return sum(1 << bit for bit in bits if bit < 64)
 
 
-def judge_recoverable(injection, run):
-    """A single-bit error, or a double one that parity detects: the run must pass and log a recovery"""
+def reread_after_wb_poison(injection, run):
+    """The run stopped at a load that read back, from memory, a word written back with its poison
+    and err_irq, as the specification gives: the difference is exactly the flipped data bits"""
+    if run.mismatch is None or injection.target != L1D_DATA or not injection.double:
+        return False
+    cycle, difference = run.mismatch
+    events = [event for event in run.named("WB_POISON", L1D_DATA) if event[3] <= cycle]
+    return bool(events) and bool(run.irq_cycles) and run.irq_cycles[0] <= cycle and difference == data_mask(injection)
+
+
+def judge(injection, run, options, name):
+    """'passed', 'failed' or 'again' (the flip did not land in the case the kind asks for)"""
+    target = injection.target
+    if reread_after_wb_poison(injection, run):
+        event = run.named("WB_POISON", L1D_DATA)[0]
+        if injection.case == "dirty, written back":
+            return "passed", (f"err_irq at cycle {run.irq_cycles[0]}, WB_POISON for line {event[2]:x}, and a load "
+                              f"at cycle {run.mismatch[0]} read the word back from memory with exactly the "
+                              f"flipped bits")
+        return "again", f"written back with WB_POISON at cycle {event[3]} before any load consumed it"
     if not run.passed():
         return "failed", run.failure_text()
-    if run.irq_cycles:
-        return "failed", f"err_irq rose at cycle {run.irq_cycles[0]}"
-    unexpected = run.events() - set(RECOVERED_EVENTS)
-    if unexpected:
-        return "failed", run.events_text()
-    array = run.logged_array()
-    if array is not None and array != injection.target:
-        return "failed", f"ERR_LOG names array {array}, {run.events_text()}"
-    if run.events() & set(RECOVERED_EVENTS):
-        return "passed", f"commits match the reference model, {run.events_text()}"
-    return "not exercised", "flip applied, but no event logged (the entry was not read again)"
+    if run.applied is None:
+        return "again", "ERR_INJ.ARM still set at the end, the array was not written"
+    case = injection.case
+
+    # Double flips outside the protection: recovered only when nothing architectural changed
+    if case == "unprotected":
+        same, text = spike_matches(options, name, injection.elf)
+        if run.irq_cycles:
+            return "failed", f"err_irq at cycle {run.irq_cycles[0]}, {run.events_text()}"
+        if not same:
+            return "failed", f"flip outside the parity protection, {text}"
+        return "passed", f"applied at cycle {run.applied}, {text}, {run.events_text()}"
+
+    # Single flips, double flips that parity finds, and double flips in clean lines: a recovery
+    # event of the target, no err_irq and Spike's commit stream
+    if case in ("single", "two parity groups", "clean line"):
+        wanted = "CORRECTED" if case == "single" and target in (L1D_TAG, L1D_DATA) else "REFETCHED"
+        others = [event for event in run.events if event[0] not in ("CORRECTED", "REFETCHED")]
+        if run.irq_cycles or others:
+            return "failed", f"err_irq {run.irq_cycles[:1]}, {run.events_text()}"
+        wrong = [event for event in run.events if event[1] != target]
+        if wrong:
+            return "failed", f"event names array {wrong[0][1]}: {run.events_text()}"
+        if not run.named(wanted, target):
+            return "again", f"applied at cycle {run.applied}, but no {wanted} (the entry was not read again)"
+        same, text = spike_matches(options, name, injection.elf)
+        if not same:
+            return "failed", text
+        event = run.named(wanted, target)[0]
+        return "passed", f"{wanted} at cycle {event[3]} for {event[2]:x}, {text}"
+
+    if case == "dirty, consumed":
+        if not run.poison:
+            return "again", f"applied at cycle {run.applied}, no load took cause 24 ({run.events_text()})"
+        if not run.named("POISON_TRAP", L1D_DATA):
+            return "failed", f"cause 24 without POISON_TRAP in the log ({run.events_text()})"
+        pc, paddr, cycle = run.poison[0]
+        return "passed", (f"cause 24 at the load at pc {pc:x} (line {paddr >> 6 << 6:x}) at cycle {cycle}, "
+                          f"POISON_TRAP for that line, commits equal the reference model")
+
+    if case == "dirty, written back":
+        events = run.named("WB_POISON", L1D_DATA)
+        if not events:
+            return "again", f"applied at cycle {run.applied}, no poisoned write-back ({run.events_text()})"
+        if not run.irq_cycles:
+            return "failed", "WB_POISON without err_irq"
+        return "passed", (f"err_irq at cycle {run.irq_cycles[0]}, WB_POISON for line {events[0][2]:x}, "
+                          f"{run.flipped} written-back bytes differ by the injected bits, {run.clears} clears")
+
+    if case == "dirty line":
+        events = run.named("TAG_LOSS", L1D_TAG)
+        if not events:
+            return "again", f"applied at cycle {run.applied}, no TAG_LOSS ({run.events_text()})"
+        if not run.irq_cycles:
+            return "failed", "TAG_LOSS without err_irq"
+        return "passed", (f"err_irq at cycle {run.irq_cycles[0]}, TAG_LOSS for line {events[0][2]:x}, "
+                          f"{run.lost} stored bytes lost in that line only")
+    return "failed", f"no rule for the case {case}"
 
 
-def judge_poison(injection, run):
-    """A double-bit error in L1D data: cause 24 at the consuming access, err_irq on write-back, or a refetch"""
-    mismatch = run.mismatch
-    if mismatch:
-        if mismatch["trap"] and not mismatch["intr"] and mismatch["cause"] == POISON_CAUSE:
-            if "expected pc" in mismatch["expected"]:
-                return "failed", f"cause 24 at pc {mismatch['pc']:x} out of order: {mismatch['expected']}"
-            if not is_consuming_access(mismatch["insn"]):
-                return "failed", f"cause 24 at pc {mismatch['pc']:x} on insn {mismatch['insn']:x}, not a load or AMO"
-            return "passed", f"precise cause 24 at the load at pc {mismatch['pc']:x}, cycle {mismatch['cycle']}"
-        return "failed", f"poisoned data consumed silently at cycle {mismatch['cycle']}: {mismatch['expected']}"
-    if run.irq_cycles:
-        at = f"err_irq at cycle {run.irq_cycles[0]}"
-        if run.err_status is not None and not run.irq_after_registers:
-            if WB_POISON in run.events():
-                return "passed", f"{at} for the write-back, {run.events_text()}"
-            return "failed", f"{at} without WB_POISON, {run.events_text()}"
-
-        # Without ERR_STATUS, accept only a written-back word that differs from the store by the flipped bits
-        if run.memory_bytes and all(flipped_byte(injection, address) == value ^ stored
-                                    for address, value, stored in run.memory_bytes):
-            return "passed", (f"{at}, the write-back carries exactly the flipped bits "
-                              f"(byte {run.memory_bytes[0][0]:x}), no ERR_STATUS read after it")
-        return "failed", f"{at}, no ERR_STATUS read after it, memory {run.memory_bytes[:2]}"
-    if run.memory_errors:
-        return "failed", f"{run.memory_errors} wrong memory bytes without err_irq"
-    if not run.passed():
-        return "failed", run.failure_text()
-    if REFETCHED in run.events():
-        return "passed", f"clean line refetched, commits match the reference model, {run.events_text()}"
-    if run.events():
-        return "failed", run.events_text()
-    return "not exercised", "flip applied, but no event logged (the word was not read again)"
-
-
-def describe(run):
-    """Outcome of a run outside the protection, reported and not judged"""
-    parts = ["passed" if run.passed() else f"failed: {run.failure_text()}"]
-    if run.mismatch:
-        parts.append(f"first mismatch at cycle {run.mismatch['cycle']}")
-    if run.irq_cycles:
-        parts.append(f"err_irq at cycle {run.irq_cycles[0]}")
-    parts.append(run.events_text())
-    return ", ".join(parts)
-
-
-def run_injection(injection, options):
-    plusargs = [f"+apbw0={ERR_INJ_OFFSET:x}:{injection.value():x}"]
-    if injection.double:
-        plusargs.append("+err_irq_ok")
+def run_injection(injection, options, baselines):
     start = time.time()
-    run, log_path = run_model(options, injection.name, injection.elf, injection.seed, plusargs)
-    state = applied(injection, run)
-
-    # Judge the outcome the specification defines
-    if state is False and run.passed():
-        outcome, text = "not exercised", "ERR_INJ.ARM still set when the program ended, the array was not written"
-    elif state is False:
-        outcome, text = "failed", f"ERR_INJ.ARM still set, {run.failure_text()}"
-    elif injection.target == L1D_TAG and injection.double and run.memory_errors and not run.irq_cycles:
-        outcome, text = "failed", f"dirty data lost without err_irq: {run.failure_text()}"
-    elif not injection.judged():
-        outcome, text = "reported", "not judged by the target: " + describe(run)
-    elif injection.target == L1D_DATA and injection.double:
-        outcome, text = judge_poison(injection, run)
-    else:
-        outcome, text = judge_recoverable(injection, run)
-    if state is None and outcome in ("passed", "not exercised"):
-        outcome, text = "not exercised", "ERR_INJ not read back, so the flip is not known to be applied"
-    elif state is None and outcome == "reported":
-        text += ", flip not known to be applied"
-
-    # Tell a program that fails anyway from a failure of the handling
-    if outcome == "failed":
-        baseline, _ = run_model(options, injection.name + "_base", injection.elf, injection.seed,
-                                ["+err_irq_ok"] if injection.double else [])
-        if not baseline.passed():
-            outcome = "not exercised"
-            text = f"the program fails without the injection too ({baseline.failure_text()}); injected run: {text}"
-    return injection, outcome, text, log_path, time.time() - start
+    rng = random.Random(injection.seed)
+    cycles = baselines[injection.program]
+    notes = []
+    plusargs = ["+err_irq_ok", "+err_clear"] if injection.double else []
+    if injection.case == "dirty, consumed":
+        plusargs.append("+poison_ok")
+    outcome, text, point, log_path = "failed", "", 0, ""
+    for attempt in range(1, options.attempts + 1):
+        point = int(cycles * (POINT_FIRST + (POINT_LAST - POINT_FIRST) * rng.random())) + 1
+        name = f"{injection.name}_{attempt}"
+        run, log_path = run_model(options, name, injection.elf, injection.seed + attempt,
+                                  plusargs + [f"+inj_word={injection.value():x}", f"+inj_at={point}"])
+        outcome, text = judge(injection, run, options, name)
+        if outcome != "again":
+            break
+        notes.append(f"cycle {point}: {text}")
+        print(f"inject: {injection.name} armed at cycle {point} did not land ({text}), armed again", flush=True)
+    if outcome == "again":
+        outcome = "failed"
+        text = f"never landed in {options.attempts} points: " + "; ".join(notes)
+    return injection, outcome, text, point, log_path, time.time() - start
 
 
-def draw(options, programs, tlb_programs):
+def draw(options, pools):
     rng = random.Random(options.seed)
-    kinds = [(target, double) for target in range(len(TARGET_NAMES)) for double in (False, True)]
+    kinds = list(KINDS)
     rng.shuffle(kinds)
+    if options.kinds:
+        kinds = [KINDS[int(index)] for index in options.kinds.split(",")]
     injections = []
     for number in range(options.count):
-        target, double = kinds[number % len(kinds)]
+        kind = kinds[number % len(kinds)]
+        target, double, case, pool = kind
         width = TARGET_WIDTHS[target]
         bit0 = rng.randrange(width)
         bit1 = rng.randrange(width - 1)
         bit1 += 1 if bit1 >= bit0 else 0
-        pool = tlb_programs if target in TLB_TARGETS and tlb_programs else programs
-        program, elf = pool[rng.randrange(len(pool))]
-        seed = rng.randrange(1, 1 << 16)
-        injections.append(Injection(number + 1, target, double, bit0, bit1 if double else 0, program, elf, seed))
+
+        # Two L1I data bits under different parity bits, so that parity finds them
+        while target == L1I_DATA and double and l1i_group(bit0) == l1i_group(bit1):
+            bit1 = rng.randrange(width)
+        program, elf = pools[pool][rng.randrange(len(pools[pool]))]
+        injections.append(Injection(number + 1, kind, bit0, bit1, program, elf, rng.randrange(1, 1 << 16)))
     return injections
 
 
-def parse_programs(texts, label):
-    programs = []
-    for text in texts:
-        name, _, elf = text.partition("=")
-        if not name or not elf:
-            raise ValueError(f"{label} '{text}' is not NAME=ELF")
-        programs.append((name, elf))
-    return programs
+def l1i_group(bit):
+    return bit - L1I_DATA_BITS if bit >= L1I_DATA_BITS else bit // L1I_PARITY_GROUP_BITS
+
+
+def run_baseline(options, program, elf):
+    run, log_path = run_model(options, f"base_{program}", elf, 1, [])
+    return program, run, log_path
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True, help="seed of the drawn injections")
-    parser.add_argument("--count", type=int, default=14, help="injections, one run each")
+    parser.add_argument("--count", type=int, default=len(KINDS), help="injections, each kind in turn")
+    parser.add_argument("--kinds", help="indices into the list of kinds, in place of a shuffled list")
     parser.add_argument("--bin", required=True, help="testbench model")
     parser.add_argument("--work", required=True, help="folder of the logs")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit of one run, seconds")
+    parser.add_argument("--attempts", type=int, default=3, help="points tried before an injection fails")
     parser.add_argument("--plusarg", action="append", default=[], help="plusarg given to every run")
-    parser.add_argument("--program", action="append", default=[], help="NAME=ELF for the cache targets")
-    parser.add_argument("--tlb-program", action="append", default=[],
-                        help="NAME=ELF for the TLB targets, programs that translate addresses")
+    parser.add_argument("--spike", default="spike")
+    parser.add_argument("--cosim", default=os.path.join(os.path.dirname(os.path.abspath(__file__)), "cosim.py"))
+    for pool in (CACHE, CONSUME, WRITEBACK, READ, TLB):
+        parser.add_argument(f"--{pool}", action="append", default=[], help=f"NAME=ELF of the {pool} pool")
     options = parser.parse_args()
 
-    try:
-        programs = parse_programs(options.program, "program")
-        tlb_programs = parse_programs(options.tlb_program, "TLB program")
-    except ValueError as error:
-        print(f"inject: {error}")
-        return 1
-    if not programs:
-        print("inject: no program given")
-        return 1
+    pools = {}
+    for pool in (CACHE, CONSUME, WRITEBACK, READ, TLB):
+        pools[pool] = []
+        for text in getattr(options, pool):
+            name, _, elf = text.partition("=")
+            if not name or not os.path.isfile(elf):
+                print(f"inject: the {pool} program '{text}' is not NAME=ELF of an existing file")
+                return 1
+            pools[pool].append((name, elf))
+        if not pools[pool]:
+            print(f"inject: no program in the {pool} pool")
+            return 1
     if not os.access(options.bin, os.X_OK):
         print(f"inject: the model {options.bin} is missing")
         return 1
-    for name, elf in programs + tlb_programs:
-        if not os.path.isfile(elf):
-            print(f"inject: the program {elf} of {name} is missing")
-            return 1
     os.makedirs(options.work, exist_ok=True)
 
-    # Draw the injections
-    injections = draw(options, programs, tlb_programs)
-    print(f"inject: seed {options.seed}, {len(injections)} injections, {options.jobs} at a time", flush=True)
+    injections = draw(options, pools)
+    print(f"inject: seed {options.seed}, {len(injections)} injections, {options.jobs} runs at a time", flush=True)
     for injection in injections:
-        print(f"inject: {injection.name} {TARGET_NAMES[injection.target]} {injection.bits_text()} on "
-              f"{injection.program} seed {injection.seed}, ERR_INJ {injection.value():08x}", flush=True)
+        print(f"inject: {injection.name} {injection.title()} {injection.bits_text()} on {injection.program}, "
+              f"ERR_INJ {injection.value():08x}", flush=True)
 
-    # Run them and report each as it ends
-    counts = {"passed": 0, "failed": 0, "not exercised": 0, "reported": 0}
+    # Each program once without an injection: it must pass, and its length bounds the points
+    programs = sorted({(i.program, i.elf) for i in injections})
+    baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for injection, outcome, text, log_path, elapsed in pool.map(lambda i: run_injection(i, options),
-                                                                    injections):
-            counts[outcome] += 1
-            print(f"inject: {injection.name} {TARGET_NAMES[injection.target]} {injection.bits_text()} "
-                  f"{injection.program}: {outcome.upper() if outcome == 'failed' else outcome} "
-                  f"in {elapsed:.0f} s, {text} (log {log_path})", flush=True)
+        for program, run, log_path in pool.map(lambda p: run_baseline(options, *p), programs):
+            if not run.passed() or run.done_cycle is None:
+                print(f"inject: {program} fails without an injection: {run.failure_text()} (log {log_path})")
+                return 1
+            baselines[program] = run.done_cycle
+            print(f"inject: {program} runs {run.done_cycle} cycles without an injection", flush=True)
 
-    print(f"inject: {counts['reported']} double-bit errors in tags, TLB entries or one L1I parity group "
-          f"reported without a verdict")
-    print(f"inject: {counts['passed']} passed, {counts['failed']} failed, {counts['not exercised']} not exercised")
+    counts = {"passed": 0, "failed": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for injection, outcome, text, point, log_path, elapsed in pool.map(
+                lambda i: run_injection(i, options, baselines), injections):
+            counts[outcome] += 1
+            print(f"inject: {injection.name} {injection.title()} {injection.bits_text()} {injection.program} "
+                  f"point {point}: {'passed' if outcome == 'passed' else 'FAILED'} in {elapsed:.0f} s, {text} "
+                  f"(log {log_path})", flush=True)
+    print(f"inject: {len(injections)} injections, {counts['passed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 
 
