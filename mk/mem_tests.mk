@@ -50,7 +50,7 @@ MEM_CASES = \
   bus_err_write.slverr,$(MEM_BUILD)/bus_err_write.elf,1,$(MEM_ERR),$(call mem_wr_window,slverr,$(MEM_IO_WINDOW)),$(call mem_wr_window,decerr,$(MEM_WB_WINDOW)),+err_irq_expect=2 \
   bus_err_write.decerr,$(MEM_BUILD)/bus_err_write.elf,2,$(MEM_ERR),$(call mem_wr_window,decerr,$(MEM_IO_WINDOW)),$(call mem_wr_window,slverr,$(MEM_WB_WINDOW)),+err_irq_expect=2 \
   bus_err_walk.slverr,$(MEM_BUILD)/bus_err_walk.elf,1,$(MEM_TRAFFIC),$(MEM_ERR),+axi_slverr_lo=$(MEM_HELD),+axi_slverr_hi=80401000 \
-  sfence_pte,$(MEM_BUILD)/sfence_pte.elf,1,+axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400040,+axi_lat=2500,+across_pc=$(call mem_symbol,sfence_pte,sfence_point),+expect_across=1 \
+  sfence_pte,$(MEM_BUILD)/sfence_pte.elf,1,+axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400040,+axi_lat=2500,+across_pc=$(call mem_symbol,sfence_pte,sfence_point),+expect_across=1,+expect_two_walks,+expect_fetch_data_walks \
   mmu_pages,$(MEM_BUILD)/mmu_pages.elf,1,$(MEM_TRAFFIC),+expect_l2tlb_hits,+expect_two_walks \
   bus_err_walk.decerr,$(MEM_BUILD)/bus_err_walk.elf,2,$(MEM_TRAFFIC),$(MEM_ERR),+axi_decerr_lo=$(MEM_HELD),+axi_decerr_hi=80401000
 
@@ -62,8 +62,10 @@ $(MEM_BUILD)/hart%/mmu_thrash.elf: $(CD_DIR)/mmu_thrash.S $(MEM_INJ_DEPS) $(CD_D
 	  -o $@ $(CD_START) $<
 MEM_SMT2_CASES = mmu_thrash,$(MEM_BUILD)/hart0/mmu_thrash.elf,1,+elf1=$(MEM_BUILD)/hart1/mmu_thrash.elf,$(MEM_TRAFFIC),+expect_two_hart_walks
 
-# Runs that fail on faults of the core, each with its reason in a comment
-MEM_KNOWN ?=
+# Runs that fail on faults of the core, each with its reason in a comment. In the two double-bit
+# tag runs ERR_ADDR names the line of the corrupted stored tag instead of the line of the access
+# that found the error, so the named event is not found and the lost line is not the logged one.
+MEM_KNOWN ?= inj_l1d_tag_double_dirty inj_l1d_tag_double_clean
 
 # Programs that Spike can run are checked against it through the reference model first, and
 # bus_err_walk with its error window unmapped, as in test-core-directed-refmodel

@@ -360,7 +360,11 @@ module jc_axi_mem
     rd_q[t.id].push_back(t);
     rd_count++;
     stat_reads++;
-    if (t.addr >= fixlat_lo && t.addr < fixlat_hi) fixlat_open++;
+    if (t.addr >= fixlat_lo && t.addr < fixlat_hi) begin
+      fixlat_open++;
+      $display("jc_axi_mem: cycle %0d: read of %h in the slow region, answered from cycle %0d", cycle, t.addr,
+               t.due);
+    end
   endfunction
 
   // Accepts a write address
@@ -394,6 +398,9 @@ module jc_axi_mem
       if (wb_open.exists(line))
         contract($sformatf("second write-back of line %h while an earlier one waits for B", t.addr
                  ));
+      if (t.addr >= b_hold_lo && t.addr < b_hold_hi)
+        $display("jc_axi_mem: cycle %0d: write-back of line %h in the hold region%s", cycle, t.addr,
+                 last_b.exists(line) ? $sformatf(", %0d cycles after the last B of the line", cycle - last_b[line]) : "");
       wb_after_held_b = last_b.exists(line) && last_b_held[line] && cycle - last_b[line] <= WB_AFTER_B_CYCLES;
       if (wb_after_held_b) begin
         stat_wb_after_held_b++;

@@ -17,10 +17,17 @@ module jc_mmu_monitor #(
     input logic ptw_rsp_id_i,
     input logic itw_req_valid_i,
     input logic itw_req_ready_i,
-    input logic itw_rsp_valid_i
+    input logic itw_rsp_valid_i,
+    input logic dans_valid_i,
+    input logic [1:0] dans_kind_i
 );
 
   localparam logic [STATUS_W-1:0] STATUS_WAIT = 2;
+  localparam logic [1:0] ANSWER_RETRY = 0;
+
+  // A walk answers its waiters in the cycles after its leaf PTE arrives, so a RETRY answer with
+  // no PTE response in this many cycles before it was served by the L2 TLB
+  localparam int QUIET_CYCLES = 16;
 
   // What the test expects to see, from plusargs
   bit expect_l2tlb_hits;
@@ -29,6 +36,8 @@ module jc_mmu_monitor #(
   bit expect_two_harts;
 
   longint unsigned waits = 0;
+  longint unsigned quiet_answers = 0;
+  int since_response;
   longint unsigned pte_reads = 0;
   longint unsigned two_walk_cycles = 0;
   longint unsigned two_hart_cycles = 0;
@@ -51,6 +60,7 @@ module jc_mmu_monitor #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      since_response = QUIET_CYCLES;
       busy <= '0;
       busy_hart <= '0;
       fetch_open <= 0;
@@ -58,6 +68,10 @@ module jc_mmu_monitor #(
       valid_q <= dtlb_valid_i;
       for (int p = 0; p < PIPES; p++)
       if (valid_q[p] && dtlb_status_i[STATUS_W*p+:STATUS_W] == STATUS_WAIT) waits++;
+
+      // RETRY answers far from any PTE response
+      if (dans_valid_i && dans_kind_i == ANSWER_RETRY && since_response >= QUIET_CYCLES) quiet_answers++;
+      since_response = ptw_rsp_valid_i ? 0 : (since_response < QUIET_CYCLES ? since_response + 1 : since_response);
 
       // Each walker has one PTE read outstanding at a time
       if (ptw_req_valid_i && ptw_req_ready_i) begin
@@ -92,10 +106,10 @@ module jc_mmu_monitor #(
   function automatic int check();
     int missed;
     missed = 0;
-    $display("jc_mmu_monitor: %0d DTLB results WAIT, %0d PTE reads, %0d cycles with both walkers reading, %0d of them for both harts, %0d with a fetch walk open",
-             waits, pte_reads, two_walk_cycles, two_hart_cycles, fetch_data_cycles);
-    if (expect_l2tlb_hits && pte_reads >= waits) begin
-      $error("jc_mmu_monitor: no DTLB miss was served without a PTE read (%0d reads, %0d waits)", pte_reads, waits);
+    $display("jc_mmu_monitor: %0d DTLB results WAIT, %0d RETRY answers with no PTE response in the %0d cycles before, %0d PTE reads, %0d cycles with both walkers reading, %0d of them for both harts, %0d with a fetch walk open",
+             waits, quiet_answers, QUIET_CYCLES, pte_reads, two_walk_cycles, two_hart_cycles, fetch_data_cycles);
+    if (expect_l2tlb_hits && quiet_answers == 0) begin
+      $error("jc_mmu_monitor: no DTLB miss was answered without a PTE response just before it");
       missed++;
     end
     if (expect_two_walks && two_walk_cycles == 0) begin
@@ -130,5 +144,7 @@ bind jc_core jc_mmu_monitor #(
     .ptw_rsp_id_i(dc_ptw_rsp_id),
     .itw_req_valid_i(fe_itw_req_valid),
     .itw_req_ready_i(mmu_itw_req_ready),
-    .itw_rsp_valid_i(mmu_itw_rsp_valid)
+    .itw_rsp_valid_i(mmu_itw_rsp_valid),
+    .dans_valid_i(mmu_dans_valid),
+    .dans_kind_i(mmu_dans_kind)
 );

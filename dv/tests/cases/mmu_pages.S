@@ -113,7 +113,8 @@ main:
   MRET_TO(PRV_S, s_start)
 
 s_start:
-  // Write every page in the first pass and read it back in the others
+  // Write every page in the first pass and read it back in the others, each read waiting for the
+  // one before, so that each DTLB miss is served alone
   li TESTNUM, 2
   li a4, 0
 2:
@@ -131,7 +132,9 @@ s_start:
   sd t5, 0(t3)
   j 5f
 4:
-  ld t6, 0(t3)
+  andi t0, t6, 0
+  add t0, t0, t3
+  ld t6, 0(t0)
   FAIL_IF_NE(t6, t5)
 5:
   addi a3, a3, 1

@@ -19,8 +19,9 @@ main:
   sd s1, 0(s0)
   fence.i
 
-  // A store dirties the line again, and loads of its set go on until past the held B response,
-  // so the line is evicted while the first write-back waits or as soon as it has ended
+  // A store dirties the line again, and stores to its set go on until past the held B response,
+  // so the line is evicted while the first write-back waits or as soon as it has ended. Every
+  // way is dirty, so no clean line can be taken in its place.
   li TESTNUM, 2
   li s2, VALUE_NEW
   sd s2, 8(s0)
@@ -33,7 +34,7 @@ main:
   li t3, CONFLICTS
 1:
   add t2, t2, t1
-  ld t4, 0(t2)
+  sd t5, 0(t2)
   addi t3, t3, -1
   bnez t3, 1b
   addi t5, t5, -1
