@@ -47,6 +47,9 @@ KINDS = [
     (L2TLB, True, "unprotected", TLB),
 ]
 
+# Spike runs the core's ISA, so that misa and the reads of it agree
+SPIKE_ISA = "rv64imafdc_zicntr"
+
 # Part of the baseline run in which an injection is armed
 POINT_FIRST = 0.03
 POINT_LAST = 0.75
@@ -184,8 +187,8 @@ def spike_matches(options, name, elf):
     trace = os.path.join(options.work, name + ".trace")
     out = os.path.join(options.work, name + ".cosim.log")
     with open(out, "w") as log:
-        status = subprocess.run([sys.executable, options.cosim, "--spike", options.spike, "--program", elf,
-                                 "--log", trace], stdout=log, stderr=subprocess.STDOUT).returncode
+        status = subprocess.run([sys.executable, options.cosim, "--spike", options.spike, "--isa", SPIKE_ISA,
+                                 "--program", elf, "--log", trace], stdout=log, stderr=subprocess.STDOUT).returncode
     if status == 0:
         return True, "commits equal Spike's"
     with open(out, errors="replace") as log:
@@ -334,7 +337,8 @@ def l1i_group(bit):
 
 def run_baseline(options, program, elf):
     run, log_path = run_model(options, f"base_{program}", elf, 1, [])
-    return program, run, log_path
+    same, text = spike_matches(options, f"base_{program}", elf) if run.passed() else (False, "")
+    return program, run, same, text, log_path
 
 
 def main():
@@ -381,12 +385,13 @@ def main():
     programs = sorted({(i.program, i.elf) for i in injections})
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for program, run, log_path in pool.map(lambda p: run_baseline(options, *p), programs):
-            if not run.passed() or run.done_cycle is None:
-                print(f"inject: {program} fails without an injection: {run.failure_text()} (log {log_path})")
+        for program, run, same, text, log_path in pool.map(lambda p: run_baseline(options, *p), programs):
+            if not run.passed() or run.done_cycle is None or not same:
+                reason = run.failure_text() if not run.passed() or run.done_cycle is None else text
+                print(f"inject: {program} fails without an injection: {reason} (log {log_path})")
                 return 1
             baselines[program] = run.done_cycle
-            print(f"inject: {program} runs {run.done_cycle} cycles without an injection", flush=True)
+            print(f"inject: {program} runs {run.done_cycle} cycles without an injection, {text}", flush=True)
 
     counts = {"passed": 0, "failed": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
