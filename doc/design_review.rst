@@ -72,7 +72,10 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - SFENCE.VMA and satp writes wait for the hart's stores to drain. Walks carry a
        per-hart translation generation, and a walk from an older generation fills
        nothing.
-     - sfence_pte. Waits for jc_lsu, jc_rob and the top-level testbench.
+     - sfence_pte in make test-mem: a load faults while the walk of the next load reads the
+       old leaf table, which the L2 model answers after 2,500 cycles. The handler stores the
+       new level-1 PTE and fences with that read open, and every read of the page for the next
+       4,000 cycles must see the new page (reference model and Spike). Passes.
    * - 6
      - An I/O load after an I/O store to the same device register takes the store's data
        by forwarding. An I/O load from a status register overtakes an older I/O store on
@@ -164,8 +167,9 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - No write-back of a line is issued while an earlier write-back of that line waits
        for its B response.
      - make test-jc_biu fails if a second write-back of a line is issued before the
-       first one's B response. The end-to-end case wb_after_wb, with an L2 model that
-       performs writes of different IDs out of order, waits for the integrated core.
+       first one's B response. wb_after_wb in make test-mem holds the first write-back's B
+       for 500 cycles while stores to the set evict the line again, and the L2 model fails any
+       second write-back of the line before that B. RESULT_14
    * - 15
      - Several back-invalidates are in progress and complete out of order, but a
        response carries no address, so the L2 cannot tell which request it ends.
@@ -173,7 +177,9 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - Each response carries its line address in bi_rsp_addr_o, and responses may
        return in any order.
      - make test-jc_biu checks that every response names a line with an open request.
-       The end-to-end case bi_order waits for the integrated core.
+       bi_order in make test-mem sends four requests at once (a dirty line with a 300-cycle
+       B, a clean line, a line with a read in flight, a line not cached). Each is answered
+       once, after its read and its write-back, the dirty line last. Passes.
    * - 16
      - A back-invalidate meets an MSHR, so the fill is not installed but still serves
        the loads waiting on it. A younger load keeps that old value, while an older load
@@ -183,8 +189,10 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - Every load served by a fill that is not installed is marked for replay unless it
        is already at its hart's ROB head. An LR served by such a fill sets no
        reservation.
-     - bi_fill_replay, with the RVWMO checker. Waits for jc_lsu, jc_rob and the
-       top-level testbench.
+     - bi_fill_replay in make test-mem, judged by the reference model, because the RVWMO
+       checker is not written: younger loads join a miss that a back-invalidate meets, the
+       second agent writes the line at the response, and the older load misses after it.
+       Every load must return the new value. Passes. RESULT_16
    * - 17
      - A tag upset strikes a line after a store has made it dirty. The next lookup finds
        a parity error and invalidates the line as if it were clean, so a committed store
@@ -193,8 +201,8 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - The L1D tags carry SECDED. A single-bit error is corrected and the dirty line
        kept. An uncorrectable error on a dirty line raises err_irq and logs the loss, and
        on a clean line invalidates it and fetches it again.
-     - inj_l1d_tag_single and inj_l1d_tag_double_dirty. Wait for jc_lsu and the
-       top-level testbench.
+     - inj_l1d_tag_single, inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean in
+       make test-mem. RESULT_17
    * - 18
      - The L2 could answer an L1D read while another agent still held the line, yet the
        L1D writes a line it holds without asking for permission, so two copies of the
@@ -202,5 +210,6 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - High
      - The L2 must hold a line exclusively before it answers an L1D read of it, and must
        complete a back-invalidate of the line before it gives that ownership up.
-     - l2_exclusive, with a second agent in the L2 model and the model's own ownership
-       check. Waits for the top-level testbench.
+     - l2_exclusive in make test-mem: the L2 model's second agent holds the line and the
+       L2 takes it back before it answers the core's read. The agent's read after the core's
+       store back-invalidates the line first and sees the stored value. Passes.

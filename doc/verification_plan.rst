@@ -174,13 +174,29 @@ run, and a run passes only on the testbench's PASS line.
        eight smt2 pairs of FP programs beside each other, beside random FP programs and
        beside integer kernels. It prints the cycles of fp_fma_rate's dependent chain and
        independent stream of 256 FMAs each.
+   * - make test-mem
+     - st1
+     - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE
+       reads, I/O stores and write-backs, and mmu_pages, each at seed 1 or 2 with the options
+       of the L2 model that its case needs (see `Memory system and MMU programs`_).
+   * - make test-mem-refmodel
+     - none
+     - The reference model against Spike on the memory and MMU programs that Spike can run, and
+       bus_err_walk on Spike with its error window unmapped.
+   * - make test-mem-smt2
+     - smt2
+     - mmu_thrash on both harts.
+   * - make test-inject
+     - st1
+     - Four injection kinds of make inject on seed 1 (see `Error cases`_).
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
        fault per checker that must be caught.
 
 Each of the first four targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN,
-SMT2_KNOWN, and FP_CORE_KNOWN with FP_SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
+SMT2_KNOWN, and FP_CORE_KNOWN with FP_SMT2_KNOWN), and so do make test-mem (MEM_KNOWN) and
+make test-mem-smt2 (MEM_SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
 entry names its fault in a comment and in the known issues.
 
 Directed programs
@@ -282,6 +298,44 @@ AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity
 of the testbench document, and the physical register check bound in jc_ren (every
 register free or owned by exactly one hart, 192 and 128 in all).
 
+Memory system and MMU programs
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - bus_err_write
+     - An I/O store and a write-back into write error windows, run twice with SLVERR and
+       DECERR swapped between them.
+     - The program goes on, err_irq rises twice and is cleared each time, and ERR_LOG names
+       BUS_IO_ST with the store's address and BUS_WB with the line's.
+   * - bus_err_walk
+     - Under Sv39 in S mode, a load, a store, an AMO and a fetch whose walks read a PTE in a
+       read error window, run with SLVERR and with DECERR.
+     - Causes 5, 7, 7 and 1 with the virtual address in tval, which the reference model
+       accepts only where a PTE read of the walk lies in the window, and BUS_FAULT with the PTE's
+       line. Spike reaches the same traps with the window unmapped.
+   * - mmu_pages
+     - 48 pages in 24 level-0 tables read three times, Svade faults for loads, stores, AMOs
+       and fetches in S and U mode and under MPRV with MPP of S and U, a global and a private
+       page across two ASIDs, and SFENCE.VMA after a PTE store with each operand form.
+     - The trace against the reference model and Spike. More DTLB results of WAIT than PTE
+       reads, so the L2 TLB served misses without a walk, and cycles in which both walkers
+       read (MMU monitor).
+   * - mmu_thrash
+     - Each hart of smt2 reads 40 pages in 20 level-0 tables eight times, 80 pages against
+       the 32 DTLB entries, with independent loads.
+     - No hang and every value right. Cycles in which the two walkers read for different
+       harts.
+
+PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
+lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
+misaligned gigapage, and Svade loads, LR, stores and SC in S mode are run by priv_sv39 there.
+
 Corner cases
 ------------
 
@@ -338,35 +392,42 @@ Design review rows 13 to 18
      - The device model sees each I/O read once, the AMO's location changes once, and
        when the bus saw the operation the trace shows its commit before the trap.
    * - wb_after_wb
-     - FENCE.I cleans a dirty line, a store dirties it again, and nine conflicting lines
-       evict it while the L2 model holds the first write-back's B response for 500
-       cycles.
-     - The second write-back's AW follows the first B response. Memory ends with the
-       newest store.
+     - FENCE.I cleans a dirty line, a store dirties it again, and stores to sixteen other lines
+       of its set, twelve times over, evict it while the L2 model holds the first write-back's
+       B response for 500 cycles (+axi_b_hold).
+     - The L2 model fails a second write-back of the line before the first B response. A
+       write-back of the line within 64 cycles after the held B is counted and required
+       (cp_wb_after_wb, which sees only the ports). Memory ends with the newest store.
    * - bi_order
-     - The L2 model back-invalidates four lines at once: one dirty with a slow B
-       response, one clean, one with an MSHR in flight, one not cached.
+     - The L2 model back-invalidates four lines at once: one dirty with a 300-cycle B
+       response, one clean, one with a read in flight, one not cached (mailbox commands 1
+       and 2).
      - Four responses, each naming one of the lines once, in any order, each after the
-       completion conditions of its line.
+       completion conditions of its line, the dirty line's after a write-back of it, and the
+       read open when its request was accepted.
    * - bi_fill_replay
-     - Two loads of a line wait on one MSHR, an older load of the line issues later, and
-       the L2 model back-invalidates the line and lets its second agent write a new
-       value before the older load's miss is served. A variant waits with an LR.
-     - The RVWMO checker finds no new-then-old pair. In the LR variant the SC fails.
+     - Two loads of a line wait on one miss, an older load of the line waits for a chain of
+       I/O loads, and the L2 model back-invalidates the line while the read is open and lets
+       its second agent write a new value at the response (command 3), before the older load
+       misses. A variant waits with an LR, and the agent writes the other word of the line.
+     - Judged by the reference model, which sees the agent's write at the response, until
+       the RVWMO checker exists: every load returns the new value. In the LR variant the SC
+       must fail, which the program checks.
    * - inj_l1d_tag_single, inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean
-     - ERR_INJ is armed for the L1D tag, then a committed store misses and installs its
-       line dirty (for the clean case a load installs it), and a load of the line
-       follows.
-     - With one bit flipped, the store's data survives to the write-back and CORRECTED
-       is logged. With two bits flipped in a dirty line, err_irq_o rises, TAG_LOSS is
-       logged with the line, and clearing ERR_STATUS lowers err_irq_o. With two bits
-       flipped in a clean line, REFETCHED is logged and the load returns memory's
-       value.
+     - ERR_INJ is armed for the L1D tag through the mailbox, then a committed store misses
+       and installs its line dirty (for the clean case a load installs it), and after a wait a
+       load of a word that no store wrote follows.
+     - With one bit flipped, the store's data survives to the write-back and CORRECTED is
+       logged with the line. With two bits flipped in a dirty line, err_irq_o rises, TAG_LOSS
+       is logged with the line, only that line's stored bytes are lost, and clearing
+       ERR_STATUS lowers err_irq_o. With two bits flipped in a clean line, REFETCHED is logged
+       with the line and the load returns memory's value.
    * - l2_exclusive
-     - The L2 model's second agent holds a line, the core reads it through the L1D and
-       stores to it, and the agent then reads it.
-     - The model never answers an L1D read without ownership, back-invalidates the core
-       before the agent's read, and the agent sees the stored value.
+     - The L2 model's second agent holds a line and has written it (command 5), the core
+       reads it through the L1D and stores to it, and the agent then reads it (command 4).
+     - The model takes the line back before it answers the L1D read, so the core reads the
+       agent's value, back-invalidates the core before the agent's read, and the agent sees
+       the stored value after the write-back.
 
 Design review rows 1 to 12
 --------------------------
@@ -580,17 +641,69 @@ is not run yet.
 Error cases
 ===========
 
-make inject runs programs while ERR_INJ arms one injection per run for a seed-chosen
-target and bit positions, armed right after reset, and reports how each error was handled
-from the commit trace, err_irq and the error registers. The expected outcome of each case
-comes from the array error table of the interface document. A single-bit error passes when
-the run matches the reference model commit by commit and the error is logged as corrected
-or refetched. A double-bit error in dirty L1D data passes with cause 24 at the consuming
-load or err_irq on its write-back, and the written-back word must differ from the stored one
-by exactly the flipped bits. A double-bit error in a tag, a TLB entry or one parity group is
-reported without a verdict, and an injection that never met its array is counted as not
-exercised. TLB targets draw programs that write satp. The moment of arming cannot be chosen
-yet, so no run has reached cause 24. The run bi_traffic.inj.seed6 of make
+make inject draws one injection for each of the 17 kinds below from SEED, each with its bit
+positions and a program of the kind's pool, and runs each program once without an injection
+to learn its length. Each injection is then armed through ERR_INJ at a random cycle between 3%
+and 75% of that length (+inj_word, +inj_at). The testbench reads ERR_INJ until ARM clears,
+takes every event from ERR_LOG with its address, and clears err_irq as software would. An
+injection that does not land in the case its kind asks for is armed again at another point of
+a new run, and after three points it fails. Every injection ends passed or failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Kind
+     - Programs
+     - Passes when
+   * - Single flip in each of the seven arrays
+     - cache programs (L1I), inj_consume (L1D), TLB programs
+     - CORRECTED (L1D) or REFETCHED (others) is logged for the target array, err_irq never
+       rises, and the commit log equals Spike's, commit by commit.
+   * - Double flip in L1I data under two parity bits
+     - cache programs
+     - As for a single flip. The second bit is drawn again until it lies under another parity
+       bit.
+   * - Double flip in a clean L1D line, data or tag
+     - inj_read
+     - As for a single flip, with REFETCHED.
+   * - Double flip in L1D data of a dirty line that a load consumes
+     - inj_consume
+     - A load takes cause 24 with its virtual address in tval, which the reference model
+       accepts only at a load, LR or AMO of cacheable memory (+poison_ok), and POISON_TRAP is
+       logged with that load's physical line.
+   * - Double flip in L1D data of a dirty line that is only written back
+     - inj_writeback
+     - WB_POISON is logged and err_irq rises, and every stored byte in memory equals the store
+       or differs from it by exactly the flipped data bits. A run that stops where a load reads
+       the written-back word from memory passes when the loaded value differs from the model's
+       by exactly the flipped bits, after the event and err_irq.
+   * - Double flip in the tag of a dirty L1D line
+     - inj_writeback
+     - TAG_LOSS is logged and err_irq rises, and only stored bytes of the logged line differ
+       in memory.
+   * - Double flip in the L1I tag, the ITLB, the DTLB or the L2 TLB
+     - cache or TLB programs
+     - The interface gives no outcome (outside the protection). The injection passes when the
+       commit log still equals Spike's and err_irq never rises, and fails otherwise.
+
+A double flip lands when its ERR_INJ write is applied, in the unprotected kinds, and otherwise
+when the case of its kind is logged. Every L1I and L1D event must name a line that the core
+has read on AXI. inj_stream is one program built three ways. inj_consume stores to word 1 of
+each line of a 64 KiB buffer, so that the fill writes word 0 first, and loads word 0 of lines
+stored two batches before. inj_writeback only stores, and inj_read loads each line twice.
+make test-inject runs four kinds on seed 1 (L1D data consumed and written back, the tag of a
+dirty line, L1I data single) with the same rules.
+
+make test-mem runs directed error programs that ask the testbench for their injection
+through an I/O mailbox (see the testbench document), so that each flip lands on a known line.
+inj_poison takes cause 24 at a load and at an AMO after a partial store, clears the poison with
+a full store, and raises err_irq on the write-back of another poisoned line, whose word must
+reach memory with exactly the flipped bits. The row-17 programs are under `Design review rows
+13 to 18`_. Each names its event, array and line, which the testbench requires in ERR_LOG, and
+each err_irq is cleared and must fall.
+
+The run bi_traffic.inj.seed6 of make
 test-core-directed also covers single-bit flips in the L1I and L1D arrays (+inj_every). It arms
 a flip of a random bit of a random array every 400 cycles, while back-invalidates refill
 both caches, and takes each event from ERR_LOG. It passes when the commit stream and
@@ -658,9 +771,12 @@ Cover points
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_bi_mshr, cp_bi_l1i_miss
-     - A back-invalidate meets an MSHR or an L1I miss of its line.
+     - A back-invalidate meets an MSHR or an L1I miss of its line. cp_bi_mshr is taken at the
+       ports, as a request accepted while a read of its line, of either L1, is open.
    * - cp_bi_dirty, cp_bi_wb_pending
-     - A back-invalidate meets a dirty line, or a write-back of its line waiting for B.
+     - A back-invalidate meets a dirty line, or a write-back of its line waiting for B. Taken
+       at the ports, as a write-back of the line between the request and its response, and a
+       request accepted while a write-back of its line waits for B.
    * - cp_bi_reserved, cp_bi_amo_locked
      - A back-invalidate meets a reserved line, or a line held by a locked AMO.
    * - cp_bi_prefetched
@@ -673,7 +789,8 @@ Cover points
      - A load marked for replay, or an LR left without a reservation, by a fill that is
        not installed.
    * - cp_wb_after_wb
-     - A write-back held because its line has an earlier write-back waiting for B.
+     - A write-back held because its line has an earlier write-back waiting for B. Taken at
+       the ports, as a write-back of a line within 64 cycles after the held B of its last one.
    * - cp_irq_held_io, cp_irq_held_atomic
      - An interrupt held off by an I/O load on the bus, or by an accepted LR, SC or AMO.
    * - cp_bank_conflict
@@ -696,6 +813,9 @@ Cover points
      - A parity error in the L1I and in each TLB.
    * - cp_bus_err_kind
      - A bus error on each transaction kind of the bus error table.
+   * - cp_two_walks, cp_walks_two_harts, cp_fetch_data_walks
+     - Both walkers have a PTE read outstanding, for two harts, and while a fetch walk is
+       open (MMU monitor).
    * - cp_apb_write_vs_inc
      - An APB counter write and an increment at one edge.
    * - cp_apb_wait
