@@ -11,7 +11,8 @@ rows come from the first review and the last six from the second. The specificat
 
 The last column names the unit test or top-level test that covers a row and says whether
 it passes. A test that is only planned is named as in the verification plan, with what it
-waits for. make test-core-directed runs the directed top-level programs on st1.
+waits for. make test-core-directed runs the directed top-level programs on st1, and make
+test-mem those of the memory rows.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +169,9 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
        for its B response.
      - make test-jc_biu fails if a second write-back of a line is issued before the
        first one's B response. wb_after_wb in make test-mem holds the first write-back's B
-       for 500 cycles while stores to the set evict the line again, and the L2 model fails any
-       second write-back of the line before that B. RESULT_14
+       for 500 cycles while a second FENCE.I writes the line back again, and the L2 model fails
+       any second write-back of the line before that B. The second write-back leaves 6 cycles
+       after the B, and memory ends with the newest store. Passes.
    * - 15
      - Several back-invalidates are in progress and complete out of order, but a
        response carries no address, so the L2 cannot tell which request it ends.
@@ -192,7 +194,10 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
      - bi_fill_replay in make test-mem, judged by the reference model, because the RVWMO
        checker is not written: younger loads join a miss that a back-invalidate meets, the
        second agent writes the line at the response, and the older load misses after it.
-       Every load must return the new value. Passes. RESULT_16
+       Every load must return the new value. Passes. In the LR variant the LR, which waits
+       at the ROB head on that miss, reads the line again after the response, so its
+       reservation holds and the SC succeeds where the fix says it fails. That run fails and
+       is listed in the known issues.
    * - 17
      - A tag upset strikes a line after a store has made it dirty. The next lookup finds
        a parity error and invalidates the line as if it were clean, so a committed store
@@ -202,7 +207,10 @@ waits for. make test-core-directed runs the directed top-level programs on st1.
        kept. An uncorrectable error on a dirty line raises err_irq and logs the loss, and
        on a clean line invalidates it and fetches it again.
      - inj_l1d_tag_single, inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean in
-       make test-mem. RESULT_17
+       make test-mem. The single flip is corrected, logged with the line, and the store
+       survives. Both double flips are found (TAG_LOSS with err_irq, and REFETCHED), but ERR_ADDR
+       names the line of the corrupted tag, not the line of the access, so both runs fail and
+       are listed in the known issues.
    * - 18
      - The L2 could answer an L1D read while another agent still held the line, yet the
        L1D writes a line it holds without asking for permission, so two copies of the

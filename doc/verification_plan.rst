@@ -392,9 +392,10 @@ Design review rows 13 to 18
      - The device model sees each I/O read once, the AMO's location changes once, and
        when the bus saw the operation the trace shows its commit before the trap.
    * - wb_after_wb
-     - FENCE.I cleans a dirty line, a store dirties it again, and stores to sixteen other lines
-       of its set, twelve times over, evict it while the L2 model holds the first write-back's
-       B response for 500 cycles (+axi_b_hold).
+     - FENCE.I cleans a dirty line, a store dirties it again, and a second FENCE.I writes it
+       back while the L2 model holds the first write-back's B response for 500 cycles
+       (+axi_b_hold). Stores to sixteen other lines of the set follow. Eviction alone did not
+       reach the case, because the core did not evict the line while its write-back waited.
      - The L2 model fails a second write-back of the line before the first B response. A
        write-back of the line within 64 cycles after the held B is counted and required
        (cp_wb_after_wb, which sees only the ports). Memory ends with the newest store.
@@ -660,6 +661,11 @@ a new run, and after three points it fails. Every injection ends passed or faile
      - cache programs (L1I), inj_consume (L1D), TLB programs
      - CORRECTED (L1D) or REFETCHED (others) is logged for the target array, err_irq never
        rises, and the commit log equals Spike's, commit by commit.
+   * - Single flip in the VPN, tag, ASID or hart field of a TLB entry (positions 28 to 63)
+     - TLB programs
+     - A lookup checks parity only on an entry that matches it, so the flip hides the entry
+       without an event (jc_mmu unit document, Errors). Lands when applied, and passes when the
+       commit log equals Spike's and no event of another kind is logged.
    * - Double flip in L1I data under two parity bits
      - cache programs
      - As for a single flip. The second bit is drawn again until it lies under another parity

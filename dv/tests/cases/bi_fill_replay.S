@@ -50,12 +50,14 @@ main:
   CHECK(a2, 0x0000000022222222)
 #else
   // The agent writes word 1 after the response. The LR is served by the fill that is not
-  // installed, so it holds no reservation and the SC fails.
+  // installed, so it holds no reservation and the SC fails. The cycle of the LR's commit is
+  // read for the log.
   li TESTNUM, 2
   addi t6, s0, 8
   MBOX_DATA(s1)
   MBOX_POST(CMD_BI_AGENT_WRITE, CMD_READ_OPEN | CMD_WAIT_READ, t6)
   lr.d a0, (s0)
+  csrr a3, cycle
   sc.d a1, s1, (s0)
   MBOX_WAIT(s6)
   CHECK(a0, 0x0000000011111111)

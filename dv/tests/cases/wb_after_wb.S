@@ -4,7 +4,7 @@
 // The line lies alone in the L2 model's hold region; the conflicting lines follow it
 #define WAY_STRIDE 4096
 #define CONFLICTS 16
-#define ROUNDS 12
+#define ROUNDS 4
 #define VALUE_OLD 0x1111111111111111
 #define VALUE_NEW 0x2222222222222222
 
@@ -19,14 +19,14 @@ main:
   sd s1, 0(s0)
   fence.i
 
-  // A store dirties the line again, and stores to its set go on until past the held B response,
-  // so the line is evicted while the first write-back waits or as soon as it has ended. Every
-  // way is dirty, so no clean line can be taken in its place.
+  // A store dirties the line again, and a second FENCE.I writes it back while the first
+  // write-back still waits for its B response. Stores to the set then go on, so that an
+  // eviction could also take the line.
   li TESTNUM, 2
   li s2, VALUE_NEW
   sd s2, 8(s0)
   sd s2, 0(s0)
-  fence rw, rw
+  fence.i
   li t5, ROUNDS
 3:
   li t1, WAY_STRIDE
