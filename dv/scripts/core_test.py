@@ -11,7 +11,8 @@ import time
 
 RESULT_RE = re.compile(r"^tb: (PASS|FAIL)")
 FIGURE_RE = re.compile(r"^tb: hart (\d+) counters: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
-ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)", re.IGNORECASE)
+ERROR_RE = re.compile(r"^(?!tb: error (registers|events?) )(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)",
+                      re.IGNORECASE)
 
 
 class Case:

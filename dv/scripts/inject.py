@@ -47,6 +47,12 @@ KINDS = [
     (L2TLB, True, "unprotected", TLB),
 ]
 
+# In the L1 TLB word, positions 28 and up hold the VPN and the ASID, and in the L2 TLB word the
+# tag, the ASID and the hart. A lookup checks parity only on an entry that matches, so a flip
+# there hides the entry without an event (jc_mmu unit document, Errors), and it is judged by the
+# commit stream alone.
+TLB_MATCH_FIELD_LSB = 28
+
 # Spike runs the core's ISA, so that misa and the reads of it agree
 SPIKE_ISA = "rv64imafdc_zicntr"
 
@@ -65,7 +71,8 @@ CLEARED_RE = re.compile(r"^tb: ERR_STATUS ([0-9a-f]+) cleared at cycle (\d+)")
 MEMORY_RE = re.compile(r"^tb: (\d+) stored bytes lost with a tag, (\d+) differ by the injected bits")
 MISMATCH_RE = re.compile(r"trace mismatch: .* cycle (\d+) hart \d+ slot \d+ .*expected commit x\d+=0x([0-9a-f]+), "
                          r"seen commit x\d+=0x([0-9a-f]+)")
-ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)", re.IGNORECASE)
+ERROR_RE = re.compile(r"^(?!tb: error (registers|events?) )(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)",
+                      re.IGNORECASE)
 FAILURE_TEXT_MAX = 200
 
 
@@ -227,14 +234,20 @@ def judge(injection, run, options, name):
         return "again", "ERR_INJ.ARM still set at the end, the array was not written"
     case = injection.case
 
-    # Double flips outside the protection: recovered only when nothing architectural changed
-    if case == "unprotected":
+    # Double flips outside the protection, and single TLB flips that hide their entry: recovered
+    # only when nothing architectural changed
+    hidden = case == "single" and target in (ITLB, DTLB, L2TLB) and injection.bit0 >= TLB_MATCH_FIELD_LSB
+    if case == "unprotected" or hidden:
         same, text = spike_matches(options, name, injection.elf)
         if run.irq_cycles:
             return "failed", f"err_irq at cycle {run.irq_cycles[0]}, {run.events_text()}"
         if not same:
-            return "failed", f"flip outside the parity protection, {text}"
-        return "passed", f"applied at cycle {run.applied}, {text}, {run.events_text()}"
+            return "failed", f"flip {'in a match field' if hidden else 'outside the parity protection'}, {text}"
+        others = [event for event in run.events if event[0] != "REFETCHED" or event[1] != target]
+        if hidden and others:
+            return "failed", f"flip in a match field, {run.events_text()}"
+        note = "flip in a match field hides the entry, " if hidden else ""
+        return "passed", f"{note}applied at cycle {run.applied}, {text}, {run.events_text()}"
 
     # Single flips, double flips that parity finds, and double flips in clean lines: a recovery
     # event of the target, no err_irq and Spike's commit stream
