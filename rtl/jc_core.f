@@ -55,6 +55,7 @@ jc_iq/jc_iq_alloc.v
 jc_iq/jc_iq_queue.v
 jc_iq/jc_iq_ds.v
 jc_iq/jc_iq_port.v
+jc_iq/jc_iq_issue.v
 jc_iq/jc_iq_opnd.v
 jc_iq/jc_iq_rf.v
 jc_iq/jc_iq_regs.v
@@ -102,6 +103,7 @@ jc_lsu/jc_lsu_rpl.v
 jc_lsu/jc_lsu_ssp.v
 jc_lsu/jc_lsu_cm.v
 jc_lsu/jc_lsu_rac.v
+jc_lsu/jc_lsu_racfwd.v
 jc_lsu/jc_lsu_head.v
 jc_lsu/jc_lsu_out.v
 jc_lsu/jc_lsu_drain.v

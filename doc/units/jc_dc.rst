@@ -62,9 +62,11 @@ outcome.
 
 ``ld_lw_ok_o`` is high in E+3 when the load will end HIT or INV in E+4: its tag hit and it
 kept its bank, or the forwarding covered it, or a runahead load missed. jc_lsu cancels the
-dependents woken speculatively in E+3 when it is low. Only a data error found in LW turns such
-a load into REPLAY or POISON in E+4. A load that misses in runahead in LW after a normal DA
-ends INV with ``ld_lw_ok_o`` low.
+dependents woken speculatively in E+3 when it is low. ``ld_lw_hit_o`` is high in E+3 for the
+first two cases only, and jc_lsu cancels the dependents of a runahead load when it is low.
+Only a data error found in LW turns such a load into REPLAY, POISON or, in runahead, INV in
+E+4. A load that misses in runahead in LW after a normal DA ends INV with ``ld_lw_ok_o``
+low.
 
 .. list-table:: Load outcomes in ``ld_res_status_o``
    :header-rows: 1
@@ -221,8 +223,9 @@ every waiting load of the hart in that cycle. jc_dc sends them no fill response,
 completes them INV. ``ld_res_mshr_o`` names the MSHR of a MISS result (``ld_res_miss_o``
 flags it), and ``fill_valid_o`` with ``fill_mshr_o`` pulses in the cycle after the last beat
 of every fill, installed or not, so that jc_ra can watch the blocking line. ``mshr_alloc_o``
-has one bit per MSHR that was allocated in the cycle before, and ``pf_busy_o`` counts the
-prefetch MSHRs. Each read of a line gets one allocation bit before it and one fill pulse
+has one bit per MSHR that was allocated in the cycle before, ``mshr_alloc_pf_o`` tells
+which of them a runahead load of each hart allocated as a prefetch, and ``pf_busy_o``
+counts the prefetch MSHRs. Each read of a line gets one allocation bit before it and one fill pulse
 after it. An MSHR that holds a store and whose line a back-invalidate kept from installing
 reads its line again; jc_dc reports that read as a new allocation. A MISS result can name
 an MSHR whose fill pulse has already come when the load joined an MSHR whose line had
@@ -617,6 +620,11 @@ valid and ready are both high, and a valid is held with its payload until then.
      - 2
      - ``dc_lw_ok_i``: in E+3, from flops, the load in LW will end HIT or INV unless LW finds
        a data error.
+   * - ld_lw_hit_o
+     - out
+     - 2
+     - ``dc_lw_hit_i``: in E+3, from flops, the load in LW will end HIT unless LW finds a
+       data error. jc_lsu keeps the wakeup of a runahead load only with this bit.
    * - ld_res_valid_o, ld_res_status_o
      - out
      - 2, 3 per pipe
@@ -800,6 +808,11 @@ valid and ready are both high, and a valid is held with its payload until then.
      - out
      - 16
      - MSHRs allocated, or read again for a store, in the cycle before.
+   * - mshr_alloc_pf_o
+     - out
+     - 16 per hart
+     - Of ``mshr_alloc_o``, the MSHRs that a runahead load of the hart allocated as a
+       prefetch, exactly the allocations that ``evt_pf_issued_o`` counts.
    * - mshr_busy_o
      - out
      - 5

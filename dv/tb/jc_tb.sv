@@ -405,6 +405,8 @@ module tb
       end
 
   // Single-bit error injection, one flip armed at a time
+  longint unsigned ra_disable_times;
+  longint unsigned ra_disable_gap;
   longint unsigned inj_every;
   longint unsigned inj_targets;
   longint unsigned inj_armed;
@@ -1057,6 +1059,10 @@ module tb
         if (is_io(PADDR_W'(addr)) || u_mem.write_fails(PADDR_W'(addr))) continue;
         word  = jc_mem_read64(addr & ~longint'(7));
         value = word[8*(addr%8)+:8];
+        if (jc_ref_final_byte(addr, int'(value)) != 0) begin
+          $error("tb: %s", jc_ref_last_error());
+          bad++;
+        end
         match = 1'b0;
         for (int g = 0; g < NUM_HARTS; g++)
         if (u_trace.stored[g].exists(addr) && u_trace.stored[g][addr] == value) match = 1'b1;
@@ -1152,11 +1158,27 @@ module tb
     core_counters_read = 1'b1;
   endtask
 
+  // Prints the outcome counts a program keeps between its jc_counts and jc_counts_end symbols
+  task automatic print_counts(int h);
+    longint first;
+    longint last;
+    string text;
+    first = jc_elf_symbol(elf[h], "jc_counts");
+    last  = jc_elf_symbol(elf[h], "jc_counts_end");
+    if (first == -1 || last == -1) return;
+    text = "";
+    for (longint addr = first; addr < last; addr += 8)
+      text = {text, $sformatf(" %0d", jc_ref_read64(addr))};
+    $display("tb: hart %0d counts:%s", h, text);
+  endtask
+
   // Prints the report from the counters, and the trace's own figures beside them
   task automatic final_report();
     longint unsigned cycles;
     while (!core_counters_read) @(posedge clk);
     for (int h = 0; h < NUM_HARTS; h++) while (!hart_counters[h].read) @(posedge clk);
+    if (NUM_HARTS > 1) $display("tb: %s", jc_ref_memory_order_summary());
+    for (int h = 0; h < NUM_HARTS; h++) print_counts(h);
     for (int h = 0; h < NUM_HARTS; h++) begin
       hart_counters_t c;
       longint unsigned slots;
@@ -1302,6 +1324,32 @@ module tb
     end
   endtask
 
+  // Clears RA_CTRL.EN of hart 0 while the hart runs ahead, then sets it again after a while
+  task automatic ra_disable_mid(longint unsigned times);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    bit done;
+    longint unsigned cleared;
+    addr = APB_HART_BASE_OFS + APB_RA_CTRL_OFS;
+    cleared = 0;
+    while (cleared < times && !u_trace.all_done()) begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      u_apb.read(addr, value, slverr, done);
+      if (!done || slverr || !value[APB_RA_CTRL_ACTIVE_BIT]) continue;
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK & ~(32'(1) << APB_RA_CTRL_EN_BIT));
+      cleared++;
+      $display("tb: RA_CTRL.EN of hart 0 cleared in runahead at cycle %0d", cycle);
+      repeat (int'(ra_disable_gap)) @(posedge clk);
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK);
+    end
+    if (cleared < times) begin
+      $error("tb: RA_CTRL.EN was cleared in runahead %0d times of %0d", cleared, times);
+      errors++;
+    end
+  endtask
+
   // No AXI, back-invalidate or APB transfer open or offered
   localparam int IDLE_BEFORE_RESET = 16;
   function automatic bit ports_idle();
@@ -1329,6 +1377,10 @@ module tb
     else if (err_watch)
       fork
         err_watch_loop();
+      join_none
+    if (ra_disable_times != 0)
+      fork
+        ra_disable_mid(ra_disable_times);
       join_none
     forever begin
       @(posedge clk);
@@ -1431,6 +1483,8 @@ module tb
     err_clear = $test$plusargs("err_clear");
     poison_ok = $test$plusargs("poison_ok");
     err_watch = inj_at != 0 || inj_mailbox != 0 || err_clear || $test$plusargs("err_watch");
+    ra_disable_times = plus_dec("ra_disable_mid", 0);
+    ra_disable_gap = plus_dec("ra_disable_gap", 300);
     inj_every = plus_dec("inj_every", 0);
     inj_targets = plus_hex("inj_targets", 'hF);
     inj_armed = 0;
