@@ -12,7 +12,7 @@ import time
 RESULT_RE = re.compile(r"^tb: (PASS|FAIL)")
 FIGURE_RE = re.compile(r"^tb: hart (\d+) counters: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
 COUNTS_RE = re.compile(r"^tb: hart (\d+) counts: (.*)")
-ERROR_RE = re.compile(r"^(%Error|%Fatal|\[\d+\] %Error|(?!tb: error registers).*\berror\b|trace mismatch|tb: FAIL)",
+ERROR_RE = re.compile(r"^(?!tb: error (registers|events?) )(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)",
                       re.IGNORECASE)
 
 
