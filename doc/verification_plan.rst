@@ -95,43 +95,81 @@ Invariants
    * - Invariant
      - Check
    * - The commit stream is identical with runahead on and off.
-     - ra_onoff runs every kernel and a set of random programs twice, once with
-       RA_CTRL.EN set and once with it cleared on both harts, and compares the two traces
-       of each hart slot by slot, together with the final memory image. These programs
-       share no written data between harts and take no asynchronous interrupt, and the
-       values of cycle, mcycle, time and mip reads are excluded from the compare.
+     - Each onoff run of make test-ra, test-ra-smt2 and ra-full runs a program twice, once
+       with RA_CTRL at its reset value and once with it cleared on both harts, and compares
+       the two commit logs of each hart line by line up to the hart's store to tohost.
+       Both runs are also checked against the reference model, and the run with runahead
+       must enter at least one period on every hart. The programs share no written data
+       between harts and take no asynchronous interrupt, and the values of cycle, mcycle,
+       time and mip reads are left out of the comparison. make test-ra runs ten random
+       programs of 20 chase steps on st1 and make test-ra-smt2 two pairs on smt2. make
+       ra-full runs 30 programs of 60 steps, every kernel and five smt2 pairs.
    * - Physical registers are conserved.
      - A checker bound to jc_ren checks every cycle that each integer and FP register is
        either free or owned by exactly one hart, and that the counts add up to 192 and
-       128. At the end of each test both harts are idle and the free counts are checked
-       against the committed maps. The SymbiYosys proof of the free lists covers the
-       same property at small sizes.
+       128. It also checks that entry copies the committed map, that the checkpoint is
+       kept through the period and that exit restores it, and cp_ren_ra_period shows a
+       whole period under these checks. At the end of each test both harts are idle and
+       the free counts are checked against the committed maps. The SymbiYosys proof of
+       the free lists covers the same property at small sizes.
    * - A hart in runahead never writes memory or CSRs and never traps.
-     - Checkers bound to jc_ra, jc_rob, jc_lsu and jc_dc check that, while a hart is in
-       runahead, no commit, trap or CSR write of that hart happens, no store of that
-       hart drains to the L1D, no I/O access of that hart is sent, and the locked
-       read-modify-write path accepts nothing from it. ra_onoff checks the same from the
-       ports.
+     - jc_ra_inv_checker, bound inside jc_core in every top-level run, checks on the nets
+       between the units that while a hart is in runahead it has no commit lane and no
+       trace slot, is flushed only by its exit, writes no PMP CSR and keeps its mode,
+       frm, mstatus and satp outputs, that the locked read-modify-write path accepts
+       nothing from it and takes no write for it, and that it requests no I/O read. At
+       all times every store drained to the L1D must belong to an SQ entry that committed
+       for real and has not been written yet, and every I/O write must match an I/O
+       store on the trace. The cp_ra_watch points show each path busy for the other hart,
+       or tried by the hart in runahead, during a period.
    * - Every load returns a value that RVWMO allows.
      - The RVWMO checker below.
 
 RVWMO checker
 -------------
 
-Tests of shared memory write a distinct value with every store, so each load value names
-the store it read. From the trace the checker builds program order and the reads-from
-relation for both harts. It derives coherence edges from them: the program order of each
-hart's own stores to an address, the order implied by a hart reading one store and later
-another, and the final value of each address read back after the test, which fixes the
-last store. It then checks the axioms of the RISC-V unprivileged specification, chapter
-RVWMO Memory Consistency Model: every load reads a store to its address that was
-committed before the load, never a store of its own hart that follows it in program
-order, and never a store older in coherence order than one its hart has already seen
-for that address. LR and SC pairs keep atomicity, and the global order built from
-preserved program order, reads-from, coherence and from-reads has no cycle. The checker
-fails a test only when the known edges already form a cycle, so it never rejects a legal
-execution, and it can miss a violation that would need a coherence edge it cannot
-observe.
+A program declares the memory it shares with the other hart by two symbols, jc_shared and
+jc_shared_end, and the ELF loader registers that range with the reference model. Every
+load of either hart in a shared range is judged by the checker before the model takes its
+value from the trace, and every other field of the slot is still compared. A load of
+data that the other hart wrote outside every shared range fails the run, because nothing
+could judge it.
+
+The checker follows the RISC-V unprivileged specification, chapter "RVWMO Memory
+Consistency Model". Every access to shared data is a node of a graph whose edges are
+orders of the global memory order:
+
+* preserved program order from FENCE (its predecessor and successor sets, FENCE.TSO as
+  two fences), from AMOs and LRs with aq, from AMOs and SCs with rl, between two RCsc
+  atomics and from an LR to its SC, over the last 64 shared accesses of the hart,
+* reads-from between the harts,
+* coherence per byte: each hart's own stores in program order, a store after every store
+  its hart has read or written (CoRW, CoWW), a store after every store any hart read from
+  the L1D before the store committed, because a store is written to the L1D after its
+  commit (jc_core interface, commit trace), and the final value after the flush naming the
+  last store,
+* from-reads, from a load to every store after its source in coherence.
+
+The store that an AMO or a successful SC writes follows its source at once, so a store of
+the other hart can never come between them, and a second atomic store that read the same
+source is refused. A byte value is accepted when a committed store of that value, or the
+initial value, can be the source without closing a cycle, and no older source than the
+hart has already seen (CoRR, CoWR). When several stores of one value could be the source,
+the load is accepted and adds no reads-from or coherence edge, so the checker never
+rejects a legal execution on a guess. A load value must also be the sign or zero extension
+of its bytes. The search for a cycle stops after four million visits and then fails the
+run, so an undecided load is never accepted.
+
+The checker cannot see when a plain store reaches the L1D, so the model ends the other
+hart's reservation only on an AMO or SC of that hart. An SC that succeeds although a plain
+store of the other hart was written between its LR and itself is found only when
+coherence edges already place that store there. Syntactic dependencies (address, data
+and control) are not part of the preserved program order it builds, which makes it weaker
+and never stricter. make test-rvwmo replays 21 hand-made traces through it: 15 forbidden
+ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, MP, SB, LB
+and 2+2W with fences, MP with release and acquire, two AMOs reading one value, an SC after
+the other hart's AMO, an AMO older than its hart's view) that it must refuse, and 6 allowed
+ones that it must accept.
 
 Top-level test lists
 ====================
@@ -164,24 +202,163 @@ run, and a run passes only on the testbench's PASS line.
        are also compared with Spike.
    * - make test-core-smt2
      - smt2
-     - Ten pairs with one program per hart and the traffic of test-core. Every team
+     - Thirteen pairs with one program per hart and the traffic of test-core. Every team
        program runs once, random programs run against each other and beside kernels,
-       and hash-probe runs beside compute.
+       hash-probe runs beside compute, and three pairs of random programs share a
+       256-byte region with loads, stores, AMOs, LR/SC and fences.
    * - make test-core-fp
      - st1 and smt2
-     - The directed FP programs, sgemm and the random F and D programs of seeds 1 to 8 on
-       st1 with the traffic of test-core, each commit log also compared with Spike, and
-       eight smt2 pairs of FP programs beside each other, beside random FP programs and
-       beside integer kernels. It prints the cycles of fp_fma_rate's dependent chain and
-       independent stream of 256 FMAs each.
+     - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
+       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
+       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
+       other, beside random FP programs and beside integer kernels. It prints the cycles of
+       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
+   * - make test-mem
+     - st1
+     - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE
+       reads, I/O stores and write-backs, and mmu_pages, each at seed 1 or 2 with the options
+       of the L2 model that its case needs (see `Memory system and MMU programs`_).
+   * - make test-mem-refmodel
+     - none
+     - The reference model against Spike on the memory and MMU programs that Spike can run, and
+       bus_err_walk on Spike with its error window unmapped.
+   * - make test-mem-smt2
+     - smt2
+     - mmu_thrash on both harts.
+   * - make test-inject
+     - st1
+     - Four injection kinds of make inject on seed 1 (see `Error cases`_).
+   * - make test-ra, make test-ra-smt2
+     - st1, smt2
+     - The runahead invariants and corner cases below, at a 300-cycle miss latency and a
+       14-cycle L2 hit with no backpressure. make ra-full runs the longer lists.
+   * - make test-smt-litmus
+     - smt2
+     - The litmus programs below, 40 iterations each, with the traffic of test-core.
+   * - make test-smt-contention
+     - smt2
+     - The contention program at the traffic of test-core and at a 20-cycle miss without
+       backpressure.
+   * - make test-smt-isolation
+     - smt2
+     - The isolation runs below.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
        fault per checker that must be caught.
 
-Each of the first four targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN,
-SMT2_KNOWN, and FP_CORE_KNOWN with FP_SMT2_KNOWN). A listed run is still run and reported, but does not fail the target. Every
-entry names its fault in a comment and in the known issues.
+Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
+FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN and MEM_SMT2_KNOWN). A listed run is
+still run and reported, but does not fail the target. Every entry names its fault in a
+comment and in the known issues.
+
+Two-hart programs
+-----------------
+
+Both harts run the same source, built for each hart's boot address, on a shared region at
+0x8200_0000. A litmus program runs its pattern for many iterations. The harts meet at a
+barrier (an AMOADD with aq and rl and a spin), each waits 0 to 63 rounds drawn from a
+generator of its own, and both run the pattern with values tagged by the iteration, so
+every store writes a value of its own. Hart 1 publishes its results, and after a second
+barrier hart 0 reads them and the final values, counts the outcome in jc_counts and fails
+with code 0x200 plus the outcome if the outcome is outside the set allowed by RVWMO,
+which each program states. The testbench prints the counts as ``tb: hart 0 counts``.
+Each pattern is built without ordering (o0), with fences (o1) and with acquire and
+release atomics (o2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Program
+     - Pattern and outcome bits
+     - Forbidden with o1 and o2
+   * - litmus_mp
+     - Hart 0 writes x then y, hart 1 reads y then x. Bit 0: new y, bit 1: new x.
+     - 1 (new y, old x). o1: FENCE w,w and FENCE r,r. o2: AMOSWAP.rl and LR.aq.
+   * - litmus_sb
+     - Each hart writes its location and reads the other's. Bit 0: hart 0 read new y,
+       bit 1: hart 1 read new x.
+     - 0 (both old). o1: FENCE rw,rw. o2: AMOSWAP.aqrl and LR.aqrl.
+   * - litmus_lb
+     - Each hart reads the other's location and writes its own. Bit 0: hart 0 read new
+       x, bit 1: hart 1 read new y.
+     - 3 (both new). o1: FENCE r,w. o2: LR.aq.
+   * - litmus_s
+     - Hart 0 writes x then y, hart 1 reads y then writes x. Bit 0: new y, bit 1: x ends
+       with hart 0's value.
+     - 3. o1: FENCE w,w and FENCE r,w. o2: AMOSWAP.rl and LR.aq.
+   * - litmus_r
+     - Hart 0 writes x then y, hart 1 writes y then reads x. Bit 0: y ends with hart 1's
+       value, bit 1: new x.
+     - 1. o1: FENCE w,w and FENCE w,r. o2: AMOSWAP.rl, then AMOSWAP.aqrl and LR.aqrl.
+   * - litmus_2p2w
+     - Hart 0 writes x then y, hart 1 writes y then x. Bit 0: x ends with hart 0's
+       value, bit 1: y ends with hart 1's value.
+     - 3. o1: FENCE w,w. o2: AMOSWAP.rl for the second store.
+   * - litmus_corr
+     - Hart 0 writes x twice, hart 1 reads it twice. Each read is 0 (older), 1 or 2, and
+       the outcome is the first plus three times the second.
+     - 1, 2 and 5 (the second read older than the first), with no ordering.
+
+smt_contention runs these phases on both harts, with hart 0's counts of SC failures,
+broken reservations, failed SCs after the other hart's SC, and old and new values seen
+in jc_counts:
+
+* 120 AMOADDs each to one counter, which must end at exactly 240,
+* 120 LR/SC increments each to a second counter, which must end at exactly 240,
+* 24 rounds in which hart 1 stores to the word, or in odd rounds to another word of the
+  line, that hart 0 holds reserved, after which hart 0's SC must fail,
+* 24 rounds in which hart 1 takes the line with its own LR and SC while hart 0 holds a
+  reservation, after which hart 0's SC must fail if hart 1's succeeded,
+* 48 rounds in which hart 0 loads a line that nothing has touched, twice, while hart 1
+  stores to it after a random delay, so the store can meet the load's miss. The second
+  load must not be older than the first, and after a barrier the new value must show.
+
+smt_isolate holds one program per kind. The smt checker bound inside jc_core checks
+that no hart grows a resource past its cap (ROB rows, the four issue queues, LQ and SQ)
+once the cap has been stable for four cycles, except by one group from holding none as
+the jc_ren document allows (a store, AMO, LR or SC takes two memory queue entries), and
+that no hart commits more than its commit cap in a cycle. Snapshots are not checked,
+because no net of jc_core counts a hart's snapshots. It checks that a hart in WFI holds
+no ROB row, queue entry or LQ entry two cycles after it sleeps and takes no SQ entry
+(unless +no_wfi_hold_check), and that with +commit_gap_max no hart goes longer without a
+commit outside WFI. At the end it prints the cycles at a small cap, the interrupts,
+flushes, longest commit gap, WFI cycles and wakes of each hart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Run
+     - Stimulus
+     - Check
+   * - iso-flood-rand, iso-rand-flood
+     - One hart traps and flushes on almost every iteration (ECALL, EBREAK, illegal
+       instruction, misaligned load, a random branch, FENCE.I, SFENCE.VMA) for 300
+       rounds, beside a random program on the other hart.
+     - Every commit of both harts against the model, and no gap of more than 1,000
+       cycles between the other hart's commits.
+   * - iso-caps-min0, iso-caps-min1, iso-caps-minall, iso-caps-max
+     - CAP_A, CAP_B and CAP_C written after reset: one hart at 1 and the other at its
+       whole structures, both at 1, and both at their structure sizes or above them,
+       beside random programs and, in the last, a trap flood.
+     - The cap assertions, and both programs complete against the model.
+   * - iso-irq-both
+     - The timer of both harts rises in one cycle every 1,500 cycles, and each hart
+       counts 12 interrupts.
+     - Every interrupt slot against the model.
+   * - iso-wfi-runahead, iso-wfi-wake
+     - Hart 0 waits in WFI for ten timer pulses while hart 1 loads 1,200 lines that
+       nothing has touched at a 300-cycle miss latency, entering runahead with its
+       filters off (RA_CTRL of 1).
+     - The WFI assertion (iso-wfi-wake leaves it out with +no_wfi_hold_check), every
+       commit against the model, and the count of wakes while hart 1 ran ahead.
+   * - iso-sv39
+     - Both harts run S and U mode under Sv39 with their own satp and ASID (1 and 2), map
+       one virtual window to pages of their own, and every fourth round remap it and fence
+       it by SFENCE.VMA with each operand form.
+     - Each hart always sees its own page, checked by the program and the model.
 
 Directed programs
 -----------------
@@ -273,6 +450,11 @@ Directed programs
        traps and issued again at once.
      - No flag or register written from a wrong path, results under the new rounding
        mode, and the trace.
+   * - fp_irq
+     - FP work under every rounding mode while MTIP, MSIP and MEIP pulse, with a handler
+       that counts in an FP register.
+     - The same results and flags as without interrupts, each interrupt slot accepted by
+       the model.
    * - fp_fma_rate
      - A dependent chain and an independent stream of 256 FMADD.D each.
      - Their cycle counts, printed by make test-core-fp, and the trace.
@@ -281,6 +463,44 @@ The port checkers run in every run. They cover the SVA items of the specificatio
 AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity checks
 of the testbench document, and the physical register check bound in jc_ren (every
 register free or owned by exactly one hart, 192 and 128 in all).
+
+Memory system and MMU programs
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - bus_err_write
+     - An I/O store and a write-back into write error windows, run twice with SLVERR and
+       DECERR swapped between them.
+     - The program goes on, err_irq rises twice and is cleared each time, and ERR_LOG names
+       BUS_IO_ST with the store's address and BUS_WB with the line's.
+   * - bus_err_walk
+     - Under Sv39 in S mode, a load, a store, an AMO and a fetch whose walks read a PTE in a
+       read error window, run with SLVERR and with DECERR.
+     - Causes 5, 7, 7 and 1 with the virtual address in tval, which the reference model
+       accepts only where a PTE read of the walk lies in the window, and BUS_FAULT with the PTE's
+       line. Spike reaches the same traps with the window unmapped.
+   * - mmu_pages
+     - 48 pages in 24 level-0 tables read three times, Svade faults for loads, stores, AMOs
+       and fetches in S and U mode and under MPRV with MPP of S and U, a global and a private
+       page across two ASIDs, and SFENCE.VMA after a PTE store with each operand form.
+     - The trace against the reference model and Spike. More DTLB results of WAIT than PTE
+       reads, so the L2 TLB served misses without a walk, and cycles in which both walkers
+       read (MMU monitor).
+   * - mmu_thrash
+     - Each hart of smt2 reads 40 pages in 20 level-0 tables eight times, 80 pages against
+       the 32 DTLB entries, with independent loads.
+     - No hang and every value right. Cycles in which the two walkers read for different
+       harts.
+
+PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
+lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
+misaligned gigapage, and Svade loads, LR, stores and SC in S mode are run by priv_sv39 there.
 
 Corner cases
 ------------
@@ -338,35 +558,76 @@ Design review rows 13 to 18
      - The device model sees each I/O read once, the AMO's location changes once, and
        when the bus saw the operation the trace shows its commit before the trap.
    * - wb_after_wb
-     - FENCE.I cleans a dirty line, a store dirties it again, and nine conflicting lines
-       evict it while the L2 model holds the first write-back's B response for 500
-       cycles.
-     - The second write-back's AW follows the first B response. Memory ends with the
-       newest store.
+     - FENCE.I cleans a dirty line, a store dirties it again, and a second FENCE.I writes it
+       back while the L2 model holds the first write-back's B response for 500 cycles
+       (+axi_b_hold). Stores to sixteen other lines of the set follow. Eviction alone did not
+       reach the case, because the core did not evict the line while its write-back waited.
+     - The L2 model fails a second write-back of the line before the first B response. A
+       write-back of the line within 64 cycles after the held B is counted and required
+       (cp_wb_after_wb, which sees only the ports). Memory ends with the newest store.
    * - bi_order
-     - The L2 model back-invalidates four lines at once: one dirty with a slow B
-       response, one clean, one with an MSHR in flight, one not cached.
+     - The L2 model back-invalidates four lines at once: one dirty with a 300-cycle B
+       response, one clean, one with a read in flight, one not cached (mailbox commands 1
+       and 2).
      - Four responses, each naming one of the lines once, in any order, each after the
-       completion conditions of its line.
+       completion conditions of its line, the dirty line's after a write-back of it, and the
+       read open when its request was accepted.
    * - bi_fill_replay
-     - Two loads of a line wait on one MSHR, an older load of the line issues later, and
-       the L2 model back-invalidates the line and lets its second agent write a new
-       value before the older load's miss is served. A variant waits with an LR.
-     - The RVWMO checker finds no new-then-old pair. In the LR variant the SC fails.
+     - Two loads of a line wait on one miss, an older load of the line waits for a chain of
+       I/O loads, and the L2 model back-invalidates the line while the read is open and lets
+       its second agent write a new value at the response (command 3), before the older load
+       misses. A variant waits with an LR, and the agent writes the other word of the line.
+     - Judged by the reference model, which sees the agent's write at the response, until
+       the RVWMO checker exists: every load returns the new value. In the LR variant the SC
+       must fail, which the program checks.
    * - inj_l1d_tag_single, inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean
-     - ERR_INJ is armed for the L1D tag, then a committed store misses and installs its
-       line dirty (for the clean case a load installs it), and a load of the line
-       follows.
-     - With one bit flipped, the store's data survives to the write-back and CORRECTED
-       is logged. With two bits flipped in a dirty line, err_irq_o rises, TAG_LOSS is
-       logged with the line, and clearing ERR_STATUS lowers err_irq_o. With two bits
-       flipped in a clean line, REFETCHED is logged and the load returns memory's
-       value.
+     - ERR_INJ is armed for the L1D tag through the mailbox, then a committed store misses
+       and installs its line dirty (for the clean case a load installs it), and after a wait a
+       load of a word that no store wrote follows.
+     - With one bit flipped, the store's data survives to the write-back and CORRECTED is
+       logged with the line. With two bits flipped in a dirty line, err_irq_o rises, TAG_LOSS
+       is logged with the line, only that line's stored bytes are lost, and clearing
+       ERR_STATUS lowers err_irq_o. With two bits flipped in a clean line, REFETCHED is logged
+       with the line and the load returns memory's value.
    * - l2_exclusive
-     - The L2 model's second agent holds a line, the core reads it through the L1D and
-       stores to it, and the agent then reads it.
-     - The model never answers an L1D read without ownership, back-invalidates the core
-       before the agent's read, and the agent sees the stored value.
+     - The L2 model's second agent holds a line and has written it (command 5), the core
+       reads it through the L1D and stores to it, and the agent then reads it (command 4).
+     - The model takes the line back before it answers the L1D read, so the core reads the
+       agent's value, back-invalidates the core before the agent's read, and the agent sees
+       the stored value after the write-back.
+
+The corner cases run in make test-ra (st1) and make test-ra-smt2 (smt2), and each fails
+unless its cover points were hit in its own run. Programs are in dv/tests/cases (ra_*.S). In
+make test-ra-smt2, ra_both_full runs a pointer chase with eight independent misses a step on
+both harts, and make ra-full adds list-walk on both harts. ra_inv_branch_exit shows its case
+with cp_ra_exit_branch_open and cp_ra_exit_div_busy. In its runs no branch of the exited hart
+reached the resolution port after the exit, as the kill rule of the architecture document
+expects, so cp_br_resolve_after_exit stays at zero. A case that fails on a known fault is listed in
+RA_KNOWN. Four more cases of the same targets go beyond the requirements' list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ra_pf_bus_err
+     - Each chase step is followed by a load into an SLVERR window that waits for a divide
+       chain, so it issues as a runahead prefetch.
+     - cp_ra_pf_bus_err, PF_DROPPED above zero, BUS_ERR by the testbench, and the precise
+       load access fault of the demand load after the exit by the reference model.
+   * - ra_st_ld
+     - In one period a runahead store writes the address of a probe line to a slot, and
+       a younger runahead load of the slot feeds a further load. The slot held the address
+       of a line that nothing else reads.
+     - cp_ra_probe_prefetch (a prefetch of a probe line), and the other line is never read.
+   * - ra_disable_mid
+     - The testbench clears RA_CTRL.EN when RA_CTRL.ACTIVE reads 1, ten times.
+     - The exit within 16 cycles, cp_ra_exit_disable.
+   * - ra_irq_fill (make ra-full)
+     - A chase of 4,000 steps with random external interrupt pulses.
+     - cp_ra_irq_with_fill, an interrupt pending in the cycle of the blocking fill.
 
 Design review rows 1 to 12
 --------------------------
@@ -581,17 +842,74 @@ is not run yet.
 Error cases
 ===========
 
-make inject runs programs while ERR_INJ arms one injection per run for a seed-chosen
-target and bit positions, armed right after reset, and reports how each error was handled
-from the commit trace, err_irq and the error registers. The expected outcome of each case
-comes from the array error table of the interface document. A single-bit error passes when
-the run matches the reference model commit by commit and the error is logged as corrected
-or refetched. A double-bit error in dirty L1D data passes with cause 24 at the consuming
-load or err_irq on its write-back, and the written-back word must differ from the stored one
-by exactly the flipped bits. A double-bit error in a tag, a TLB entry or one parity group is
-reported without a verdict, and an injection that never met its array is counted as not
-exercised. TLB targets draw programs that write satp. The moment of arming cannot be chosen
-yet, so no run has reached cause 24. The run bi_traffic.inj.seed6 of make
+make inject draws one injection for each of the 17 kinds below from SEED, each with its bit
+positions and a program of the kind's pool, and runs each program once without an injection
+to learn its length. Each injection is then armed through ERR_INJ at a random cycle between 3%
+and 75% of that length (+inj_word, +inj_at). The testbench reads ERR_INJ until ARM clears,
+takes every event from ERR_LOG with its address, and clears err_irq as software would. An
+injection that does not land in the case its kind asks for is armed again at another point of
+a new run, and after three points it fails. Every injection ends passed or failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Kind
+     - Programs
+     - Passes when
+   * - Single flip in each of the seven arrays
+     - cache programs (L1I), inj_consume (L1D), TLB programs
+     - CORRECTED (L1D) or REFETCHED (others) is logged for the target array, err_irq never
+       rises, and the commit log equals Spike's, commit by commit.
+   * - Single flip in the VPN, tag, ASID or hart field of a TLB entry (positions 28 to 63)
+     - TLB programs
+     - A lookup checks parity only on an entry that matches it, so the flip hides the entry
+       without an event (jc_mmu unit document, Errors). Lands when applied, and passes when the
+       commit log equals Spike's and no event of another kind is logged.
+   * - Double flip in L1I data under two parity bits
+     - cache programs
+     - As for a single flip. The second bit is drawn again until it lies under another parity
+       bit.
+   * - Double flip in a clean L1D line, data or tag
+     - inj_read
+     - As for a single flip, with REFETCHED.
+   * - Double flip in L1D data of a dirty line that a load consumes
+     - inj_consume
+     - A load takes cause 24 with its virtual address in tval, which the reference model
+       accepts only at a load, LR or AMO of cacheable memory (+poison_ok), and POISON_TRAP is
+       logged with that load's physical line.
+   * - Double flip in L1D data of a dirty line that is only written back
+     - inj_writeback
+     - WB_POISON is logged and err_irq rises, and every stored byte in memory equals the store
+       or differs from it by exactly the flipped data bits. A run that stops where a load reads
+       the written-back word from memory passes when the loaded value differs from the model's
+       by exactly the flipped bits, after the event and err_irq.
+   * - Double flip in the tag of a dirty L1D line
+     - inj_writeback
+     - TAG_LOSS is logged and err_irq rises, and only stored bytes of the logged line differ
+       in memory.
+   * - Double flip in the L1I tag, the ITLB, the DTLB or the L2 TLB
+     - cache or TLB programs
+     - The interface gives no outcome (outside the protection). The injection passes when the
+       commit log still equals Spike's and err_irq never rises, and fails otherwise.
+
+A double flip lands when its ERR_INJ write is applied, in the unprotected kinds, and otherwise
+when the case of its kind is logged. Every L1I and L1D event must name a line that the core
+has read on AXI. inj_stream is one program built three ways. inj_consume stores to word 1 of
+each line of a 64 KiB buffer, so that the fill writes word 0 first, and loads word 0 of lines
+stored two batches before. inj_writeback only stores, and inj_read loads each line twice.
+make test-inject runs four kinds on seed 1 (L1D data consumed and written back, the tag of a
+dirty line, L1I data single) with the same rules.
+
+make test-mem runs directed error programs that ask the testbench for their injection
+through an I/O mailbox (see the testbench document), so that each flip lands on a known line.
+inj_poison takes cause 24 at a load and at an AMO after a partial store, clears the poison with
+a full store, and raises err_irq on the write-back of another poisoned line, whose word must
+reach memory with exactly the flipped bits. The row-17 programs are under `Design review rows
+13 to 18`_. Each names its event, array and line, which the testbench requires in ERR_LOG, and
+each err_irq is cleared and must fall.
+
+The run bi_traffic.inj.seed6 of make
 test-core-directed also covers single-bit flips in the L1I and L1D arrays (+inj_every). It arms
 a flip of a random bit of a random array every 400 cycles, while back-invalidates refill
 both caches, and takes each event from ERR_LOG. It passes when the commit stream and
@@ -658,10 +976,44 @@ Cover points
      - A branch resolution arrives after its hart's runahead exit.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
+   * - cp_ra_fill_at_entry, cp_ra_irq_with_fill
+     - The blocking fill in the entry cycle, and in the cycle an interrupt is pending.
+   * - cp_ra_irq_at_load
+     - The first trace slot after an exit by interrupt is the interrupt, at the blocking
+       load's PC.
+   * - cp_ra_exit_div_busy, cp_ra_exit_branch_open
+     - An exit while the divider is busy, and while a branch of the hart is unresolved.
+   * - cp_ra_bi_reserved, cp_ra_amo_other_resv
+     - A back-invalidate of a hart's reserved line while it runs ahead, and an AMO
+       dispatched in runahead while the other hart holds a reservation.
+   * - cp_ra_detach, cp_ra_detach_reused
+     - Entry with two or more waiting loads, and a period in which the other hart took a
+       detached LQ entry.
+   * - cp_ra_pf_bus_err, cp_ra_probe_prefetch
+     - A prefetch fill with an error response, and a prefetch of a line the test names.
+   * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io
+     - During a period: a store drain, a pseudo-retired store of the hart, a locked access
+       of the other hart or an atomic of the hart, an I/O access of the other hart.
+   * - cp_ra_watch_csr, cp_ra_watch_trap, cp_ra_watch_commit, cp_ra_watch_fence
+     - During a period: a CSR access of the hart or PMP write of the other, an ECALL,
+       EBREAK or faulting access of the hart or a trap of the other, a commit of the other
+       hart, a fence of the hart.
+   * - cp_ren_ra_period
+     - The register checks of jc_ren see a period from entry to exit.
+   * - cp_ra_fp_load_head
+     - A hart enters runahead on an FP load, whose FP destination is marked INV.
+   * - cp_ra_fp_inv, cp_ra_fp_exec
+     - An FP micro-op leaves the FP queue INV in runahead, and one with valid operands
+       executes in jc_fp in runahead.
+   * - cp_ra_fp_store
+     - An FP store is dispatched in runahead, so that its data goes to the runahead cache.
    * - cp_bi_mshr, cp_bi_l1i_miss
-     - A back-invalidate meets an MSHR or an L1I miss of its line.
+     - A back-invalidate meets an MSHR or an L1I miss of its line. cp_bi_mshr is taken at the
+       ports, as a request accepted while a read of its line, of either L1, is open.
    * - cp_bi_dirty, cp_bi_wb_pending
-     - A back-invalidate meets a dirty line, or a write-back of its line waiting for B.
+     - A back-invalidate meets a dirty line, or a write-back of its line waiting for B. Taken
+       at the ports, as a write-back of the line between the request and its response, and a
+       request accepted while a write-back of its line waits for B.
    * - cp_bi_reserved, cp_bi_amo_locked
      - A back-invalidate meets a reserved line, or a line held by a locked AMO.
    * - cp_bi_prefetched
@@ -674,7 +1026,8 @@ Cover points
      - A load marked for replay, or an LR left without a reservation, by a fill that is
        not installed.
    * - cp_wb_after_wb
-     - A write-back held because its line has an earlier write-back waiting for B.
+     - A write-back held because its line has an earlier write-back waiting for B. Taken at
+       the ports, as a write-back of a line within 64 cycles after the held B of its last one.
    * - cp_irq_held_io, cp_irq_held_atomic
      - An interrupt held off by an I/O load on the bus, or by an accepted LR, SC or AMO.
    * - cp_bank_conflict
@@ -697,6 +1050,9 @@ Cover points
      - A parity error in the L1I and in each TLB.
    * - cp_bus_err_kind
      - A bus error on each transaction kind of the bus error table.
+   * - cp_two_walks, cp_walks_two_harts, cp_fetch_data_walks
+     - Both walkers have a PTE read outstanding, for two harts, and while a fetch walk is
+       open (MMU monitor).
    * - cp_apb_write_vs_inc
      - An APB counter write and an increment at one edge.
    * - cp_apb_wait
@@ -720,6 +1076,24 @@ simulation.
 The fill, write-back and back-invalidate protocol between the L1s and the L2 is model
 checked with Murphi models run by make model, outside CI. Each counterexample they find
 becomes a directed test in this plan.
+
+Mutants
+=======
+
+The mutant table holds 30 one-line faults (deliberate test bugs), each with the test that
+must catch it. ``make mutants`` applies each fault to a copy of the tree and runs that test
+there. A fault the test does not catch is proved equal to the original by eqy, or it is
+waived with the reason given in its row, and at most two rows are waived.
+
+The eqy proof of a row compares the whole unit at every hart count, unless the row has a
+proof of its own beside the table. M19 has one, because the whole-unit proof of jc_rob
+splits into thousands of partitions. It flattens the readers of the commit priority into
+jc_rob and reads every other submodule as a black box, which holds for the whole unit
+because those sources are the same on both sides and their inputs are compared.
+
+M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
+simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
+it and instead checks that the elaboration check refuses the mutated line.
 
 Targets
 =======

@@ -29,7 +29,7 @@ TB_MODELS := dv/tb/jc_axi_mem.sv dv/tb/jc_bi_source.sv dv/tb/jc_irq_source.sv \
 TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_tb.sv
 
 # Monitors bound inside jc_core, which the self-test leaves out
-TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv
+TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv dv/tb/jc_mmu_monitor.sv
 
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
   dv/tb/tests/jc_selftest_bind.sv dv/tb/tests/jc_tb_selftest.sv
@@ -51,7 +51,7 @@ TB_CORE_DEPS ?= $(shell find rtl -type f -name '*.v' -o -type f -name '*.vh' -o 
 TB_EXTRA ?=
 
 # Unit checkers bound inside jc_core
-TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv
+TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv
 
 # sim and cosim
 ELF0 ?=
