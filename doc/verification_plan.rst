@@ -439,9 +439,11 @@ Design review rows 1 to 12
      - I/O stores and loads to one device register and to a status register, with a
        device model that checks the order of accesses and never sees forwarded data.
    * - ra_overlap
-     - Back-to-back periods on list-walk enter on a node miss that the last period could
-       not prefetch, and entry is blocked on a line that the last period prefetched
-       early.
+     - Back-to-back periods on hash-probe enter on a miss that the last period could not
+       prefetch, and entry is blocked on a line that the last period prefetched early.
+       jc_ra_inv_checker keeps its own overlap marks from the jc_ra document and fails
+       a decision blocked as overlapping on an unmarked MSHR, and one on a marked MSHR
+       with the filter enabled that neither the short nor the overlap filter blocked.
    * - ra_useless_recover
      - A load PC whose periods found no free MSHR keeps entering, and a low counter lets
        every eighth decision through.
@@ -685,6 +687,9 @@ Cover points
      - A hart enters runahead.
    * - cp_ra_flt_short, cp_ra_flt_overlap, cp_ra_flt_useless
      - An entry decision blocked by each filter.
+   * - cp_ra_ovl_kept, cp_ra_ovl_dropped
+     - A period ends on its blocking fill with a marked prefetch at least half the
+       blocking MSHR's age, and with one younger than that.
    * - cp_ra_useless_eighth
      - A decision that the useless filter would block runs as the eighth.
    * - cp_ra_fill_at_decision

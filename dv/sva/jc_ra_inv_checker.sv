@@ -25,6 +25,7 @@ module jc_ra_inv_checker #(
     input logic [NUM_HARTS*2-1:0] evt_pf_issued_i,
     input logic [NUM_HARTS*2-1:0] evt_pf_dropped_i,
     input logic [NUM_HARTS-1:0] ra_en_i,
+    input logic [NUM_HARTS-1:0] ra_overlap_en_i,
     input logic [NUM_HARTS*16-1:0] ra_threshold_i,
     input logic [4:0] pf_cap_i,
 
@@ -107,6 +108,7 @@ module jc_ra_inv_checker #(
     input logic [2*5-1:0] ld_res_lq_i,
     input logic [2*4-1:0] ld_res_mshr_i,
     input logic [15:0] mshr_alloc_i,
+    input logic [NUM_HARTS*16-1:0] mshr_alloc_pf_i,
     input logic fill_valid_i,
     input logic [3:0] fill_mshr_i,
     input logic [4:0] mshr_busy_i,
@@ -540,61 +542,76 @@ module jc_ra_inv_checker #(
     end
   end
 
-  // Overlap distance of the last period and the commits since its exit
-  logic [15:0] ra_retired[NUM_HARTS];
-  logic [15:0] ra_at_pf[NUM_HARTS];
-  logic [15:0] ov_distance[NUM_HARTS];
-  logic [15:0] ov_commits[NUM_HARTS];
-  logic [15:0] ov_commits_d1[NUM_HARTS];
-  logic [1:0] ov_late[NUM_HARTS];
+  // MSHR ages as jc_ra keeps them, counted from the allocation report
+  logic [15:0] age_q[16];
+  logic [15:0] age_now[16];
+  always_comb for (int m = 0; m < 16; m++) age_now[m] = mshr_alloc_i[m] ? 16'd0 : age_q[m];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int h = 0; h < NUM_HARTS; h++) begin
-        ra_retired[h] <= '0;
-        ra_at_pf[h] <= '0;
-        ov_distance[h] <= '0;
-        ov_commits[h] <= '0;
-        ov_commits_d1[h] <= '0;
-        ov_late[h] <= '0;
-      end
+      for (int m = 0; m < 16; m++) age_q[m] <= '0;
     end else begin
-      for (int h = 0; h < NUM_HARTS; h++) begin
-        int pseudo;
-        int real_lanes;
-        logic [15:0] retired;
-        logic [15:0] at_pf;
-        pseudo = 0;
-        real_lanes = 0;
-        for (int l = 0; l < 4; l++) begin
-          if (cm_valid_i[l] && cm_hart_i[l] == h[0] && cm_ra_i[l]) pseudo++;
-          if (cm_valid_i[l] && cm_hart_i[l] == h[0] && !cm_ra_i[l]) real_lanes++;
-        end
-        retired = ra_enter_i[h] ? 16'(pseudo) :
-            (32'(ra_retired[h]) + pseudo > 65535 ? 16'hFFFF : ra_retired[h] + 16'(pseudo));
-        at_pf = ra_enter_i[h] ? '0 : ra_at_pf[h];
+      for (int m = 0; m < 16; m++)
+        age_q[m] <= age_now[m] == 16'hFFFF ? age_now[m] : age_now[m] + 16'd1;
+    end
+  end
 
-        // The jc_ra prefetch event is jc_dc's report one cycle later, when the count already
-        // holds the lanes of the report's own cycle
-        if (evt_pf_issued_i[h*2+:2] != 2'b00 && !ra_enter_i[h]) at_pf = ra_retired[h];
-        ra_retired[h] <= retired;
-        ra_at_pf[h] <= at_pf;
-        // A prefetch reported in the exit cycle or just after it may still count for the
-        // period, so the distance then takes every instruction of the period
-        if (ra_exit_i[h]) begin
-          ov_distance[h] <= at_pf;
-          ov_commits[h] <= '0;
-          ov_late[h] <= 2'd2;
-        end else begin
-          if (ov_late[h] != 2'd0) ov_late[h] <= ov_late[h] - 2'd1;
-          if (ov_late[h] != 2'd0 && evt_pf_issued_i[h*2+:2] != 2'b00) ov_distance[h] <= ra_retired[h];
-          if (32'(ov_commits[h]) + real_lanes > 65535) ov_commits[h] <= 16'hFFFF;
-          else ov_commits[h] <= ov_commits[h] + 16'(real_lanes);
+  // Overlap marks of each hart's early prefetches
+  logic [15:0] ov_mark[NUM_HARTS];
+  logic [NUM_HARTS-1:0] ov_mark_d1;
+  logic [NUM_HARTS-1:0] ov_en_d1;
+  logic [NUM_HARTS-1:0] ov_kept;
+  logic [NUM_HARTS-1:0] ov_dropped;
+  always_comb begin
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      logic [15:0] half;
+      half = age_now[blk_now[h]] >> 1;
+      ov_kept[h] = 1'b0;
+      ov_dropped[h] = 1'b0;
+      for (int m = 0; m < 16; m++) begin
+        if (now_fill[h] && ov_mark[h][m] && !mshr_alloc_i[m]) begin
+          if (age_now[m] >= half) ov_kept[h] = 1'b1;
+          else ov_dropped[h] = 1'b1;
         end
-        ov_commits_d1[h] <= ov_commits[h];
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ov_mark_d1 <= '0;
+      ov_en_d1 <= '0;
+      for (int h = 0; h < NUM_HARTS; h++) ov_mark[h] <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        logic [15:0] mark;
+        logic [15:0] half;
+        mark = ov_mark[h];
+        half = age_now[blk_now[h]] >> 1;
+
+        // Read in the decision cycle, before an entry clears the marks
+        ov_mark_d1[h] <= mark[mk_mshr[head_lq_i[h*5+:5]]];
+        ov_en_d1[h] <= ra_overlap_en_i[h];
+        // The entry decision clears the marks. Nothing sets one before ra_enter_i, so they
+        // are cleared in that cycle.
+        if (ra_enter_i[h]) mark = '0;
+
+        // Keep at the exit cause only the prefetches at least half the blocking MSHR's age
+        if (now_fill[h]) begin
+          for (int m = 0; m < 16; m++) if (age_now[m] < half) mark[m] = 1'b0;
+        end else if (now_irq[h] || now_disable[h]) begin
+          mark = '0;
+        end
+
+        // Allocation reports, marked only while the period still runs
+        for (int m = 0; m < 16; m++) begin
+          if (mshr_alloc_i[m])
+            mark[m] = mshr_alloc_pf_i[h*16+m] && ra_active_i[h] && !cause_seen[h] &&
+                !(now_fill[h] || now_irq[h] || now_disable[h]);
+        end
+        ov_mark[h] <= mark;
+      end
+    end
+  end
   // Per-hart conditions of the cover points
   logic [NUM_HARTS-1:0] watch_drain;
   logic [NUM_HARTS-1:0] watch_store;
@@ -788,13 +805,27 @@ module jc_ra_inv_checker #(
       jc_sva_pkg::failures++;
     end
 
-    // The overlap filter blocks only short of the last period's distance. The count two cycles
-    // back leaves out the decision cycle's own commits.
-    a_ra_overlap_distance :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) evt_overlap_i[h] |-> ov_commits_d1[h] < ov_distance[h])
+    // The overlap filter blocks exactly when the head's MSHR carries the hart's mark. Short
+    // comes first, so a marked MSHR may also end as short.
+    a_ra_overlap_marked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) evt_overlap_i[h] |-> ov_en_d1[h] && ov_mark_d1[h])
     else begin
-      $error("jc_ra_inv_checker: hart %0d entry blocked as overlapping after %0d commits, distance %0d", h,
-             ov_commits_d1[h], ov_distance[h]);
+      $error("jc_ra_inv_checker: hart %0d entry blocked as overlapping, mark %0d, enable %0d", h,
+             ov_mark_d1[h], ov_en_d1[h]);
+      jc_sva_pkg::failures++;
+    end
+    a_ra_overlap_blocks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        decide_go_d1[h] && ov_en_d1[h] && ov_mark_d1[h] |-> evt_short_i[h] || evt_overlap_i[h])
+    else begin
+      $error("jc_ra_inv_checker: hart %0d decision on a marked MSHR %0d was not blocked", h, head_mshr_d1[h]);
+      jc_sva_pkg::failures++;
+    end
+    a_ra_pf_alloc_reported :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (mshr_alloc_pf_i[h*16+:16] & ~mshr_alloc_i) == '0)
+    else begin
+      $error("jc_ra_inv_checker: hart %0d prefetch allocation %h outside the allocation report %h", h,
+             mshr_alloc_pf_i[h*16+:16], mshr_alloc_i);
       jc_sva_pkg::failures++;
     end
 
@@ -830,6 +861,10 @@ module jc_ra_inv_checker #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) |evt_short_i);
   cp_ra_flt_overlap :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |evt_overlap_i);
+  cp_ra_ovl_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |ov_kept);
+  cp_ra_ovl_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |ov_dropped);
   cp_ra_flt_useless :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |evt_useless_i);
   cp_ra_fill_at_decision :
