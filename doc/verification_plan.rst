@@ -101,9 +101,10 @@ Invariants
        Both runs are also checked against the reference model, and the run with runahead
        must enter at least one period on every hart. The programs share no written data
        between harts and take no asynchronous interrupt, and the values of cycle, mcycle,
-       time and mip reads are left out of the comparison. make test-ra runs ten random
-       programs of 20 chase steps on st1 and make test-ra-smt2 two pairs on smt2. make
-       ra-full runs 30 programs of 60 steps, every kernel and five smt2 pairs.
+       time and mip reads are left out of the comparison. make test-ra runs two random
+       programs of 20 chase steps on st1 and make test-ra-smt2 one pair on smt2. make
+       ra-full runs eight more programs of 20 steps, 30 programs of 60 steps, every kernel
+       and six smt2 pairs.
    * - Physical registers are conserved.
      - A checker bound to jc_ren checks every cycle that each integer and FP register is
        either free or owned by exactly one hart, and that the counts add up to 192 and
@@ -187,7 +188,8 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-ra, make test-ra-smt2
      - st1, smt2
      - The runahead invariants and corner cases below, at a 300-cycle miss latency and a
-       14-cycle L2 hit with no backpressure. make ra-full runs the longer lists.
+       14-cycle L2 hit with no backpressure. make ra-full runs the longer lists (see
+       `Runahead runs`_).
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
@@ -450,6 +452,35 @@ Design review rows 1 to 12
    * - page_cross
      - Loads and stores whose address leaves the base register's page replay once and
        return the right data.
+
+Runahead runs
+-------------
+
+make test joins make test-ra and test-ra-smt2, which run every corner case once and a few
+on and off comparisons. make ra-full runs the rest, outside CI. A case marked short runs a
+shorter program in make test, and make ra-full runs its long form under the name with
+``_long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Model
+     - make test-ra, make test-ra-smt2
+     - make ra-full
+   * - st1
+     - On and off on rshort seeds 1 and 2. ra_fill_at_entry, ra_irq, ra_inv_branch_exit
+       (short, 60 steps), ra_pf_bus_err, ra_st_ld, ra_bi_reserved (short, 80 steps),
+       ra_useless_recover, ra_no_free_mshr, ra_disable_mid, ra_overlap, ra_walk_exit.
+     - On and off on rshort seeds 3 to 10, rand seeds 1 to 30 and the kernels
+       intkernel, hashprobe, listwalk, compute and sgemm. ra_inv_branch_exit_long (200
+       steps), ra_bi_reserved_long (160 steps), ra_irq_fill.
+   * - smt2
+     - ra_both_full (short, 150 steps a hart), ra_detach (short, 150 steps beside
+       rshort seed 11), ra_atomics, the on and off pair of rshort seeds 12 and 13.
+     - ra_both_full_long (300 steps a hart), ra_detach_long (300 steps beside rand seed
+       11), ra_both_full_listwalk, the on and off pairs of rshort seeds 14 and 15 and of
+       rand seeds 16 to 25.
 
 Unit testbenches of the hardest units
 =====================================

@@ -20,6 +20,12 @@ RA_SRC_ra_chase_irq := ra_chase
 RA_CFLAGS_ra_chase_irq := -DRA_IRQ
 RA_SRC_ra_chase_irq_long := ra_chase
 RA_CFLAGS_ra_chase_irq_long := -DRA_IRQ -DRA_STEPS=4000
+RA_SRC_ra_bi_resv_short := ra_bi_resv
+RA_CFLAGS_ra_bi_resv_short := -DRA_STEPS=80
+RA_SRC_ra_inv_branch_short := ra_inv_branch
+RA_CFLAGS_ra_inv_branch_short := -DRA_STEPS=60
+RA_SRC_ra_mlp_short := ra_mlp
+RA_CFLAGS_ra_mlp_short := -DRA_STEPS=150
 ra_src = $(RA_DIR)/$(or $(RA_SRC_$(1)),$(1)).S
 
 $(RA_BUILD)/h0/%.elf: $$(call ra_src,$$*) $$(RA_DEPS)
@@ -59,41 +65,52 @@ RA_SMT_CAP16 := +apbw0=010:1002
 RA_SMT_CAP0 := +apbw0=010:0002
 ra_entry = +apbw1=104:$(1)
 
-# Runahead on and off, commit logs compared hart by hart: random programs that miss, on st1
-RA_ONOFF_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
-RA_ONOFF_CASES = $(foreach s,$(RA_ONOFF_SEEDS),onoff-rshort$(s),$(call ra_h0,rshort$(s)),$(s),@onoff)
+# Runahead on and off, commit logs compared hart by hart: random programs that miss, on st1.
+# make test runs two seeds and make ra-full the next eight.
+RA_ONOFF_SEEDS ?= 1 2
+RA_ONOFF_MORE_SEEDS ?= 3 4 5 6 7 8 9 10
+ra_onoff = $(foreach s,$(1),onoff-rshort$(s),$(call ra_h0,rshort$(s)),$(s),@onoff)
+RA_ONOFF_CASES = $(call ra_onoff,$(RA_ONOFF_SEEDS))
 RA_ONOFF_KERNELS ?= intkernel hashprobe listwalk compute
 
-# Corner cases on st1, each with the cover point of its case
+# Corner cases on st1, each with the cover point of its case. Those marked short in make test
+# run a shorter program than their long form in make ra-full.
 RA_ST1_CASES = \
   ra_fill_at_entry,$(call ra_h0,ra_chase),1,+memlat=100,+axi_jitter=200,+ra_ctrl=1,$(call ra_entry,c8),@cover=cp_ra_fill_at_decision,@cover=cp_ra_fill_at_entry \
   ra_irq,$(call ra_h0,ra_chase_irq),2,+mtimecmp0=2000,+mtip_width=400,+mtip_period=1009,@cover=cp_ra_exit_irq,@cover=cp_ra_irq_at_load \
-  ra_inv_branch_exit,$(call ra_h0,ra_inv_branch),3,+ra_ctrl=1,@cover=cp_ra_exit_branch_open,@cover=cp_ra_exit_div_busy \
+  ra_inv_branch_exit,$(call ra_h0,ra_inv_branch_short),3,+ra_ctrl=1,@cover=cp_ra_exit_branch_open,@cover=cp_ra_exit_div_busy \
   ra_pf_bus_err,$(call ra_h0,ra_pf_bus_err),4,+axi_slverr_lo=80400000,+axi_slverr_hi=80401000,@cover=cp_ra_pf_bus_err,@pfdrop=0 \
   ra_st_ld,$(call ra_h0,ra_st_ld),5,+ra_ctrl=1,+ra_probe_lo=sym:ra_probe,+ra_probe_hi=sym:ra_probe_end,+ra_bad_lo=sym:ra_bad,+ra_bad_hi=sym:ra_bad_end,@cover=cp_ra_probe_prefetch \
-  ra_bi_reserved,$(call ra_h0,ra_bi_resv),6,+ra_ctrl=1,+bi_rate=10,+bi_window=2,+bi_cold=0,@cover=cp_ra_bi_reserved \
+  ra_bi_reserved,$(call ra_h0,ra_bi_resv_short),6,+ra_ctrl=1,+bi_rate=10,+bi_window=2,+bi_cold=0,@cover=cp_ra_bi_reserved \
   ra_useless_recover,$(call ra_h0,ra_chase_short),7,+ra_ctrl=9,@useless=0,@cover=cp_ra_flt_useless \
   ra_no_free_mshr,$(call ra_h0,ra_chase_short),8,+ra_ctrl=9,$(RA_SMT_CAP0),@nouseless=0,@cover=cp_ra_no_free_mshr \
   ra_disable_mid,$(call ra_h0,ra_chase_short),9,+ra_disable_mid=10,@cover=cp_ra_exit_disable \
   ra_overlap,$(call ra_kernel,hashprobe),10,@overlap=0,@cover=cp_ra_flt_overlap \
   ra_walk_exit,$(call ra_h0,ra_walk),14,+ra_ctrl=1,+axi_lat_lo=addr:ra_pt,+axi_lat_hi=addr:ra_pt_end,+axi_lat=900,@cover=cp_walk_across_exit
 
-# Corner cases and runahead on and off on smt2
+# Corner cases and one runahead on and off pair on smt2, the first two short in make test
+RA_COVER_BOTH_FULL := @enter=0,@enter=1,@cover=cp_mshr_full_both_ra,@cover=cp_ra_no_free_mshr
+RA_COVER_DETACH := @enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period
 RA_SMT2_CASES = \
-  ra_both_full,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),@enter=0,@enter=1,@cover=cp_mshr_full_both_ra,@cover=cp_ra_no_free_mshr \
-  ra_detach,$(call ra_h0,ra_mlp),12,+elf1=$(call ra_h1,rand11),@enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period \
+  ra_both_full,$(call ra_h0,ra_mlp_short),11,+elf1=$(call ra_h1,ra_mlp_short),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
+  ra_detach,$(call ra_h0,ra_mlp_short),12,+elf1=$(call ra_h1,rshort11),$(RA_COVER_DETACH) \
   ra_atomics,$(call ra_h0,ra_amo_h0),13,+elf1=$(call ra_h1,ra_amo_h1),@enter=0,@cover=cp_ra_amo_other_resv,@cover=cp_ra_watch_locked \
-  onoff-smt2-rshort12,$(call ra_h0,rshort12),12,+elf1=$(call ra_h1,rshort13),@onoff \
-  onoff-smt2-rshort14,$(call ra_h0,rshort14),14,+elf1=$(call ra_h1,rshort15),@onoff
+  onoff-smt2-rshort12,$(call ra_h0,rshort12),12,+elf1=$(call ra_h1,rshort13),@onoff
 
-# Longer lists for make ra-full: more random programs, every kernel including the FP one, the
-# plan's both-harts list-walk, and an interrupt that meets the blocking fill in one cycle
+# make ra-full runs what make test leaves out: more random programs, every kernel including the
+# FP one, the long forms of the short corner cases, the plan's both-harts list-walk, and an
+# interrupt that meets the blocking fill in one cycle
 RA_FULL_SEEDS ?= $(shell seq 1 30)
-RA_FULL_ST1 = $(foreach s,$(RA_FULL_SEEDS),onoff-rand$(s),$(call ra_h0,rand$(s)),$(s),@onoff) \
+RA_FULL_ST1 = $(call ra_onoff,$(RA_ONOFF_MORE_SEEDS)) \
+  $(foreach s,$(RA_FULL_SEEDS),onoff-rand$(s),$(call ra_h0,rand$(s)),$(s),@onoff) \
   $(foreach k,$(RA_ONOFF_KERNELS) sgemm,onoff-$(k),$(call ra_kernel,$(k)),1,@onoff) \
-  $(filter-out onoff-%,$(RA_ST1_CASES)) \
+  ra_inv_branch_exit_long,$(call ra_h0,ra_inv_branch),3,+ra_ctrl=1,@cover=cp_ra_exit_branch_open,@cover=cp_ra_exit_div_busy \
+  ra_bi_reserved_long,$(call ra_h0,ra_bi_resv),6,+ra_ctrl=1,+bi_rate=10,+bi_window=2,+bi_cold=0,@cover=cp_ra_bi_reserved \
   ra_irq_fill,$(call ra_h0,ra_chase_irq_long),15,+irq_rate=700,+irq_width=300,+irq_mask=4,@cover=cp_ra_irq_with_fill
-RA_FULL_SMT2 = $(filter-out onoff-%,$(RA_SMT2_CASES)) \
+RA_FULL_SMT2 = \
+  ra_both_full_long,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
+  ra_detach_long,$(call ra_h0,ra_mlp),12,+elf1=$(call ra_h1,rand11),$(RA_COVER_DETACH) \
+  onoff-smt2-rshort14,$(call ra_h0,rshort14),14,+elf1=$(call ra_h1,rshort15),@onoff \
   ra_both_full_listwalk,$(call ra_kernel,listwalk),16,+elf1=$(CASES_BUILD)/hart1/listwalk.elf,$(RA_SMT_CAP16),@enter=0,@enter=1,@cover=cp_mshr_full_both_ra \
   $(foreach s,16 18 20 22 24,onoff-smt2-rand$(s),$(call ra_h0,rand$(s)),$(s),+elf1=$(call ra_h1,rand$(shell echo $$(($(s) + 1)))),@onoff)
 

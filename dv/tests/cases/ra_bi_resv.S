@@ -5,13 +5,15 @@
 #include "jc_test.h"
 #include "ra_chase.h"
 
-#define STEPS 160
+#ifndef RA_STEPS
+#define RA_STEPS 160
+#endif
 
   .data
   RA_CHASE_REGION
   .align 6
 ra_resv:
-  .zero STEPS * 64
+  .zero RA_STEPS * 64
 
   .text
   .globl main
@@ -20,7 +22,7 @@ main:
   csrw mtvec, t0
   la s1, ra_chase
   la s4, ra_resv
-  li s2, STEPS
+  li s2, RA_STEPS
   li s3, 0
 
 1:

@@ -3,7 +3,9 @@
 #include "jc_test.h"
 #include "ra_chase.h"
 
-#define STEPS 200
+#ifndef RA_STEPS
+#define RA_STEPS 200
+#endif
 
   .data
   RA_CHASE_REGION
@@ -14,7 +16,7 @@ main:
   la t0, ra_trap
   csrw mtvec, t0
   la s1, ra_chase
-  li s2, STEPS
+  li s2, RA_STEPS
   li s4, 3
   li s5, 0
   li s6, 0x7fffffffffffffff
@@ -44,7 +46,7 @@ main:
 
   // Every divide chain ended above the bound
   li TESTNUM, 2
-  li t0, STEPS
+  li t0, RA_STEPS
   bne s7, t0, jc_fail
   PASS
 
