@@ -16,9 +16,11 @@ CORE_MEMLAT ?= 100
 CORE_PLUSARGS := +memlat=$(CORE_MEMLAT) +axi_bp=20 +axi_jitter=40 +bi_rate=2 +bi_max_open=4 \
   +max_cycles=3000000 +stall_cycles=20000
 
-# Every RV64IMC program of the team on hart 0 and the random programs, each on its own seed
-CORE_PROGRAMS = $(CASES_RUN)
-CORE_RAND_SEEDS = $(RANDPROG_SEEDS)
+# Every RV64IMC program of the team and the FP kernel on hart 0, and the random programs, each
+# on its own seed. make test runs the first seeds, make test-full every seed of the generator.
+CORE_PROGRAMS = $(CASES_RUN) $(CASES_FP_KERNELS)
+CORE_RAND_SEEDS ?= 1 2 3 4 5 6 7 8
+CORE_RANDPRIV_SEEDS ?= 1 2 3 4 5
 CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(CORE_PROGRAMS)),$(CASES_BUILD)/hart0/$(word $(i),$(CORE_PROGRAMS)).elf,$(i)) \
   $(foreach s,$(CORE_RAND_SEEDS),rand$(s),$(RANDPROG_BUILD)/seed$(s).elf,$(s))
 
@@ -26,7 +28,7 @@ CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(
 CORE_PRIV_ARGS_priv_deleg := +mtimecmp0=0
 CORE_PRIV_CASES = $(foreach n,$(PRIV_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1$(if \
   $(CORE_PRIV_ARGS_$(n)),$(comma)$(CORE_PRIV_ARGS_$(n)))) \
-  $(foreach s,$(RANDPRIV_SEEDS),randpriv$(s),$(RANDPROG_BUILD)/priv_seed$(s).elf,$(s))
+  $(foreach s,$(CORE_RANDPRIV_SEEDS),randpriv$(s),$(RANDPROG_BUILD)/priv_seed$(s).elf,$(s))
 
 # Reset in mid-traffic and accesses in the first cycle after it
 CORE_RESET_PLUSARGS := +reset_traffic +axi_ready_in_reset +bi_rate=60 +reset_traffic_from=100
@@ -77,13 +79,16 @@ $(SMT2_RAND_BUILD)/seed%.elf: $$(RANDPROG_BUILD)/seed%.S $$(CASES_DEPS)
 
 smt2_team = $(CASES_BUILD)/hart$(2)/$(1).elf
 smt2_rand = $(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/seed$(1).elf
-smt2_elf = $(if $(filter rand%,$(1)),$(call smt2_rand,$(patsubst rand%,%,$(1)),$(2)),$(call smt2_team,$(1),$(2)))
+smt2_srand = $(SMT_SHARED_BUILD)/hart$(2)/seed$(1).elf
+smt2_elf = $(if $(filter srand%,$(1)),$(call smt2_srand,$(patsubst srand%,%,$(1)),$(2)),$(if $(filter \
+  rand%,$(1)),$(call smt2_rand,$(patsubst rand%,%,$(1)),$(2)),$(call smt2_team,$(1),$(2))))
 
 # Pairs as HART0+HART1:SEED, the longest first. Every team program runs once, the hash-probe
 # and compute pair of the SMT target among them, and random programs run against each other
-# and beside kernels.
+# and beside kernels. The srand programs share a region, whose loads the RVWMO checker judges.
 SMT2_PAIRS ?= hashprobe+compute:1 rand5+listwalk:8 intkernel+rand3:7 rv64m+rv64i_alu:2 rv64a+rv64i_mem:3 \
-  rv64i_branch+rv64c:4 io+misc:5 csr+traps:6 rand9+rand12:9 rand19+rand20:10
+  rv64i_branch+rv64c:4 io+misc:5 csr+traps:6 rand9+rand12:9 rand19+rand20:10 srand1+srand2:11 srand3+srand4:12 \
+  srand5+srand6:13
 smt2_name = $(subst +,-,$(word 1,$(subst :, ,$(1))))
 smt2_hart = $(word $(2),$(subst +, ,$(word 1,$(subst :, ,$(1)))))
 smt2_seed = $(word 2,$(subst :, ,$(1)))

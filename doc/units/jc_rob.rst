@@ -71,9 +71,7 @@ cycles.
      - commit lanes to rename, the LSU and the predictor, hart flush, trap entry written to the
        CSRs, register file and store queue reads for the trace
    * - CM+3
-     - read data returns from jc_iq and the LSU
-   * - CM+4
-     - commit trace on ``trc_*``
+     - commit trace on ``trc_*``, with the read data that returns from jc_iq and the LSU
 
 A hart commits only from its head row, in slot order, at most one row a cycle. The choice
 takes the completed slots from the oldest one on, up to the hart's commit cap, until the
@@ -425,8 +423,10 @@ its value on ``rf_rd_data_i`` in CM+3 from a register. A lane that commits a sto
 sends its SQ index on ``sq_lk_*`` to the LSU in CM+2. The LSU returns in CM+3 whether the
 instruction performs a store (clear for a failed SC), its virtual address, byte mask and data in
 the trace format. Both reads happen before rename or the LSU can reuse the register or the SQ
-entry, because those are freed by the commit lanes of CM+2 at the earliest. The trace is
-registered, so every ``trc_*`` output comes from a flop.
+entry, because those are freed by the commit lanes of CM+2 at the earliest. The lanes of the
+trace are registered in CM+3. The register and store values are the registered read data of
+jc_iq and the LSU, passed through with only the lane's write enable or store flag gating them,
+so every ``trc_*`` output comes from a flop and an AND gate at most.
 
 Where requests meet
 -------------------
@@ -579,10 +579,10 @@ Ports
      - 2, 2, 2*7
      - completions of jc_fp (port 0 ``p6_fp``, port 1 ``p6_int``)
      - W
-   * - ``fp_cmp_exc_i``, ``fp_cmp_cause_i``, ``fp_cmp_fflags_i``, ``fp_cmp_inv_i``
+   * - ``fp_cmp_exc_i``, ``fp_cmp_fflags_i``
      - in
-     - 2, 2*6, 2*5, 2
-     - exception (illegal for ``pfx_illegal_o``), cause, flags, INV
+     - 2, 2*5
+     - illegal instruction (``pfx_illegal_o``), flags
      - W
    * - ``iq_inv_valid_i``, ``iq_inv_hart_i``, ``iq_inv_rob_id_i``
      - in
@@ -710,7 +710,7 @@ Ports
      - out
      - as the core's trace ports
      - commit trace
-     - CM+4, from flops
+     - CM+3
 
 .. list-table:: Hold, fences, hart state and runahead
    :header-rows: 1
@@ -826,7 +826,9 @@ Requirements on the neighbours
 * The LSU completes loads, stores and atomics on two ports, performs an I/O load, LR, SC or AMO
   only after ``hold_ack_o``, answers store lookups for the trace, and keeps ``drain_done_i`` high
   only when no committed store of the hart waits.
-* jc_bp takes the branch commit port as it is. jc_fp takes ``frm_o``.
+* jc_bp takes the branch commit port as it is. jc_fp takes ``frm_o``, raises no exception but
+  the illegal instruction exception, and never completes INV, because an INV micro-op of the
+  FP queue completes on ``fq_inv_*`` and never reaches jc_fp.
 * jc_fe stops fetching a hart while ``sleep_o`` is high, and takes ``flush_pc_o``.
 * jc_ra raises ``ra_mode_i`` in a cycle where it sees ``ra_head_valid_o`` or in the next, keeps it
   until the exit flush, and drives ``ra_exit_i`` of rename and ``ra_restore_i`` of the predictor

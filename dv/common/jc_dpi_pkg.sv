@@ -50,11 +50,26 @@ package jc_dpi_pkg;
   );
   import "DPI-C" function string jc_ref_last_error();
   import "DPI-C" function void jc_ref_accept_bus_faults(input int enable);
+  import "DPI-C" function void jc_ref_accept_poison(input int enable);
+
+  // A write of another agent, seen by the model's memory from now on
+  import "DPI-C" function void jc_ref_mem_write64(
+    input longint paddr,
+    input longint data
+  );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
   import "DPI-C" function void jc_ref_read_error_window(
     input longint lo,
     input longint hi
   );
+
+  // Memory-order checker of shared data
+  import "DPI-C" function int jc_ref_final_byte(
+    input longint paddr,
+    input int value
+  );
+  import "DPI-C" function string jc_ref_memory_order_summary();
+  import "DPI-C" function longint jc_ref_read64(input longint paddr);
 
 endpackage

@@ -53,23 +53,44 @@ void System::configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfi
   }
   ready_commits_.assign(num_harts, 0);
   writer_.clear();
+  memory_order.configure(num_harts);
 }
 
 uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const {
   other_writer = false;
-  if (harts_.size() > 1) {
-    auto it = writer_.find(addr >> 3);
-    other_writer = it != writer_.end() && it->second != hart;
+  const uint64_t value = memory.read(addr, size);
+  if (harts_.size() < 2) return value;
+
+  // Loads of shared data take the trace's value once the memory-order checker allows it
+  System& self = const_cast<System&>(*this);
+  if (in_check_ && memory_order.enabled() && memory_order.shared(addr, size)) {
+    bool use_trace = false;
+    if (!self.memory_order.load(addr, size, value, use_trace) && self.load_error_.empty()) {
+      self.load_error_ = memory_order.error();
+    }
+    other_writer = use_trace;
+    return value;
   }
-  return memory.read(addr, size);
+  auto it = writer_.find(addr >> 3);
+  other_writer = it != writer_.end() && it->second != hart;
+  if (other_writer && in_check_ && memory_order.enabled() && self.load_error_.empty()) {
+    self.load_error_ = "RVWMO checker: hart " + std::to_string(hart) + " loads " + hex(addr) +
+                       ", which the other hart wrote outside the shared regions, so no check can judge it";
+  }
+  return value;
 }
 
 void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) {
+  const bool shared = in_check_ && harts_.size() > 1 && memory_order.enabled() && memory_order.shared(addr, size);
+  if (shared) memory_order.store(addr, value, size, memory.read(addr, size));
   memory.write(addr, value, size);
   if (harts_.size() < 2) return;
   writer_[addr >> 3] = hart;
 
-  // A store of one hart ends the other harts' reservations on the line
+  // A store of one hart ends the other harts' reservations on the line. In a shared region
+  // a plain store reaches the L1D at a time after its commit that the trace does not show,
+  // so only an AMO or SC, which is performed at commit, ends them there.
+  if (shared && !memory_order.atomic_store()) return;
   for (auto& other : harts_) {
     if (other->index() != hart && other->reservation_valid() &&
         (other->reservation_addr() >> kLineShift) == (addr >> kLineShift)) {
@@ -162,14 +183,29 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     return 0;
   }
 
-  // Bus errors on fetch or load give access faults the model cannot predict
+  // Bus errors on fetch or load give access faults the model cannot predict, and an uncorrectable
+  // word in a dirty line gives cause 24
   const bool bus_fault = accept_bus_faults && seen.trap &&
-                         (seen.cause == kCauseFetchAccess || seen.cause == kCauseLoadAccess);
+                         (seen.cause == kCauseFetchAccess || seen.cause == kCauseLoadAccess ||
+                          seen.cause == kCauseStoreAccess);
+  const bool poison = accept_poison && seen.trap && !seen.intr && seen.cause == kCausePoison;
   std::unique_ptr<Hart> before;
-  if (bus_fault) before.reset(new Hart(hart));
+  if (bus_fault || poison) before.reset(new Hart(hart));
 
   Commit commit;
+  hart.walk_reads.clear();
+  const bool judged = memory_order.enabled();
+  if (judged) {
+    memory_order.begin(index, seen.insn, seen.trap, seen.rd_we && !seen.rd_fp && seen.rd != 0, seen.rd_data);
+  }
+  load_error_.clear();
+  in_check_ = true;
   hart.step(&seen, commit);
+  in_check_ = false;
+  if (!load_error_.empty() || (judged && !memory_order.end(commit.slot.trap))) {
+    error = std::string(prefix) + (load_error_.empty() ? memory_order.error() : load_error_);
+    return 1;
+  }
   last_load_valid = commit.load_valid;
   last_load_addr = commit.load_paddr;
   last_store_valid = commit.slot.st_valid;
@@ -178,7 +214,27 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     error = std::string(prefix) + "unimplemented in the reference model: " + commit.what;
     return 2;
   }
-  if (bus_fault && !commit.slot.trap) {
+  // A PTE read in a failing window ends its walk with an access fault of the access type, also
+  // where the model's walk went on to a page fault
+  bool walk_fault = false;
+  bool fetch_walk = false;
+  if (bus_fault) {
+    for (const Hart::WalkRead& read : hart.walk_reads) {
+      const unsigned cause = read.access == Access::kFetch  ? kCauseFetchAccess
+                             : read.access == Access::kLoad ? kCauseLoadAccess
+                                                            : kCauseStoreAccess;
+      if (line_read_fails(read.pte_paddr) && cause == seen.cause && read.vaddr == seen.tval) {
+        walk_fault = true;
+        fetch_walk = read.access == Access::kFetch;
+      }
+    }
+  }
+  if (walk_fault) {
+    const uint32_t insn = fetch_walk ? 0 : commit.slot.insn;
+    hart = *before;
+    hart.take_exception(seen.cause, seen.tval, commit);
+    commit.slot.insn = insn;
+  } else if (bus_fault && !commit.slot.trap) {
     // With the failing windows known, tval is the first part of the instruction whose line fails
     const bool upper_fails = commit.length == 4 && line_read_fails(commit.fetch_paddr[1]);
     const bool lower_fails = line_read_fails(commit.fetch_paddr[0]);
@@ -197,6 +253,16 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
       hart.take_exception(seen.cause, seen.tval, commit);
       commit.slot.insn = insn;
     }
+  }
+
+  // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
+  if (poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
+      seen.tval == commit.load_addr) {
+    const uint32_t insn = commit.slot.insn;
+    hart = *before;
+    hart.take_exception(seen.cause, seen.tval, commit);
+    commit.slot.insn = insn;
+    poison_traps++;
   }
 
   const std::string difference = compare_slots(commit.slot, seen);
