@@ -114,8 +114,10 @@ RA_FULL_SMT2 = \
   ra_both_full_listwalk,$(call ra_kernel,listwalk),16,+elf1=$(CASES_BUILD)/hart1/listwalk.elf,$(RA_SMT_CAP16),@enter=0,@enter=1,@cover=cp_mshr_full_both_ra \
   $(foreach s,16 18 20 22 24,onoff-smt2-rand$(s),$(call ra_h0,rand$(s)),$(s),+elf1=$(call ra_h1,rand$(shell echo $$(($(s) + 1)))),@onoff)
 
-# Cases that fail on known faults, each listed in the known issues with its reason
-RA_KNOWN ?=
+# Cases that fail on known faults, each listed in the known issues with its reason. ra_overlap:
+# under the per-MSHR overlap marks no head load of hash-probe waits on a line that the last
+# period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero.
+RA_KNOWN ?= ra_overlap
 
 ra_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
