@@ -690,10 +690,9 @@ shorter program in make test, and make ra-full runs its long form under the name
        intkernel, hashprobe, listwalk, compute and sgemm. ra_inv_branch_exit_long (200
        steps), ra_bi_reserved_long (160 steps), ra_irq_fill.
    * - smt2
-     - ra_both_full (short, 150 steps a hart), ra_detach (short, 150 steps beside
-       rshort seed 11), ra_atomics, the on and off pair of rshort seeds 12 and 13.
-     - ra_both_full_long (300 steps a hart), ra_detach_long (300 steps beside rand seed
-       11), ra_both_full_listwalk, the on and off pairs of rshort seeds 14 and 15 and of
+     - ra_both_full (300 steps a hart), ra_detach (short, 150 steps beside rshort seed
+       11), ra_atomics, the on and off pair of rshort seeds 12 and 13.
+     - ra_detach_long (300 steps beside rand seed 11), ra_both_full_listwalk, the on and off pairs of rshort seeds 14 and 15 and of
        rand seeds 16 to 25.
 
 Unit testbenches of the hardest units

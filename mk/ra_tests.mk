@@ -88,11 +88,12 @@ RA_ST1_CASES = \
   ra_overlap,$(call ra_kernel,hashprobe),10,@overlap=0,@cover=cp_ra_flt_overlap \
   ra_walk_exit,$(call ra_h0,ra_walk),14,+ra_ctrl=1,+axi_lat_lo=addr:ra_pt,+axi_lat_hi=addr:ra_pt_end,+axi_lat=900,@cover=cp_walk_across_exit
 
-# Corner cases and one runahead on and off pair on smt2, the first two short in make test
+# Corner cases and one runahead on and off pair on smt2, ra_detach short in make test. At 150
+# steps ra_both_full never ends a period without a free MSHR, so it keeps its 300 steps.
 RA_COVER_BOTH_FULL := @enter=0,@enter=1,@cover=cp_mshr_full_both_ra,@cover=cp_ra_no_free_mshr
 RA_COVER_DETACH := @enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period
 RA_SMT2_CASES = \
-  ra_both_full,$(call ra_h0,ra_mlp_short),11,+elf1=$(call ra_h1,ra_mlp_short),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
+  ra_both_full,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
   ra_detach,$(call ra_h0,ra_mlp_short),12,+elf1=$(call ra_h1,rshort11),$(RA_COVER_DETACH) \
   ra_atomics,$(call ra_h0,ra_amo_h0),13,+elf1=$(call ra_h1,ra_amo_h1),@enter=0,@cover=cp_ra_amo_other_resv,@cover=cp_ra_watch_locked \
   onoff-smt2-rshort12,$(call ra_h0,rshort12),12,+elf1=$(call ra_h1,rshort13),@onoff
@@ -108,7 +109,6 @@ RA_FULL_ST1 = $(call ra_onoff,$(RA_ONOFF_MORE_SEEDS)) \
   ra_bi_reserved_long,$(call ra_h0,ra_bi_resv),6,+ra_ctrl=1,+bi_rate=10,+bi_window=2,+bi_cold=0,@cover=cp_ra_bi_reserved \
   ra_irq_fill,$(call ra_h0,ra_chase_irq_long),15,+irq_rate=700,+irq_width=300,+irq_mask=4,@cover=cp_ra_irq_with_fill
 RA_FULL_SMT2 = \
-  ra_both_full_long,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
   ra_detach_long,$(call ra_h0,ra_mlp),12,+elf1=$(call ra_h1,rand11),$(RA_COVER_DETACH) \
   onoff-smt2-rshort14,$(call ra_h0,rshort14),14,+elf1=$(call ra_h1,rshort15),@onoff \
   ra_both_full_listwalk,$(call ra_kernel,listwalk),16,+elf1=$(CASES_BUILD)/hart1/listwalk.elf,$(RA_SMT_CAP16),@enter=0,@enter=1,@cover=cp_mshr_full_both_ra \
