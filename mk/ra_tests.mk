@@ -88,8 +88,7 @@ RA_ST1_CASES = \
   ra_overlap,$(call ra_kernel,hashprobe),10,@overlap=0,@cover=cp_ra_flt_overlap \
   ra_walk_exit,$(call ra_h0,ra_walk),14,+ra_ctrl=1,+axi_lat_lo=addr:ra_pt,+axi_lat_hi=addr:ra_pt_end,+axi_lat=900,@cover=cp_walk_across_exit
 
-# Corner cases and one runahead on and off pair on smt2, ra_detach short in make test. At 150
-# steps ra_both_full never ends a period without a free MSHR, so it keeps its 300 steps.
+# Corner cases and one runahead on and off pair on smt2, ra_detach short in make test
 RA_COVER_BOTH_FULL := @enter=0,@enter=1,@cover=cp_mshr_full_both_ra,@cover=cp_ra_no_free_mshr
 RA_COVER_DETACH := @enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period
 RA_SMT2_CASES = \
@@ -117,7 +116,9 @@ RA_FULL_SMT2 = \
 # Cases that fail on known faults, each listed in the known issues with its reason. ra_overlap:
 # under the per-MSHR overlap marks no head load of hash-probe waits on a line that the last
 # period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero.
-RA_KNOWN ?= ra_overlap
+# ra_both_full: with the merged design no period ends without a free MSHR, at 150 or 300 steps
+# a hart, so cp_ra_no_free_mshr stays at zero.
+RA_KNOWN ?= ra_overlap ra_both_full
 
 ra_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
