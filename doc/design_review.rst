@@ -6,8 +6,11 @@ The plan of the core was reviewed twice before design work, both times by workin
 concrete cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets. Each row below is a fault that a review
 showed with a failing case, followed by what the design does about it. The first twelve
-rows come from the first review and the last six from the second. The specification
-(the jc_core interface and the architecture documents) already contains every fix.
+rows come from the first review and the next six from the second. Rows 19 to 22 come from
+a later review of the redesigned overlap filter, which worked cases through the changed
+architecture and runahead controller documents. The specification (the jc_core interface
+and the architecture documents) contains every fix that the last column does not list as
+open.
 
 The last column names the unit test or top-level test that covers a row and says whether
 it passes. A test that is only planned is named as in the verification plan, with what it
@@ -33,8 +36,9 @@ test-mem those of the memory rows.
      - At entry every load of the hart that waits on an MSHR, the blocking one included,
        leaves the waiter list and completes INV. The hart keeps only a pointer to the
        blocking MSHR to see its fill.
-     - ra_detach, with the register conservation check. Waits for jc_ra, jc_lsu,
-       jc_rob and the top-level testbench.
+     - ra_detach in make test-ra-smt2: entry with two or more waiting loads 67 times,
+       with the detached-fill assertion and the register checks of jc_ren bound in the
+       core. Passes.
    * - 2
      - Branch C lies on the wrong path of branch B, and both snapshots record register
        P40. C recovers first and frees P40, the other hart allocates it, and then B
@@ -54,7 +58,10 @@ test-mem those of the memory rows.
      - High
      - LR, SC and AMOs complete INV in runahead, and jc_dc's locked path refuses every
        request of a hart in runahead, which an assertion checks.
-     - ra_atomics. Waits for jc_ra, jc_lsu, jc_rob and the top-level testbench.
+     - ra_atomics in make test-ra-smt2: an AMO reached in runahead 12 times while the
+       other hart held a reservation, and all 1,500 LR and SC pairs of the other hart
+       succeed. The runahead invariant checker fails any locked access of a hart in
+       runahead. Passes.
    * - 4
      - A store writes new code and FENCE.I follows. FENCE.I only flushes the hart, the
        store is still dirty in the L1D, and the L1I either hits its old line or refills
@@ -106,9 +113,15 @@ test-mem those of the memory rows.
        instructions, although the MSHRs let it prefetch only about 16 probes ahead. Entry
        then stayed blocked for about 73 probes, and hash-probe gained only about 5%.
      - High
-     - The overlap distance is the pseudo-retired count at the period's last prefetch.
-     - make ra-sweep on hash-probe against the 25% target, and ra_overlap. Wait for
-       jc_ra and the top-level testbench.
+     - The overlap distance was first taken at the period's last prefetch. That rule
+       still blocked 553 entries of list-walk, so the filter now blocks a period only
+       when its miss is a line that the hart's last period prefetched early (rows 19 to
+       22 review this rule).
+     - make ra-sweep: hash-probe 53.3% and list-walk 52.5% fewer cycles, against the 25%
+       target, with no entry blocked as overlapping. ra_overlap in make test-ra fails and is
+       listed: under the new rule no head load of hash-probe waits on a line that the last
+       period prefetched early, so no decision is blocked, although marks survived 184
+       exits. The case needs a program of its own.
    * - 9
      - The prefetches of one hart in runahead take all 16 MSHRs and all 16 read IDs, so
        the other hart's demand misses and L1I misses wait about 250 cycles. With one
@@ -117,8 +130,11 @@ test-mem those of the memory rows.
      - Prefetches are capped by an APB count (12 of 16 by default), and a hart in
        runahead stops fetching at the cap. An ARID can carry several reads returned in
        order, so 16 data misses, both L1I misses and an I/O read fit together.
-     - make sim with hash-probe on hart 0 and a compute kernel on hart 1 against the 75%
-       target, and ra_both_full. Wait for jc_ra, jc_lsu and the top-level testbench.
+     - ra_both_full in make test-ra-smt2, with PF_CAP at 16, passed before the redesigned
+       overlap filter (every MSHR in use with both harts in runahead for 850 cycles, no
+       hang). On the final tree no period ends without a free MSHR, so its cover point is
+       not hit and the run is listed as failing. The 75% target of make sim
+       with hash-probe beside compute is not met (known issues).
    * - 10
      - TG held the DTLB CAM, the PPN mux, the 8-way tag compare, the way encode and the
        bank select, about 24 gate levels or 2.86 ns with flop overheads, more than the
@@ -145,7 +161,8 @@ test-mem those of the memory rows.
      - Medium
      - The counter is not lowered when no MSHR was ever free, and every eighth blocked
        decision runs a period anyway.
-     - ra_useless_recover. Waits for jc_ra and the top-level testbench.
+     - ra_useless_recover in make test-ra: exactly 15 of 120 decisions enter, and
+       ra_no_free_mshr with PF_CAP at 0 enters 120 of 120. Passes.
    * - 13
      - An interrupt flushes an I/O load that the bus has already performed, or an AMO
        that the L1D has already performed. The instruction runs again after the handler,
@@ -221,3 +238,50 @@ test-mem those of the memory rows.
      - l2_exclusive in make test-mem: the L2 model's second agent holds the line and the
        L2 takes it back before it answers the core's read. The agent's read after the core's
        store back-invalidates the line first and sees the stored value. Passes.
+   * - 19
+     - The overlap filter marks a prefetch as early when its age at the exit is at least
+       half the blocking MSHR's age. A period whose blocking miss hit in the L2 (about 40
+       cycles) keeps the mark of a DRAM prefetch issued 28 cycles before the exit. The
+       load of that line is blocked about 80 cycles later, although about 220 cycles of
+       its miss are left, and the hart stalls with a full window.
+     - Medium
+     - Not built. A fix would keep no mark when the blocking MSHR's age at its fill is
+       below the short-period limit, because that period did not wait on DRAM. It costs
+       time only, never results, and is listed in the known issues.
+     - Open. No test yet.
+   * - 20
+     - The blocking MSHR's fill and a new allocation of the same MSHR are reported in one
+       cycle (smt2, every MSHR taken, the other hart's demand miss waiting). Taken from
+       the allocation, the blocking age is 0, so every mark stays, including a prefetch
+       issued three cycles before the fill. Taken from the registers, as the timing text
+       says, the age is about 300. The unit document allowed both readings, and the
+       first one blocks a useful period.
+     - Medium
+     - Both ages of the compare are the stored ages from before any allocation report in
+       the exit-cause cycle, as jc_ra already did. The jc_ra unit document now says so.
+     - make test-jc_ra gives the blocking MSHR a new allocation in the cycle of its fill,
+       with a prefetch at half the blocking age, on each hart (cover point required).
+       Passes, and a copy of jc_ra that takes the new age fails it.
+   * - 21
+     - The blocking fill and an interrupt, or RA_CTRL.EN cleared, arrive in the same
+       cycle. One rule keeps the marks of early prefetches and another clears them all,
+       so a later decision on a marked line is blocked under one reading and entered
+       under the other.
+     - Low
+     - The fill governs the marks when it comes with an interrupt or EN cleared, as
+       jc_ra already did. The jc_ra unit document now says so.
+     - Open. make test-jc_ra counts the pairing but has never produced it, and the
+       top-level cover point cp_ra_irq_with_fill is only in make ra-full, which has not
+       been run.
+   * - 22
+     - A period ends on an interrupt 120 cycles after entry. The blocking load's MSHR was
+       a demand allocation and carries no mark, so when the load returns to the head 78
+       cycles later a new period enters with 102 cycles left, although the last one ran
+       115 cycles past it. It issues no prefetch, and the useless counter of the probe
+       load falls, which blocks the next seven decisions of that load. The statement
+       that an unmarked miss has its whole latency left does not hold here.
+     - Low
+     - Not built. A fix would give the blocking MSHR the hart's mark at an exit on an
+       interrupt or EN cleared, at the cost of at most one lost period. It costs time only
+       and is listed in the known issues.
+     - Open. No test yet.

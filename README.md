@@ -6,11 +6,11 @@ wait on DRAM. Two variants come from one source tree: smt2 (`NUM_HARTS=2`) and s
 (`NUM_HARTS=1`). The target is ASAP7 at 360 MHz.
 
 All twelve units are wired in `jc_core` for both variants. st1 and smt2 run the team's programs,
-directed programs, privilege programs and random programs with the reference model checking every
-commit, and `make cosim` matches Spike on list-walk. The core is not finished: the list-walk
-runahead gain, the smt2 share, coverage and whole-core timing targets are not met, no unit has
-been placed and routed, and no program with F or D instructions runs on the core, because the
-reference model does not have them. The figures below and `doc/known_issues.rst` say where it stands.
+directed, privilege, FP, runahead, memory-system and two-hart programs and random programs, with
+the reference model checking every commit and an RVWMO checker judging every load of shared data.
+`make cosim` matches Spike on list-walk and sgemm. The core is not finished: the smt2 share and
+coverage targets are not met, no unit has been placed and routed, and ten top-level runs fail on
+listed faults. The figures below and `doc/known_issues.rst` say where it stands.
 
 ## Block diagram
 
@@ -44,37 +44,49 @@ reference model does not have them. The figures below and `doc/known_issues.rst`
 | jc_fe | fetch with ICOUNT hart choice, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`, `make test-jc_fe_dec` (vectors from the GNU assembler) |
 | jc_bp | TAGE with bimodal base and four tagged tables (8K entries), 1,024-entry BTB, per-hart histories and 16-entry return stacks with repair | `make test-jc_bp` |
 | jc_ren | 4-wide rename, bit-vector free lists with per-hart ownership, 16 shared snapshots, runahead checkpoint | `make test-jc_ren`, `make formal` |
-| jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
+| jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), one issue module per queue with age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
-| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, runahead cache | `make test-jc_lsu` |
+| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use | `make test-jc_lsu`, `make test-ra` |
 | jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates, runahead prefetch | `make test-jc_dc` (written from the port table only) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays | `make test-jc_mmu` |
 | jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, commit trace | `make test-jc_rob` |
-| jc_ra | per-hart runahead entry with short, overlap and useless filters, checkpoint, exit and counters | `make test-jc_ra`, `make ra-sweep` |
+| jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters | `make test-jc_ra`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2` |
 | jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map | `make test-jc_biu` |
-| testbench | AXI4 L2 and memory model with error windows, back-invalidate source, interrupt and timer source, APB driver, protocol and trace checkers, reset in traffic | `make test-tb` (self-test) |
-| reference model | per-hart RV64IMAC commit model with M, S and U modes, Sv39 and PMP, DPI-C checking, programs, kernels, directed and privilege programs, random program generator | `make test-refmodel`, `make test-core-directed-refmodel`, both against Spike |
+| testbench | AXI4 L2 and memory model with error windows, held responses and a second agent, back-invalidate source, interrupt and timer source, APB driver, protocol and trace checkers, bound runahead, two-hart and FP checkers, reset in traffic | `make test-tb` (self-test) |
+| reference model | per-hart RV64IMAFDC commit model with M, S and U modes, Sv39 and PMP, its own IEEE arithmetic, DPI-C checking, an RVWMO checker for shared data, programs, kernels, directed, privilege, FP, litmus and runahead programs, random program generators | `make test-refmodel`, `make test-fp-vectors` (softfloatpy), `make test-rvwmo`, `make test-core-directed-refmodel` |
 | protocol models | Murphi models of the L1/L2 messages and of the L1D pipeline, checked against the rules as they now stand | `make model` (not in CI) |
 
 ## Measured results
 
 | figure | value | measured by |
 |---|---|---|
-| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates: the team's programs and kernels, the privilege programs, 20 random programs, 10 random privilege programs and two resets in traffic | 51 of 51 runs pass | `make test-core` |
-| directed st1 programs (interrupts under load, bus errors, I/O order, FENCE.I over dirty code, page crossing, back-invalidates, resets, error injection) | 27 of 30 runs pass, 3 listed interrupt-timing failures; 8 of 8 commit logs match Spike | `make test-core-directed` |
-| smt2 pairs, each hart checked commit by commit | 10 of 10 pairs pass | `make test-core-smt2` |
-| st1 against Spike, list-walk | 49,222 commits, 0 differences | `make cosim VARIANT=st1 ELF0=listwalk.elf` |
-| st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met); 2.36 in `make test-core` at MEMLAT=100 with backpressure | `make sim VARIANT=st1 ELF0=intkernel.elf` |
-| runahead gain, hash-probe and list-walk (target 25%) | 52.8% (met) and 10.8% (not met) | `make ra-sweep` |
-| runahead cost, intkernel and compute (target under 2%) | 0% and 0% | `make ra-sweep` |
-| smt2, compute beside hash-probe, share of its st1 IPC (target 75%) | 57.3% (IPC 0.996 against 1.738) | `make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300` |
-| injected errors, SEED=7 (14 injections) | 6 recovered or reported as the specification asks, 0 failed, 2 not exercised, 6 double-bit errors in tags, TLBs or one parity group reported without a verdict | `make inject SEED=7` |
-| line and branch coverage of the top-level runs (target 90%) | not measured again; 89.6% of lines and 83.3% of branches on an earlier tree | `make coverage` |
-| reference model against Spike | 60 programs, 0 differences | `make test-refmodel` |
-| unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +5 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +22 ps, jc_iq +13 ps, jc_ex +64 ps, jc_fp +34 ps, jc_lsu +83 ps, jc_dc +16 ps, jc_mmu +71 ps, jc_rob +76 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth UNITS=...` |
-| whole core at the slow corner (smt2) | misses 2,780 ps by 561 ps, 1,338,485 cells; latest paths in jc_ex's divider | `make synth-core` |
-| mutants | 30 rows: 25 killed, 2 proved equivalent by eqy, 2 waived as equivalent with their reasons in `dv/mutants/mutants.tsv`, 1 without a verdict (M24, listed in the known issues) | `make mutants` |
+| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates: the team's programs and kernels (sgemm included), the privilege programs, 8 random programs, 5 random privilege programs and two resets in traffic | 37 of 37 runs pass | `make test-core` |
+| directed st1 programs (interrupts under load, bus errors, I/O order, FENCE.I over dirty code, page crossing, back-invalidates, resets, error injection) | 26 of 30 runs pass, 4 irq_load runs listed (a hart in WFI holds a ROB row and two queue entries); 8 of 8 commit logs match Spike | `make test-core-directed` |
+| smt2 pairs, each hart checked commit by commit, three of them with a shared region judged by the RVWMO checker | 13 of 13 pairs pass | `make test-core-smt2` |
+| F and D programs, sgemm, FP kernels and random FP programs on st1 (also against Spike) and as smt2 pairs | st1 16 of 16 runs pass, their commit logs also match Spike; smt2 5 of 5 pairs pass | `make test-core-fp` |
+| FMA issue on P6, 256 dependent and 256 independent FMADD.D | 5.05 cycles each (latency 5) and 0.92 a cycle (one a cycle) | `make test-core-fp` |
+| runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 12 of 13 and smt2 3 of 4 runs pass; ra_overlap and ra_both_full fail on listed cover points | `make test-ra`, `make test-ra-smt2` |
+| litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome (relaxed SB and R outcomes seen without ordering); contention 2 of 2; isolation 9 of 10, iso-wfi-runahead listed | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
+| memory-system review rows, bus errors on walks, I/O stores and write-backs, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, DTLB thrash | 12 of 15 and 1 of 1 pass; inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean and bi_fill_replay_lr are listed | `make test-mem`, `make test-mem-smt2` |
+| injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections: 15 pass, 2 fail (double-bit L1D tag errors logged with the wrong line, listed) | `make inject SEED=7` |
+| st1 against Spike | list-walk 49,222 commits and sgemm 36,968 commits, 0 differences | `make cosim VARIANT=st1 ELF0=...` |
+| st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met), in the runahead-on run at MEMLAT=300 and a 14-cycle L2 hit | `make ra-sweep` |
+| runahead gain (target 25%): hash-probe, list-walk | 53.3% and 52.5% fewer cycles (met) | `make ra-sweep` |
+| runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
+| smt2, compute beside hash-probe, share of its st1 IPC (target 75%) | 57.3%, not met (IPC 0.996 against 1.738) | `make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300` |
+| line and branch coverage of the top-level runs (target 90%) | 97.8% of lines and 93.0% of branches (met), from the 129 top-level runs of `make test`; 55 of the 84 planned cover points hit | the merge and report steps of `make coverage`, on the data of `make test` |
+| reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
+| unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +5 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +22 ps, jc_iq +13 ps, jc_ex +53 ps, jc_fp +34 ps, jc_lsu +42 ps, jc_dc +16 ps, jc_mmu +71 ps, jc_rob +76 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth-units` |
+| whole core at the slow corner (smt2), same script and settings as the units | meets 2,780 ps with 89 ps to spare by the layout estimate, 1,332,242 cells, no path relaxed. A second timing report without the estimate shows paths across units below zero, worst -373 ps from jc_lsu to jc_iq (known issues) | `make synth-core` |
+| mutants | 30 rows: 24 killed, 3 proved equivalent by eqy (M19 with a proof of its own), 2 waived with their reasons (M24, M28); M29 and M30 (jc_iq) timed out in the last complete run, whose limit has since been raised | `make mutants` |
+
+The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
+each probe address from a random-number step, with a multiply and a shift-xor per probe as
+independent work. list-walk walks 1,024 lists of two 64-byte nodes scattered over 256 KiB, and
+for each node also loads a record from a 256 KiB table at an address that does not depend on the
+chain, then mixes and stores back into the node. intkernel makes 48 passes over a 4 KiB table
+and compute multiplies two 24x24 int32 matrices, both in the L1D.
 
 ## Using it
 
@@ -82,6 +94,7 @@ reference model does not have them. The figures below and `doc/known_issues.rst`
 make lint        # Verilator -Wall and slang on every unit and jc_core, one and two harts
 make elab        # synthesis read of every unit and jc_core: no latch, loop, undriven or multiply driven net
 make test        # unit tests on Verilator and the simulator, top-level tests on Verilator
+make test-full   # make test with every seed and pair, then the longer runahead and litmus lists
 make formal      # SymbiYosys proofs
 make mutants     # one-line RTL faults against the unit tests
 make sim VARIANT=st1 ELF0=prog.elf MEMLAT=300               # one program per hart, prints cycles, IPC and counters
@@ -89,7 +102,8 @@ make sim VARIANT=smt2 ELF0=a.elf ELF1=b.elf MEMLAT=300
 make cosim VARIANT=st1 ELF0=prog.elf                        # also compares every commit with Spike
 make ra-sweep    # kernels with runahead on and off, cycle ratios against the targets
 make coverage    # line and branch coverage of the top-level runs
-make synth       # synthesis at the slow corner, unit by unit and jc_core
+make synth       # synthesis at the slow corner, unit by unit, then jc_core once
+make synth-units # the units alone
 make synth-core  # the whole core, with its latest paths
 make inject SEED=7   # errors injected through ERR_INJ, each judged by the commits and error registers
 make model       # Murphi protocol models (not in CI)
