@@ -29,3 +29,19 @@ test-jc_biu:
 	  > $(BIU_BUILD)/sim.log 2>&1; status=$$?; \
 	  grep '^tb_jc_biu\|ERROR\|[Ee]rror\|FAIL' $(BIU_BUILD)/sim.log | tail -60; [ $$status -eq 0 ]
 	@grep -q '^tb_jc_biu: [0-9]* passed, 0 failed' $(BIU_BUILD)/sim.log
+
+# Proofs of the read IDs and of the write-back and read order; an undecided proof, a failed
+# bounded proof or an unreached cover fails
+FORMAL += formal-jc_biu
+SBY ?= sby
+.PHONY: formal-jc_biu
+
+formal-jc_biu:
+	@mkdir -p $(BIU_BUILD)/formal
+	@echo "formal-jc_biu: read ID order (k-induction), write-back and read order (bounded, 14 steps), reachability (cover, 14 steps)"
+	@cd dv/formal/jc_biu && $(SBY) -f --prefix $(abspath $(BIU_BUILD))/formal/jc_biu jc_biu.sby \
+	  > $(abspath $(BIU_BUILD))/formal/sby.log 2>&1; status=$$?; \
+	  grep 'summary: \|DONE' $(abspath $(BIU_BUILD))/formal/sby.log; [ $$status -eq 0 ]
+	@for t in rid order reach; do grep -q 'DONE (PASS' $(BIU_BUILD)/formal/jc_biu_$$t/logfile.txt || \
+	  { echo "formal-jc_biu: task $$t did not pass"; exit 1; }; done
+	@echo "formal-jc_biu: all three tasks passed"

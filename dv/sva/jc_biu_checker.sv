@@ -269,3 +269,126 @@ module jc_biu_checker #(
   `undef JC_BIU_ASSERT
 
 endmodule
+
+// Read ID order queues, the concurrent form of the read ID proof
+module jc_biu_rid_checker #(
+    parameter int IDS = 16,
+    parameter int READS_MAX = 19
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push_i,
+    input logic [4:0] push_src_i,
+    input logic [3:0] push_id_o,
+    input logic push_ok_o,
+    input logic [3:0] look_id_i,
+    input logic [4:0] look_src_o,
+    input logic look_valid_o,
+    input logic pop_i
+);
+
+  // The sources of each ID's outstanding reads, oldest first
+  logic [1:0] count_q[IDS];
+  logic [4:0] src_q[IDS][2];
+  int total_q;
+  logic push;
+  logic pop;
+  assign push = push_i && push_ok_o;
+  assign pop  = pop_i && look_valid_o;
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) begin
+      total_q <= 0;
+      for (int i = 0; i < IDS; i++) count_q[i] <= '0;
+    end else begin
+      total_q <= total_q + int'(push) - int'(pop);
+      for (int i = 0; i < IDS; i++) begin
+        logic [1:0] n;
+        logic [4:0] s0;
+        logic [4:0] s1;
+        n  = count_q[i];
+        s0 = src_q[i][0];
+        s1 = src_q[i][1];
+        if (pop && look_id_i == i && n != 0) begin
+          s0 = s1;
+          n  = n - 2'd1;
+        end
+        if (push && push_id_o == i) begin
+          if (n == 0) s0 = push_src_i;
+          else s1 = push_src_i;
+          n = n + 2'd1;
+        end
+        count_q[i]  <= n;
+        src_q[i][0] <= s0;
+        src_q[i][1] <= s1;
+      end
+    end
+
+  `define JC_RID_ASSERT(NAME, PROP, MSG) \
+    NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
+    else begin \
+      jc_sva_pkg::failures++; \
+      $error("jc_biu_rid_checker: %s", MSG); \
+    end
+
+  // An ID carries at most two reads, and a read finds an ID while fewer than the most are out
+  `JC_RID_ASSERT(a_two_per_id, push |-> count_q[push_id_o] < 2 || (pop && look_id_i == push_id_o),
+                 $sformatf("read given ID %0d, which holds two", push_id_o))
+  `JC_RID_ASSERT(a_id_found, push_i && total_q < READS_MAX |-> push_ok_o,
+                 $sformatf("no ID for a read with %0d outstanding", total_q))
+  // Every response names an outstanding read, and reads of one ID return in order
+  `JC_RID_ASSERT(a_valid_is_out, !$isunknown(look_id_i) |-> look_valid_o == (count_q[look_id_i] != 0),
+                 $sformatf("ID %0d shows valid %0d with %0d reads", look_id_i, look_valid_o, count_q[look_id_i]))
+  `JC_RID_ASSERT(a_pop_out, pop_i |-> look_valid_o, $sformatf("read of ID %0d retired with none outstanding", look_id_i))
+  `JC_RID_ASSERT(a_in_order, look_valid_o && !$isunknown(look_id_i) |-> look_src_o == src_q[look_id_i][0],
+                 $sformatf("ID %0d names source %0d, its oldest read is of source %0d", look_id_i, look_src_o,
+                           src_q[look_id_i][0]))
+
+  `undef JC_RID_ASSERT
+
+endmodule
+
+// Write-back and read order of one line on AXI, the concurrent form of the order proof
+module jc_biu_order_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic axi_awvalid_o,
+    input logic axi_awready_i,
+    input logic [3:0] axi_awid_o,
+    input logic [39:0] axi_awaddr_o,
+    input logic axi_bvalid_i,
+    input logic axi_bready_o,
+    input logic [3:0] axi_bid_i,
+    input logic axi_arvalid_o,
+    input logic [39:0] axi_araddr_o
+);
+
+  localparam int WB_IDS = 8;
+
+  // Lines of the write-backs that wait for their B response
+  logic [WB_IDS-1:0] wb_q;
+  logic [33:0] wb_line_q[WB_IDS];
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) wb_q <= '0;
+    else begin
+      if (axi_bvalid_i && axi_bready_o && axi_bid_i < WB_IDS) wb_q[axi_bid_i[2:0]] <= 1'b0;
+      if (axi_awvalid_o && axi_awready_i && axi_awid_o < WB_IDS) begin
+        wb_q[axi_awid_o[2:0]] <= 1'b1;
+        wb_line_q[axi_awid_o[2:0]] <= axi_awaddr_o[39:6];
+      end
+    end
+
+  // A read of the line in the AR register
+  logic wb_meets_read;
+  always_comb begin
+    wb_meets_read = axi_awvalid_o && axi_awid_o < WB_IDS && axi_awaddr_o[39:6] == axi_araddr_o[39:6];
+    for (int e = 0; e < WB_IDS; e++) if (wb_q[e] && wb_line_q[e] == axi_araddr_o[39:6]) wb_meets_read = 1'b1;
+  end
+
+  a_wb_read_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_arvalid_o |-> !wb_meets_read)
+  else begin
+    jc_sva_pkg::failures++;
+    $error("jc_biu_order_checker: read of line %h beside a write-back of it", axi_araddr_o[39:6]);
+  end
+
+endmodule
