@@ -53,3 +53,17 @@ rob-sim:
 	    echo "test-jc_rob: FAILED on the simulator, seed $$s (exit $$rc)"; exit 1; \
 	  fi; \
 	done
+
+# Proof of the commit choice; an undecided proof fails
+FORMAL += formal-jc_rob
+SBY ?= sby
+.PHONY: formal-jc_rob
+
+formal-jc_rob:
+	@mkdir -p $(ROB_BUILD)/formal
+	@echo "formal-jc_rob: commit choice in slot order and within the caps (every input, one step)"
+	@cd dv/formal/jc_rob && $(SBY) -f --prefix $(abspath $(ROB_BUILD))/formal/jc_rob jc_rob.sby \
+	  > $(abspath $(ROB_BUILD))/formal/sby.log 2>&1; status=$$?; \
+	  grep 'summary: \|DONE' $(abspath $(ROB_BUILD))/formal/sby.log; [ $$status -eq 0 ]
+	@grep -q 'DONE (PASS' $(ROB_BUILD)/formal/jc_rob/logfile.txt || { echo "formal-jc_rob: did not pass"; exit 1; }
+	@echo "formal-jc_rob: proved"

@@ -332,3 +332,193 @@ module jc_rob_checker #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) flush_valid_o && flush_ra_exit_o);
 
 endmodule
+
+// Commit choice of both harts, the concurrent form of the commit choice proof
+module jc_rob_sel_checker #(
+    parameter int NUM_HARTS = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_HARTS*4-1:0] valid_i,
+    input logic [NUM_HARTS*4-1:0] cmp_i,
+    input logic [NUM_HARTS*16-1:0] kind_i,
+    input logic [NUM_HARTS-1:0] blocked_i,
+    input logic [NUM_HARTS*3-1:0] cap_i,
+    input logic [NUM_HARTS*3-1:0] act_o,
+    input logic [NUM_HARTS*4-1:0] mask_o,
+    input logic [NUM_HARTS*3-1:0] lanes_o,
+    input logic [NUM_HARTS-1:0] br_o,
+    input logic [NUM_HARTS-1:0] flush_o,
+    input logic [NUM_HARTS-1:0] start_o
+);
+
+  localparam int SLOTS = 4;
+  localparam logic [3:0] KIND_BRANCH = 4'b0001;
+  localparam logic [2:0] ACT_RUN = 3'd1;
+  localparam logic [2:0] ACT_SERIAL = 3'd5;
+
+  // Slots taken, the cap in force (zero or above four acts as four), branches and lanes,
+  // as signals so that the assertions see their sampled values
+  logic [2:0] taken[NUM_HARTS];
+  logic [2:0] limit[NUM_HARTS];
+  logic [3:0] branches;
+  logic [3:0] lanes_all;
+  always_comb begin
+    branches  = '0;
+    lanes_all = '0;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      taken[h] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        taken[h] = taken[h] + 3'(mask_o[h*SLOTS+s]);
+        branches = branches + 4'(mask_o[h*SLOTS+s] && kind_i[(h*SLOTS+s)*4+:4] == KIND_BRANCH);
+      end
+      limit[h] = (cap_i[h*3+:3] == 3'd0 || cap_i[h*3+:3] > 3'd4) ? 3'd4 : cap_i[h*3+:3];
+      lanes_all = lanes_all + 4'(lanes_o[h*3+:3]);
+    end
+  end
+
+  `define JC_SEL_ASSERT(NAME, PROP, MSG) \
+    NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
+    else begin \
+      jc_sva_pkg::failures++; \
+      $error("jc_rob_sel_checker: %s", MSG); \
+    end
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_hart
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      `JC_SEL_ASSERT(a_commit_complete, mask_o[h*SLOTS+s] |-> valid_i[h*SLOTS+s] && cmp_i[h*SLOTS+s],
+                     $sformatf("hart %0d slot %0d commits without being valid and complete", h, s))
+      for (genvar t = 0; t < s; t++) begin : g_older
+        `JC_SEL_ASSERT(a_commit_in_order,
+                       mask_o[h*SLOTS+s] && valid_i[h*SLOTS+t] |-> mask_o[h*SLOTS+t],
+                       $sformatf("hart %0d slot %0d commits past older slot %0d", h, s, t))
+      end
+    end
+    `JC_SEL_ASSERT(a_commit_cap, taken[h] <= limit[h] && lanes_o[h*3+:3] <= limit[h],
+                   $sformatf("hart %0d takes %0d lanes, cap %0d", h, lanes_o[h*3+:3], cap_i[h*3+:3]))
+    `JC_SEL_ASSERT(a_lanes_counted,
+                   act_o[h*3+:3] == ACT_RUN || act_o[h*3+:3] == ACT_SERIAL |-> lanes_o[h*3+:3] == taken[h],
+                   $sformatf("hart %0d lanes %0d for %0d slots", h, lanes_o[h*3+:3], taken[h]))
+    `JC_SEL_ASSERT(a_serial_alone, act_o[h*3+:3] == ACT_SERIAL |-> taken[h] <= 3'd1,
+                   $sformatf("hart %0d commits %0d slots with a head action", h, taken[h]))
+    `JC_SEL_ASSERT(a_blocked_idle,
+                   blocked_i[h] |-> mask_o[h*SLOTS+:SLOTS] == '0 && lanes_o[h*3+:3] == '0 && !flush_o[h],
+                   $sformatf("blocked hart %0d commits", h))
+  end
+  `JC_SEL_ASSERT(a_four_lanes, lanes_all <= 4'd4, $sformatf("%0d lanes in one cycle", lanes_all))
+  `JC_SEL_ASSERT(a_one_branch, branches <= 4'd1 && $onehot0(br_o), "two branches commit in one cycle")
+  `JC_SEL_ASSERT(a_one_flush, $onehot0(flush_o) && $onehot0(start_o), "two flushes or starts in one cycle")
+
+  `undef JC_SEL_ASSERT
+
+endmodule
+
+// PMP and satp handshakes of jc_rob (jc_rob document, Head operations and CSRs)
+module jc_rob_csr_checker #(
+    parameter int NUM_HARTS = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pmp_wr_valid_o,
+    input logic pmp_wr_hart_o,
+    input logic [11:0] pmp_wr_addr_o,
+    input logic hx_valid_i,
+    input logic hx_hart_i,
+    input logic pmp_rd_hart_o,
+    input logic [NUM_HARTS-1:0] ra_mode_i,
+    input logic flush_valid_o,
+    input logic flush_hart_o,
+    input logic [NUM_HARTS-1:0] csr_satp_sv39_o,
+    input logic [NUM_HARTS*16-1:0] csr_satp_asid_o,
+    input logic [NUM_HARTS*44-1:0] csr_satp_ppn_o,
+    input logic [NUM_HARTS-1:0] drain_req_o,
+    input logic sfence_req_o,
+    input logic sfence_hart_o,
+    input logic [63:0] sfence_vaddr_o,
+    input logic [15:0] sfence_asid_o,
+    input logic sfence_all_addr_o,
+    input logic sfence_all_asid_o,
+    input logic sfence_done_i,
+    // Inside the unit
+    input logic [NUM_HARTS*3-1:0] act
+);
+
+  localparam logic [2:0] ACT_INTR = 3'd3;
+  localparam logic [2:0] ACT_SERIAL = 3'd5;
+
+  // PMP write two cycles back, when its flush leaves (CM+2)
+  logic [1:0] pmp_d;
+  logic [1:0] pmp_hart_d;
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) pmp_d <= '0;
+    else begin
+      pmp_d <= {pmp_d[0], pmp_wr_valid_o};
+      pmp_hart_d <= {pmp_hart_d[0], pmp_wr_hart_o};
+    end
+
+  // satp of each hart, and whether a change waits for its write's commit
+  logic [60:0] satp_q[NUM_HARTS];
+  logic [NUM_HARTS-1:0] satp_new;
+  logic [NUM_HARTS-1:0] satp_open_q;
+  always_comb
+    for (int h = 0; h < NUM_HARTS; h++)
+    satp_new[h] = {csr_satp_sv39_o[h], csr_satp_asid_o[h*16+:16], csr_satp_ppn_o[h*44+:44]} != satp_q[h];
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) satp_open_q <= '0;
+    else
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        satp_q[h] <= {csr_satp_sv39_o[h], csr_satp_asid_o[h*16+:16], csr_satp_ppn_o[h*44+:44]};
+        if (flush_valid_o && flush_hart_o == h) satp_open_q[h] <= 1'b0;
+        if (satp_new[h]) satp_open_q[h] <= 1'b1;
+      end
+
+  // The first cycle after reset has no old satp to compare
+  logic seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) seen_q <= 1'b0;
+    else seen_q <= 1'b1;
+
+  `define JC_CSR_ASSERT(NAME, PROP, MSG) \
+    NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
+    else begin \
+      jc_sva_pkg::failures++; \
+      $error("jc_rob_csr_checker: %s", MSG); \
+    end
+
+  // A PMP write names a PMP CSR, comes from a hart that commits its CSR instruction outside
+  // runahead, and flushes that hart when the flush leaves two cycles later
+  `JC_CSR_ASSERT(a_pmp_addr,
+                 pmp_wr_valid_o |-> pmp_wr_addr_o inside {12'h3A0, 12'h3A2, [12'h3B0 : 12'h3BF]},
+                 $sformatf("PMP write to CSR %h", pmp_wr_addr_o))
+  `JC_CSR_ASSERT(a_pmp_commit, pmp_wr_valid_o |-> act[pmp_wr_hart_o*3+:3] == ACT_SERIAL,
+                 $sformatf("PMP write of hart %0d without its CSR commit", pmp_wr_hart_o))
+  `JC_CSR_ASSERT(a_pmp_not_ra, pmp_wr_valid_o |-> !ra_mode_i[pmp_wr_hart_o],
+                 $sformatf("PMP write of hart %0d in runahead", pmp_wr_hart_o))
+  `JC_CSR_ASSERT(a_pmp_flush, pmp_d[1] |-> flush_valid_o && flush_hart_o == pmp_hart_d[1],
+                 $sformatf("PMP write of hart %0d not followed by its flush", pmp_hart_d[1]))
+  `JC_CSR_ASSERT(a_pmp_rd_hart, hx_valid_i |-> pmp_rd_hart_o == hx_hart_i, "PMP read for another hart")
+
+  // satp changes only at the end of its drain, then the TLBs of the hart are fenced whole,
+  // and the hart takes no interrupt until the write commits
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_hart
+    `JC_CSR_ASSERT(a_satp_after_drain, seen_q && satp_new[h] |-> $past(drain_req_o[h]),
+                   $sformatf("satp of hart %0d changed outside its drain", h))
+    `JC_CSR_ASSERT(a_satp_fence, seen_q && satp_new[h] |->
+                   sfence_req_o && sfence_hart_o == h && sfence_all_addr_o && sfence_all_asid_o,
+                   $sformatf("satp of hart %0d changed without a whole TLB fence", h))
+    `JC_CSR_ASSERT(a_satp_no_irq, satp_open_q[h] |-> act[h*3+:3] != ACT_INTR,
+                   $sformatf("hart %0d took an interrupt between its satp change and the write's commit", h))
+    c_satp_change :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) seen_q && satp_new[h]);
+  end
+  c_pmp_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pmp_wr_valid_o);
+
+  // The TLB fence request holds with its operands until it is done
+  `JC_CSR_ASSERT(a_sfence_hold, sfence_req_o && !sfence_done_i |=> sfence_req_o &&
+                 $stable({sfence_hart_o, sfence_vaddr_o, sfence_asid_o, sfence_all_addr_o, sfence_all_asid_o}),
+                 "TLB fence request dropped or changed before done")
+
+  `undef JC_CSR_ASSERT
+
+endmodule
