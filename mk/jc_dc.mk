@@ -43,3 +43,18 @@ test-jc_dc:
 	  grep 'done at cycle\|FAIL\|scoreboard: [0-9]\|^tb_jc_dc: ' $(DC_BUILD)/sim_random.log | tail -40; \
 	  grep -A1 '^ERROR' $(DC_BUILD)/sim_random.log | grep -o 'Scope: [a-zA-Z0-9_.]*' | sort | uniq -c; \
 	  [ $$status -eq 0 ] && grep -q '^tb_jc_dc: [0-9]* passed, 0 failed' $(DC_BUILD)/sim_random.log
+
+# Proof of the MSHRs at the unit's sizes; an undecided proof or an unreached cover fails
+FORMAL += formal-jc_dc
+SBY ?= sby
+.PHONY: formal-jc_dc
+
+formal-jc_dc:
+	@mkdir -p $(DC_BUILD)/formal
+	@echo "formal-jc_dc: MSHR lines, reads, fills and merged requests (k-induction), reachability (cover, 12 steps)"
+	@cd dv/formal/jc_dc && $(SBY) -f --prefix $(abspath $(DC_BUILD))/formal/jc_dc_mshr jc_dc_mshr.sby \
+	  > $(abspath $(DC_BUILD))/formal/sby.log 2>&1; status=$$?; \
+	  grep 'summary: \|DONE' $(abspath $(DC_BUILD))/formal/sby.log; [ $$status -eq 0 ]
+	@for t in prove reach; do grep -q 'DONE (PASS' $(DC_BUILD)/formal/jc_dc_mshr_$$t/logfile.txt || \
+	  { echo "formal-jc_dc: task $$t did not pass"; exit 1; }; done
+	@echo "formal-jc_dc: both tasks passed"

@@ -234,3 +234,121 @@ module jc_dc_checker #(
   `undef JC_DC_ASSERT
 
 endmodule
+
+// MSHR ownership rules, the concurrent form of the MSHR proof
+module jc_dc_mshr_checker #(
+    parameter int MSHR_N = 16,
+    parameter int LINE_W = 34
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [2:0] req_valid_i,
+    input logic [5:0] req_kind_i,
+    input logic [3*LINE_W-1:0] req_line_i,
+    input logic [5:0] rsp_outcome_o,
+    input logic [11:0] rsp_idx_o,
+    input logic [MSHR_N-1:0] has_waiter_i,
+    input logic inst_end_valid_i,
+    input logic [3:0] inst_end_idx_i,
+    input logic inst_end_done_i,
+    input logic dc_rd_req_valid_o,
+    input logic dc_rd_req_ready_i,
+    input logic [3:0] dc_rd_req_mshr_o,
+    input logic [LINE_W-1:0] dc_rd_req_line_o,
+    input logic dc_fill_valid_i,
+    input logic [3:0] dc_fill_mshr_i,
+    input logic dc_fill_last_i,
+    input logic dc_fill_err_i,
+    input logic fill_valid_o,
+    input logic [3:0] fill_mshr_o,
+    input logic [MSHR_N-1:0] done_vec_o,
+    input logic [MSHR_N-1:0] alloc_vec_o,
+    input logic [MSHR_N-1:0] has_store_o,
+    // Inside the unit
+    input logic [2:0] state_q[MSHR_N],
+    input logic [LINE_W-1:0] line_q[MSHR_N],
+    input logic st_merge,
+    input logic [3:0] st_idx
+);
+
+  localparam logic [2:0] S_FREE = 3'd0;
+  localparam logic [2:0] S_REQ = 3'd1;
+  localparam logic [2:0] S_OUT = 3'd2;
+  localparam logic [2:0] S_FILLED = 3'd3;
+  localparam logic [2:0] S_INST = 3'd4;
+  localparam logic [2:0] S_DONE = 3'd5;
+
+  logic [MSHR_N-1:0] active;
+  always_comb
+    for (int m = 0; m < MSHR_N; m++)
+    active[m] = state_q[m] inside {S_REQ, S_OUT, S_FILLED, S_INST};
+
+  // Reads in flight, reads reported to jc_ra, and miss ends reported since the allocation
+  logic [MSHR_N-1:0] out_q;
+  logic [MSHR_N-1:0] rpt_q;
+  logic [MSHR_N-1:0] end_q;
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) begin
+      out_q <= '0;
+      rpt_q <= '0;
+      end_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHR_N; m++) begin
+        if (dc_rd_req_valid_o && dc_rd_req_ready_i && dc_rd_req_mshr_o == m) out_q[m] <= 1'b1;
+        if (dc_fill_valid_i && dc_fill_last_i && dc_fill_mshr_i == m) out_q[m] <= 1'b0;
+        if (fill_valid_o && fill_mshr_o == m) rpt_q[m] <= 1'b0;
+        if (alloc_vec_o[m]) rpt_q[m] <= 1'b1;
+        if (state_q[m] == S_FREE) end_q[m] <= 1'b0;
+        if (done_vec_o[m]) end_q[m] <= 1'b1;
+      end
+    end
+
+  `define JC_MSHR_ASSERT(NAME, PROP, MSG) \
+    NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
+    else begin \
+      jc_sva_pkg::failures++; \
+      $error("jc_dc_mshr_checker: %s", MSG); \
+    end
+
+  for (genvar i = 0; i < MSHR_N; i++) begin : g_mshr
+    for (genvar j = i + 1; j < MSHR_N; j++) begin : g_pair
+      `JC_MSHR_ASSERT(a_line_once, !(active[i] && active[j] && line_q[i] == line_q[j]),
+                      $sformatf("MSHRs %0d and %0d both hold line %h", i, j, line_q[i]))
+    end
+    `JC_MSHR_ASSERT(a_one_read, dc_rd_req_valid_o && dc_rd_req_ready_i && dc_rd_req_mshr_o == i |-> !out_q[i],
+                    $sformatf("MSHR %0d read again while its read is in flight", i))
+    `JC_MSHR_ASSERT(a_out_state, out_q[i] == (state_q[i] == S_OUT),
+                    $sformatf("MSHR %0d state %0d with read in flight %0d", i, state_q[i], out_q[i]))
+    `JC_MSHR_ASSERT(a_fill_reported, fill_valid_o && fill_mshr_o == i |-> rpt_q[i],
+                    $sformatf("MSHR %0d fill pulse without an allocation report", i))
+    `JC_MSHR_ASSERT(a_alloc_once, alloc_vec_o[i] |-> !rpt_q[i] || (fill_valid_o && fill_mshr_o == i),
+                    $sformatf("MSHR %0d reported allocated again before its fill pulse", i))
+    `JC_MSHR_ASSERT(a_end_once, done_vec_o[i] |-> !end_q[i],
+                    $sformatf("MSHR %0d ended twice in one allocation", i))
+    `JC_MSHR_ASSERT(a_waiter_kept, state_q[i] == S_DONE && has_waiter_i[i] |=> state_q[i] != S_FREE,
+                    $sformatf("MSHR %0d freed with a waiting load", i))
+    `JC_MSHR_ASSERT(a_store_kept,
+                    state_q[i] != S_DONE && (has_store_o[i] || (st_merge && st_idx == i)) |=>
+                    state_q[i] != S_DONE ||
+                    $past(inst_end_valid_i && inst_end_done_i && inst_end_idx_i == i) ||
+                    $past(dc_fill_valid_i && dc_fill_last_i && dc_fill_err_i && dc_fill_mshr_i == i),
+                    $sformatf("MSHR %0d ended with merged stores and no install", i))
+  end
+
+  `JC_MSHR_ASSERT(a_read_waits, dc_rd_req_valid_o |->
+                  state_q[dc_rd_req_mshr_o] == S_REQ && dc_rd_req_line_o == line_q[dc_rd_req_mshr_o],
+                  $sformatf("read request names MSHR %0d in state %0d", dc_rd_req_mshr_o,
+                            state_q[dc_rd_req_mshr_o]))
+  `JC_MSHR_ASSERT(a_fill_busy, dc_fill_valid_i |-> state_q[dc_fill_mshr_i] == S_OUT,
+                  $sformatf("fill beat for MSHR %0d in state %0d", dc_fill_mshr_i, state_q[dc_fill_mshr_i]))
+  for (genvar r = 0; r < 3; r++) begin : g_req
+    `JC_MSHR_ASSERT(a_ok_held,
+                    req_valid_i[r] && rsp_outcome_o[r*2+:2] == 2'd0 |=>
+                    state_q[$past(rsp_idx_o[r*4+:4])] != S_FREE &&
+                    line_q[$past(rsp_idx_o[r*4+:4])] == $past(req_line_i[r*LINE_W+:LINE_W]),
+                    $sformatf("request %0d answered OK is not held by the MSHR it named", r))
+  end
+
+  `undef JC_MSHR_ASSERT
+
+endmodule
