@@ -44,3 +44,19 @@ lsu-sim-%:
 	  > $(LSU_BUILD)/sim_h$*.log 2>&1; status=$$?; \
 	  grep '^tb_jc_lsu\|[Ee]rror\|FATAL' $(LSU_BUILD)/sim_h$*.log | tail -12; [ $$status -eq 0 ]
 	@grep -q '^tb_jc_lsu: [1-9][0-9]* passed, 0 failed' $(LSU_BUILD)/sim_h$*.log
+
+# Proof of the store queue's drain order at a small size; an undecided proof or an unreached
+# cover fails
+FORMAL += formal-jc_lsu
+SBY ?= sby
+.PHONY: formal-jc_lsu
+
+formal-jc_lsu:
+	@mkdir -p $(LSU_BUILD)/formal
+	@echo "formal-jc_lsu: stores drain in program order, none lost or duplicated (k-induction, 4 entries in use), reachability (cover, 12 steps)"
+	@cd dv/formal/jc_lsu && $(SBY) -f --prefix $(abspath $(LSU_BUILD))/formal/jc_lsu jc_lsu.sby \
+	  > $(abspath $(LSU_BUILD))/formal/sby.log 2>&1; status=$$?; \
+	  grep 'summary: \|DONE' $(abspath $(LSU_BUILD))/formal/sby.log; [ $$status -eq 0 ]
+	@for t in prove reach; do grep -q 'DONE (PASS' $(LSU_BUILD)/formal/jc_lsu_$$t/logfile.txt || \
+	  { echo "formal-jc_lsu: task $$t did not pass"; exit 1; }; done
+	@echo "formal-jc_lsu: both tasks passed"

@@ -132,3 +132,114 @@ module jc_lsu_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lsu_hold_req_o));
 
 endmodule
+
+// Store queue drain in program order, the concurrent form of the store queue proof
+module jc_lsu_sq_checker #(
+    parameter int N = 24,
+    parameter int LANES = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [LANES-1:0] al_valid,
+    input logic [LANES*5-1:0] al_idx,
+    input logic al_hart,
+    input logic [N-1:0] sq_v,
+    input logic [N-1:0] sq_hart,
+    input logic [N-1:0] sq_cm,
+    input logic [N-1:0] sq_atom,
+    input logic [N*N-1:0] sq_old,
+    input logic d_stage,
+    input logic [4:0] d_idx,
+    input logic i_stage,
+    input logic [4:0] i_idx,
+    input logic dr_valid_o,
+    input logic dr_ready_i,
+    input logic [4:0] dr_sq_idx_o,
+    input logic io_wr_req_valid_o,
+    input logic io_wr_req_ready_i,
+    input logic [4:0] io_idx
+);
+
+  // Program order from the allocation order: a new entry is younger than every valid entry
+  // of its hart and than the entries of earlier lanes
+  logic [N-1:0] ref_old[N];
+  logic [N-1:0] al_any;
+  always_comb begin
+    al_any = '0;
+    for (int k = 0; k < LANES; k++) if (al_valid[k]) al_any[al_idx[k*5+:5]] = 1'b1;
+  end
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) begin
+      for (int i = 0; i < N; i++) ref_old[i] <= '0;
+    end else begin
+      logic [N-1:0] prior;
+      logic [N-1:0] same;
+      for (int j = 0; j < N; j++) same[j] = sq_v[j] && sq_hart[j] == al_hart;
+      for (int i = 0; i < N; i++) if (!al_any[i]) ref_old[i] <= ref_old[i] & ~al_any;
+      prior = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (al_valid[k]) begin
+          ref_old[al_idx[k*5+:5]] <= (same | prior) & ~(N'(1) << al_idx[k*5+:5]);
+          prior[al_idx[k*5+:5]] = 1'b1;
+        end
+      end
+    end
+
+  // Entries staged on a channel and handed over since their allocation
+  logic [N-1:0] staged_q;
+  logic [N-1:0] sent_q;
+  logic d_go;
+  logic i_go;
+  assign d_go = dr_valid_o && dr_ready_i;
+  assign i_go = io_wr_req_valid_o && io_wr_req_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) begin
+      staged_q <= '0;
+      sent_q   <= '0;
+    end else begin
+      staged_q <= (staged_q & ~al_any) | (d_stage ? N'(1) << d_idx : '0) | (i_stage ? N'(1) << i_idx : '0);
+      sent_q <= (sent_q & ~al_any) | (d_go ? N'(1) << dr_sq_idx_o : '0) | (i_go ? N'(1) << io_idx : '0);
+    end
+
+  // Entries with an older store of their hart still waiting to be staged or handed over
+  logic [N-1:0] older_unstaged;
+  logic [N-1:0] older_unsent;
+  always_comb
+    for (int i = 0; i < N; i++) begin
+      older_unstaged[i] = |(ref_old[i] & sq_v & ~staged_q);
+      older_unsent[i]   = |(ref_old[i] & sq_v & ~sent_q);
+    end
+
+  `define JC_SQ_ASSERT(NAME, PROP, MSG) \
+    NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
+    else $error("jc_lsu_sq_checker: %s", MSG);
+
+  `JC_SQ_ASSERT(a_stage_order, d_stage |-> !older_unstaged[d_idx],
+                $sformatf("SQ entry %0d staged before an older store of its hart", d_idx))
+  `JC_SQ_ASSERT(a_stage_order_io, i_stage |-> !older_unstaged[i_idx],
+                $sformatf("I/O store of SQ entry %0d staged before an older store of its hart", i_idx))
+  `JC_SQ_ASSERT(a_send_order, d_go |-> !older_unsent[dr_sq_idx_o],
+                $sformatf("SQ entry %0d drained before an older store of its hart", dr_sq_idx_o))
+  `JC_SQ_ASSERT(a_send_order_io, i_go |-> !older_unsent[io_idx],
+                $sformatf("I/O store of SQ entry %0d written before an older store of its hart", io_idx))
+  `JC_SQ_ASSERT(a_stage_once, d_stage |-> !staged_q[d_idx] && sq_v[d_idx] && sq_cm[d_idx] && !sq_atom[d_idx],
+                $sformatf("SQ entry %0d staged twice or uncommitted", d_idx))
+  `JC_SQ_ASSERT(a_stage_once_io, i_stage |-> !staged_q[i_idx] && sq_v[i_idx] && sq_cm[i_idx] && !sq_atom[i_idx],
+                $sformatf("I/O store of SQ entry %0d staged twice or uncommitted", i_idx))
+  `JC_SQ_ASSERT(a_send_once, d_go |-> !sent_q[dr_sq_idx_o], $sformatf("SQ entry %0d drained twice", dr_sq_idx_o))
+  `JC_SQ_ASSERT(a_send_once_io, i_go |-> !sent_q[io_idx], $sformatf("I/O store of SQ entry %0d written twice", io_idx))
+  for (genvar i = 0; i < N; i++) begin : g_entry
+    `JC_SQ_ASSERT(a_committed_kept, sq_v[i] && sq_cm[i] && !(sent_q[i] || (d_go && dr_sq_idx_o == i) ||
+                                                         (i_go && io_idx == i)) |=> sq_v[i],
+                  $sformatf("committed SQ entry %0d left before it was drained", i))
+    for (genvar j = 0; j < N; j++) begin : g_other
+      if (i != j) begin : g_pair
+        `JC_SQ_ASSERT(a_age_order, sq_v[i] && sq_v[j] && sq_hart[i] == sq_hart[j] |-> sq_old[i*N+j] == ref_old[i][j],
+                      $sformatf("SQ age of %0d against %0d disagrees with the allocation order", i, j))
+      end
+    end
+  end
+
+  `undef JC_SQ_ASSERT
+
+endmodule
