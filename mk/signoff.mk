@@ -57,3 +57,14 @@ ra-sweep: core-model $$(CORE_ELFS)
 pnr:
 	@echo "$@: not written yet, see the known issues"
 	@exit 1
+
+# Deliberate test bugs in copies of jc_ra, each run against the runs of make test-ra. Faults
+# listed here are known not to be caught; see the known issues. P4: no run of make test-ra
+# reaches a decision on a marked MSHR, so a filter that never blocks is not seen.
+PLANTED_UNCAUGHT ?= P4
+PLANTED_JOBS ?= 2
+
+.PHONY: planted-ra
+planted-ra:
+	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS) \
+	  --uncaught "$(subst $(space),$(comma),$(strip $(PLANTED_UNCAUGHT)))"
