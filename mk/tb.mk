@@ -51,7 +51,8 @@ TB_CORE_DEPS ?= $(shell find rtl -type f -name '*.v' -o -type f -name '*.vh' -o 
 TB_EXTRA ?=
 
 # Unit checkers bound inside jc_core
-TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv
+TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv \
+  dv/sva/jc_dc_checker.sv dv/sva/jc_biu_checker.sv dv/sva/jc_rob_checker.sv dv/sva/jc_lsu_checker.sv
 
 # sim and cosim
 ELF0 ?=

@@ -86,3 +86,64 @@ bind jc_core jc_trace_checker #(
     .trc_st_mask_o(trc_st_mask_o),
     .trc_st_data_o(trc_st_data_o)
 );
+
+// Concurrent forms of the proofs of make formal, in every top-level run
+bind jc_dc_mshr jc_dc_mshr_checker u_mshr_checker (
+    .state_q (state_q),
+    .line_q  (line_q),
+    .st_merge(st_merge),
+    .st_idx  (st_idx),
+    .*
+);
+
+bind jc_biu_rid jc_biu_rid_checker u_rid_checker (.*);
+
+bind jc_biu jc_biu_order_checker u_order_checker (.*);
+
+bind jc_rob jc_rob_sel_checker #(
+    .NUM_HARTS(NUM_HARTS)
+) u_sel_checker (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (u_sel.valid_i),
+    .cmp_i    (u_sel.cmp_i),
+    .kind_i   (u_sel.kind_i),
+    .blocked_i(u_sel.blocked_i),
+    .cap_i    (u_sel.cap_i),
+    .act_o    (u_sel.act_o),
+    .mask_o   (u_sel.mask_o),
+    .lanes_o  (u_sel.lanes_o),
+    .br_o     (u_sel.br_o),
+    .flush_o  (u_sel.flush_o),
+    .start_o  (u_sel.start_o)
+);
+
+bind jc_rob jc_rob_csr_checker #(
+    .NUM_HARTS(NUM_HARTS)
+) u_csr_checker (
+    .act(act),
+    .*
+);
+
+bind jc_lsu jc_lsu_sq_checker u_sq_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .al_valid         (sq_al),
+    .al_idx           (ds_sq_idx_i),
+    .al_hart          (ds_hart_i),
+    .sq_v             (sq_v),
+    .sq_hart          (sq_hart),
+    .sq_cm            (u_sq.sq_cm_q),
+    .sq_atom          (sq_atom),
+    .sq_old           (sq_old),
+    .d_stage          (u_drain.d_free && u_drain.d_found),
+    .d_idx            (u_drain.d_idx),
+    .i_stage          (u_drain.i_free && u_drain.i_found),
+    .i_idx            (u_drain.i_idx),
+    .dr_valid_o       (dr_valid_o),
+    .dr_ready_i       (dr_ready_i),
+    .dr_sq_idx_o      (dr_sq_idx_o),
+    .io_wr_req_valid_o(io_wr_req_valid_o),
+    .io_wr_req_ready_i(io_wr_req_ready_i),
+    .io_idx           (u_drain.iq_idx_q)
+);

@@ -30,3 +30,12 @@ bind jc_core jc_smt_checker #(
     .flush_valid_i(rob_flush_valid),
     .flush_hart_i(rob_flush_hart)
 );
+
+bind jc_core jc_smt_snap_checker #(
+    .NUM_HARTS(NUM_HARTS)
+) u_smt_snap_checker (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .cap_snap_i (core_cap_snap),
+    .snap_used_i(u_ren.snap_used)
+);

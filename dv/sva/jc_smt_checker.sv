@@ -270,3 +270,66 @@ module jc_smt_checker #(
   end
 
 endmodule
+
+// Snapshot caps of both harts, read from the snapshot counts inside jc_ren
+module jc_smt_snap_checker #(
+    parameter int NUM_HARTS = 2,
+    parameter int USE_W = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_HARTS*USE_W-1:0] cap_snap_i,
+    input logic [NUM_HARTS*USE_W-1:0] snap_used_i
+);
+
+  // 16 snapshots, and a group takes at most two (jc_ren document, Caps)
+  localparam int SIZE = 16;
+  localparam int GROUP = 2;
+  localparam int SETTLE = 4;
+
+  logic [USE_W-1:0] cap[NUM_HARTS];
+  logic [USE_W-1:0] used[NUM_HARTS];
+  logic [USE_W-1:0] limit[NUM_HARTS];
+  always_comb
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      cap[h]   = cap_snap_i[h*USE_W+:USE_W];
+      used[h]  = snap_used_i[h*USE_W+:USE_W];
+      limit[h] = (cap[h] == '0 || cap[h] > USE_W'(SIZE)) ? USE_W'(SIZE) : cap[h];
+    end
+
+  // Cycles since the cap last changed; a group admitted under the old cap may still arrive
+  logic [2:0] settled[NUM_HARTS];
+  logic [USE_W-1:0] used_q[NUM_HARTS];
+  logic [USE_W-1:0] cap_q[NUM_HARTS];
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        settled[h] <= '0;
+        used_q[h]  <= '0;
+        cap_q[h]   <= '0;
+      end
+    end else begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        settled[h] <= cap[h] != cap_q[h] ? 3'd0 : (settled[h] < 3'(SETTLE) ? settled[h] + 3'd1 : 3'(SETTLE));
+        used_q[h]  <= used[h];
+        cap_q[h]   <= cap[h];
+      end
+    end
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_hart
+    // A hart takes snapshots only up to its cap, or one group's from holding none
+    a_snap_within_cap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled[h] == 3'(SETTLE) && used[h] > used_q[h] |->
+        used[h] <= limit[h] || (used_q[h] == '0 && used[h] <= USE_W'(GROUP)))
+    else begin
+      jc_sva_pkg::failures++;
+      $error("jc_smt_snap_checker: hart %0d snapshots grew from %0d to %0d past its cap %0d", h, used_q[h],
+             used[h], cap[h]);
+    end
+
+    c_snap_at_cap :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) limit[h] < USE_W'(SIZE) && used[h] >= limit[h]);
+  end
+
+endmodule
