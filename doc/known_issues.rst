@@ -16,9 +16,6 @@ Features not built yet
 * The reference model has no TLB (see the reference model document, Known limits).
 * jc_fe has no WFI input. jc_core stops its fetch with the runahead fetch stop, ORed with
   the hart's sleep state.
-* No concurrent assertion checks jc_rob's PMP and satp handshakes. Snapshot caps are not
-  asserted at the top, because jc_core has no per-hart snapshot count. The other per-hart
-  caps are asserted by the bound two-hart checker.
 * Two faults of the redesigned overlap filter, found by its design review, are not fixed
   (design review rows 19 and 22). Both can only block or allow one period wrongly, which
   changes timing and never results.
@@ -242,6 +239,20 @@ Weaknesses found
 * No R or B beat can be offered in the first cycle after reset, because the L2 owes no
   response across a reset, so that part of the first-cycle reset test checks the L2 model's
   ready signals only.
+* The write-back and read order of jc_biu is proved only to a depth of 14 cycles (make
+  formal, formal-jc_biu), with no back-invalidate, APB access, I/O access or error event, and
+  with an L2 that answers a write only while every accepted write has all its W beats. The
+  whole unit did not close by induction in the time tried. The concurrent form of the
+  property runs without these limits in the jc_biu and jc_dc benches and at the top.
+* The snapshot cap assertion (jc_smt_snap_checker) has run only in make test-core, where no
+  cap is set, so its cover point c_snap_at_cap was not hit. make test-smt-isolation, whose
+  iso-caps runs set small caps, has not been run with it. In the same make test-core runs
+  jc_rob's PMP write and satp change cover points were hit 62 and 12 times.
+* The proof of jc_rob's commit order covers the choice within each hart's head row. The
+  order of rows across cycles is checked only by the commit model of the top-level runs.
+* The proof of jc_lsu's store queue lets dispatch allocate four of the 24 entries, because
+  the induction at the full size did not finish in the time tried. The concurrent form of its
+  properties runs at the full size in the jc_lsu bench and at the top.
 * The Murphi models leave out data values beyond three ages, beats, backpressure, I/O,
   AMOs, ECC and runahead, and two planted faults (a response sent before the L1I fill, and
   replacement that ignores a reservation) were not found by them. See the protocol models
@@ -257,8 +268,11 @@ Weaknesses found
   not (among them cp_ra_irq_with_fill, cp_br_resolve_after_exit, the back-invalidate points
   cp_bi_dirty, cp_bi_wb_pending and cp_bi_four, the tag and ECC double-error points,
   cp_walks_two_harts and the first-cycle reset points), and 15 have no cover property.
-* The new overlap assertions of the runahead checker have not been shown to fire on a
-  planted wrong block or entry.
+* Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
+  verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
+  caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
+  overlap mark, the cause of the ra_overlap failure above, so a_ra_overlap_blocks never
+  judges a decision. The wrong block and both wrong entries were caught.
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
   because the watchdog stops before the final blocks.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and

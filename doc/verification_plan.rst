@@ -321,8 +321,9 @@ smt_isolate holds one program per kind. The smt checker bound inside jc_core che
 that no hart grows a resource past its cap (ROB rows, the four issue queues, LQ and SQ)
 once the cap has been stable for four cycles, except by one group from holding none as
 the jc_ren document allows (a store, AMO, LR or SC takes two memory queue entries), and
-that no hart commits more than its commit cap in a cycle. Snapshots are not checked,
-because no net of jc_core counts a hart's snapshots. It checks that a hart in WFI holds
+that no hart commits more than its commit cap in a cycle. A second checker,
+jc_smt_snap_checker, reads each hart's snapshot count inside jc_ren and checks the snapshot
+caps by the same rule, a group taking at most two snapshots. The smt checker also checks that a hart in WFI holds
 no ROB row, queue entry or LQ entry two cycles after it sleeps and takes no SQ entry
 (unless +no_wfi_hold_check), and that with +commit_gap_max no hart goes longer without a
 commit outside WFI. At the end it prints the cycles at a small cap, the interrupts,
@@ -1103,10 +1104,147 @@ Cover points
 Formal and protocol models
 ==========================
 
-SymbiYosys proves, at small sizes, that the free lists and ownership vectors never lose
-or duplicate a register and that checkpoint restore returns the committed map. A bounded
-proof states its depth. Each property is also written as concurrent SVA and runs in
-simulation.
+make formal runs the SymbiYosys proofs below. Each unit registers its proof in FORMAL in its
+make fragment. A proof reads the RTL as it is, at the sizes that its include files fix, through
+a harness under dv/formal that drives every other input freely and states what the
+specification promises of the unit's neighbours as assumptions. Where the whole unit is too
+large, the proof takes the submodule that owns the property and says so. A proof that fails
+or is undecided, a bounded proof that finds a counterexample and a cover task that leaves a
+cover unreached all fail make formal. The cover tasks show that the assumptions still let
+the harness reach the cases that the properties are about. The times below are from one run
+of make formal on this 8-core machine while other jobs kept its load average near 30, with
+the tasks of one target running side by side. That run of make formal took 36 minutes.
+
+.. list-table:: Proofs of make formal
+   :header-rows: 1
+   :widths: 16 18 44 22
+
+   * - Make target and task
+     - Design under proof
+     - Properties
+     - Kind, depth and result
+   * - formal-jc_ren, int and fp
+     - jc_ren's free lists, snapshots and checkpoint at 8 registers and 3 or 2 architectural
+       registers
+     - No register is lost or owned twice, and every recovery, flush and runahead exit
+       restores the map that the model expects.
+     - k-induction, depth 6, proved, under a minute each
+   * - formal-jc_dc, prove
+     - jc_dc_mshr, 16 MSHRs, full line addresses
+     - No two busy MSHRs hold one line. A read request names an MSHR that waits for it, with
+       its line. An MSHR has one read in flight, and every fill beat names an MSHR whose read
+       is out, so each fill answers one busy MSHR. Each read is reported by one allocation
+       bit before its fill pulse, and each allocation ends once. A request answered OK (a
+       merged load, store or walk, or an allocation) is held by the MSHR it names in the
+       next cycle, an MSHR with a waiting load is not freed, and merged store bytes end only
+       with an install or a failed fill.
+     - k-induction, depth 4, proved, 16 minutes
+   * - formal-jc_dc, reach
+     - the same
+     - A load merges into a read in flight, a miss ends, and a line is read again for its
+       merged stores in the cycle of its fill pulse.
+     - cover, 12 steps, reached at steps 4 and 5, 2 minutes
+   * - formal-jc_biu, rid
+     - jc_biu_rid, 16 IDs
+     - No ID holds more than two reads, a read finds an ID while fewer than 19 are
+       outstanding, and the reads of one ID are answered in order (one read, chosen freely,
+       is followed to its answer).
+     - k-induction, depth 4, proved, 1 minute
+   * - formal-jc_biu, order
+     - the whole of jc_biu
+     - A read of a line is never on AR while a write-back of that line is on AW or waits for
+       its B response.
+     - bounded, 14 steps, no counterexample, 11 minutes
+   * - formal-jc_biu, reach
+     - the same
+     - A read request of the watched line meets its write-back, and a read of that line is
+       on AR while a write-back of another line waits for its B response.
+     - cover, 14 steps, reached at steps 3 and 5, 1 minute
+   * - formal-jc_rob
+     - jc_rob_sel, both harts, every input
+     - Each hart commits only valid, complete slots of its head row, in slot order without
+       passing an older valid slot, within its commit cap (a cap of zero or above four acts
+       as four, a trap lane counts). Lanes equal slots, a head action commits one slot, a
+       blocked hart commits nothing, and a cycle has at most four lanes, one branch, one
+       flush and one sequencer start.
+     - k-induction, depth 1 (combinational, so every input is covered), proved, 5 seconds
+   * - formal-jc_lsu, prove
+     - jc_lsu_sq with jc_lsu_drain, both harts, 24 entries of which dispatch allocates the
+       first four
+     - A store is staged for the L1D or the I/O channel, and handed over, only when it has
+       committed and every older store of its hart still in the SQ has been, so stores leave
+       in program order. Each store is staged and handed over once. A committed store leaves
+       the SQ only after it was handed over. The unit's age matrix agrees with the
+       allocation order.
+     - k-induction, depth 2, proved, 4 minutes
+   * - formal-jc_lsu, reach
+     - the same
+     - A store is drained behind an older store of its hart that waits for its answer, an I/O
+       write is taken, and a drained store is freed by its answer.
+     - cover, 12 steps, reached at steps 4 and 5, 8 minutes
+
+The environment of each proof, from the specification:
+
+* jc_dc_mshr: jc_biu answers only reads that it accepted, each with one last beat, and the
+  main pipe grants an install only when one is requested and reports the end of each
+  granted install once (jc_dc document, Misses).
+* jc_biu_rid: the return path retires a read only for an ID that has one outstanding, and at
+  most 19 reads are outstanding (16 MSHRs, one L1I read per hart and one I/O read).
+* jc_biu order: no back-invalidate, APB access, I/O access or error event arrives, the
+  requesters hold a request until it is taken and have one request at a time per write-back
+  entry, MSHR and L1I port, and the L2 answers a write only while every accepted write has
+  all of its W beats, which is stricter than AXI. The proof is bounded because the whole unit
+  did not close by induction in the time tried.
+* jc_rob_sel: none. The order of head rows across cycles is not in this proof. The commit
+  model of every top-level run checks it.
+* jc_lsu_sq and jc_lsu_drain: dispatch allocates free entries of one hart, one per lane, in
+  program order, commits and runahead frees come in program order per hart and only for
+  valid entries that have not committed, a commit never names an atomic, jc_dc answers each
+  drained store once and the I/O channel each I/O write once. The address, data, walk,
+  atomic and replay inputs are free. At the full 24 entries the induction did not finish in
+  the time tried, so the proof lets dispatch use four entries, and the other 20 stay free.
+
+Each property is also written as a concurrent assertion in a checker module beside the
+unit's own checker. Each runs in the unit's bench on Verilator and on the simulator, and in
+every top-level Verilator run through dv/sva/jc_core_bind.sv. make test-jc_dc, test-jc_biu,
+test-jc_rob and test-jc_lsu passed with them on both simulators, and make test-core passed
+all 37 runs with them and with the snapshot cap checker below. The other top-level targets
+have not been run with them yet.
+
+.. list-table:: Concurrent forms of the proofs
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Checker
+     - Bound to
+     - Assertions
+   * - jc_ren_checker
+     - jc_ren
+     - Ownership, conservation and the checkpoint, as listed under Invariants.
+   * - jc_dc_mshr_checker (dv/sva/jc_dc_checker.sv)
+     - jc_dc_mshr
+     - a_line_once, a_read_waits, a_one_read, a_out_state, a_fill_busy, a_fill_reported,
+       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept
+   * - jc_biu_rid_checker and jc_biu_order_checker (dv/sva/jc_biu_checker.sv)
+     - jc_biu_rid and jc_biu
+     - a_two_per_id, a_id_found, a_valid_is_out, a_pop_out, a_in_order, a_wb_read_order
+   * - jc_rob_sel_checker (dv/sva/jc_rob_checker.sv)
+     - jc_rob, on its commit choice
+     - a_commit_complete, a_commit_in_order, a_commit_cap, a_lanes_counted, a_serial_alone,
+       a_blocked_idle, a_four_lanes, a_one_branch, a_one_flush
+   * - jc_lsu_sq_checker (dv/sva/jc_lsu_checker.sv)
+     - jc_lsu, on its SQ and drain
+     - a_stage_order, a_send_order and their I/O forms, a_stage_once, a_send_once and their
+       I/O forms, a_committed_kept, a_age_order
+
+The jc_biu unit bench binds the jc_biu checkers, and the jc_dc bench, which also holds a
+jc_biu, binds the MSHR checker. jc_rob_csr_checker, beside them in dv/sva/jc_rob_checker.sv,
+checks jc_rob's PMP and satp handshakes in the jc_rob bench and at the top. A PMP write names a
+PMP CSR, comes with the commit of its CSR instruction outside runahead and is followed by its
+hart's flush two cycles later, and a PMP read names the hart of the head operation. satp
+changes only at the end of the hart's drain, in the cycle that the whole-TLB fence of that
+hart starts, and the hart takes no interrupt until the write commits. The TLB fence request
+holds with its operands until done.
 
 The fill, write-back and back-invalidate protocol between the L1s and the L2 is model
 checked with Murphi models run by make model, outside CI. Each counterexample they find
@@ -1129,6 +1267,51 @@ because those sources are the same on both sides and their inputs are compared.
 M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
 simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
 it and instead checks that the elaboration check refuses the mutated line.
+
+Planted runahead faults
+=======================
+
+The table below lists deliberate test bugs, planted to show that the entry and overlap
+assertions of the runahead checkers (jc_ra_inv_checker and jc_ra_checker) fire. They are not
+mutants of the mutant table and never a switch in the product. ``make planted-ra`` copies the
+tree once per row into the build folder, replaces the row's line of rtl/jc_ra/jc_ra_hart.v in
+the copy, builds the st1 model there and runs every run of make test-ra against it with the
+known-failure list emptied. A row is caught when a runahead checker reports an assertion in a
+run's log. The rows and their lines are in dv/planted/ra_planted.tsv, and the runner is
+dv/planted/run.py. The target fails when a row is not caught, unless PLANTED_UNCAUGHT lists it
+with its reason in the known issues. Each row took 17 to 26 minutes on a loaded machine, most
+of it the model's build.
+
+.. list-table:: Planted runahead faults (deliberate test bugs)
+   :header-rows: 1
+   :widths: 6 30 30 34
+
+   * - Row
+     - Original line and planted line
+     - Fault
+     - Result of the make test-ra runs
+   * - P1
+     - ``overlap_en_i && ovl_mark_q[mark_mshr_i]`` becomes
+       ``overlap_en_i && !ovl_mark_q[mark_mshr_i]``
+     - wrong block: a decision whose MSHR carries no overlap mark is blocked, and one on a
+       marked MSHR enters
+     - Caught by a_ra_overlap_marked in onoff-rshort1, onoff-rshort2, ra_irq, ra_pf_bus_err,
+       ra_disable_mid and ra_overlap. The runs with the filters off (RA_CTRL of 1 or 9) pass.
+   * - P2
+     - ``decide && en_i && !head_fill`` becomes ``decide && en_i``
+     - wrong entry: the hart enters although the blocking fill arrives in the decision cycle
+     - Caught by a_ra_fill_at_decision in ra_fill_at_entry, ra_bi_reserved and ra_walk_exit.
+       ra_fill_at_entry is the run built for this case (cp_ra_fill_at_decision).
+   * - P3
+     - ``reach_useless && !useless_hit`` becomes ``reach_useless``
+     - wrong entry: the hart enters on a decision that the useless filter blocks
+     - Caught by a_ra_decision_counted in onoff-rshort2, ra_irq, ra_useless_recover and
+       ra_disable_mid.
+   * - P4
+     - ``overlap_en_i && ovl_mark_q[mark_mshr_i]`` becomes ``1'b0``
+     - missed block: no decision is ever blocked as overlapping
+     - Not caught. Only ra_overlap failed, on its cover point as in the known issues. No run
+       reaches a decision on a marked MSHR, so a_ra_overlap_blocks has nothing to judge.
 
 Targets
 =======
