@@ -1,4 +1,5 @@
 // Reference hart F and D instructions
+#include "jc_ref_fields.h"
 #include "jc_ref_hart.h"
 #include "jc_ref_softfloat.h"
 #include "jc_ref_system.h"
@@ -9,19 +10,9 @@ namespace sf = softfloat;
 
 namespace {
 
-// Instruction fields
-inline unsigned opcode(uint32_t insn) { return insn & 0x7f; }
-inline unsigned rd_of(uint32_t insn) { return (insn >> 7) & 0x1f; }
-inline unsigned funct3(uint32_t insn) { return (insn >> 12) & 0x7; }
-inline unsigned rs1_of(uint32_t insn) { return (insn >> 15) & 0x1f; }
-inline unsigned rs2_of(uint32_t insn) { return (insn >> 20) & 0x1f; }
+// Fields of F and D only
 inline unsigned rs3_of(uint32_t insn) { return insn >> 27; }
 inline unsigned format_of(uint32_t insn) { return (insn >> 25) & 3; }
-
-inline int64_t imm_i(uint32_t insn) { return static_cast<int32_t>(insn) >> 20; }
-inline int64_t imm_s(uint32_t insn) {
-  return static_cast<int32_t>((insn & 0xfe000000) | ((insn >> 7) & 0x1f) << 20) >> 20;
-}
 
 inline uint64_t sext32(uint64_t value) { return static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(value))); }
 

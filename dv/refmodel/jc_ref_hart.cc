@@ -1,24 +1,16 @@
 // Reference hart execution
 #include "jc_ref_hart.h"
 
+#include "jc_ref_fields.h"
 #include "jc_ref_system.h"
 
 namespace jc {
 
 namespace {
 
-// Instruction fields
-inline unsigned opcode(uint32_t insn) { return insn & 0x7f; }
-inline unsigned rd_of(uint32_t insn) { return (insn >> 7) & 0x1f; }
-inline unsigned funct3(uint32_t insn) { return (insn >> 12) & 0x7; }
-inline unsigned rs1_of(uint32_t insn) { return (insn >> 15) & 0x1f; }
-inline unsigned rs2_of(uint32_t insn) { return (insn >> 20) & 0x1f; }
+// Fields of the integer instructions
 inline unsigned funct7(uint32_t insn) { return insn >> 25; }
 
-inline int64_t imm_i(uint32_t insn) { return static_cast<int32_t>(insn) >> 20; }
-inline int64_t imm_s(uint32_t insn) {
-  return static_cast<int32_t>((insn & 0xfe000000) | ((insn >> 7) & 0x1f) << 20) >> 20;
-}
 inline int64_t imm_b(uint32_t insn) {
   const uint32_t value = (insn & 0x80000000) | ((insn & 0x80) << 23) | ((insn >> 1) & 0x3f000000) | ((insn << 12) & 0x00f00000);
   return static_cast<int32_t>(value) >> 19;
