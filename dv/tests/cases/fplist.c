@@ -35,22 +35,9 @@ static struct node region[SLOTS];
 #define RECORD(r) {(double)(int32_t)((r) * 0xfebu % 1021u) / 3.0 + 0.5, {0}},
 #define HEAD(l) &region[SLOT_OF((l) * LIST_NODES)],
 
-#define REP2(f, s) f(s) f((s) + 1)
-#define REP4(f, s) REP2(f, s) REP2(f, (s) + 2)
-#define REP8(f, s) REP4(f, s) REP4(f, (s) + 4)
-#define REP16(f, s) REP8(f, s) REP8(f, (s) + 8)
-#define REP32(f, s) REP16(f, s) REP16(f, (s) + 16)
-#define REP64(f, s) REP32(f, s) REP32(f, (s) + 32)
-#define REP128(f, s) REP64(f, s) REP64(f, (s) + 64)
-#define REP256(f, s) REP128(f, s) REP128(f, (s) + 128)
-#define REP512(f, s) REP256(f, s) REP256(f, (s) + 256)
-#define REP1024(f, s) REP512(f, s) REP512(f, (s) + 512)
-#define REP2048(f, s) REP1024(f, s) REP1024(f, (s) + 1024)
-#define REP4096(f, s) REP2048(f, s) REP2048(f, (s) + 2048)
-
-static struct node region[SLOTS] = {REP2048(NODE, 0)};
-static const struct record records[RECORDS] = {REP2048(RECORD, 0)};
-static struct node* const heads[LISTS] = {REP512(HEAD, 0)};
+static struct node region[SLOTS] = {JC_REP2048(NODE, 0)};
+static const struct record records[RECORDS] = {JC_REP2048(RECORD, 0)};
+static struct node* const heads[LISTS] = {JC_REP512(HEAD, 0)};
 
 static uint64_t fplist(void) {
   double sum = 0.0;
