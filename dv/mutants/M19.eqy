@@ -3,9 +3,9 @@
 # M19 changes only the update of the commit priority register. Its readers (jc_rob_sel and
 # jc_rob_pick, jc_rob_cm) are flattened into jc_rob, and every other submodule is read as a
 # black box. Their sources are the same on both sides, and their input pins are compared like
-# outputs, so a pass here holds for the whole unit. With two harts the original and mutated
-# conditions are both true, so only the one-hart build differs. make mutants replaces {gold}
-# with the original tree and {gate} with the mutated copy.
+# outputs, so a pass here holds for the whole unit. The two-hart build has a proof of its own
+# (M19_h2.eqy). make mutants replaces {gold} with the original tree and {gate} with the mutated
+# copy.
 
 [gold]
 read_verilog -sv -lib -I{gold}/rtl/include -I{gold}/rtl/jc_rob {gold}/rtl/jc_rob/jc_rob_rows.v {gold}/rtl/jc_rob/jc_rob_alloc.v {gold}/rtl/jc_rob/jc_rob_slots.v {gold}/rtl/jc_rob/jc_rob_act.v {gold}/rtl/jc_rob/jc_rob_csr_rd.v {gold}/rtl/jc_rob/jc_rob_csr.v {gold}/rtl/jc_rob/jc_rob_exc.v {gold}/rtl/jc_rob/jc_rob_eng.v {gold}/rtl/jc_rob/jc_rob_trc.v {gold}/rtl/common/jc_ram_1r1w.v {gold}/rtl/common/jc_ram_sp.v {gold}/rtl/common/jc_fifo.v

@@ -7,6 +7,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -45,12 +46,17 @@ def run_eqy(tree, name, timeout):
 
 def prove_equivalent(tree, path, unit, timeout, ident):
     """Prove the mutated design equal to the original with eqy, at every hart count; True only on full passes."""
-    # A row with a proof of its own names the original tree as {gold} and the copy as {gate}
-    own = TABLE.with_name(f"{ident}.eqy")
-    if own.exists():
-        text = own.read_text().replace("{gold}", str(Path.cwd().resolve())).replace("{gate}", str(tree.resolve()))
-        (tree / "own.eqy").write_text(text)
-        return run_eqy(tree, "own", timeout)
+    # A row with proofs of its own (ID.eqy, ID_NAME.eqy) names the original tree as {gold} and the
+    # copy as {gate}, and passes only when every one of them passes
+    own = sorted(TABLE.parent.glob(f"{ident}.eqy")) + sorted(TABLE.parent.glob(f"{ident}_*.eqy"))
+    if own:
+        for proof in own:
+            text = proof.read_text().replace("{gold}", str(Path.cwd().resolve())).replace("{gate}", str(tree.resolve()))
+            (tree / f"own_{proof.stem}.eqy").write_text(text)
+            print(f"mutants: {ident} proof {proof.name}", flush=True)
+            if not run_eqy(tree, f"own_{proof.stem}", timeout):
+                return False
+        return True
 
     flist = Path("rtl", unit, f"{unit}.f")
     if not flist.exists():
@@ -125,9 +131,13 @@ def run_one(row, build, timeout, proof_timeout, stall):
             return ident, "no-verdict", "the elaboration check does not refuse its line, so its waiver does not hold"
         return ident, "survived", waiver
 
-    # Two jobs, so that a test's Verilator builds of one and two harts run side by side. The test
-    # runs in a session of its own, so that a time-out ends its builds and simulators too.
-    proc = subprocess.Popen(["make", "-s", "-j2", test, "BUILD=build"], cwd=tree, stdout=subprocess.PIPE,
+    # One make job, so that the test's parts run in their listed order and the first part that
+    # fails ends the test, with no build of another hart count left running. The rows themselves
+    # run side by side. The test runs in a session of its own, so that a time-out ends its builds
+    # and simulators too.
+    print(f"mutants: {ident} running {test}", flush=True)
+    started = time.time()
+    proc = subprocess.Popen(["make", "-s", "-j1", test, "BUILD=build"], cwd=tree, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
         output, _ = proc.communicate(timeout=timeout)
@@ -138,6 +148,8 @@ def run_one(row, build, timeout, proof_timeout, stall):
     result = subprocess.CompletedProcess(proc.args, proc.returncode, output, "")
     log = (result.stdout + result.stderr)
     (build / f"{ident}.log").write_text(log)
+    print(f"mutants: {ident} {test} ended with status {result.returncode} after {time.time() - started:.0f} s",
+          flush=True)
     if result.returncode == 0:
         if waiver:
             return ident, "survived", waiver
@@ -158,6 +170,7 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=2700)
     parser.add_argument("--known", default="", help="rows listed in the known issues, reported and not run")
     parser.add_argument("--stall", default="", help="waived rows whose fault stalls the simulator, checked by elaboration")
+    parser.add_argument("--first", default="", help="tests whose rows start first, the longest first")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -169,6 +182,10 @@ def main():
     for ident in sorted(known):
         print(f"mutants: {ident} not run, listed in the known issues without a verdict")
     rows = [r for r in rows if r.split("\t")[0] not in known]
+
+    # Start the rows of the longest tests first, so that the last row to end is a short one
+    first = [name for name in args.first.split(",") if name]
+    rows.sort(key=lambda r: first.index(r.split("\t")[7]) if r.split("\t")[7] in first else len(first))
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: running {len(rows)} faults, {args.jobs} at a time")
