@@ -19,10 +19,14 @@ MUTANT_KNOWN ?=
 # and their waiver holds only while the elaboration check refuses the mutated line.
 MUTANT_STALL ?= M24
 
+# Tests whose rows start first, the longest first
+MUTANT_FIRST ?= test-jc_iq test-jc_lsu test-jc_dc test-jc_rob test-jc_ren
+
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --known "$(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))" \
-	  --stall "$(subst $(space),$(comma),$(strip $(MUTANT_STALL)))"
+	  --stall "$(subst $(space),$(comma),$(strip $(MUTANT_STALL)))" \
+	  --first "$(subst $(space),$(comma),$(strip $(MUTANT_FIRST)))"
 
 # Line and branch coverage of the RTL over the top-level runs. Other top-level test targets
 # add their run target to COVERAGE_RUNS and the folder of their coverage data to COVERAGE_DATA.
