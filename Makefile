@@ -63,7 +63,7 @@ test: $(TESTS)
 
 # make test with every seed and pair of the top-level lists, then the longer lists that make test
 # leaves out. FULL_TARGETS is filled in by the fragments under mk/.
-FULL_LISTS = CORE_RAND_SEEDS="$(RANDPROG_SEEDS)" CORE_RANDPRIV_SEEDS="$(RANDPRIV_SEEDS)" \
+FULL_LISTS = CORE_PROGRAMS="$(CORE_PROGRAMS_FULL)" CORE_RAND_SEEDS="$(RANDPROG_SEEDS)" CORE_RANDPRIV_SEEDS="$(RANDPRIV_SEEDS)" \
   FP_CORE_SEEDS="$(FP_CORE_SEEDS_FULL)" FP_SMT2_PAIRS="$(FP_SMT2_PAIRS_FULL)"
 .PHONY: test-full
 test-full:

@@ -191,9 +191,11 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-core
      - st1
      - The team's RV64IMC programs, the privilege programs, the random programs of seeds
-       1 to 20 and the random S- and U-mode programs of seeds 1 to 10, at a 100-cycle miss
+       1 to 8 and the random S- and U-mode programs of seeds 1 to 5, at a 100-cycle miss
        latency with random backpressure on every channel, out-of-order responses and
-       random back-invalidates, and two resets in traffic.
+       random back-invalidates, and two resets in traffic. make test-full adds the FP
+       kernels, which make test runs in make test-core-fp, random seeds 9 to 20 and S- and
+       U-mode seeds 6 to 10.
    * - make test-core-directed
      - st1
      - Each directed program below at seed 1 with the L2 model's default latencies, all
@@ -210,10 +212,11 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-core-fp
      - st1 and smt2
      - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
-       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
-       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
-       other, beside random FP programs and beside integer kernels. It prints the cycles of
-       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
+       to 4 on st1 with the traffic of test-core, each commit log but those of fp_irq and
+       fp_fma_rate also compared with Spike, and five smt2 pairs of FP programs beside each
+       other and beside random FP programs. make test-full runs seeds 1 to 8 and ten pairs,
+       the others beside integer kernels. It prints the cycles of fp_fma_rate's dependent
+       chain and independent stream of 256 FMAs each.
    * - make test-mem
      - st1
      - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE

@@ -16,9 +16,11 @@ CORE_MEMLAT ?= 100
 CORE_PLUSARGS := +memlat=$(CORE_MEMLAT) +axi_bp=20 +axi_jitter=40 +bi_rate=2 +bi_max_open=4 \
   +max_cycles=3000000 +stall_cycles=20000
 
-# Every RV64IMC program of the team and the FP kernel on hart 0, and the random programs, each
-# on its own seed. make test runs the first seeds, make test-full every seed of the generator.
-CORE_PROGRAMS = $(CASES_RUN) $(CASES_FP_KERNELS)
+# Every RV64IMC program of the team on hart 0, and the random programs, each on its own seed.
+# make test runs the first seeds, make test-full every seed of the generator. The FP kernels run
+# in test-core-fp with the same traffic, so only make test-full runs them here as well.
+CORE_PROGRAMS ?= $(CASES_RUN)
+CORE_PROGRAMS_FULL = $(CASES_RUN) $(CASES_FP_KERNELS)
 CORE_RAND_SEEDS ?= 1 2 3 4 5 6 7 8
 CORE_RANDPRIV_SEEDS ?= 1 2 3 4 5
 CORE_CASES = $(foreach i,$(shell seq 1 $(words $(CORE_PROGRAMS))),$(word $(i),$(CORE_PROGRAMS)),$(CASES_BUILD)/hart0/$(word $(i),$(CORE_PROGRAMS)).elf,$(i)) \
