@@ -45,7 +45,7 @@ FP_SMT2_KNOWN ?=
 
 TESTS += test-core-fp
 COVERAGE_RUNS += core-fp-runs
-COVERAGE_DATA += $(FP_CORE_BUILD)/logs
+COVERAGE_DATA += $(FP_CORE_BUILD)/logs $(FP_CORE_BUILD)/smt2
 
 .PHONY: test-core-fp core-fp-runs core-fp-st1 core-fp-smt2
 

@@ -43,6 +43,8 @@ TEST_INJECT_SEED ?= 1
 TEST_INJECT_KINDS ?= 9,10,5,2
 TEST_INJECT_COUNT ?= 4
 TESTS += test-inject
+COVERAGE_RUNS += test-inject
+COVERAGE_DATA += $(INJECT_BUILD)-short
 
 test-inject: core-model $$(INJECT_ELFS)
 	@rm -rf $(INJECT_BUILD)-short

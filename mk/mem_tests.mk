@@ -110,6 +110,8 @@ test-mem: mem-runs
 # The DTLB thrash from both harts on the smt2 model
 MEM_SMT2_KNOWN ?=
 TESTS += test-mem-smt2
+COVERAGE_RUNS += test-mem-smt2
+COVERAGE_DATA += $(MEM_BUILD)/smt2
 
 .PHONY: test-mem-smt2
 test-mem-smt2: core-model-smt2 $(MEM_THRASH_ELFS)

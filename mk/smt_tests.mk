@@ -147,3 +147,8 @@ ISOLATE_ELFS = $(foreach k,flood irq wfi sv39 stream,$(call isolate_elf,$(k),0) 
 test-smt-isolation: smt-model $$(ISOLATE_ELFS)
 	@$(call smt_run,$@,$(ISOLATE_CASES))
 FULL_TARGETS += test-smt-full
+
+# The two-hart runs of make test add their coverage data to make coverage
+COVERAGE_RUNS += test-smt-litmus test-smt-contention test-smt-isolation
+COVERAGE_DATA += $(SMT_BUILD)/logs/test-smt-litmus $(SMT_BUILD)/logs/test-smt-contention \
+  $(SMT_BUILD)/logs/test-smt-isolation
