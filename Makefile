@@ -25,6 +25,13 @@ HARTED_UNITS :=
 FORMAL :=
 FULL_TARGETS :=
 
+# Verilator's C++ compiles go through ccache where it is installed, so that its runtime library
+# is compiled once for all the unit, top-level and mutant builds. The mutants' copies inherit
+# the cache folder of the tree that started them.
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 LINT_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall -Irtl/include $(LINT_WAIVERS)
