@@ -49,21 +49,27 @@ unit_flist = $(or $($(1)_FLIST),rtl/$(1)/$(1).f)
 unit_harts = $(if $(filter $(1),$(HARTED_UNITS)),1 2,0)
 unit_param = $(if $(filter 0,$(2)),,-GNUM_HARTS=$(2))
 
-# Each unit top, with one and two harts where it is parameterized by harts
-lint:
-	@set -e; $(foreach u,$(UNITS),$(foreach h,$(call unit_harts,$(u)), \
-	  echo "lint: $(u) $(call unit_param,$(u),$(h)) (verilator)"; \
-	  $(VERILATOR_LINT) --top-module $(u) $(call unit_param,$(u),$(h)) -F $(call unit_flist,$(u)) $(MACRO_MODELS); \
-	  echo "lint: $(u) $(call unit_param,$(u),$(h)) (slang)"; \
-	  $(SLANG_LINT) --top $(u) $(call unit_param,$(u),$(h)) -F $(call unit_flist,$(u)) $(MACRO_MODELS) -q;))
+# Each unit top, with one and two harts where it is parameterized by harts. Each unit is a
+# target of its own, so that make -j checks several units at once.
+.PHONY: $(addprefix lint-,$(UNITS)) $(addprefix elab-,$(UNITS))
+lint: $(addprefix lint-,$(UNITS))
 	@echo "lint: passed for $(words $(UNITS)) units"
 
-elab:
-	@set -e; $(foreach u,$(UNITS),$(foreach h,$(call unit_harts,$(u)), \
-	  echo "elab: $(u) $(call unit_param,$(u),$(h))"; \
-	  $(ELAB_CHECK) $(ELAB_TRUSTED) --top $(u) $(subst -G,-G ,$(call unit_param,$(u),$(h))) -I rtl/include \
-	    -F $(call unit_flist,$(u));))
+$(addprefix lint-,$(UNITS)): lint-%:
+	@set -e; $(foreach h,$(call unit_harts,$*), \
+	  echo "lint: $* $(call unit_param,$*,$(h)) (verilator)"; \
+	  $(VERILATOR_LINT) --top-module $* $(call unit_param,$*,$(h)) -F $(call unit_flist,$*) $(MACRO_MODELS); \
+	  echo "lint: $* $(call unit_param,$*,$(h)) (slang)"; \
+	  $(SLANG_LINT) --top $* $(call unit_param,$*,$(h)) -F $(call unit_flist,$*) $(MACRO_MODELS) -q;)
+
+elab: $(addprefix elab-,$(UNITS))
 	@echo "elab: passed for $(words $(UNITS)) units"
+
+$(addprefix elab-,$(UNITS)): elab-%:
+	@set -e; $(foreach h,$(call unit_harts,$*), \
+	  echo "elab: $* $(call unit_param,$*,$(h))"; \
+	  $(ELAB_CHECK) $(ELAB_TRUSTED) --top $* $(subst -G,-G ,$(call unit_param,$*,$(h))) -I rtl/include \
+	    -F $(call unit_flist,$*);)
 
 test: $(TESTS)
 	@echo "test: $(words $(TESTS)) targets passed"
