@@ -19,8 +19,8 @@ MUTANT_KNOWN ?=
 # and their waiver holds only while the elaboration check refuses the mutated line.
 MUTANT_STALL ?= M24
 
-# Tests whose rows start first, the longest first
-MUTANT_FIRST ?= test-jc_iq test-jc_lsu test-jc_dc test-jc_rob test-jc_ren
+# Rows and tests that start first, the longest first. M19 runs test-jc_rob and then its two proofs.
+MUTANT_FIRST ?= M19 test-jc_iq test-jc_lsu test-jc_dc test-jc_rob test-jc_ren
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \

@@ -170,7 +170,7 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=2700)
     parser.add_argument("--known", default="", help="rows listed in the known issues, reported and not run")
     parser.add_argument("--stall", default="", help="waived rows whose fault stalls the simulator, checked by elaboration")
-    parser.add_argument("--first", default="", help="tests whose rows start first, the longest first")
+    parser.add_argument("--first", default="", help="rows or tests that start first, the longest first")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -183,9 +183,17 @@ def main():
         print(f"mutants: {ident} not run, listed in the known issues without a verdict")
     rows = [r for r in rows if r.split("\t")[0] not in known]
 
-    # Start the rows of the longest tests first, so that the last row to end is a short one
+    # Start the longest rows first, named by row or by test, so that the last row to end is a short one
     first = [name for name in args.first.split(",") if name]
-    rows.sort(key=lambda r: first.index(r.split("\t")[7]) if r.split("\t")[7] in first else len(first))
+
+    def start_order(row):
+        fields = row.split("\t")
+        for name in (fields[0], fields[7]):
+            if name in first:
+                return first.index(name)
+        return len(first)
+
+    rows.sort(key=start_order)
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: running {len(rows)} faults, {args.jobs} at a time")
