@@ -1124,10 +1124,14 @@ there. A fault the test does not catch is proved equal to the original by eqy, o
 waived with the reason given in its row, and at most two rows are waived.
 
 The eqy proof of a row compares the whole unit at every hart count, unless the row has a
-proof of its own beside the table. M19 has one, because the whole-unit proof of jc_rob
-splits into thousands of partitions. It flattens the readers of the commit priority into
-jc_rob and reads every other submodule as a black box, which holds for the whole unit
-because those sources are the same on both sides and their inputs are compared.
+proof of its own beside the table. M19 has two, one for each hart count, because the
+whole-unit proof of jc_rob splits into thousands of partitions. Each flattens the readers of
+the commit priority into jc_rob and reads every other submodule as a black box, which holds
+for the whole unit because those sources are the same on both sides and their inputs are
+compared.
+
+Each row's test runs with one make job, so that its first failing part ends it, and the rows
+run side by side, the longest first.
 
 M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
 simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
