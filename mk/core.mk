@@ -46,8 +46,10 @@ CORE_ELFS = $(foreach n,$(CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDPR
 .SECONDEXPANSION:
 
 # The st1 model that every top-level run of st1 shares. The reference model library is built
-# here first, so that parallel targets never build it twice at once.
-core-model: tb-need-dpi
+# here first, so that parallel targets never build it twice at once. The model waits on the
+# library's file, not on the phony check, because make -j puts a target whose phony
+# prerequisite is still running behind every other target, and this build is the longest.
+core-model: $$(TB_DPI_LIB)
 	@$(MAKE) --no-print-directory VARIANT=$(CORE_VARIANT) tb-build
 
 # The runs, once per make call; test-core and coverage read their results
@@ -104,7 +106,7 @@ SMT2_KNOWN ?=
 
 .PHONY: test-core-smt2 core-model-smt2 core-smt2-runs
 
-core-model-smt2: tb-need-dpi
+core-model-smt2: $$(TB_DPI_LIB)
 	@$(MAKE) --no-print-directory VARIANT=smt2 tb-build
 
 core-smt2-runs: core-model-smt2 $$(SMT2_ELFS)
