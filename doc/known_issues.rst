@@ -70,11 +70,10 @@ Targets not met
        to has not been designed or reviewed.
      - make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
-     - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
-       CPU-minutes spent. make formal and make mutants come after that and were timed
-       separately, not in one run. A run with the jobs limited to 2 was not made. The CPU
-       time of the part measured puts it above 70 minutes on 2 cores before formal and
-       mutants, so the 2-core case may not fit.
+     - Not known for this landing. A 2-core run on a clean clone was stopped unfinished
+       after 92 minutes, with 83 CPU-minutes spent in the recipes that ended, because other work held the
+       machine's load average near 28 (see `CI time`_). No 8-core run was made. The previous
+       landing took 28 minutes and 141 CPU-minutes for make test alone on 8 cores.
      - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the
@@ -136,13 +135,76 @@ hash-probe had not finished within 300,000 cycles, so their slot tables were not
 loss comes with hash-probe's runahead, through its prefetches and the fetch grants it takes.
 Why compute's L1-resident loads wait at the head was not probed.
 
+CI time
+-------
+
+bash .ci/run now spends its time as follows.
+
+* make test runs the FP kernels once, in test-core-fp. test-core's second run of them is
+  left to make test-full.
+* The st1 and smt2 models wait on the reference model library's file rather than on a
+  phony check, so that make -j starts them first. Before, make -j put them behind every
+  unit test, and the top-level runs with them.
+* lint and elab have one target a unit. They, make formal and make mutants run in the same
+  make -j call as make test, and make coverage then merges the data of make test without
+  running it again.
+* Verilator compiles through ccache where it is installed, so that its runtime library is
+  compiled once for all builds with the same options. A jc_bp harness build took 65
+  CPU-seconds with an empty cache and 42 for a mutated copy whose runtime library came
+  from the cache. Other files of a mutated model differ and are compiled again.
+* Each mutant row's test runs with one make job, so that its first failing part ends it,
+  and the rows run side by side, the longest first. M29 and M30 each ended after about six
+  minutes, where their earlier runs timed out.
+
+The 2-core run was made on a clean clone of this branch at the commit before the models
+were made to start first, in a folder outside the worktrees, with an empty HOME, under
+``taskset -c 0,1`` (so nproc, make -j, TB_JOBS and MUTANT_JOBS were 2). Every make recipe
+line was timed through a wrapper shell given in MAKEFLAGS. The parts that ended before the
+run was stopped took these CPU times, and their wall times were two to four times longer
+because of the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of bash .ci/run
+     - CPU minutes
+   * - The smt2 model build (one Verilator run with coverage, -O1)
+     - 13.8
+   * - make test-jc_iq (two harness builds, two Verilator runs, two simulator runs)
+     - 10.6
+   * - The other 13 unit tests, test-common and test-tb, with their builds
+     - 21
+   * - The reference model and its library
+     - 1.3
+   * - make formal (formal-jc_ren)
+     - 0.3
+   * - make elab and most of make lint
+     - 4.2
+   * - Eight mutant rows (M19 with its two proofs, M22 to M25, M28 to M30)
+     - 31
+
+The st1 model build started only after every unit test (the ordering fixed since) and had not
+ended after 26 minutes, so no top-level run, no reference model comparison and no coverage
+merge ran, and 22 mutant rows did not end. The mutant rows that ended agree with the
+verdicts below. From these parts and the previous landing's 141 CPU-minutes for make test,
+the whole of bash .ci/run is estimated at about 200 CPU-minutes, which is near the
+120-minute limit on two idle cores. That is an estimate, not a measurement.
+
+Each top-level model build is a single Verilator run at -O1, and the jc_iq harnesses and
+the mutants' rebuilds of them are the largest unit costs. A mutant rebuilds its whole unit
+harness, as the C++ of a mutated model differs in most files. Building the unchanged parts
+once would need Verilator's hierarchical blocks in each unit harness, which has not been
+tried.
+
 Mutants
 =======
 
-* M19 (jc_rob) is proved equivalent by eqy at one hart with a proof of its own
-  (dv/mutants/M19.eqy). The readers of the commit priority are flattened into jc_rob and the
-  other submodules are black boxes. At two harts the original and the mutated condition are
-  both true, which rests on reading, not on a proof.
+* M19 (jc_rob) survives make test-jc_rob and is proved equivalent by eqy at one and at two
+  harts, each with a proof of its own (dv/mutants/M19.eqy and M19_h2.eqy), at the full size
+  of jc_rob. The readers of the commit priority are flattened into jc_rob and the other
+  submodules are black boxes. Run alone by make mutants' runner (python3 dv/mutants/run.py
+  M19), the test passed in 118 s, the one-hart proof in 176 s and the two-hart proof, of
+  542 partitions, in 521 s.
 * M24 (jc_lsu) is waived. Its loop ends only when its 32-bit index wraps, so simulation stays
   at time zero, where no cycle watchdog runs. make mutants checks instead that the
   elaboration check refuses the mutated line. M24 and M28 are the two waivers.
@@ -151,6 +213,16 @@ Mutants
   just after it, and M28 still survives. A side-by-side simulation of product and mutant
   differed only in the operand outputs of idle ports in the first cycle after reset, which
   carry no meaning while their valid is low, so M28 is waived with that reason.
+* M29 and M30 (jc_iq), which timed out in the last complete run, are killed by
+  make test-jc_iq. Run alone by make mutants' runner (python3 dv/mutants/run.py M29 M30), each
+  failed in its first part, the two-hart Verilator run, on the checker's assertion that the
+  second grant of a queue is one-hot (queue B for M29, queue A for M30), after 329 s and
+  376 s on the loaded machine.
+* In the 2-core run of bash .ci/run (see `CI time`_), the rows that ended gave the same
+  verdicts: M19 proved equivalent by both proofs, M22, M23, M25, M29 and M30 killed, M24's
+  elaboration refusal confirmed and M28 passing its test under its waiver. The other 22 rows
+  were not run to the end in this landing, so their verdicts are those of the last complete
+  run of make mutants.
 * Rows whose line moved because of edits above it are applied at the nearest line with the
   drawn text, and make mutants prints each such move. The jc_iq rows still apply after the
   per-queue fold.
@@ -246,17 +318,21 @@ Weaknesses found
   AMOs, ECC and runahead, and two planted faults (a response sent before the L1I fill, and
   replacement that ignores a reservation) were not found by them. See the protocol models
   document.
-* Line and branch coverage is 97.8% and 93.0% against the 90% target, from the 129
-  top-level runs of make test on this tree (core, smt2, directed, FP, memory and runahead
-  runs), merged and reported by the steps of make coverage. The litmus, contention and
-  isolation runs are not in the merge. The lowest groups are the RAM wrappers and
-  synchronizers under rtl/common (29% of lines, 50% of branches, most of it wrapper shapes
-  that the core does not instantiate), jc_mmu's branches (85%), jc_biu's branches (86%) and
-  jc_dc's branches (90%). The uncovered lines and branches have not been listed one by one
-  with their reasons. Of the 84 cover points of the verification plan, 55 were hit, 14 were
-  not (among them cp_ra_irq_with_fill, cp_br_resolve_after_exit, the back-invalidate points
-  cp_bi_dirty, cp_bi_wb_pending and cp_bi_four, the tag and ECC double-error points,
-  cp_walks_two_harts and the first-cycle reset points), and 15 have no cover property.
+* Line and branch coverage was 97.8% and 93.0% against the 90% target, from the 129
+  top-level runs of make test in the previous landing (core, smt2, directed, FP, memory and
+  runahead runs), merged and reported by the steps of make coverage. The lowest groups were
+  the RAM wrappers and synchronizers under rtl/common (29% of lines, 50% of branches, most
+  of it wrapper shapes that the core does not instantiate), jc_mmu's branches (85%),
+  jc_biu's branches (86%) and jc_dc's branches (90%). Of the 84 cover points of the
+  verification plan, 55 were hit, 14 were not (among them cp_ra_irq_with_fill,
+  cp_br_resolve_after_exit, the back-invalidate points cp_bi_dirty, cp_bi_wb_pending and
+  cp_bi_four, the tag and ECC double-error points, cp_walks_two_harts and the first-cycle
+  reset points), and 15 have no cover property. make coverage now also merges the litmus,
+  contention, isolation, smt2 FP, test-mem-smt2 and test-inject runs, and bash .ci/run runs
+  it over the data of make test, where it fails on the cover points until all are hit. It
+  has not been run on this landing's tree, because its top-level runs did not finish on the
+  loaded machine (see the CI row above), so the uncovered lines and branches are still not
+  listed one by one with their reasons.
 * The new overlap assertions of the runahead checker have not been shown to fire on a
   planted wrong block or entry.
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
