@@ -191,9 +191,11 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-core
      - st1
      - The team's RV64IMC programs, the privilege programs, the random programs of seeds
-       1 to 20 and the random S- and U-mode programs of seeds 1 to 10, at a 100-cycle miss
+       1 to 8 and the random S- and U-mode programs of seeds 1 to 5, at a 100-cycle miss
        latency with random backpressure on every channel, out-of-order responses and
-       random back-invalidates, and two resets in traffic.
+       random back-invalidates, and two resets in traffic. make test-full adds the FP
+       kernels, which make test runs in make test-core-fp, random seeds 9 to 20 and S- and
+       U-mode seeds 6 to 10.
    * - make test-core-directed
      - st1
      - Each directed program below at seed 1 with the L2 model's default latencies, all
@@ -210,10 +212,11 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-core-fp
      - st1 and smt2
      - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
-       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
-       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
-       other, beside random FP programs and beside integer kernels. It prints the cycles of
-       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
+       to 4 on st1 with the traffic of test-core, each commit log but those of fp_irq and
+       fp_fma_rate also compared with Spike, and five smt2 pairs of FP programs beside each
+       other and beside random FP programs. make test-full runs seeds 1 to 8 and ten pairs,
+       the others beside integer kernels. It prints the cycles of fp_fma_rate's dependent
+       chain and independent stream of 256 FMAs each.
    * - make test-mem
      - st1
      - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE
@@ -1259,10 +1262,14 @@ there. A fault the test does not catch is proved equal to the original by eqy, o
 waived with the reason given in its row, and at most two rows are waived.
 
 The eqy proof of a row compares the whole unit at every hart count, unless the row has a
-proof of its own beside the table. M19 has one, because the whole-unit proof of jc_rob
-splits into thousands of partitions. It flattens the readers of the commit priority into
-jc_rob and reads every other submodule as a black box, which holds for the whole unit
-because those sources are the same on both sides and their inputs are compared.
+proof of its own beside the table. M19 has two, one for each hart count, because the
+whole-unit proof of jc_rob splits into thousands of partitions. Each flattens the readers of
+the commit priority into jc_rob and reads every other submodule as a black box, which holds
+for the whole unit because those sources are the same on both sides and their inputs are
+compared.
+
+Each row's test runs with one make job, so that its first failing part ends it, and the rows
+run side by side, the longest first.
 
 M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
 simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
