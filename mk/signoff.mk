@@ -32,6 +32,9 @@ mutants:
 # add their run target to COVERAGE_RUNS and the folder of their coverage data to COVERAGE_DATA.
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
+
+# Planned cover points that no run of make test hits, each listed in the known issues with its reason
+COVER_KNOWN ?=
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_RUNS += core-runs
 COVERAGE_DATA += $(CORE_BUILD)/logs
@@ -43,7 +46,8 @@ coverage: $$(COVERAGE_RUNS)
 	@$(VERILATOR_COVERAGE) --annotate-min 1 --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
 	@echo "coverage: $(words $(wildcard $(addsuffix /*.dat,$(COVERAGE_DATA)))) runs merged"
 	@$(PYTHON) dv/scripts/coverage_report.py --info $(COVERAGE_BUILD)/merged.info --data $(COVERAGE_BUILD)/merged.dat \
-	  --plan doc/verification_plan.rst --target $(COVERAGE_TARGET)
+	  --plan doc/verification_plan.rst --target $(COVERAGE_TARGET) \
+	  --known "$(subst $(space),$(comma),$(strip $(COVER_KNOWN)))"
 	@test "$$(cat $(CORE_BUILD)/status)" = 0 || { echo "coverage: test-core has failing runs"; exit 1; }
 
 # Runahead on and off through RA_CTRL, st1 at the targets' latencies, with no backpressure

@@ -59,16 +59,21 @@ def cover_hits(data):
     return hits
 
 
-def report_cover_points(plan, data):
-    """Prints every planned cover point and returns whether all were hit."""
+def report_cover_points(plan, data, known):
+    """Prints every planned cover point and returns whether each was hit or is listed as known."""
     try:
         names = planned_cover_points(plan)
         hits = cover_hits(data)
     except (OSError, ValueError) as error:
         print(f"coverage: cannot read the cover points: {error}")
         return False
+    unplanned = [name for name in known if name not in names]
+    if unplanned:
+        print(f"coverage: known list names points the plan does not have: {' '.join(unplanned)}")
+        return False
     hit = 0
     missing = 0
+    unexpected = []
     for name in names:
         if name not in hits:
             state = "no cover property"
@@ -78,9 +83,19 @@ def report_cover_points(plan, data):
         else:
             state = f"hit {hits[name]} times"
             hit += 1
-        print(f"coverage: cover point {name:<28} {state}")
-    print(f"coverage: cover points: {hit} of {len(names)} planned hit, {missing} without a cover property")
-    return hit == len(names)
+        if state.startswith("hit"):
+            note = " (listed as a known issue, now hit)" if name in known else ""
+        elif name in known:
+            note = " (listed as a known issue)"
+        else:
+            note = ""
+            unexpected.append(name)
+        print(f"coverage: cover point {name:<28} {state}{note}")
+    print(f"coverage: cover points: {hit} of {len(names)} planned hit, {missing} without a cover property, "
+          f"{len(names) - hit - len(unexpected)} of the rest listed as known issues")
+    if unexpected:
+        print(f"coverage: cover points neither hit nor listed: {' '.join(unexpected)}")
+    return not unexpected
 
 
 def main():
@@ -89,6 +104,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--data", help="merged Verilator coverage file, for the cover points")
     parser.add_argument("--plan", help="verification plan that lists the cover points")
+    parser.add_argument("--known", default="", help="comma-separated cover points listed as known issues")
     options = parser.parse_args()
 
     lines = collections.defaultdict(lambda: [0, 0])
@@ -148,7 +164,8 @@ def main():
         if not (options.data and options.plan):
             print("coverage: cover points need both --data and --plan")
             return 1
-        covers_met = report_cover_points(options.plan, options.data)
+        known = [name for name in options.known.split(",") if name]
+        covers_met = report_cover_points(options.plan, options.data, known)
     return 0 if met and covers_met else 1
 
 
