@@ -1,15 +1,31 @@
 # Core clock and unit port budgets
 
 set clk_period 2780
+set clk_uncertainty 60
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 60 [get_clocks core_clk]
+set_clock_uncertainty $clk_uncertainty [get_clocks core_clk]
 
-# Inputs come from other units' logic, outputs feed it
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max 700 -clock core_clk $data_inputs
-set_input_delay -min 40 -clock core_clk $data_inputs
-set_output_delay -max 700 -clock core_clk [all_outputs]
-set_output_delay -min 40 -clock core_clk [all_outputs]
+# Split each cycle between units
+# A signal that crosses from one unit to the next spends the driver's share in the driver and
+# the receiver's share in the receiver. An input delay is the driver's share and an output
+# delay the receiver's share, so every unit sees the same split and the two shares plus the
+# uncertainty fill exactly one period.
+set receiver_share [expr {($clk_period - $clk_uncertainty) / 2}]
+set driver_share [expr {$clk_period - $clk_uncertainty - $receiver_share}]
 
-# The reset leaves the synchronizer unbuffered, so only data pins are timed before placement
+# Hold budget across a boundary
+# The driver keeps its output steady for hold_share after the edge and the receiver counts
+# on exactly that much, so a path across the boundary is hold-safe when both units are.
+set hold_share 20
+
+# Budget every input and output
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $driver_share -clock core_clk $data_inputs
+set_input_delay -min $hold_share -clock core_clk $data_inputs
+set_output_delay -max $receiver_share -clock core_clk [all_outputs]
+set_output_delay -min [expr {-$hold_share}] -clock core_clk [all_outputs]
+
+# Untime the reset until it is buffered
+# The reset reaches the unit unbuffered, so synthesis and placement time data pins only. The
+# layout's clock tree step lifts this exception and times recovery and removal from then on.
 set_false_path -from [get_ports rst_ni]
