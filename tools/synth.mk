@@ -31,6 +31,8 @@ synth-units:
 	  echo "synth: $(u)"; \
 	  $(call syn_run,$(u),$(call unit_flist,$(u)),$(if $(filter $(u),$(HARTED_UNITS)),NUM_HARTS=2,-),$(BUILD)/syn/$(u)); \
 	  grep -q 'FLOW-040.*is met' $(BUILD)/syn/$(u)/synth.log || failed="$$failed $(u)";) \
+	$(PYTHON) tools/port_paths.py $(BUILD)/syn $(SYN_UNITS) > $(BUILD)/syn/ports.txt || failed="$$failed ports"; \
+	grep 'port groups below zero\|no report' $(BUILD)/syn/ports.txt; \
 	test -z "$$failed" || { echo "synth: missed the clock:$$failed"; exit 1; }
 	@echo "synth: $(words $(SYN_UNITS)) units meet the clock by the layout estimate"
 

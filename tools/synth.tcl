@@ -52,9 +52,20 @@ foreach model $models {
 read_rtl -top $top {*}$sources {*}$models
 read_sdc $sdc
 
-# Build, report and write the netlist
-synthesize
+# Write the equivalence reference when asked, from the same read
+if {[info exists ::env(SYN_REFERENCE)]} {
+    write_reference -findings $::env(SYN_REFERENCE).found $::env(SYN_REFERENCE)
+}
+
+# Build, report and write the netlist, with the inner stages when asked
+if {[info exists ::env(SYN_STAGES)]} {
+    synthesize -stages $::env(SYN_STAGES)
+} else {
+    synthesize
+}
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -as_given -path_count 1000 > $out/paths.txt
+report_checks -as_given -from [all_inputs] -slack_max 0 -path_count 1000000 > $out/input_paths.txt
+report_checks -as_given -to [all_outputs] -slack_max 0 -path_count 1000000 > $out/output_paths.txt
 report_cell_usage > $out/stat.txt
 write_netlist $out/$top.v

@@ -1,0 +1,61 @@
+# Layout unit by unit: gatesyn, then laypnr under the stock OpenROAD-flow-scripts, then eqcheck
+
+PNR_CONFIG = $(abspath syn/config.mk)
+PNR_CORES ?= 4
+PNR_EQ_BUDGET ?= 3600
+FLOW_HOME ?= /opt/orfs/flow
+
+# A unit's folders, its flow call and its parameter
+pnr_dir = $(abspath $(BUILD)/pnr/$(1))
+pnr_param = $(if $(filter $(1),$(HARTED_UNITS)),NUM_HARTS=2,-)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+# Synthesis with the stages and the reference that the equivalence check reads
+pnr-synth-%:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "pnr: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@echo "pnr: $* synthesis"
+	@rm -rf $(call pnr_dir,$*)/syn && mkdir -p $(call pnr_dir,$*)/syn
+	@SYN_STAGES=$(call pnr_dir,$*)/syn/stages SYN_REFERENCE=$(call pnr_dir,$*)/syn/ref.v \
+	  $(GATESYN) tools/synth.tcl $* $(call unit_flist,$*) $(call pnr_param,$*) $(SYN_SDC) \
+	  $(call pnr_dir,$*)/syn $(PNR_CORES) '$(SYN_DONT_USE_CELLS)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
+	  > $(call pnr_dir,$*)/syn/synth.log 2>&1 || { tail -20 $(call pnr_dir,$*)/syn/synth.log; exit 1; }
+	@sed -n '/FLOW-040/{s/^/pnr: $*: /p;q}' $(call pnr_dir,$*)/syn/synth.log
+	@cp $(call pnr_dir,$*)/syn/$*.v $(call pnr_dir,$*)/$*.v
+
+# Place and route at both corners, the log under the unit's folder
+pnr-layout-%:
+	@echo "pnr: $* layout, log in $(call pnr_dir,$*)/flow.log"
+	@test -s $(call pnr_dir,$*)/$*.v || { echo "pnr: $* has no netlist, run pnr-synth-$*"; exit 1; }
+	@rm -rf $(addprefix $(call pnr_dir,$*)/,results logs reports objects)
+	@$(PNR_FLOW) DESIGN_NAME=$* WORK_HOME=$(call pnr_dir,$*) finish > $(call pnr_dir,$*)/flow.log 2>&1 \
+	  || { tail -20 $(call pnr_dir,$*)/flow.log; echo "pnr: $* layout failed"; exit 1; }
+	@echo "pnr: $* layout done"
+
+# The routed netlist against the unit's RTL, macros at their pins
+pnr-eq-%:
+	@echo "pnr: $* equivalence of the routed netlist"
+	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
+	@cp $(call pnr_dir,$*)/syn/ref.v $(call pnr_dir,$*)/syn/ref.v.boxes $(call pnr_dir,$*)/eq/in/
+	@cp $(call pnr_dir,$*)/results/asap7/$*/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
+	@cp -r $(call pnr_dir,$*)/syn/stages $(call pnr_dir,$*)/eq/in/stages
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(SYN_CELL_LIBS),'$(l)'))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk_i']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_CORES)"; \
+	   echo "budget_wall_s: $(PNR_EQ_BUDGET)"; } > $(call pnr_dir,$*)/eq/job.yaml
+	@cd $(call pnr_dir,$*)/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
+	  status=$$?; echo $$status > $(call pnr_dir,$*)/eq/status; \
+	  test $$status = 0 || { tail -20 eq.log; echo "pnr: $* is not proved equal (exit $$status)"; exit 1; }
+	@echo "pnr: $* routed netlist proved equal to its RTL"
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$* pnr-eq-$*
