@@ -32,6 +32,7 @@ SLANG_LINT = $(SLANG) -Irtl/include --error-limit=20 -Werror
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: all lint elab test

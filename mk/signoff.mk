@@ -5,7 +5,7 @@ MUTANT_JOBS ?= $(shell nproc)
 # test-jc_iq alone took 22 minutes on a loaded 8-core machine
 MUTANT_TIMEOUT ?= 2400
 
-.PHONY: formal mutants coverage ra-sweep pnr
+.PHONY: formal mutants coverage ra-sweep pnr pnr-table
 
 .SECONDEXPANSION:
 formal: $$(FORMAL)
@@ -53,7 +53,15 @@ ra-sweep: core-model $$(CORE_ELFS)
 	  $(foreach n,$(RA_SWEEP_GAIN),--gain=$(n)=$(CASES_BUILD)/hart0/$(n).elf) \
 	  $(foreach n,$(RA_SWEEP_COST),--cost=$(n)=$(CASES_BUILD)/hart0/$(n).elf)
 
-# This waits for the layout configuration
+# Layout unit by unit from one config and one SDC, then the table of results. The core is
+# too large to lay out whole, so each unit is synthesized, placed, routed and checked alone.
+PNR_UNITS ?= jc_ra jc_ex jc_biu jc_bp jc_fp jc_ren jc_mmu jc_rob jc_fe jc_lsu jc_dc jc_iq
+
 pnr:
-	@echo "$@: not written yet, see the known issues"
-	@exit 1
+	@failed=; $(foreach u,$(PNR_UNITS), \
+	  $(MAKE) --no-print-directory pnr-unit-$(u) || failed="$$failed $(u)";) \
+	$(MAKE) --no-print-directory pnr-table || failed="$$failed table"; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+
+pnr-table:
+	@$(PYTHON) syn/pnr_table.py --build $(BUILD)/pnr $(PNR_UNITS)

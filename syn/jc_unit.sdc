@@ -14,16 +14,21 @@ set receiver_share [expr {($clk_period - $clk_uncertainty) / 2}]
 set driver_share [expr {$clk_period - $clk_uncertainty - $receiver_share}]
 
 # Hold budget across a boundary
-# The driver keeps its output steady for hold_share after the edge and the receiver counts
-# on exactly that much, so a path across the boundary is hold-safe when both units are.
+# The driver keeps its output steady for hold_share after the edge at its registers, and the
+# receiver counts on exactly that much. The ports see the ideal edge, while the registers on
+# both sides see it one clock tree later, so the minimum delays add the tree's expected
+# latency. A path across the boundary is then hold-safe when both units are.
 set hold_share 20
+set clock_tree_latency 200
+set input_min [expr {$clock_tree_latency + $hold_share}]
+set output_min [expr {-($clock_tree_latency + $hold_share)}]
 
 # Budget every input and output
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -max $driver_share -clock core_clk $data_inputs
-set_input_delay -min $hold_share -clock core_clk $data_inputs
+set_input_delay -min $input_min -clock core_clk $data_inputs
 set_output_delay -max $receiver_share -clock core_clk [all_outputs]
-set_output_delay -min [expr {-$hold_share}] -clock core_clk [all_outputs]
+set_output_delay -min $output_min -clock core_clk [all_outputs]
 
 # Untime the reset until it is buffered
 # The reset reaches the unit unbuffered, so synthesis and placement time data pins only. The

@@ -1,0 +1,96 @@
+"""Table of the routed units from the layout flow's reports."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNER = re.compile(
+    r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
+NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
+CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
+VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+CORNERS = ("WC", "BC")
+
+
+# Read one unit's figures, or say which report or section is missing
+def read_unit(build, unit):
+    base = Path(build) / unit
+    signoff = base / "reports" / "asap7" / unit / "base" / "6_signoff.rpt"
+    route_log = base / "logs" / "asap7" / unit / "base" / "5_2_route.log"
+    if not signoff.is_file():
+        return None, f"no sign-off report {signoff}"
+    if not route_log.is_file():
+        return None, f"no routing log {route_log}"
+    figures = {"corners": {}}
+    for line in signoff.read_text().splitlines():
+        match = CORNER.match(line)
+        if match:
+            figures["corners"][match.group(1)] = [float(v) for v in match.group(2, 3, 4, 5)]
+            continue
+        match = NETS.match(line)
+        if match:
+            figures["nets"], figures["unrouted"] = int(match.group(1)), int(match.group(2))
+            continue
+        match = CELLS.match(line)
+        if match:
+            figures["cells"], figures["macros"] = int(match.group(1)), int(match.group(2))
+            figures["area"] = float(match.group(3))
+            continue
+        return None, f"unparsed line in {signoff}: {line}"
+    missing = [c for c in CORNERS if c not in figures["corners"]]
+    missing += [k for k in ("nets", "cells") if k not in figures]
+    if missing:
+        return None, f"{signoff} lacks {', '.join(missing)}"
+
+    # Take the router's count after its last pass
+    counts = VIOLATIONS.findall(route_log.read_text())
+    if not counts:
+        return None, f"no violation count in {route_log}"
+    figures["drc"] = int(counts[-1])
+
+    # Read the equivalence verdict, if the check ran
+    status = base / "eq" / "status"
+    figures["equal"] = status.read_text().strip() == "0" if status.is_file() else None
+    return figures, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = (f"{'unit':13} {'cells':>8} {'area um2':>10} {'macros':>6}"
+              + "".join(f" {c + ' setup':>9} {c + ' tns':>10} {c + ' hold':>8} {c + ' tns':>8}"
+                        for c in CORNERS)
+              + f" {'drc':>5} {'unrouted':>8} {'equal':>6}  result")
+    print(f"pnr: results of {len(args.units)} units")
+    print(header)
+    failed = []
+    for unit in args.units:
+        figures, problem = read_unit(args.build, unit)
+        if problem:
+            print(f"{unit:13} missing: {problem}")
+            failed.append(unit)
+            continue
+        row = f"{unit:13} {figures['cells']:8d} {figures['area']:10.1f} {figures['macros']:6d}"
+        clean = figures["drc"] == 0 and figures["unrouted"] == 0 and figures["equal"] is True
+        for corner in CORNERS:
+            setup_ws, setup_tns, hold_ws, hold_tns = figures["corners"][corner]
+            row += f" {setup_ws:9.1f} {setup_tns:10.1f} {hold_ws:8.1f} {hold_tns:8.1f}"
+            clean = clean and setup_ws >= 0 and hold_ws >= 0
+        equal = {True: "yes", False: "no", None: "not run"}[figures["equal"]]
+        row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>6}  {'pass' if clean else 'FAIL'}"
+        print(row)
+        if not clean:
+            failed.append(unit)
+    if failed:
+        print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(args.units)} units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
