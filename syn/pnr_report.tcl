@@ -12,6 +12,17 @@ foreach corner $::env(CORNERS) {
         $corner $setup_ws $setup_tns $hold_ws $hold_tns]
 }
 
+# Report the worst setup slack between registers alone, apart from the port budgets
+foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner \
+        -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+    if {[llength $paths] == 0} {
+        puts $report_file "internal $corner setup_ws none"
+    } else {
+        puts $report_file [format "internal %s setup_ws %.1f" $corner [get_property [lindex $paths 0] slack]]
+    }
+}
+
 # Count signal nets that join two or more pins and have no wire
 set block [ord::get_db_block]
 set signal_nets 0

@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNER = re.compile(
     r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
+INTERNAL = re.compile(r"^internal (\S+) setup_ws (\S+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
@@ -22,11 +23,15 @@ def read_unit(build, unit):
         return None, f"no sign-off report {signoff}"
     if not route_log.is_file():
         return None, f"no routing log {route_log}"
-    figures = {"corners": {}}
+    figures = {"corners": {}, "internal": {}}
     for line in signoff.read_text().splitlines():
         match = CORNER.match(line)
         if match:
             figures["corners"][match.group(1)] = [float(v) for v in match.group(2, 3, 4, 5)]
+            continue
+        match = INTERNAL.match(line)
+        if match:
+            figures["internal"][match.group(1)] = match.group(2)
             continue
         match = NETS.match(line)
         if match:
@@ -39,6 +44,7 @@ def read_unit(build, unit):
             continue
         return None, f"unparsed line in {signoff}: {line}"
     missing = [c for c in CORNERS if c not in figures["corners"]]
+    missing += [f"internal {c}" for c in CORNERS if c not in figures["internal"]]
     missing += [k for k in ("nets", "cells") if k not in figures]
     if missing:
         return None, f"{signoff} lacks {', '.join(missing)}"
@@ -64,7 +70,7 @@ def main():
     header = (f"{'unit':13} {'cells':>8} {'area um2':>10} {'macros':>6}"
               + "".join(f" {c + ' setup':>9} {c + ' tns':>10} {c + ' hold':>8} {c + ' tns':>8}"
                         for c in CORNERS)
-              + f" {'drc':>5} {'unrouted':>8} {'equal':>6}  result")
+              + f" {'drc':>5} {'unrouted':>8} {'equal':>6} {'internal WC/BC':>15}  result")
     print(f"pnr: results of {len(args.units)} units")
     print(header)
     failed = []
@@ -81,7 +87,8 @@ def main():
             row += f" {setup_ws:9.1f} {setup_tns:10.1f} {hold_ws:8.1f} {hold_tns:8.1f}"
             clean = clean and setup_ws >= 0 and hold_ws >= 0
         equal = {True: "yes", False: "no", None: "not run"}[figures["equal"]]
-        row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>6}  {'pass' if clean else 'FAIL'}"
+        internal = "/".join(figures["internal"][c] for c in CORNERS)
+        row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>6} {internal:>15}  {'pass' if clean else 'FAIL'}"
         print(row)
         if not clean:
             failed.append(unit)
