@@ -2,8 +2,12 @@
 
 set clk_period 2780
 set clk_uncertainty 60
+set hold_uncertainty 20
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty $clk_uncertainty [get_clocks core_clk]
+set_clock_uncertainty -setup $clk_uncertainty [get_clocks core_clk]
+
+# Keep the hold margin for skew alone, because jitter does not move one edge against itself
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clk]
 
 # Split each cycle between units
 # A signal that crosses from one unit to the next spends the driver's share in the driver and
@@ -19,7 +23,7 @@ set driver_share [expr {$clk_period - $clk_uncertainty - $receiver_share}]
 # both sides see it one clock tree later, so the minimum delays add the tree's expected
 # latency. A path across the boundary is then hold-safe when both units are.
 set hold_share 20
-set clock_tree_latency 200
+set clock_tree_latency 100
 set input_min [expr {$clock_tree_latency + $hold_share}]
 set output_min [expr {-($clock_tree_latency + $hold_share)}]
 
