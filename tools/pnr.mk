@@ -57,5 +57,19 @@ pnr-eq-%:
 	  test $$status = 0 || { tail -20 eq.log; echo "pnr: $* is not proved equal (exit $$status)"; exit 1; }
 	@echo "pnr: $* routed netlist proved equal to its RTL"
 
+# The routed netlist from unknown state through reset, with the platform's cell models
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-xstart-%:
+	@echo "pnr: $* routed netlist from unknown state through reset"
+	@rm -rf $(call pnr_dir,$*)/xstart && mkdir -p $(call pnr_dir,$*)/xstart
+	@$(PYTHON) dv/scripts/xstart_tb.py --netlist $(call pnr_dir,$*)/results/asap7/$*/base/6_final.v --top $* \
+	  --out $(call pnr_dir,$*)/xstart/tb.sv
+	@$(POPPY_SIM) -nospecify $(PNR_CELL_MODELS) $(MACRO_MODELS) $(call pnr_dir,$*)/results/asap7/$*/base/6_final.v \
+	  $(call pnr_dir,$*)/xstart/tb.sv --top tb > $(call pnr_dir,$*)/xstart/sim.log 2>&1; \
+	  status=$$?; echo $$status > $(call pnr_dir,$*)/xstart/status; grep 'xstart:' $(call pnr_dir,$*)/xstart/sim.log | tail -5; \
+	  test $$status = 0 || { echo "pnr: $* leaves reset with control outputs unknown (exit $$status)"; exit 1; }
+
 pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$* pnr-eq-$*
+	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$* pnr-eq-$* pnr-xstart-$*
