@@ -58,6 +58,10 @@ def read_unit(build, unit):
     # Read the equivalence verdict, if the check ran
     status = base / "eq" / "status"
     figures["equal"] = status.read_text().strip() == "0" if status.is_file() else None
+
+    # Read the reset-from-unknown verdict, if the simulation ran
+    status = base / "xstart" / "status"
+    figures["reset"] = status.read_text().strip() == "0" if status.is_file() else None
     return figures, None
 
 
@@ -70,7 +74,7 @@ def main():
     header = (f"{'unit':13} {'cells':>8} {'area um2':>10} {'macros':>6}"
               + "".join(f" {c + ' setup':>9} {c + ' tns':>10} {c + ' hold':>8} {c + ' tns':>8}"
                         for c in CORNERS)
-              + f" {'drc':>5} {'unrouted':>8} {'equal':>6} {'internal WC/BC':>15}  result")
+              + f" {'drc':>5} {'unrouted':>8} {'equal':>7} {'reset':>7} {'internal WC/BC':>15}  result")
     print(f"pnr: results of {len(args.units)} units")
     print(header)
     failed = []
@@ -81,14 +85,16 @@ def main():
             failed.append(unit)
             continue
         row = f"{unit:13} {figures['cells']:8d} {figures['area']:10.1f} {figures['macros']:6d}"
-        clean = figures["drc"] == 0 and figures["unrouted"] == 0 and figures["equal"] is True
+        clean = (figures["drc"] == 0 and figures["unrouted"] == 0 and figures["equal"] is True
+                 and figures["reset"] is True)
         for corner in CORNERS:
             setup_ws, setup_tns, hold_ws, hold_tns = figures["corners"][corner]
             row += f" {setup_ws:9.1f} {setup_tns:10.1f} {hold_ws:8.1f} {hold_tns:8.1f}"
             clean = clean and setup_ws >= 0 and hold_ws >= 0
-        equal = {True: "yes", False: "no", None: "not run"}[figures["equal"]]
+        verdict = {True: "yes", False: "no", None: "not run"}
+        equal, reset = verdict[figures["equal"]], verdict[figures["reset"]]
         internal = "/".join(figures["internal"][c] for c in CORNERS)
-        row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>6} {internal:>15}  {'pass' if clean else 'FAIL'}"
+        row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>7} {reset:>7} {internal:>15}  {'pass' if clean else 'FAIL'}"
         print(row)
         if not clean:
             failed.append(unit)
