@@ -44,7 +44,8 @@ pnr-eq-%:
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	   echo "verilog_design1_top: '$*'"; \
 	   echo "verilog_design2_top: '$*'"; \
-	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(SYN_CELL_LIBS),'$(l)'))]"; \
+	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),'$(l)'))]"; \
+	   echo "report_json: eq.json"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
