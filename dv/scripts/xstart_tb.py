@@ -4,9 +4,9 @@ import argparse
 import re
 import sys
 
-# Output names that carry control, which must be known once reset ends
-CONTROL = re.compile(r"(valid|ready|req|ack|busy|done|stall|stop|active|pop|push|full|empty|kill|"
-                     r"flush|cancel|enter|exit|grant|hit|miss|fault|irq|wfi|_we|_en)")
+# Outputs whose last word names a control, which must be known once reset ends
+CONTROL = re.compile(r"_(valid|ready|req|ack|busy|done|stall|stop|active|pop|push|full|empty|kill|flush|"
+                     r"cancel|enter|exit|grant|hit|miss|fault|irq|wfi|we|en)_o$")
 RESET_CYCLES = 4
 SETTLE_CYCLES = 2
 
