@@ -9,8 +9,11 @@ it.
 Features not built yet
 ======================
 
-* make pnr is not written. No unit has been placed and routed, and no routed netlist has
-  been checked for equivalence.
+* No synthesized netlist has run a top-level test with a program checked by the reference
+  model, which the sign-off paragraph of the requirements asks for. The check that a netlist
+  leaves reset from unknown values with its control outputs known runs on each routed unit
+  alone (make pnr-xstart-UNIT), not on jc_core's netlist, and it picks the control outputs by
+  their names.
 * The top-level testbench runs on Verilator only. The simulator runs its self-test
   (make test-tb) but not the core.
 * The reference model has no TLB (see the reference model document, Known limits).
@@ -64,6 +67,28 @@ Targets not met
    * - Target
      - Measured
      - Make target
+   * - Every unit meets 2,780 ps at the slow corner with even port budgets
+     - 12 of 13 units miss, from jc_ra by 48 ps to jc_mmu by 1,049 ps, by the synthesis
+       tool's layout estimate. jc_fe_decode meets it by 1 ps. Nearly every failing path
+       crosses a unit boundary (the RTL fixes are listed below the table).
+     - make synth-units
+   * - The whole core meets 2,780 ps at the slow corner
+     - Missed by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells.
+     - make synth-core
+   * - Every unit routed with no DRC violation and no negative setup or hold slack at WC and
+       BC, its routed netlist proved equal to its RTL, and its control outputs known after
+       reset from an unknown state
+     - No unit passes. jc_ra, jc_ex, jc_fp, jc_biu, jc_rob and jc_dc are routed with every
+       net routed, no router violation, hold met at both corners and the routed netlist
+       proved equal, but setup fails at both corners on boundary paths (worst at WC: jc_ra
+       -75 ps, jc_fp -261 ps, jc_ex -277 ps, jc_biu -318 ps, jc_dc -525 ps, jc_rob
+       -609 ps), while paths between registers meet. jc_rob leaves reset with
+       ra_head_dst_we_o unknown. jc_bp ends routing with 1,297 violations. jc_mmu stops in
+       routing with 1,591 violations and unrouted nets, both around fakeregfile_128x64
+       macros. jc_ren is routed and proved equal as the first six are, with setup at
+       -621 ps and hold at -0.2 ps at BC. jc_fe, jc_lsu and jc_iq were not laid out, for
+       lack of time.
+     - make pnr
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 57.3% (IPC 0.996 against 1.738 on st1, MEMLAT=300), unchanged in this landing. The
        breakdown below shows where the slots go. The change of hart selection that it points
@@ -136,6 +161,41 @@ hash-probe had not finished within 300,000 cycles, so their slot tables were not
 loss comes with hash-probe's runahead, through its prefetches and the fetch grants it takes.
 Why compute's L1-resident loads wait at the head was not probed.
 
+The unit boundary paths that miss the even port budgets (make synth-units, list in
+``build/syn/ports.txt``) need these RTL changes. None is made yet.
+
+* Kill and flush masking of outgoing valids. jc_ex, jc_fp, jc_iq, jc_lsu, jc_ren, jc_mmu,
+  jc_dc, jc_fe and jc_ra mask an outgoing valid with brk_tag_i, brk_mispredict_i or
+  flush_valid_i in the cycle they arrive (jc_lsu brk_tag_i to wb_valid_o, -867 ps). Register
+  the valid unmasked and let the receiver apply the kill, which it already takes.
+* Kill decode against every entry. brk_tag_i is decoded against the branch mask of every
+  entry in the cycle it arrives (jc_iq 10,022 endpoints, -457 ps; jc_lsu 7,981, -594 ps;
+  jc_ren 3,152, -363 ps; jc_dc 1,937, -642 ps). Register brk_tag_i at the unit's input, or
+  send the one-hot kill mask from a register in the branch unit.
+* Operand bypass. Results leave jc_ex, pass jc_iq's bypass multiplexers to p*_rs*_o and
+  return into jc_ex's ALUs in one cycle (jc_iq p3_wb_valid_i to hx_rs1_o, -439 ps; jc_ex
+  p2_op_i to its result registers, -377 ps). The path crosses two boundaries, so no even
+  split holds it. Move the bypass multiplexers into the executing units, or give these ports
+  a split of their own with the results driven straight from registers.
+* Ready from the request's own fields. jc_biu dc_wb_req_line_i to dc_wb_req_ready_o
+  (-290 ps), jc_dc lk_req_hart_i to lk_req_ready_o (-363 ps) and ptw_req_id_i to
+  ptw_req_ready_o, jc_mmu flush_hart_i to itw_req_ready_o, fe_pmp_hart_i to fe_pmp_ok_o
+  (-1,016 ps) and pmp_rd_addr_i to pmp_rd_data_o (-728 ps), jc_ren inq_uop_i to inq_pop_o
+  (-662 ps). Make each ready depend on registered state alone, and return the PMP read a
+  cycle later.
+* Wide inputs decoded into large state on arrival. jc_mmu sfence_hart_i into every TLB
+  entry (-1,512 ps), jc_ren ra_enter_i into the free-list snapshots (-493 ps), jc_lsu
+  ra_active_i into the runahead cache (-820 ps), cm_sq_idx_i and lk_rsp_data_i into the
+  store queue head (-949 ps), jc_rob res_rob_id_i into the slots (-431 ps), jc_bp rs_bpq_i
+  and cm_bpq_i (-543 ps), jc_iq ld4_wb_prd_i and ld5_wb_prd_i into the wakeup (-726 ps).
+  Register the input at the boundary and apply it one cycle later.
+* jc_bp's redirect. f3_pd_jump_i reaches f3_redirect_o and f3_npc_o with no register
+  (-674 ps). Register the redirect, or move the predecode compare into jc_bp's own stage.
+* jc_rob's PMP write. pmp_wr_addr_o, pmp_wr_data_o, pmp_wr_hart_o and pmp_wr_valid_o are
+  computed from the head row in the cycle they leave (-786 ps). Register them.
+* Error injection. inj_done_o depends on the injection inputs in the same cycle in jc_dc,
+  jc_mmu and jc_fe (jc_mmu -639 ps). Register inj_done_o.
+
 Mutants
 =======
 
@@ -158,14 +218,19 @@ Mutants
 Weaknesses found
 ================
 
-* Timing is known only from the synthesis tool's layout estimate, and no unit has been
-  placed and routed. The whole core meets 2,780 ps by 89 ps (make synth-core), but the
-  grouped path list of make synth-core comes from a second timing report that times the
-  netlist without the layout estimate. It shows about 1,000 endpoints below zero, the worst
-  -373 ps from jc_lsu's load queue to jc_iq's queue B, then jc_rob to jc_mmu (-274 ps) and
-  jc_rob to jc_dc (-221 ps). The tool's own estimate moves by about 2% (about 55 ps) with
-  small changes to the text. Some unit margins
-  are thin (jc_fe 5 ps, jc_iq 13 ps, jc_dc 16 ps, jc_ren 22 ps, jc_bp 28 ps, jc_lsu 42 ps).
+* The grouped path list of make synth-core comes from a second timing report that times the
+  netlist without the layout estimate, without port buffers and without repair. Its 1,000
+  latest endpoints all lie in jc_rob, down to -1,132 ps behind an unbuffered gate with a
+  fan-out of 26, while the estimate puts the worst path at -306 ps inside jc_fp's divider.
+  The list stops at 1,000 endpoints, so it does not tell how many paths across units are
+  below zero. The tool's own estimate moves by about 2% (about 55 ps) with small changes
+  to the text.
+* The hold budgets of the unit SDC count on a clock tree latency of 100 ps at both ends of a
+  boundary. The routed units have trees from 111 ps (jc_ra) to 357 ps (jc_ren), and up to
+  605 ps with 304 ps of skew in jc_dc (203 ps to 423 ps in jc_rob), the two routed units
+  with memory macros (make pnr-layout-UNIT, clock tree step). A boundary between units of unlike trees has
+  less hold margin, or less setup margin, than the SDC assumes, so the unit results hold
+  for the core only with its trees balanced to about 100 ps or the budgets adjusted.
 * jc_iq.v has 1,513 lines after the per-queue fold, because the unit top has about 230
   ports: 455 lines of port list and declarations, 470 lines of instance connections, 212
   wire declarations and about 270 lines of assignments and processes.
