@@ -86,7 +86,7 @@ Targets not met
        ra_head_dst_we_o unknown. jc_bp ends routing with 1,297 violations. jc_mmu stops in
        routing with 1,591 violations and unrouted nets, both around fakeregfile_128x64
        macros. jc_ren is routed and proved equal as the first six are, with setup at
-       -621 ps and hold at -0.2 ps at BC. jc_fe, jc_lsu and jc_iq were not laid out, for
+       -621 ps at WC, hold at -0.2 ps at BC, and ds_src_ready_o unknown after reset. jc_fe, jc_lsu and jc_iq were not laid out, for
        lack of time.
      - make pnr
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC

@@ -274,17 +274,18 @@ Results
      - -0.2 / -0.3
      - 0
      - 0
-     - not-run
-     - not-run
+     - yes
+     - no
      - 406.6 / 1567.6
 
 No unit passes, because every unit has setup paths below zero at both corners. They are
 the boundary paths of the previous section, which the layout confirms: between registers
 every routed unit meets the clock at both corners. Every routed unit has every net routed
 and no router violation. Hold is met at both corners but in jc_ren, which misses it by
-0.2 ps at BC. The routed netlists of the first six are proved equal to their RTL. jc_rob
-leaves reset with ra_head_dst_we_o unknown, because the field is read from the row memory,
-which is never reset.
+0.2 ps at BC. Every routed netlist is proved equal to its RTL. Two units leave reset with a
+control output unknown by the name rule: jc_rob's ra_head_dst_we_o, which is read from the
+row memory, and jc_ren's ds_src_ready_o, which comes from stage registers without reset.
+Both are qualified by a valid that is known, but the check counts them as it finds them.
 
 These units have no row:
 
