@@ -478,6 +478,13 @@ Commit trace ports
      - 4*64
      - 0
      - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i.
+   * - trc_fflags_o
+     - out
+     - 4*5
+     - 0
+     - Accrued exception flags (fflags) of the slot's hart after the instruction, with
+       NV, DZ, OF, UF and NX in bits 4 to 0. Valid in a commit slot of an F or D
+       instruction and zero in every other slot.
 
 Reset
 =====
@@ -681,6 +688,13 @@ and trc_st_data_o give its store. An AMO reports both its loaded value as rd and
 it stores. A failed SC reports rd and no store. A store is reported at commit, which for a
 cacheable store comes before it is written to the L1D, and for an I/O store before it is
 sent on AXI.
+
+A commit slot of an F or D instruction (FP loads, stores, moves, conversions, compares and
+classifications included) gives the hart's fflags after that instruction in trc_fflags_o.
+That is the value a read of fflags placed right after the instruction would return, so it
+includes the flags that the instruction itself raised and those of every older
+instruction of the hart, in the same cycle or before. Every other slot shows zero,
+including every trap slot and a CSR instruction that reads or writes fflags or fcsr.
 
 For a trap slot, trc_pc_o is the PC written to mepc or sepc, trc_cause_o and trc_intr_o
 give the cause, and trc_tval_o gives the value written to mtval or stval. trc_insn_o holds
