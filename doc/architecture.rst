@@ -459,7 +459,8 @@ snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
 default) is shared by both harts. A hart in WFI holds no resources beyond its committed
-state.
+state. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
+until it wakes, so nothing is fetched or dispatched for it in between.
 
 Errors
 ======

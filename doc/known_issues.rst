@@ -14,8 +14,6 @@ Features not built yet
 * The top-level testbench runs on Verilator only. The simulator runs its self-test
   (make test-tb) but not the core.
 * The reference model has no TLB (see the reference model document, Known limits).
-* jc_fe has no WFI input. jc_core stops its fetch with the runahead fetch stop, ORed with
-  the hart's sleep state.
 * No concurrent assertion checks jc_rob's PMP and satp handshakes. Snapshot caps are not
   asserted at the top, because jc_core has no per-hart snapshot count. The other per-hart
   caps are asserted by the bound two-hart checker.
@@ -46,14 +44,6 @@ the target reports them and does not fail on them.
   without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
   redesigned overlap filter and the runahead load changes merged, and the cause is not
   known. It points to MSHR use in runahead (jc_dc or jc_ra).
-* make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
-  and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
-  hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of
-  iso-wfi-runahead below.
-* make test-smt-isolation: iso-wfi-runahead (seed 8). A hart whose sleep state has been set
-  for three cycles still holds one ROB row and one entry in each of integer queues A and B,
-  while the other hart runs ahead. The architecture lets a hart in WFI hold nothing beyond
-  its committed state. It points to something dispatched after the WFI flush.
 
 Targets not met
 ===============

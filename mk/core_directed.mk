@@ -104,10 +104,8 @@ cd_case = $(1).$(3).seed$(2),$(CD_BUILD)/$(1).elf,$(2)$(if $(call cd_args,$(1),$
 CD_CASES = $(foreach run,$(CD_RUNS),$(call cd_case,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(word \
   3,$(subst :, ,$(run)))))
 
-# Runs listed as known issues, which are reported but do not fail the target. A hart in WFI
-# keeps a ROB row and two queue entries, which the bound two-hart checker fails (known issues,
-# iso-wfi-runahead).
-CD_KNOWN ?= irq_load.plain.seed1 irq_load.shortlat.seed2 irq_load.plain.seed3 irq_load.plain.seed4
+# Runs listed as known issues, which are reported but do not fail the target. None fails now.
+CD_KNOWN ?=
 
 TESTS += test-core-directed
 COVERAGE_RUNS += core-directed-runs

@@ -78,10 +78,10 @@ $(SMT_SHARED_BUILD)/hart1/seed%.elf: $(SMT_SHARED_BUILD)/shared_seed%.S $$(CASES
 
 .PRECIOUS: $(SMT_SHARED_BUILD)/shared_seed%.S
 
-# Runs that fail today on known core faults, each named in the known issues. iso-wfi-runahead
-# finds ROB rows and queue entries held by a hart in WFI; iso-wfi-wake runs the same case
-# without that assertion, so its wakes are still checked.
-SMT_KNOWN ?= iso-wfi-runahead
+# Runs that fail today on known core faults, each named in the known issues. None fails now.
+# iso-wfi-wake runs the WFI case of iso-wfi-runahead on another seed without the assertion
+# that a hart in WFI holds nothing, so that its wakes are checked on their own.
+SMT_KNOWN ?=
 
 TESTS += test-smt-litmus test-smt-contention test-smt-isolation
 .PHONY: test-smt-litmus test-smt-contention test-smt-full smt-model

@@ -672,6 +672,7 @@ module jc_core #(
   wire rob_sfence_all_addr;
   wire rob_sfence_all_asid;
   wire [NUM_HARTS-1:0] rob_sleep;
+  wire [NUM_HARTS-1:0] rob_wfi_stop;
   wire [NUM_HARTS*3-1:0] rob_frm;
   wire [NUM_HARTS*2-1:0] rob_csr_priv;
   wire [NUM_HARTS-1:0] rob_csr_mprv;
@@ -788,7 +789,6 @@ module jc_core #(
   wire [NUM_HARTS*INSTRET_EVT_W-1:0] core_instret;
   wire [HART_W-1:0] core_pop_hart;
   wire [POP_CNT_W-1:0] core_pop_count;
-  wire [NUM_HARTS-1:0] core_fetch_stop;
   wire core_sfence_addr_valid;
   wire [VPN_W-1:0] core_sfence_vpn;
   wire core_sfence_asid_valid;
@@ -868,9 +868,6 @@ module jc_core #(
     end
   endgenerate
 
-  // A sleeping hart fetches nothing
-  assign core_fetch_stop = ra_fetch_stop | rob_sleep;
-
   // SFENCE.VMA operands in the translation units' form
   assign core_sfence_addr_valid = !rob_sfence_all_addr;
   assign core_sfence_vpn = rob_sfence_vaddr[PAGE_OFF_W+:VPN_W];
@@ -901,6 +898,7 @@ module jc_core #(
     ren_ds_br_snap,
     rob_drain_req,
     rob_ra_head_id,
+    rob_sleep,
     rob_sfence_vaddr[XLEN-1:PAGE_OFF_W+VPN_W],
     rob_sfence_vaddr[PAGE_OFF_W-1:0]
   };
@@ -915,7 +913,8 @@ module jc_core #(
       .boot_pc_i(core_boot_pc),
       .be_icount_i(core_be_icount),
       .ra_active_i(ra_active),
-      .ra_fetch_stop_i(core_fetch_stop),
+      .ra_fetch_stop_i(ra_fetch_stop),
+      .wfi_stop_i(rob_wfi_stop),
       .smt_ra_yield_i(biu_smt_ra_yield),
       .brk_valid_i(core_brk_valid),
       .brk_mispredict_i(core_brk_mispredict),
@@ -2007,6 +2006,7 @@ module jc_core #(
       .sfence_all_asid_o(rob_sfence_all_asid),
       .sfence_done_i(mmu_sfence_done),
       .sleep_o(rob_sleep),
+      .wfi_stop_o(rob_wfi_stop),
       .frm_o(rob_frm),
       .csr_priv_o(rob_csr_priv),
       .csr_mprv_o(rob_csr_mprv),

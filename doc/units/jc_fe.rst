@@ -26,8 +26,8 @@ Each hart has its own fetch address. After reset it is the hart's
 ``boot_pc_i``. F0 works from the first cycle after reset, so the first F1
 request is made in the second cycle. F0 picks among the harts that may fetch.
 A hart may not fetch while its L1I miss or ITLB miss is outstanding, after it has delivered a fetch fault and
-until it is flushed or redirected, while ``ra_fetch_stop_i`` is set for it,
-while its instruction queue holds more than 20 entries, and no hart fetches in
+until it is flushed or redirected, while ``ra_fetch_stop_i`` or ``wfi_stop_i`` is
+set for it, while its instruction queue holds more than 20 entries, and no hart fetches in
 a cycle in which ``fe_fill_valid_i`` is high, because the fill beat is written
 into the data array in the next cycle.
 
@@ -279,6 +279,12 @@ of ``jc_fe_decode`` above.
      - NUM_HARTS
      - The hart is in runahead at the prefetch cap. No request is made for it in
        the next cycle.
+   * - ``wfi_stop_i``
+     - in
+     - NUM_HARTS
+     - The hart is in WFI (``jc_rob``), from the cycle of its WFI flush until it
+       wakes. No request is made for it in the next cycle. A flush in the same cycle
+       still sets the hart's fetch address.
    * - ``smt_ra_yield_i``
      - in
      - 4
@@ -422,7 +428,8 @@ queue index), resolves mispredicts through ``brk_*`` and ``ex_*`` and commits
 branches in order. It also sends random flushes, back-invalidates of code lines
 and of lines being filled, changes code followed by FENCE.I or by
 back-invalidates of the changed lines and a flush, arms L1I tag and data
-injections, drives runahead and the prefetch-cap stop, and resets in
+injections, drives runahead, the prefetch-cap stop and WFI stops that begin with a
+flush and last up to 124 cycles, and resets in
 mid-traffic. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
 ``jc_bp_checker`` are bound.
 

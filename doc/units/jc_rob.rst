@@ -220,9 +220,12 @@ decision holds at commit.
      - U mode, and S mode with mstatus.TVM set
 
 WFI commits, flushes the hart to the next instruction and raises ``sleep_o`` of the hart
-from the flush. The front end must not fetch for the hart while ``sleep_o`` is high. It
-falls when an interrupt is pending and enabled in mie, whatever mstatus.MIE and mideleg
-say, and the hart then fetches the next instruction or takes the interrupt.
+in the cycle after the flush. ``wfi_stop_o`` of the hart is high in the cycle of the flush
+and while ``sleep_o`` is high. The front end must not fetch for the hart while
+``wfi_stop_o`` is high, because a block fetched at the flush's redirect would otherwise be
+dispatched into a sleeping hart. ``sleep_o`` falls when an interrupt is pending and enabled
+in mie, whatever mstatus.MIE and mideleg say, and the hart then fetches the next instruction
+or takes the interrupt.
 
 FENCE (and FENCE.TSO), FENCE.I and SFENCE.VMA run one at a time on a sequencer shared by
 both harts, when they are complete at the head:
@@ -753,8 +756,13 @@ Ports
    * - ``sleep_o``
      - out
      - H
-     - the hart waits in WFI; do not fetch
+     - the hart waits in WFI
      - from flops
+   * - ``wfi_stop_o``
+     - out
+     - H
+     - do not fetch for the hart; the WFI flush or ``sleep_o``
+     - from flops, through one OR
    * - ``frm_o``
      - out
      - H*3
@@ -829,7 +837,7 @@ Requirements on the neighbours
 * jc_bp takes the branch commit port as it is. jc_fp takes ``frm_o``, raises no exception but
   the illegal instruction exception, and never completes INV, because an INV micro-op of the
   FP queue completes on ``fq_inv_*`` and never reaches jc_fp.
-* jc_fe stops fetching a hart while ``sleep_o`` is high, and takes ``flush_pc_o``.
+* jc_fe stops fetching a hart while ``wfi_stop_o`` is high, and takes ``flush_pc_o``.
 * jc_ra raises ``ra_mode_i`` in a cycle where it sees ``ra_head_valid_o`` or in the next, keeps it
   until the exit flush, and drives ``ra_exit_i`` of rename and ``ra_restore_i`` of the predictor
   from ``flush_valid_o`` with ``flush_ra_exit_o``.
@@ -851,9 +859,10 @@ and the redirect of every flush. It fails if an I/O load or atomic that was perf
 by anything but its own exception, if an enabled interrupt waits for more than 100 cycles while
 nothing holds it off,
 if a hart makes no progress, if a sleeping hart does not wake within 16 cycles of an enabled
-pending interrupt, or if a listed feature was never exercised. The checker ``jc_rob_checker`` is
-bound to the unit and asserts the row bookkeeping, the hold, the head port, the caps and the fence
-handshakes.
+pending interrupt, if ``wfi_stop_o`` differs from ``sleep_o`` outside the cycle of a WFI flush
+or is low in that cycle, or if a listed feature was never exercised. The checker
+``jc_rob_checker`` is bound to the unit and asserts the row bookkeeping, the hold, the head
+port, the caps and the fence handshakes.
 
 Besides random traffic the testbench plays short directed sequences with interrupts enabled: an
 I/O load or atomic whose hold request races a rising interrupt line; a fence whose cache or TLB

@@ -24,6 +24,7 @@ module jc_fe_checker #(
     itw_req_hart_o,
     itw_req_vpn_o,
     ra_fetch_stop_i,
+    wfi_stop_i,
     bp_f1_valid_o,
     bp_f1_hart_o,
     bp_f3_valid_o,
@@ -85,6 +86,7 @@ module jc_fe_checker #(
   input logic [HART_W-1:0] itw_req_hart_o;
   input logic [26:0] itw_req_vpn_o;
   input logic [NUM_HARTS-1:0] ra_fetch_stop_i;
+  input logic [NUM_HARTS-1:0] wfi_stop_i;
   input logic bp_f1_valid_o;
   input logic [HART_W-1:0] bp_f1_hart_o;
   input logic bp_f3_valid_o;
@@ -257,6 +259,14 @@ module jc_fe_checker #(
         ra_fetch_stop_i[h]
     ))
     else $error("jc_fe_checker: hart %0d fetched at the prefetch cap", h);
+
+    // A hart stopped for WFI is not fetched
+    a_wfi_stop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bp_f1_valid_o && bp_f1_hart_o == HART_W'(h) |-> !$past(
+        wfi_stop_i[h]
+    ))
+    else $error("jc_fe_checker: hart %0d fetched in WFI", h);
 
     c_miss :
     cover property (@(posedge clk_i) disable iff (!rst_ni) miss_busy[h]);

@@ -9,6 +9,7 @@ module jc_fe #(
     be_icount_i,
     ra_active_i,
     ra_fetch_stop_i,
+    wfi_stop_i,
     smt_ra_yield_i,
     brk_valid_i,
     brk_mispredict_i,
@@ -113,6 +114,7 @@ module jc_fe #(
   input wire [NUM_HARTS*ICOUNT_W-1:0] be_icount_i;
   input wire [NUM_HARTS-1:0] ra_active_i;
   input wire [NUM_HARTS-1:0] ra_fetch_stop_i;
+  input wire [NUM_HARTS-1:0] wfi_stop_i;
   input wire [YIELD_W-1:0] smt_ra_yield_i;
 
   // Kills and redirects
@@ -562,6 +564,7 @@ module jc_fe #(
       .be_icount_i    (be_icount_i),
       .ra_active_i    (ra_active_i),
       .ra_fetch_stop_i(ra_fetch_stop_i),
+      .wfi_stop_i     (wfi_stop_i),
       .smt_ra_yield_i (smt_ra_yield_i),
       .redir_valid_i  (redir_valid),
       .redir_pc_i     (redir_pc),

@@ -10,6 +10,7 @@ module jc_fe_f0 #(
     be_icount_i,
     ra_active_i,
     ra_fetch_stop_i,
+    wfi_stop_i,
     smt_ra_yield_i,
     redir_valid_i,
     redir_pc_i,
@@ -44,6 +45,7 @@ module jc_fe_f0 #(
   input wire [NUM_HARTS*ICOUNT_W-1:0] be_icount_i;
   input wire [NUM_HARTS-1:0] ra_active_i;
   input wire [NUM_HARTS-1:0] ra_fetch_stop_i;
+  input wire [NUM_HARTS-1:0] wfi_stop_i;
   input wire [YIELD_W-1:0] smt_ra_yield_i;
 
   // Redirects of this cycle, by hart
@@ -87,7 +89,7 @@ module jc_fe_f0 #(
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
       pc_sel[h] = redir_valid_i[h] ? redir_pc_i[h*PC_W+:PC_W] :
           boot_q[h] ? boot_pc_i[h*PC_W+:PC_W] : pc_q[h];
-      elig[h] = !busy_i[h] && !itlb_wait_i[h] && !stop_q[h] && !ra_fetch_stop_i[h] &&
+      elig[h] = !busy_i[h] && !itlb_wait_i[h] && !stop_q[h] && !ra_fetch_stop_i[h] && !wfi_stop_i[h] &&
           iq_count_i[h*IQ_COUNT_W+:IQ_COUNT_W] <= FETCH_IQ_LIMIT && !fill_busy_i;
     end
   end

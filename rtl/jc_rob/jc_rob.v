@@ -120,6 +120,7 @@ module jc_rob #(
     sfence_all_asid_o,
     sfence_done_i,
     sleep_o,
+    wfi_stop_o,
     frm_o,
     csr_priv_o,
     csr_mprv_o,
@@ -322,6 +323,7 @@ module jc_rob #(
 
   // Hart state for the front end and the FP unit
   output wire [NH-1:0] sleep_o;
+  output wire [NH-1:0] wfi_stop_o;
   output wire [NH*3-1:0] frm_o;
 
   // Translation and PMP state for jc_mmu and jc_fe
@@ -1136,6 +1138,10 @@ module jc_rob #(
     end
   end
   assign sleep_o = sleep_q;
+
+  // Stop fetch from the WFI flush on. The flush redirects fetch in the cycle before sleep_q
+  // rises, so a block fetched then would be dispatched into a sleeping hart.
+  assign wfi_stop_o = sleep_q | sleep_set;
 
   // Fence sequencer
   jc_rob_eng #(

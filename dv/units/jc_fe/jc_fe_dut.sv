@@ -9,6 +9,7 @@ module jc_fe_dut #(
     be_icount,
     ra_active,
     ra_fetch_stop,
+    wfi_stop,
     smt_ra_yield,
     brk_valid,
     brk_mispredict,
@@ -93,6 +94,7 @@ module jc_fe_dut #(
   input logic [NUM_HARTS*7-1:0] be_icount;
   input logic [NUM_HARTS-1:0] ra_active;
   input logic [NUM_HARTS-1:0] ra_fetch_stop;
+  input logic [NUM_HARTS-1:0] wfi_stop;
   input logic [3:0] smt_ra_yield;
 
   // Kill bus, resolutions and commits
@@ -202,6 +204,7 @@ module jc_fe_dut #(
       .be_icount_i       (be_icount),
       .ra_active_i       (ra_active),
       .ra_fetch_stop_i   (ra_fetch_stop),
+      .wfi_stop_i        (wfi_stop),
       .smt_ra_yield_i    (smt_ra_yield),
       .brk_valid_i       (brk_valid),
       .brk_mispredict_i  (brk_mispredict),

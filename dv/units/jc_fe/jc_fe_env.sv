@@ -59,6 +59,7 @@ module jc_fe_env #(
   logic [NUM_HARTS*7-1:0] be_icount;
   logic [NUM_HARTS-1:0] ra_active;
   logic [NUM_HARTS-1:0] ra_fetch_stop;
+  logic [NUM_HARTS-1:0] wfi_stop;
   logic [3:0] smt_ra_yield;
   logic brk_valid;
   logic brk_mispredict;
@@ -631,6 +632,9 @@ module jc_fe_env #(
   int n_resets;
   int n_yield_cycles;
   int n_stop_cycles;
+  int n_wfi_cycles;
+  int wfi_left[NUM_HARTS];
+  logic [NUM_HARTS-1:0] stop_prev;
   int checks;
   int errors;
 
@@ -905,7 +909,9 @@ module jc_fe_env #(
   // Reset, one cycle of stimulus and the checks
 
   task automatic model_reset();
+    wfi_stop = '0;
     for (int h = 0; h < NUM_HARTS; h++) begin
+      wfi_left[h] = 0;
       mode[h] = M_TRUE;
       exp_pc[h] = main_entry;
       sp[h] = 0;
@@ -984,6 +990,10 @@ module jc_fe_env #(
     drive_idle();
     for (int h = 0; h < NUM_HARTS; h++) killed[h] = 1'b0;
 
+    // Check that no hart was fetched while its fetch was stopped
+    if (u_dut.bp_f1_valid && stop_prev[u_dut.bp_f1_hart])
+      fail($sformatf("hart %0d fetched in the cycle after its fetch stop", u_dut.bp_f1_hart));
+
     // Completions seen at this cycle
     if (bi_done_valid) begin
       check(bi_busy[bi_done_slot] && cyc - bi_sent_at[bi_done_slot] == 1, $sformatf(
@@ -1034,6 +1044,12 @@ module jc_fe_env #(
       fl_main[fh] = 1'b0;
       killed[fh]  = 1'b1;
       n_flushes++;
+
+      // Stop the hart's fetch from the flush on, as a WFI flush does until the wake
+      if (chance(25)) begin
+        wfi_stop[fh]  = 1'b1;
+        wfi_left[fh] = 4 + rnd(120);
+      end
     end
 
     // Resolution: the branch that was in EX last cycle
@@ -1234,6 +1250,15 @@ module jc_fe_env #(
     for (int h = 0; h < NUM_HARTS; h++) be_icount[h*7+:7] = 7'(rnd(60));
     if (ra_active != 0) n_yield_cycles++;
     if (ra_fetch_stop != 0) n_stop_cycles++;
+
+    // End each WFI fetch stop after its hold
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      if (wfi_stop[h]) begin
+        n_wfi_cycles++;
+        if (wfi_left[h] == 0) wfi_stop[h] = 1'b0;
+        else wfi_left[h]--;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1273,6 +1298,7 @@ module jc_fe_env #(
     n_flushes = 0;
     n_yield_cycles = 0;
     n_stop_cycles = 0;
+    n_wfi_cycles = 0;
     smc_flushed = 0;
     n_inj[0] = 0;
     n_inj[1] = 0;
@@ -1285,6 +1311,7 @@ module jc_fe_env #(
     end
     ra_active = '0;
     ra_fetch_stop = '0;
+    stop_prev = '0;
     smt_ra_yield = 4'd2;
     be_icount = '0;
     inj_arm = 1'b0;
@@ -1329,6 +1356,7 @@ module jc_fe_env #(
           end
         end
       end
+      stop_prev = ra_fetch_stop | wfi_stop;
       if (cyc % 10000 == 0 && cyc > 0) begin
         $display("%s: cycle %0d, checked %0d instructions, %0d errors", NAME, cyc,
                  n_checked[0] + (NUM_HARTS > 1 ? n_checked[NUM_HARTS-1] : 0), errors);
@@ -1371,8 +1399,9 @@ module jc_fe_env #(
     $display(
         "%s: code changes FENCE.I %0d, BI %0d, new bits seen %0d; injections %0d/%0d, events %0d/%0d",
         NAME, n_smc_fencei, n_smc_bi, n_smc_new_seen, n_inj[0], n_inj[1], n_evt[0], n_evt[1]);
-    $display("%s: runahead cycles %0d, fetch stop cycles %0d, resets %0d", NAME, n_yield_cycles,
-             n_stop_cycles, n_resets);
+    $display("%s: runahead cycles %0d, fetch stop cycles %0d, WFI stop cycles %0d, resets %0d", NAME,
+             n_yield_cycles, n_stop_cycles, n_wfi_cycles, n_resets);
+    check(n_wfi_cycles > 0, "no WFI fetch stop was exercised");
     passed = checks - errors;
     failed = errors;
     done   = 1'b1;

@@ -108,6 +108,7 @@ module jc_fe_itw_env #(
   wire [NUM_HARTS*7-1:0] be_icount = '0;
   wire [NUM_HARTS-1:0] ra_active = '0;
   wire [NUM_HARTS-1:0] ra_fetch_stop = '0;
+  wire [NUM_HARTS-1:0] wfi_stop = '0;
   wire [3:0] smt_ra_yield = 4'd1;
   wire rs_taken = 1'b1;
   wire [1:0] rs_kind = 2'd0;

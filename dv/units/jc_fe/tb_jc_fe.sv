@@ -83,6 +83,7 @@ module tb_jc_fe;
       .itw_req_hart_o    (itw_req_hart_o),
       .itw_req_vpn_o     (itw_req_vpn_o),
       .ra_fetch_stop_i   (ra_fetch_stop_i),
+      .wfi_stop_i        (wfi_stop_i),
       .bp_f1_valid_o     (bp_f1_valid_o),
       .bp_f1_hart_o      (bp_f1_hart_o),
       .bp_f3_valid_o     (bp_f3_valid_o),

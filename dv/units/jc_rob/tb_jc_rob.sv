@@ -208,6 +208,7 @@ package tb_jc_rob_pkg;
     logic [XLEN-1:0] sfence_vaddr_o;
     logic [ASID_W-1:0] sfence_asid_o;
     logic [NH-1:0] sleep_o;
+    logic [NH-1:0] wfi_stop_o;
     logic [NH*3-1:0] frm_o;
     logic [NH*2-1:0] csr_priv_o;
     logic [NH-1:0] csr_mprv_o;
@@ -1274,6 +1275,7 @@ package tb_jc_rob_pkg;
 
     // ---------------------------------------------------------------- stimulus state per cycle
     bit [NH-1:0] flushed_now;
+    bit [NH-1:0] wfi_flush_now;
     bit [NH-1:0] mispred_now;
     bit [3:0] ex_busy;
     bit [1:0] mem_busy;
@@ -1474,6 +1476,7 @@ package tb_jc_rob_pkg;
       int  cand;
       ev_t e;
       flushed_now = '0;
+      wfi_flush_now = '0;
       if (!flush_valid_o) return;
       h = int'(flush_hart_o);
       flushed_now[h] = 1;
@@ -1505,6 +1508,7 @@ package tb_jc_rob_pkg;
           ) && !evq[h][$].flushed && last_cm[h] == cyc) begin
         evq[h][$].flushed  = 1;
         evq[h][$].flush_pc = flush_pc_o;
+        wfi_flush_now[h] = (db[evq[h][$].uid].kind == K_WFI);
         // The empty scene: after its mstatus write, two plain instructions, then a stall
         if (db[evq[h][$].uid].scripted && db[evq[h][$].uid].sc.tag == TAG_SCENE_CSR) begin
           scene_flush[h] = 0;
@@ -2477,7 +2481,7 @@ package tb_jc_rob_pkg;
       bit holes;
       if (!gen_on || !rob_row_valid_o || chance(150)) return;
       h = rnd(NH);
-      if (flushed_now[h] || mispred_now[h] || sleep_o[h] || cyc < stall_until[h]) return;
+      if (flushed_now[h] || mispred_now[h] || wfi_stop_o[h] || cyc < stall_until[h]) return;
       if (int'(rob_used_o[h*6+:6]) >= row_cap[h]) return;
       lanes = 1 + rnd(4);
       holes = chance(60);
@@ -2662,8 +2666,16 @@ package tb_jc_rob_pkg;
 
     // ---------------------------------------------------------------- WFI
     bit [NH-1:0] sleep_prev;
+    bit [NH-1:0] wfi_stop_prev;
     function void sleep_check();
       for (int h = 0; h < NH; h++) begin
+        // Fetch stops from the WFI flush on and while the hart sleeps
+        if (wfi_stop_o[h] != (sleep_o[h] || wfi_flush_now[h]))
+          fail($sformatf("hart %0d: WFI fetch stop %0d with sleep %0d and WFI flush %0d", h, wfi_stop_o[h],
+                         sleep_o[h], wfi_flush_now[h]));
+        if (!sleep_prev[h] && sleep_o[h] && !wfi_stop_prev[h])
+          fail($sformatf("hart %0d sleeps without a fetch stop in the cycle of its WFI flush", h));
+        wfi_stop_prev[h] = wfi_stop_o[h];
         if (sleep_prev[h] && !sleep_o[h]) begin
           bit [ 3:0] l = line_hist.exists(cyc - 2) ? line_hist[cyc-2][h] : 4'd0;
           bit [11:0] mip = arch[h].mip_sw | {l[0], 1'b0, l[1], 1'b0, l[2], 3'd0, l[3], 3'd0};
@@ -2727,6 +2739,7 @@ package tb_jc_rob_pkg;
       eng_wait   = -1;
       eng_owner  = -1;
       sleep_prev = '0;
+      wfi_stop_prev = '0;
       maps_reset();
       lsu_hold_req_i = '0;
       drain_done_i = '0;
@@ -2752,7 +2765,8 @@ package tb_jc_rob_pkg;
     function bit any_output();
       return trc_valid_o != 0 || cm_valid_o != 0 || flush_valid_o || cm_br_valid_o || hx_wb_valid_o ||
           drain_req_o != 0 || dc_clean_req_o || ic_inval_req_o || sfence_req_o || head_valid_o != 0 ||
-          rf_rd_valid_o != 0 || sq_lk_valid_o != 0 || hold_ack_o != 0 || sleep_o != 0 || rob_used_o != 0;
+          rf_rd_valid_o != 0 || sq_lk_valid_o != 0 || hold_ack_o != 0 || sleep_o != 0 || wfi_stop_o != 0 ||
+          rob_used_o != 0;
     endfunction
 
 
@@ -3140,6 +3154,7 @@ module tb_jc_rob #(
   logic [XLEN-1:0] sfence_vaddr_o;
   logic [ASID_W-1:0] sfence_asid_o;
   logic [NH-1:0] sleep_o;
+  logic [NH-1:0] wfi_stop_o;
   logic [NH*3-1:0] frm_o;
   logic [NH*2-1:0] csr_priv_o, csr_mpp_o;
   logic [NH-1:0] csr_mprv_o, csr_sum_o, csr_mxr_o, csr_satp_sv39_o;
@@ -3284,6 +3299,7 @@ module tb_jc_rob #(
       .sfence_all_asid_o(sfence_all_asid_o),
       .sfence_done_i(sfence_done_i),
       .sleep_o(sleep_o),
+      .wfi_stop_o(wfi_stop_o),
       .frm_o(frm_o),
       .csr_priv_o(csr_priv_o),
       .csr_mprv_o(csr_mprv_o),
@@ -3398,6 +3414,7 @@ module tb_jc_rob #(
     env.sfence_vaddr_o = sfence_vaddr_o;
     env.sfence_asid_o = sfence_asid_o;
     env.sleep_o = sleep_o;
+    env.wfi_stop_o = wfi_stop_o;
     env.frm_o = frm_o;
     env.csr_priv_o = csr_priv_o;
     env.csr_mprv_o = csr_mprv_o;
