@@ -252,7 +252,7 @@ asserts those that its ports show.
 * jc_rob shows on ``ra_head_*`` the oldest instruction of the hart when it is a load that
   has not completed, with its LQ entry, PC and destination. It flushes a hart in runahead
   only for the exit, only while ``ra_exit_req_o`` is high, and then with
-  ``flush_ra_exit_i``. While the hart is in runahead its commit lanes carry ``cm_ra_i``.
+  ``flush_ra_exit_i``. While the hart is in runahead its commit lanes carry ``cm_ra_o``.
   It takes no trap and writes no CSR for a hart in runahead.
 * jc_dc pulses ``mshr_alloc_i`` for an MSHR no later than the first miss result that names
   it, and ``fill_valid_i`` once per allocation, after the last beat, installed or not.
@@ -271,8 +271,8 @@ asserts those that its ports show.
 
    * - jc_ra ports
      - Connected to
-   * - ra_head_*_i, irq_pending_i, cm_valid_i, cm_hart_i, cm_ra_i, flush_ra_exit_i
-     - jc_rob outputs of the same names (``ra_head_*_o``, ``irq_pending_o``, ``cm_*_o``,
+   * - ra_head_*_i, irq_pending_i, flush_ra_exit_i
+     - jc_rob outputs of the same names (``ra_head_*_o``, ``irq_pending_o``,
        ``flush_ra_exit_o``).
    * - ra_active_o, ra_exit_req_o, ra_exit_pc_o
      - jc_rob ``ra_mode_i``, ``ra_exit_req_i``, ``ra_exit_pc_i``.
@@ -380,10 +380,6 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - in
      - H
      - An enabled interrupt is pending for the hart (jc_rob ``irq_pending_o``).
-   * - cm_valid_i, cm_hart_i, cm_ra_i
-     - in
-     - 4, 4, 4
-     - Commit lanes of jc_rob. A lane with ``cm_ra_i`` is a pseudo-retirement.
    * - ds_valid_i, ds_lq_i
      - in
      - 4 each
@@ -545,7 +541,9 @@ EN cleared, is counted but not required.
 
 The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
 into each hart's controller) assert the period rules and the guarantees. The guarantees
-take the other units' events as inputs, so the same checker can be bound at the top level.
+take the other units' events as inputs. jc_ra itself does not read jc_rob's commit lanes,
+so ``jc_ra_checker`` takes them from the harness, which plays jc_rob, and in the top-level
+builds ``jc_ra_inv_checker`` is bound into jc_core and takes jc_rob's ``cm_*_o`` there.
 ``make test-jc_ra`` also runs the Verilator model six times with a planted violation of one
 guarantee each, and each run must end with its assertion.
 

@@ -21,9 +21,6 @@ module jc_ra (
     ra_head_dst_fp_i,
     ra_head_dst_preg_i,
     irq_pending_i,
-    cm_valid_i,
-    cm_hart_i,
-    cm_ra_i,
     ds_valid_i,
     ds_lq_i,
     ds_lq_idx_i,
@@ -95,9 +92,6 @@ module jc_ra (
   input wire [H-1:0] ra_head_dst_fp_i;
   input wire [H*PREG_W-1:0] ra_head_dst_preg_i;
   input wire [H-1:0] irq_pending_i;
-  input wire [COMMIT_W-1:0] cm_valid_i;
-  input wire [COMMIT_W*HART_W-1:0] cm_hart_i;
-  input wire [COMMIT_W-1:0] cm_ra_i;
 
   // Dispatch into the LQ
   input wire [LANES-1:0] ds_valid_i;
@@ -206,9 +200,6 @@ module jc_ra (
   end
 
   wire yield_slot = (yield_pos_d != {RA_YIELD_W{1'b0}});
-
-  // The commit lanes are ports for the checkers that the unit's guarantees bind to it
-  wire cm_unused = ^{cm_valid_i, cm_hart_i, cm_ra_i};
 
   // ---------------------------------------------------------------- harts
   genvar g;

@@ -74,6 +74,7 @@ module jc_ra_harness #(
   logic [H-1:0] ra_head_dst_we_i, ra_head_dst_fp_i;
   logic [H*PREG_W-1:0] ra_head_dst_preg_i;
   logic [H-1:0] irq_pending_i;
+  // Commit lanes of jc_rob, read by the bound checker and the model but not by jc_ra
   logic [COMMIT_W-1:0] cm_valid_i, cm_ra_i;
   logic [COMMIT_W*HART_W-1:0] cm_hart_i;
   logic [LANES-1:0] ds_valid_i, ds_lq_i;
@@ -128,9 +129,6 @@ module jc_ra_harness #(
       .ra_head_dst_fp_i    (ra_head_dst_fp_i),
       .ra_head_dst_preg_i  (ra_head_dst_preg_i),
       .irq_pending_i       (irq_pending_i),
-      .cm_valid_i          (cm_valid_i),
-      .cm_hart_i           (cm_hart_i),
-      .cm_ra_i             (cm_ra_i),
       .ds_valid_i          (ds_valid_i),
       .ds_lq_i             (ds_lq_i),
       .ds_lq_idx_i         (ds_lq_idx_i),
