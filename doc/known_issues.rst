@@ -164,9 +164,10 @@ Weaknesses found
   prefetch.
 * The overlap rule assumes that the blocking miss and the prefetched line take about equally
   long, as misses to DRAM do (design review row 19).
-* fflags is not on the commit trace, so a wrong flag from the core is caught only when a
-  later instruction reads fflags, fcsr or mstatus. The directed FP programs read fflags after
-  every operation, the random programs only at random points.
+* fflags is on the commit trace (trc_fflags_o), but the reference model does not compare it
+  yet, so a wrong flag from the core is caught only when a later instruction reads fflags,
+  fcsr or mstatus. The directed FP programs read fflags after every operation, the random
+  programs only at random points.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.

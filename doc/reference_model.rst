@@ -192,9 +192,9 @@ know the cycle on which something happens, so the following rules apply.
 |                               | register or store.                                                   |
 +-------------------------------+----------------------------------------------------------------------+
 | FP results                    | rd_fp, rd and the 64-bit value must match, single results with their |
-|                               | NaN box. A write of f0 is reported. fflags is not on the trace, so   |
-|                               | the flags an operation raises are checked when a later instruction   |
-|                               | reads fflags, fcsr or mstatus.                                       |
+|                               | NaN box. A write of f0 is reported. The trace's fflags reaches the   |
+|                               | model but is not compared yet, so the flags an operation raises are  |
+|                               | checked when a later instruction reads fflags, fcsr or mstatus.      |
 +-------------------------------+----------------------------------------------------------------------+
 | Everything else               | Must match exactly: pc, insn, rd_we, rd_fp, rd, rd_data, st_valid,   |
 |                               | st_addr, st_mask.                                                    |
@@ -644,8 +644,8 @@ test. The last run of ``make test-refmodel`` compared 688,370 instructions of 60
 Known limits
 ------------
 
-- fflags is not on the trace, so a flag that the core raises wrongly is reported only when the program later reads
-  fflags, fcsr or mstatus. The directed FP programs read fflags after every operation, the random ones at random
+- fflags is on the trace but not compared yet, so a flag that the core raises wrongly is reported only when the
+  program later reads fflags, fcsr or mstatus. The directed FP programs read fflags after every operation, the random ones at random
   points.
 - The model has no TLB (see `Scope`_), so it cannot check that the core keeps a stale translation only where the
   specification allows one. The trace check would report a core that uses a stale translation after a PTE store

@@ -77,7 +77,8 @@ module jc_core #(
     trc_st_valid_o,
     trc_st_addr_o,
     trc_st_mask_o,
-    trc_st_data_o
+    trc_st_data_o,
+    trc_fflags_o
 );
 
   `include "jc_params.vh"
@@ -173,6 +174,7 @@ module jc_core #(
   output wire [COMMIT_W*XLEN-1:0] trc_st_addr_o;
   output wire [COMMIT_W*WORD_BYTES-1:0] trc_st_mask_o;
   output wire [COMMIT_W*XLEN-1:0] trc_st_data_o;
+  output wire [COMMIT_W*FFLAGS_W-1:0] trc_fflags_o;
 
   genvar g;
 
@@ -2054,7 +2056,8 @@ module jc_core #(
       .trc_st_valid_o(trc_st_valid_o),
       .trc_st_addr_o(trc_st_addr_o),
       .trc_st_mask_o(trc_st_mask_o),
-      .trc_st_data_o(trc_st_data_o)
+      .trc_st_data_o(trc_st_data_o),
+      .trc_fflags_o(trc_fflags_o)
   );
 
   // Runahead controller

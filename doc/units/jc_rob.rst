@@ -431,6 +431,12 @@ trace are registered in CM+3. The register and store values are the registered r
 jc_iq and the LSU, passed through with only the lane's write enable or store flag gating them,
 so every ``trc_*`` output comes from a flop and an AND gate at most.
 
+``trc_fflags_o`` is formed in CM, where fflags is updated. Each slot of an F or D instruction
+(marked at allocation, as for the FS check) takes the hart's fflags before the cycle ORed with
+the flags of its own slot and of the hart's earlier slots that leave in the same cycle. A
+write of fflags or fcsr commits alone, so no FP slot meets it in one cycle. The value travels
+with the lane through CM+1 and CM+2 and is registered with the other trace fields in CM+3.
+
 Where requests meet
 -------------------
 

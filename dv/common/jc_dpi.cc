@@ -116,7 +116,7 @@ void jc_ref_set_mtime(long long mtime) { model().mtime = static_cast<uint64_t>(m
 
 int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause, long long tval, int rd_we,
                  int rd_fp, int rd, long long rd_data, int st_valid, long long st_addr, int st_mask,
-                 long long st_data) {
+                 long long st_data, int fflags) {
   jc::Slot slot;
   slot.pc = static_cast<uint64_t>(pc);
   slot.insn = static_cast<uint32_t>(insn);
@@ -132,6 +132,7 @@ int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause
   slot.st_addr = static_cast<uint64_t>(st_addr);
   slot.st_mask = static_cast<uint32_t>(st_mask) & 0xff;
   slot.st_data = static_cast<uint64_t>(st_data);
+  slot.fflags = static_cast<uint32_t>(fflags) & 0x1f;
   if (hart < 0) {
     last_error() = "hart " + std::to_string(hart) + ": expected a hart number, seen a negative one";
     return 1;

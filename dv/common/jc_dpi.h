@@ -18,7 +18,7 @@ void jc_ref_set_irq(int hart, int mip_bits);
 void jc_ref_set_mtime(long long mtime);
 int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause, long long tval, int rd_we,
                  int rd_fp, int rd, long long rd_data, int st_valid, long long st_addr, int st_mask,
-                 long long st_data);
+                 long long st_data, int fflags);
 const char* jc_ref_last_error(void);
 void jc_ref_accept_bus_faults(int enable);
 void jc_ref_accept_poison(int enable);

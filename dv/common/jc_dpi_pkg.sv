@@ -46,7 +46,8 @@ package jc_dpi_pkg;
     input int st_valid,
     input longint st_addr,
     input int st_mask,
-    input longint st_data
+    input longint st_data,
+    input int fflags
   );
   import "DPI-C" function string jc_ref_last_error();
   import "DPI-C" function void jc_ref_accept_bus_faults(input int enable);

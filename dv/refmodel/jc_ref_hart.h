@@ -158,6 +158,8 @@ struct Slot {
   uint64_t st_addr = 0;
   uint32_t st_mask = 0;
   uint64_t st_data = 0;
+  // Accrued fflags after an F or D instruction, zero in every other slot
+  uint32_t fflags = 0;
 };
 
 struct CsrWrite {

@@ -95,7 +95,7 @@ int check(const jc::Slot& slot, int hart = 0) {
                       static_cast<int>(slot.cause), static_cast<long long>(slot.tval), slot.rd_we, slot.rd_fp,
                       static_cast<int>(slot.rd), static_cast<long long>(slot.rd_data), slot.st_valid,
                       static_cast<long long>(slot.st_addr), static_cast<int>(slot.st_mask),
-                      static_cast<long long>(slot.st_data));
+                      static_cast<long long>(slot.st_data), static_cast<int>(slot.fflags));
 }
 
 // Replay slots [0, count) and expect every one to match

@@ -107,6 +107,7 @@ module tb
   logic [SLOTS*64-1:0] trc_st_addr;
   logic [SLOTS*8-1:0] trc_st_mask;
   logic [SLOTS*64-1:0] trc_st_data;
+  logic [SLOTS*5-1:0] trc_fflags;
 
   jc_core #(
       .NUM_HARTS(NUM_HARTS)
@@ -185,7 +186,8 @@ module tb
       .trc_st_valid_o(trc_st_valid),
       .trc_st_addr_o(trc_st_addr),
       .trc_st_mask_o(trc_st_mask),
-      .trc_st_data_o(trc_st_data)
+      .trc_st_data_o(trc_st_data),
+      .trc_fflags_o(trc_fflags)
   );
 
   jc_axi_mem #(
@@ -301,7 +303,8 @@ module tb
       .trc_st_valid_i(trc_st_valid),
       .trc_st_addr_i(trc_st_addr),
       .trc_st_mask_i(trc_st_mask),
-      .trc_st_data_i(trc_st_data)
+      .trc_st_data_i(trc_st_data),
+      .trc_fflags_i(trc_fflags)
   );
 
   // Settings

@@ -24,7 +24,8 @@ module jc_trace_monitor
     input logic [SLOTS-1:0] trc_st_valid_i,
     input logic [SLOTS*64-1:0] trc_st_addr_i,
     input logic [SLOTS*8-1:0] trc_st_mask_i,
-    input logic [SLOTS*64-1:0] trc_st_data_i
+    input logic [SLOTS*64-1:0] trc_st_data_i,
+    input logic [SLOTS*5-1:0] trc_fflags_i
 );
 
   // Set by the testbench
@@ -196,7 +197,7 @@ module jc_trace_monitor
 
   function automatic string slot_text(int s);
     return $sformatf(
-        "pc %h insn %h trap %0d intr %0d cause %0d tval %h rd_we %0d rd_fp %0d rd %0d rd_data %h st %0d addr %h mask %h data %h",
+        "pc %h insn %h trap %0d intr %0d cause %0d tval %h rd_we %0d rd_fp %0d rd %0d rd_data %h st %0d addr %h mask %h data %h fflags %h",
         trc_pc_i[64*s+:64],
         trc_insn_i[32*s+:32],
         trc_trap_i[s],
@@ -210,7 +211,8 @@ module jc_trace_monitor
         trc_st_valid_i[s],
         trc_st_addr_i[64*s+:64],
         trc_st_mask_i[8*s+:8],
-        trc_st_data_i[64*s+:64]
+        trc_st_data_i[64*s+:64],
+        trc_fflags_i[5*s+:5]
     );
   endfunction
 
@@ -368,7 +370,8 @@ module jc_trace_monitor
         int'(trc_st_valid_i[s]),
         trc_st_addr_i[64*s+:64],
         int'(trc_st_mask_i[8*s+:8]),
-        trc_st_data_i[64*s+:64]
+        trc_st_data_i[64*s+:64],
+        int'(trc_fflags_i[5*s+:5])
     );
     if (result != 0) begin
       mismatch = 1'b1;

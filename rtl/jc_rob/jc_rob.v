@@ -168,7 +168,8 @@ module jc_rob #(
     trc_st_valid_o,
     trc_st_addr_o,
     trc_st_mask_o,
-    trc_st_data_o
+    trc_st_data_o,
+    trc_fflags_o
 );
 
   `include "jc_params.vh"
@@ -380,6 +381,7 @@ module jc_rob #(
   output wire [LN*XLEN-1:0] trc_st_addr_o;
   output wire [LN*8-1:0] trc_st_mask_o;
   output wire [LN*XLEN-1:0] trc_st_data_o;
+  output wire [LN*FFLAGS_W-1:0] trc_fflags_o;
 
   genvar g;
   integer h;
@@ -758,6 +760,7 @@ module jc_rob #(
   // CSR files
   wire [NH*ROB_LANE_CNT_W-1:0] cm_count;
   wire [NH*FFLAGS_W-1:0] cm_fflags;
+  wire [NH*FFLAGS_W-1:0] csr_fflags;
   wire [NH-1:0] cm_fs_dirty;
   wire [NH-1:0] csr_wr;
   wire [NH-1:0] csr_mret;
@@ -836,6 +839,7 @@ module jc_rob #(
           .mideleg_o    (mideleg[g*IRQ_BITS_W+:IRQ_BITS_W]),
           .fs_off_o     (fs_off[g]),
           .frm_o        (frm_o[g*3+:3]),
+          .fflags_o     (csr_fflags[g*FFLAGS_W+:FFLAGS_W]),
           .frm_bad_o    (frm_bad[g]),
           .mtvec_o      (mtvec[g*XLEN+:XLEN]),
           .mepc_o       (mepc[g*XLEN+:XLEN]),
@@ -967,6 +971,7 @@ module jc_rob #(
   wire [HART_W-1:0] c_fl_hart;
   wire [FL_W-1:0] c_fl_kind;
   wire c_fl_wfi;
+  wire [NH*SL*FFLAGS_W-1:0] c_fflags;
   wire [PC_W-1:0] c_fl_ra_pc;
   wire c_br;
   wire [HART_W-1:0] c_br_hart;
@@ -1000,6 +1005,7 @@ module jc_rob #(
       .hd_live_i(hd_live),
       .hd_kind_i(hd_kind),
       .hd_fflags_i(hd_fflags),
+      .hd_fps_i(hd_fps),
       .hd_pwe_i(hd_pwe),
       .hd_rfp_i(hd_rfp),
       .hd_taken_i(hd_taken),
@@ -1046,7 +1052,9 @@ module jc_rob #(
       .csr_now_o(csr_wr),
       .fs_now_o(cm_fs_dirty),
       .count_now_o(cm_count),
-      .fflags_now_o(cm_fflags)
+      .fflags_now_o(cm_fflags),
+      .fflags_i(csr_fflags),
+      .fflags_slot_o(c_fflags)
   );
 
   // Traps taken below M mode go to S mode when medeleg or mideleg delegates them
@@ -1191,6 +1199,7 @@ module jc_rob #(
   wire [LN-1:0] tr_rd_fp;
   wire [LN*AREG_W-1:0] tr_rd;
   wire [LN-1:0] tr_st;
+  wire [LN*FFLAGS_W-1:0] tr_fflags;
 
   jc_rob_cm #(
       .NUM_HARTS(NUM_HARTS)
@@ -1220,6 +1229,7 @@ module jc_rob #(
       .c_br_hart_i    (c_br_hart),
       .c_br_slot_i    (c_br_slot),
       .c_br_taken_i   (c_br_taken),
+      .c_fflags_i     (c_fflags),
       .pay_i          (pay),
       .mtvec_i        (mtvec),
       .mepc_i         (mepc),
@@ -1278,7 +1288,8 @@ module jc_rob #(
       .tr_rd_we_o     (tr_rd_we),
       .tr_rd_fp_o     (tr_rd_fp),
       .tr_rd_o        (tr_rd),
-      .tr_st_o        (tr_st)
+      .tr_st_o        (tr_st),
+      .tr_fflags_o    (tr_fflags)
   );
 
   generate
@@ -1304,6 +1315,7 @@ module jc_rob #(
       .tr_rd_fp_i    (tr_rd_fp),
       .tr_rd_i       (tr_rd),
       .tr_st_i       (tr_st),
+      .tr_fflags_i   (tr_fflags),
       .rf_rd_data_i  (rf_rd_data_i),
       .sq_lk_store_i (sq_lk_store_i),
       .sq_lk_addr_i  (sq_lk_addr_i),
@@ -1324,7 +1336,8 @@ module jc_rob #(
       .trc_st_valid_o(trc_st_valid_o),
       .trc_st_addr_o (trc_st_addr_o),
       .trc_st_mask_o (trc_st_mask_o),
-      .trc_st_data_o (trc_st_data_o)
+      .trc_st_data_o (trc_st_data_o),
+      .trc_fflags_o  (trc_fflags_o)
   );
 
   assign csr_priv_o = priv;

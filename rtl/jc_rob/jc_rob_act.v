@@ -16,6 +16,7 @@ module jc_rob_act #(
     hd_live_i,
     hd_kind_i,
     hd_fflags_i,
+    hd_fps_i,
     hd_pwe_i,
     hd_rfp_i,
     hd_taken_i,
@@ -62,7 +63,9 @@ module jc_rob_act #(
     csr_now_o,
     fs_now_o,
     count_now_o,
-    fflags_now_o
+    fflags_now_o,
+    fflags_i,
+    fflags_slot_o
 );
 
   `include "jc_params.vh"
@@ -88,6 +91,7 @@ module jc_rob_act #(
   input wire [NH*SL-1:0] hd_live_i;
   input wire [NH*KW-1:0] hd_kind_i;
   input wire [NH*SL*FFLAGS_W-1:0] hd_fflags_i;
+  input wire [NH*SL-1:0] hd_fps_i;
   input wire [NH*SL-1:0] hd_pwe_i;
   input wire [NH*SL-1:0] hd_rfp_i;
   input wire [NH*SL-1:0] hd_taken_i;
@@ -137,6 +141,10 @@ module jc_rob_act #(
   output reg [NH-1:0] fs_now_o;
   output reg [NH*ROB_LANE_CNT_W-1:0] count_now_o;
   output reg [NH*FFLAGS_W-1:0] fflags_now_o;
+
+  // Accrued flags after each slot, for the commit trace
+  input wire [NH*FFLAGS_W-1:0] fflags_i;
+  output reg [NH*SL*FFLAGS_W-1:0] fflags_slot_o;
 
   integer h;
   integer s;
@@ -271,6 +279,23 @@ module jc_rob_act #(
       if ((a == ACT_SERIAL) && ((fk == KIND_FENCE) || (fk == KIND_FENCE_I) ||
           (fk == KIND_SFENCE) || ((fk == KIND_CSR) && csr_fence_i[h]))) begin
         c_eng_commit_o = 1'b1;
+      end
+    end
+  end
+
+  // Accrue the flags of the hart's earlier slots of this cycle onto fflags. A write of
+  // fflags or fcsr commits alone, so fflags_i already holds every older instruction's flags.
+  integer j;
+  integer k;
+  reg [FFLAGS_W-1:0] acc;
+  always @* begin
+    for (j = 0; j < NH; j = j + 1) begin
+      acc = fflags_i[j*FFLAGS_W+:FFLAGS_W];
+      for (k = 0; k < SL; k = k + 1) begin
+        if (clear_mask_o[j*SL+k]) begin
+          acc = acc | hd_fflags_i[(j*SL+k)*FFLAGS_W+:FFLAGS_W];
+        end
+        fflags_slot_o[(j*SL+k)*FFLAGS_W+:FFLAGS_W] = hd_fps_i[j*SL+k] ? acc : {FFLAGS_W{1'b0}};
       end
     end
   end

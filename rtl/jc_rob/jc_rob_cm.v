@@ -28,6 +28,7 @@ module jc_rob_cm #(
     c_br_hart_i,
     c_br_slot_i,
     c_br_taken_i,
+    c_fflags_i,
     pay_i,
     mtvec_i,
     mepc_i,
@@ -86,7 +87,8 @@ module jc_rob_cm #(
     tr_rd_we_o,
     tr_rd_fp_o,
     tr_rd_o,
-    tr_st_o
+    tr_st_o,
+    tr_fflags_o
 );
 
   `include "jc_params.vh"
@@ -130,6 +132,7 @@ module jc_rob_cm #(
   input wire [HART_W-1:0] c_br_hart_i;
   input wire [ROB_SLOT_W-1:0] c_br_slot_i;
   input wire c_br_taken_i;
+  input wire [NH*SL*FFLAGS_W-1:0] c_fflags_i;
 
   // Payload of the head rows and CSRs (C1)
   input wire [NH*PL_ROW_W-1:0] pay_i;
@@ -203,6 +206,7 @@ module jc_rob_cm #(
   output wire [LN-1:0] tr_rd_fp_o;
   output wire [LN*AREG_W-1:0] tr_rd_o;
   output wire [LN-1:0] tr_st_o;
+  output wire [LN*FFLAGS_W-1:0] tr_fflags_o;
 
   // Sign extension of a PC and the PC of an address
   function [XLEN-1:0] pc_ext;
@@ -267,6 +271,7 @@ module jc_rob_cm #(
   reg [HART_W-1:0] c1_br_hart_q;
   reg [ROB_SLOT_W-1:0] c1_br_slot_q;
   reg c1_br_taken_q;
+  reg [NH*SL*FFLAGS_W-1:0] c1_fflags_q;
 
   integer h;
   always @(posedge clk_i or negedge rst_ni) begin
@@ -304,6 +309,7 @@ module jc_rob_cm #(
     c1_br_hart_q <= c_br_hart_i;
     c1_br_slot_q <= c_br_slot_i;
     c1_br_taken_q <= c_br_taken_i;
+    c1_fflags_q <= c_fflags_i;
   end
 
   // Harts with a commit, trap or flush in C1; a run that takes no slot changes nothing
@@ -329,6 +335,7 @@ module jc_rob_cm #(
   reg [CAND_N*HART_W-1:0] cand_hart;
   reg [CAND_N*PL_W-1:0] cand_pay;
   reg [CAND_N-1:0] cand_ra;
+  reg [CAND_N*FFLAGS_W-1:0] cand_fflags;
   reg [HART_W-1:0] ch;
   reg [ROB_SLOT_W-1:0] cs;
   integer k;
@@ -342,6 +349,7 @@ module jc_rob_cm #(
       cand_hart[k*HART_W+:HART_W] = ch;
       cand_pay[k*PL_W+:PL_W] = pay_i[ch*SL*PL_W+cs*PL_W+:PL_W];
       cand_ra[k] = c1_ra_q[ch];
+      cand_fflags[k*FFLAGS_W+:FFLAGS_W] = c1_fflags_q[(ch*SL+cs)*FFLAGS_W+:FFLAGS_W];
       cand_trap[k] = c1_trap_q && (c1_trap_hart_q == ch) &&
           (cs == (c1_trap_empty_q ? {ROB_SLOT_W{1'b0}} : c1_first_q[ch*ROB_SLOT_W+:ROB_SLOT_W]));
       cand_sel[k] = c1_mask_q[ch*SL+cs] || cand_trap[k];
@@ -496,6 +504,7 @@ module jc_rob_cm #(
   reg [LN*LQ_IDX_W-1:0] l_lqi_q;
   reg [LN-1:0] l_sq_q;
   reg [LN*SQ_IDX_W-1:0] l_sqi_q;
+  reg [LN*FFLAGS_W-1:0] l_fflags_q;
   reg c2_fl_q;
   reg [HART_W-1:0] c2_fl_hart_q;
   reg [PC_W-1:0] c2_fl_pc_q;
@@ -531,6 +540,7 @@ module jc_rob_cm #(
   reg [LN*PC_W-1:0] l_pc_d;
   reg [LN*INSN_W-1:0] l_insn_d;
   reg [LN*PL_W-1:0] l_pay_d;
+  reg [LN*FFLAGS_W-1:0] l_fflags_d;
   reg [PL_W-1:0] lp;
   reg [CAND_W-1:0] src;
   reg [HART_W-1:0] lh;
@@ -544,6 +554,7 @@ module jc_rob_cm #(
       l_commit_d[j] = lane_any[j] && !cand_trap[src];
       l_hart_d[j*HART_W+:HART_W] = lh;
       l_ra_d[j] = cand_ra[src];
+      l_fflags_d[j*FFLAGS_W+:FFLAGS_W] = cand_fflags[src*FFLAGS_W+:FFLAGS_W];
       l_pc_d[j*PC_W+:PC_W] = cand_trap[src] ? trap_pc : lp[PL_PC_LSB+:PC_W];
       l_insn_d[j*INSN_W+:INSN_W] =
           (cand_trap[src] && (!show_insn || c1_trap_empty_q)) ? {INSN_W{1'b0}} :
@@ -587,6 +598,7 @@ module jc_rob_cm #(
     l_ra_q   <= l_ra_d;
     l_pc_q   <= l_pc_d;
     l_insn_q <= l_insn_d;
+    l_fflags_q <= l_fflags_d;
     for (j = 0; j < LN; j = j + 1) begin
       l_rfp_q[j] <= l_pay_d[j*PL_W+PL_RFP_BIT];
       l_rd_q[j*AREG_W+:AREG_W] <= l_pay_d[j*PL_W+PL_RD_LSB+:AREG_W];
@@ -690,6 +702,8 @@ module jc_rob_cm #(
       assign tr_intr_o[g] = l_trap_q[g] && c2_trap_intr_q;
       assign tr_st_o[g] = arch && l_sq_q[g];
       assign tr_rd_we_o[g] = arch && l_pwe_q[g];
+      assign tr_fflags_o[g*FFLAGS_W+:FFLAGS_W] = arch ? l_fflags_q[g*FFLAGS_W+:FFLAGS_W] :
+          {FFLAGS_W{1'b0}};
     end
   endgenerate
 

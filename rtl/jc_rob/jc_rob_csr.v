@@ -50,6 +50,7 @@ module jc_rob_csr (
     mideleg_o,
     fs_off_o,
     frm_o,
+    fflags_o,
     frm_bad_o,
     mtvec_o,
     mepc_o,
@@ -126,6 +127,7 @@ module jc_rob_csr (
   output wire [IRQ_BITS_W-1:0] mideleg_o;
   output wire fs_off_o;
   output wire [2:0] frm_o;
+  output wire [FFLAGS_W-1:0] fflags_o;
   output wire frm_bad_o;
   output wire [XLEN-1:0] mtvec_o;
   output wire [XLEN-1:0] mepc_o;
@@ -461,6 +463,7 @@ module jc_rob_csr (
   assign mideleg_o = mideleg_q;
   assign fs_off_o = (fs_q == FS_OFF);
   assign frm_o = frm_q;
+  assign fflags_o = fflags_q;
   assign frm_bad_o = (frm_q == 3'd5) || (frm_q == 3'd6) || (frm_q == 3'd7);
   assign mtvec_o = mtvec_q;
   assign mepc_o = mepc_q;

@@ -15,6 +15,7 @@ module jc_rob_trc (
     tr_rd_fp_i,
     tr_rd_i,
     tr_st_i,
+    tr_fflags_i,
     rf_rd_data_i,
     sq_lk_store_i,
     sq_lk_addr_i,
@@ -35,7 +36,8 @@ module jc_rob_trc (
     trc_st_valid_o,
     trc_st_addr_o,
     trc_st_mask_o,
-    trc_st_data_o
+    trc_st_data_o,
+    trc_fflags_o
 );
 
   `include "jc_params.vh"
@@ -61,6 +63,7 @@ module jc_rob_trc (
   input wire [LN-1:0] tr_rd_fp_i;
   input wire [LN*AREG_W-1:0] tr_rd_i;
   input wire [LN-1:0] tr_st_i;
+  input wire [LN*FFLAGS_W-1:0] tr_fflags_i;
 
   // Register file and store queue reads, one cycle after the request
   input wire [LN*XLEN-1:0] rf_rd_data_i;
@@ -86,6 +89,7 @@ module jc_rob_trc (
   output reg [LN*XLEN-1:0] trc_st_addr_o;
   output reg [LN*8-1:0] trc_st_mask_o;
   output reg [LN*XLEN-1:0] trc_st_data_o;
+  output reg [LN*FFLAGS_W-1:0] trc_fflags_o;
 
   // Lanes of CM+3, beside the read data that returns in the same cycle
   reg [LN-1:0] c3_st_q;
@@ -104,6 +108,7 @@ module jc_rob_trc (
       trc_rd_we_o <= {LN{1'b0}};
       trc_rd_fp_o <= {LN{1'b0}};
       trc_rd_o <= {LN * AREG_W{1'b0}};
+      trc_fflags_o <= {LN * FFLAGS_W{1'b0}};
       c3_st_q <= {LN{1'b0}};
     end else begin
       for (j = 0; j < LN; j = j + 1) begin
@@ -119,6 +124,7 @@ module jc_rob_trc (
         trc_rd_we_o[j] <= tr_rd_we_i[j];
         trc_rd_fp_o[j] <= tr_rd_we_i[j] && tr_rd_fp_i[j];
         trc_rd_o[j*AREG_W+:AREG_W] <= tr_rd_we_i[j] ? tr_rd_i[j*AREG_W+:AREG_W] : {AREG_W{1'b0}};
+        trc_fflags_o[j*FFLAGS_W+:FFLAGS_W] <= tr_fflags_i[j*FFLAGS_W+:FFLAGS_W];
         c3_st_q[j] <= tr_st_i[j];
       end
     end

@@ -79,7 +79,8 @@ package tb_jc_rob_pkg;
     localparam int C_SRET = 26;
     localparam int C_TRAP_S = 27;
     localparam int C_WIDE = 28;
-    localparam int C_N = 29;
+    localparam int C_TRACE_FFLAGS = 29;
+    localparam int C_N = 30;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -242,6 +243,7 @@ package tb_jc_rob_pkg;
     logic [LN*XLEN-1:0] trc_rd_data_o;
     logic [LN*XLEN-1:0] trc_st_addr_o;
     logic [LN*XLEN-1:0] trc_st_data_o;
+    logic [LN*5-1:0] trc_fflags_o;
     logic [LN*INSN_W-1:0] trc_insn_o;
     logic [LN*CAUSE_W-1:0] trc_cause_o;
     logic [LN*AREG_W-1:0] trc_rd_o;
@@ -1797,6 +1799,13 @@ package tb_jc_rob_pkg;
             trc_st_data_o[j*XLEN+:XLEN] != x.st_data)
           fail($sformatf("uid %0d: trace store fields", x.uid));
       end
+      begin
+        // Accrued flags after an FP instruction, zero after any other
+        bit [4:0] flags_exp = uses_fp(x.kind) ? (arch[h].fflags | x.fflags) : 5'd0;
+        if (trc_fflags_o[j*5+:5] != flags_exp)
+          fail($sformatf("uid %0d: trace fflags %02h, expected %02h", x.uid, trc_fflags_o[j*5+:5], flags_exp));
+        if (uses_fp(x.kind) && x.fflags != 0) count[C_TRACE_FFLAGS]++;
+      end
 
       // State after the commit
       if (!wrote_instret && !inhibit_before[2]) arch[h].minstret++;
@@ -2801,7 +2810,8 @@ package tb_jc_rob_pkg;
           "traps taken from S or U mode",
           "SRET",
           "traps taken to S mode",
-          "traps at an address that no PC can hold"
+          "traps at an address that no PC can hold",
+          "FP commits that raise flags"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -3178,6 +3188,7 @@ module tb_jc_rob #(
   logic [LN*CAUSE_W-1:0] trc_cause_o;
   logic [LN*AREG_W-1:0] trc_rd_o;
   logic [LN*8-1:0] trc_st_mask_o;
+  logic [LN*5-1:0] trc_fflags_o;
 
   jc_rob #(
       .NUM_HARTS(NUM_HARTS)
@@ -3342,7 +3353,8 @@ module tb_jc_rob #(
       .trc_st_valid_o(trc_st_valid_o),
       .trc_st_addr_o(trc_st_addr_o),
       .trc_st_mask_o(trc_st_mask_o),
-      .trc_st_data_o(trc_st_data_o)
+      .trc_st_data_o(trc_st_data_o),
+      .trc_fflags_o(trc_fflags_o)
   );
 
   rob_env #(NUM_HARTS) env;
@@ -3448,6 +3460,7 @@ module tb_jc_rob #(
     env.trc_rd_data_o = trc_rd_data_o;
     env.trc_st_addr_o = trc_st_addr_o;
     env.trc_st_data_o = trc_st_data_o;
+    env.trc_fflags_o = trc_fflags_o;
     env.trc_insn_o = trc_insn_o;
     env.trc_cause_o = trc_cause_o;
     env.trc_rd_o = trc_rd_o;
