@@ -166,7 +166,8 @@ Weaknesses found
   long, as misses to DRAM do (design review row 19).
 * fflags is on the commit trace (trc_fflags_o), but the reference model does not compare it
   yet, so a wrong flag from the core is caught only when a later instruction reads fflags,
-  fcsr or mstatus. The directed FP programs read fflags after every operation, the random
+  fcsr or mstatus. The bound trace checker does not check the field either (its reset value
+  and zero outside F and D commits). The jc_rob unit testbench checks it in every slot. The directed FP programs read fflags after every operation, the random
   programs only at random points.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
