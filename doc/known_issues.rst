@@ -17,8 +17,6 @@ Features not built yet
 * The top-level testbench runs on Verilator only. The simulator runs its self-test
   (make test-tb) but not the core.
 * The reference model has no TLB (see the reference model document, Known limits).
-* jc_fe has no WFI input. jc_core stops its fetch with the runahead fetch stop, ORed with
-  the hart's sleep state.
 * Two faults of the redesigned overlap filter, found by its design review, are not fixed
   (design review rows 19 and 22). Both can only block or allow one period wrongly, which
   changes timing and never results.
@@ -46,14 +44,6 @@ the target reports them and does not fail on them.
   without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
   redesigned overlap filter and the runahead load changes merged, and the cause is not
   known. It points to MSHR use in runahead (jc_dc or jc_ra).
-* make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
-  and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
-  hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of
-  iso-wfi-runahead below.
-* make test-smt-isolation: iso-wfi-runahead (seed 8). A hart whose sleep state has been set
-  for three cycles still holds one ROB row and one entry in each of integer queues A and B,
-  while the other hart runs ahead. The architecture lets a hart in WFI hold nothing beyond
-  its committed state. It points to something dispatched after the WFI flush.
 
 Targets not met
 ===============
@@ -311,9 +301,11 @@ Weaknesses found
   prefetch.
 * The overlap rule assumes that the blocking miss and the prefetched line take about equally
   long, as misses to DRAM do (design review row 19).
-* fflags is not on the commit trace, so a wrong flag from the core is caught only when a
-  later instruction reads fflags, fcsr or mstatus. The directed FP programs read fflags after
-  every operation, the random programs only at random points.
+* fflags is on the commit trace (trc_fflags_o), but the reference model does not compare it
+  yet, so a wrong flag from the core is caught only when a later instruction reads fflags,
+  fcsr or mstatus. The bound trace checker does not check the field either (its reset value
+  and zero outside F and D commits). The jc_rob unit testbench checks it in every slot. The directed FP programs read fflags after every operation, the random
+  programs only at random points.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.
