@@ -549,6 +549,7 @@ module tb
   logic [APB_DATA_W-1:0] inj_current;
   logic [APB_DATA_W-1:0] inj_history[$];
   err_event_t err_events[$];
+  err_event_t err_read_due[$];
   logic [63:0] err_expected[$];
   logic [APB_DATA_W-1:0] err_seen_status;
   longint unsigned err_overflows;
@@ -645,11 +646,9 @@ module tb
           seen_event[APB_ARRAY_L1I_DATA][APB_ERR_EVT_REFETCHED];
       inj_seen_parity_tlb = seen_event[APB_ARRAY_ITLB][APB_ERR_EVT_REFETCHED] ||
           seen_event[APB_ARRAY_DTLB][APB_ERR_EVT_REFETCHED] || seen_event[APB_ARRAY_L2TLB][APB_ERR_EVT_REFETCHED];
-      if (e.array <= APB_ARRAY_L1D_DATA && !u_bi.ever_read.exists(longint'(line_of(e.addr)))) begin
-        $error("tb: %s of array %0d names line %h, which the core never read", err_event_name(e.code), e.array,
-               e.addr);
-        errors++;
-      end
+      // The access that found a cache error may read its line only after the repair, so the
+      // line is checked at the end of the run
+      if (e.array <= APB_ARRAY_L1D_DATA) err_read_due.push_back(e);
       if (e.code == APB_ERR_EVT_WB_POISON) wb_poison_line[longint'(line_of(e.addr))] = 1'b1;
       if (e.code == APB_ERR_EVT_TAG_LOSS) tag_loss_line[longint'(line_of(e.addr))] = 1'b1;
       apb_write_checked(APB_ERR_LOG_OFS, APB_ERR_LOG_W1C_MASK);
@@ -1246,6 +1245,12 @@ module tb
       end
     end
     failed += u_core.u_mmu_monitor.check();
+    foreach (err_read_due[i])
+    if (!u_bi.ever_read.exists(longint'(line_of(err_read_due[i].addr)))) begin
+      $error("tb: %s of array %0d names line %h, which the core never read", err_event_name(err_read_due[i].code),
+             err_read_due[i].array, err_read_due[i].addr);
+      failed++;
+    end
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
