@@ -225,9 +225,9 @@ test-mem those of the memory rows.
        on a clean line invalidates it and fetches it again.
      - inj_l1d_tag_single, inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean in
        make test-mem. The single flip is corrected, logged with the line, and the store
-       survives. Both double flips are found (TAG_LOSS with err_irq, and REFETCHED), but ERR_ADDR
-       names the line of the corrupted tag, not the line of the access, so both runs fail and
-       are listed in the known issues.
+       survives. Both double flips are found (TAG_LOSS with err_irq, and REFETCHED) and
+       logged with the line of the access. All three pass. make test-jc_dc checks the
+       logged line of both double flips.
    * - 18
      - The L2 could answer an L1D read while another agent still held the line, yet the
        L1D writes a line it holds without asking for permission, so two copies of the

@@ -1299,11 +1299,13 @@ at one edge, the bit stays set.
        fills.
 
 The log captures an event while VALID is clear, and then holds it. ERR_ADDR_LO and
-ERR_ADDR_HI hold the event's address: the physical line address of the access that found
-a cache error or of a write-back, the AXI address of a failed transaction, and the
-virtual page address (bits 38:12) of the access that found a TLB error. If a capture and
-a write that clears VALID meet at one edge, the new event is captured. The captured
-fields stay readable after VALID is cleared until the next capture.
+ERR_ADDR_HI hold the event's address: the physical line address of the access that found a
+cache error or of a write-back, the AXI address of a failed transaction, and the virtual
+page address (bits 38:12) of the access that found a TLB error. An L1D tag error that a
+back-invalidate or a FENCE.I clean finds names the line of the stored tag, as read for an
+uncorrectable error. If a capture and a write that clears VALID meet at one edge, the new
+event is captured. The captured fields stay readable after VALID is cleared until the next
+capture.
 
 .. list-table:: ERR_INJ (0x030)
    :header-rows: 1

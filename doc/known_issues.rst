@@ -29,10 +29,6 @@ Failing tests
 These runs fail and are listed by name in their make target's known-failure list, so that
 the target reports them and does not fail on them.
 
-* make test-mem: inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean. jc_dc finds both
-  uncorrectable tag errors, but ERR_ADDR names the line that the corrupted tag points to,
-  not the line of the access (seen 0x1_8000_8240 and 0x8000_1280, expected 0x8000_0240 and
-  0x8000_0280). make inject SEED=7 fails injections inj09 and inj15 for the same reason.
 * make test-mem: bi_fill_replay_lr. An LR that waits at the ROB head on a miss that a
   back-invalidate meets reads the line again after the response, so its reservation holds
   and the following SC succeeds. The jc_core interface (Back-invalidate) says that an LR

@@ -388,9 +388,13 @@ Errors
        address is unknown.
 
 Error events leave on ``err_evt_*`` (source 0 of jc_biu), one a cycle, with the line address
-of the access. Each of the three sources (tag and invalidation events of MP0, data events of
-MP2, failed fills) has one holding register. The hart field is zero for events that the
-main pipe finds.
+of the access. For a tag error that is the line that the load, store, walk, LR, SC, AMO or
+install looked up, not the line that the bad tag names, and a load's error is logged by the
+repair that it starts. A back-invalidate or a clean step is no access of the core, so the
+tag errors that it finds name the line of the stored tag, corrected for a single-bit error
+and as read for a double-bit error. Each of the three sources (tag and invalidation events
+of MP0, data events of MP2, failed fills) has one holding register. The hart field is zero
+for events that the main pipe finds.
 
 The injection hook sits beside the arrays. While ``inj_arm_i`` is set with target 2, the next
 install writes its tag word with bit ``inj_bit0_i`` (and ``inj_bit1_i`` with

@@ -913,7 +913,7 @@ module jc_dc #(
       }),
       .in_way_i({{(2 * DC_WAY_W) {1'b0}}, lw_rep_way, rq_way}),
       .in_bank_i({{(2 * L1D_BANK_W) {1'b0}}, lw_rep_bank, rq_bank}),
-      .in_line_i({{(2 * LINE_ADDR_W) {1'b0}}, lw_rep_line, rq_line}),
+      .in_line_i({mreq_line, lw_rep_line, rq_line}),
       .rep_valid_o(rep_valid),
       .rep_kind_o(rep_kind),
       .rep_set_o(rep_set),

@@ -223,19 +223,23 @@ module jc_dc_mp0 (
     e0_valid_o = 1'b0;
     e0_code_o = APB_ERR_EVT_CORRECTED;
     e0_array_o = APB_ARRAY_L1D_TAG;
-    e0_line_o = {err_tag_fixed, mp0_set_i};
+    e0_line_o = mp0_line_i;
 
     if (mp0_v_i && !mp0_cancel_i && any_terr && (mp0_op_i != DC_OP_LOCKWR)) begin
       // Repair the first bad tag, then run the operation again
       d_retry_o  = !((mp0_op_i == DC_OP_REPAIR) && (mp0_sub_i == DC_RK_TAGCHK));
       e0_valid_o = 1'b1;
+      // Log the line of the access. A back-invalidate or clean step is no access of the core,
+      // so it logs the stored tag.
+      if ((mp0_op_i == DC_OP_BI) || (mp0_op_i == DC_OP_CLEAN)) begin
+        e0_line_o = {err_single ? err_tag_fixed : err_tag_raw, mp0_set_i};
+      end
       if (err_single) begin
         tag_we_o = 1'b1;
       end else begin
         line_we_o = 1'b1;
         rc_sw_valid_o = 1'b1;
         e0_code_o = tag_dirty_i[err_way] ? APB_ERR_EVT_TAG_LOSS : APB_ERR_EVT_REFETCHED;
-        e0_line_o = {err_tag_raw, mp0_set_i};
       end
     end else if (mp0_v_i && !mp0_cancel_i) begin
       case (mp0_op_i)

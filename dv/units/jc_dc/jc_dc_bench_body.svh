@@ -236,6 +236,7 @@ bit lk_last_err;
 bit lk_last_poison;
 bit lk_last_resv;
 int ev_count[16];
+logic [39:0] ev_addr[16];
 int unsigned mshr_peak = 0;
 int unsigned wb_peak = 0;
 int wb_out = 0;
@@ -435,7 +436,10 @@ task automatic step();
       bi_out--;
       bi_line_busy.delete(longint'(bi_rsp_addr));
     end
-    if (dc_evt_valid) ev_count[dc_evt_code]++;
+    if (dc_evt_valid) begin
+      ev_count[dc_evt_code]++;
+      ev_addr[dc_evt_code] = dc_evt_addr;
+    end
     if (int'(mshr_busy) > mshr_peak) mshr_peak = mshr_busy;
     if (wb_valid && wb_ready && !wb_hold) begin
       wb_out++;
@@ -951,12 +955,17 @@ task automatic error_cases();
   expect_true(dst == ST_HIT && dv == 64'h5A5A_5A5A_0F0F_0F0F,
               $sformatf("single tag error on a dirty line: status %0d 0x%016h", dst, dv));
 
-  // Double tag error on a clean line: dropped and fetched again
+  // Double tag error on a clean line: dropped and fetched again, logged at the load's line
+  prior = ev_count[EV_REFETCHED];
   arm_inj(2, 1, 2, 30);
   a = {spare(5, 20), 6'h28};
   do_load(0, a, 2'd3, dst, dv);
   do_load(0, a, 2'd3, dst, dv);
   expect_true(dst == ST_HIT, $sformatf("double tag error on a clean line: status %0d", dst));
+  tick(4);
+  expect_true(ev_count[EV_REFETCHED] > prior && ev_addr[EV_REFETCHED] == {a[39:6], 6'h00},
+              $sformatf("double tag error on a clean line: REFETCHED logged at 0x%010h, expected 0x%010h",
+                        ev_addr[EV_REFETCHED], {a[39:6], 6'h00}));
 
   // Double tag error on a dirty line: TAG_LOSS and err_irq
   prior = ev_count[EV_TAG_LOSS];
@@ -968,6 +977,9 @@ task automatic error_cases();
   wait_quiet("double tag error");
   tick(10);
   expect_true(ev_count[EV_TAG_LOSS] > prior, "double tag error on a dirty line gave no TAG_LOSS event");
+  expect_true(ev_addr[EV_TAG_LOSS] == {a[39:6], 6'h00},
+              $sformatf("double tag error on a dirty line: TAG_LOSS logged at 0x%010h, expected 0x%010h",
+                        ev_addr[EV_TAG_LOSS], {a[39:6], 6'h00}));
 
   // killed_amo_after_corrected_read: the zero-mask write of a killed AMO leaves the word corrected
   a = {spare(7, 20), 6'h08};
