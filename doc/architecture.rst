@@ -259,8 +259,8 @@ both harts at the same moment, when it is written to the L1D.
 7. LR, SC and AMOs execute at the ROB head after the hart's stores drain, as a locked
    read-modify-write in jc_dc. The reservation is cleared by SC, a trap, a
    back-invalidate or eviction of the line, and a store, SC or AMO of the other hart to
-   the line. An LR served by a fill that is not installed sets no reservation. A
-   reserved line is kept from replacement for 64 cycles after the LR.
+   the line. An LR whose miss ends with a fill that is not installed reads the line
+   again after the back-invalidate and sets no reservation. A reserved line is kept from replacement for 64 cycles after the LR.
 8. I/O loads execute at the ROB head and never take forwarded data. An I/O load waits
    until every older I/O store of its hart has its B response. I/O stores drain in order.
    Neither is ever performed in runahead.

@@ -826,12 +826,12 @@ The core responds when all of these hold:
 * every MSHR or L1I miss for the line that was outstanding when the request was accepted
   has received its whole fill.
 
-A fill that arrives for such a miss serves the requests that wait on it and is not
-installed. A load served by it is marked and replays at its hart's ROB head unless it was
-already at the head, so it can read newer data. An LR served by it sets no reservation,
-so the following SC fails. A committed store, SC or AMO does not use such a fill. It
-requests the line again after the response. A request for a line that neither L1 holds
-and that no miss or write-back involves, I/O lines included, is answered without AXI
+A fill that arrives for such a miss serves the loads that wait on it and is not installed.
+A load served by it is marked and replays at its hart's ROB head unless it was already at
+the head, so it can read newer data. A committed store, LR, SC or AMO does not use such a
+fill. It requests the line again after the response. An LR whose miss ended with such a
+fill sets no reservation, so the following SC fails. A request for a line that neither L1
+holds and that no miss or write-back involves, I/O lines included, is answered without AXI
 traffic.
 
 .. list-table::

@@ -29,11 +29,6 @@ Failing tests
 These runs fail and are listed by name in their make target's known-failure list, so that
 the target reports them and does not fail on them.
 
-* make test-mem: bi_fill_replay_lr. An LR that waits at the ROB head on a miss that a
-  back-invalidate meets reads the line again after the response, so its reservation holds
-  and the following SC succeeds. The jc_core interface (Back-invalidate) says that an LR
-  served by such a fill sets no reservation. Either the core or the interface text has to
-  change.
 * make test-ra: ra_overlap. Under the overlap filter's per-MSHR marks, no head load of
   hash-probe waits on a line that the last period prefetched early, so no decision is
   blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw

@@ -477,8 +477,8 @@ the pipeline model.
    * - B5
      - The fill served an LR that waited on it. The locked path locks the line in the
        cache, which a fill that is not installed never reaches, so an LR reads the line
-       again after the response and always reserves a line in the cache. P11's last
-       sentence holds because no LR is served by such a fill.
+       again after the response. Following P11, that LR sets no reservation, so the
+       following SC fails, and an LR that reserves always reserves a line in the cache.
      - ``lr_meets_uninstalled_fill`` in ``make test-jc_dc``
    * - B1, B10
      - B1 held every read, by either L1, against every write-back in the buffer, and

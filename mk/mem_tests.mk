@@ -62,11 +62,8 @@ $(MEM_BUILD)/hart%/mmu_thrash.elf: $(CD_DIR)/mmu_thrash.S $(MEM_INJ_DEPS) $(CD_D
 	  -o $@ $(CD_START) $<
 MEM_SMT2_CASES = mmu_thrash,$(MEM_BUILD)/hart0/mmu_thrash.elf,1,+elf1=$(MEM_BUILD)/hart1/mmu_thrash.elf,$(MEM_TRAFFIC),+expect_two_hart_walks
 
-# Runs that fail on faults of the core, each with its reason in a comment. In bi_fill_replay_lr
-# the LR at the ROB head, which waits on the miss that the back-invalidate meets, reads the line
-# again after the response instead of being served by the fill without a reservation, so the SC
-# succeeds where the interface (Back-invalidate) has it fail.
-MEM_KNOWN ?= bi_fill_replay_lr
+# Runs that fail on faults of the core, each with its reason in a comment
+MEM_KNOWN ?=
 
 # Programs that Spike can run are checked against it through the reference model first, and
 # bus_err_walk with its error window unmapped, as in test-core-directed-refmodel

@@ -331,18 +331,19 @@ failed fill) ends without a write. A load of the locked line's set replays in TG
 jc_lsu may already have completed the access and let younger loads of the hart issue.
 
 Each hart has one reservation: the LR's address, its line and the way it occupies. An LR
-sets it and keeps the line from replacement for 64 cycles. It is cleared by an SC of the hart,
-a hart flush while the hart is not in runahead (every trap is one), a back-invalidate of the
-line, its eviction or invalidation, and a store, SC or AMO write of the other hart to the
-line. ``lk_rsp_resv_o`` of an SC is high when the hart holds a reservation for the SC's own
-address at the SC's read. The line is locked from that read to the write, so nothing can
+sets it and keeps the line from replacement for 64 cycles. It is cleared by an SC of the
+hart, a hart flush while the hart is not in runahead (every trap is one), a back-invalidate
+of the line, its eviction or invalidation, and a store, SC or AMO write of the other hart to
+the line. ``lk_rsp_resv_o`` of an SC is high when the hart holds a reservation for the SC's
+own address at the SC's read. The line is locked from that read to the write, so nothing can
 clear the reservation in between. A miss of an LR, SC or AMO allocates an MSHR and the
-access looks the line up again when the miss ends. A fill that is not installed never
-serves it, so an LR always reserves a line that is in the cache. An access whose fill fails
-responds with ``lk_rsp_err_o``. A poisoned word sets ``lk_rsp_poison_o``. jc_lsu then
-writes nothing for an AMO and takes cause 24 for an LR or AMO. A write of fewer than eight
-bytes into a poisoned word keeps it poisoned, and a write of all eight removes the
-poison.
+access looks the line up again when the miss ends. When a back-invalidate kept that fill
+from being installed, the access reads the line again after the response, and an LR then
+sets no reservation, so the following SC fails. An LR that sets a reservation therefore
+always reserves a line that is in the cache. An access whose fill fails responds with
+``lk_rsp_err_o``. A poisoned word sets ``lk_rsp_poison_o``. jc_lsu then writes nothing for
+an AMO and takes cause 24 for an LR or AMO. A write of fewer than eight bytes into a
+poisoned word keeps it poisoned, and a write of all eight removes the poison.
 
 Walks
 -----
@@ -495,7 +496,7 @@ the L2.
        while it is in jc_dc. Misses are not stalled, and jc_biu holds their reads.
    * - B5
      - Loads are served by a fill that is not installed. Locked accesses, stores and walks
-       look the line up again.
+       look the line up again, and an LR that does so sets no reservation.
    * - B6
      - The lookup and the invalidation take one MP0 cycle, a dirty copy goes into the buffer
        first, and a lookup that cannot get an entry is not granted.

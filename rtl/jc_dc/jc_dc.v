@@ -456,6 +456,7 @@ module jc_dc #(
   wire [DC_BEAT_DATA_W-1:0] srv_data;
   wire [MSHR_N-1:0] done_vec;
   wire [MSHR_N-1:0] done_err_vec;
+  wire [MSHR_N-1:0] done_bi_vec;
   wire [MSHR_N-1:0] store_pend;
   wire [MSHR_N-1:0] has_store;
   wire fevt_valid;
@@ -688,6 +689,7 @@ module jc_dc #(
       .fill_mshr_o      (fill_mshr_o),
       .done_vec_o       (done_vec),
       .done_err_vec_o   (done_err_vec),
+      .done_bi_vec_o    (done_bi_vec),
       .busy_count_o     (mshr_busy_o),
       .pf_busy_o        (pf_busy_o),
       .alloc_vec_o      (mshr_alloc_o),
@@ -987,6 +989,7 @@ module jc_dc #(
       .lock_way_o      (lock_way),
       .done_vec_i      (done_vec),
       .done_err_vec_i  (done_err_vec),
+      .done_bi_vec_i   (done_bi_vec),
       .bi_valid_i      (bi_inv_valid_i),
       .bi_line_i       (bi_inv_line_i),
       .rc_line_valid_i (rc_line_valid),

@@ -41,6 +41,7 @@ module jc_dc_lock #(
     lock_way_o,
     done_vec_i,
     done_err_vec_i,
+    done_bi_vec_i,
     bi_valid_i,
     bi_line_i,
     rc_line_valid_i,
@@ -114,6 +115,7 @@ module jc_dc_lock #(
 
   input wire [MSHR_N-1:0] done_vec_i;
   input wire [MSHR_N-1:0] done_err_vec_i;
+  input wire [MSHR_N-1:0] done_bi_vec_i;
 
   // Reservation clears
   input wire bi_valid_i;
@@ -141,6 +143,7 @@ module jc_dc_lock #(
   reg [XLEN-1:0] new_q;
   reg keep_poison_q;
   reg [MSHR_IDX_W-1:0] mshr_q;
+  reg noresv_q;
 
   reg [NUM_HARTS-1:0] resv_valid_q;
   reg [PADDR_W-1:0] resv_addr_q[0:NUM_HARTS-1];
@@ -191,6 +194,7 @@ module jc_dc_lock #(
   wire rpt_done = rpt_valid_i && (rpt_outcome_i == DC_OC_DONE);
   wire wait_end = (state_q == ST_WAIT) && done_vec_i[mshr_q];
   wire wait_err = wait_end && done_err_vec_i[mshr_q];
+  wire wait_noinst = wait_end && done_bi_vec_i[mshr_q];
   wire read_end = (state_q == ST_RDF) && (rpt_data || rpt_poison);
   wire sc_lost = (state_q == ST_RDF) && op_sc && (rpt_wait || ((rpt_data || rpt_poison) && !resv_held));
 
@@ -205,6 +209,7 @@ module jc_dc_lock #(
       new_q <= {XLEN{1'b0}};
       keep_poison_q <= 1'b0;
       mshr_q <= {MSHR_IDX_W{1'b0}};
+      noresv_q <= 1'b0;
       lock_valid_o <= 1'b0;
       lock_set_o <= {L1D_SET_W{1'b0}};
       lock_way_o <= {DC_WAY_W{1'b0}};
@@ -223,9 +228,10 @@ module jc_dc_lock #(
       case (state_q)
         ST_IDLE: begin
           if (take) begin
-            hart_q  <= req_hart;
-            kind_q  <= lk_req_kind_i;
-            paddr_q <= lk_req_paddr_i;
+            hart_q   <= req_hart;
+            kind_q   <= lk_req_kind_i;
+            paddr_q  <= lk_req_paddr_i;
+            noresv_q <= 1'b0;
             if (in_sc && !resv_ok) begin
               // Fail at once, and take the write cycle that jc_lsu still sends
               state_q <= ST_LKW;
@@ -284,6 +290,10 @@ module jc_dc_lock #(
             lk_rsp_resv_o <= 1'b0;
           end else if (wait_end) begin
             state_q <= ST_RD;
+            // An LR whose miss a back-invalidate met reads the line again but reserves nothing
+            if (wait_noinst) begin
+              noresv_q <= 1'b1;
+            end
           end
         end
         ST_LKW: begin
@@ -316,7 +326,7 @@ module jc_dc_lock #(
   end
 
   // Reservations, one line per hart
-  wire lr_done = read_end && op_lr && !rpt_poison;
+  wire lr_done = read_end && op_lr && !rpt_poison && !noresv_q;
   wire [HART_W-1:0] sc_hart = (state_q == ST_IDLE) ? req_hart : hart_q;
   wire sc_end = ((state_q == ST_IDLE) && take && in_sc && !resv_ok) ||
       ((state_q == ST_RDF) && op_sc && (read_end || rpt_wait)) || ((state_q == ST_WAIT) && op_sc && wait_err);

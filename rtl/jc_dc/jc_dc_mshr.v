@@ -55,6 +55,7 @@ module jc_dc_mshr #(
     fill_mshr_o,
     done_vec_o,
     done_err_vec_o,
+    done_bi_vec_o,
     busy_count_o,
     pf_busy_o,
     alloc_vec_o,
@@ -147,6 +148,7 @@ module jc_dc_mshr #(
   output reg [MSHR_IDX_W-1:0] fill_mshr_o;
   output reg [MSHR_N-1:0] done_vec_o;
   output reg [MSHR_N-1:0] done_err_vec_o;
+  output reg [MSHR_N-1:0] done_bi_vec_o;
 
   // Counters and events
   output wire [CNT_W-1:0] busy_count_o;
@@ -481,6 +483,7 @@ module jc_dc_mshr #(
   // ---------------------------------------------------------------- entry state
   reg [MSHR_N-1:0] done_now;
   reg [MSHR_N-1:0] done_err_now;
+  reg [MSHR_N-1:0] done_bi_now;
   reg [MSHR_N-1:0] refetch_now;
 
   generate
@@ -508,6 +511,9 @@ module jc_dc_mshr #(
         to_done_err = fill_last && dc_fill_err_i;
         done_now[entry] = to_done;
         done_err_now[entry] = to_done_err;
+        // Ended by a back-invalidate, with the line not installed
+        done_bi_now[entry] = (fill_last && !dc_fill_err_i && noinst && !stored) ||
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored);
         // A store's line that a back-invalidate kept from installing is read again; jc_ra
         // sees the new read as a new allocation
         refetch_now[entry] = stored && ((fill_last && !dc_fill_err_i && noinst) ||
@@ -663,6 +669,7 @@ module jc_dc_mshr #(
       alloc_pf_o <= {(NUM_HARTS * MSHR_N) {1'b0}};
       done_vec_o <= {MSHR_N{1'b0}};
       done_err_vec_o <= {MSHR_N{1'b0}};
+      done_bi_vec_o <= {MSHR_N{1'b0}};
       pf_issued_o <= {(NUM_HARTS * 2) {1'b0}};
       pf_dropped_o <= {(NUM_HARTS * 2) {1'b0}};
       fevt_valid_o <= 1'b0;
@@ -676,6 +683,7 @@ module jc_dc_mshr #(
       alloc_pf_o <= alloc_pf;
       done_vec_o <= done_now;
       done_err_vec_o <= done_err_now;
+      done_bi_vec_o <= done_bi_now;
       pf_issued_o <= pf_issued;
       pf_dropped_o <= pf_dropped;
       fevt_valid_o <= fill_end && dc_fill_err_i && (state_q[fill_idx] == DC_MS_OUT);

@@ -1234,7 +1234,8 @@ task automatic protocol_cases();
   expect_true(dst == ST_HIT && dv == 64'h5EED_0000_0000_0003,
               $sformatf("bi_meets_miss_during_bi: store not installed, load got %0d 0x%016h", dst, dv));
 
-  // lr_meets_uninstalled_fill: an LR misses and a back-invalidate meets its fill
+  // lr_meets_uninstalled_fill: an LR misses and a back-invalidate meets its fill. The LR reads
+  // the line again after the response and sets no reservation, so the SC fails.
   l = spare(1, 50);
   a = {l, 6'h20};
   set_latency(30, 30);
@@ -1256,7 +1257,7 @@ task automatic protocol_cases();
   end
   wait_quiet("lr_meets_uninstalled_fill");
   do_lock(0, LK_SC, a, 2'd3, 0, 64'h4C52);
-  expect_true(lk_last_resv, "lr_meets_uninstalled_fill: SC after the LR found no reservation");
+  expect_true(!lk_last_resv, "lr_meets_uninstalled_fill: SC after the LR found a reservation");
   set_latency(4, 40);
   wait_quiet("lr_meets_uninstalled_fill");
 

@@ -452,6 +452,7 @@ module jc_dc_scoreboard #(
   logic [39:0] lk_addr;
   logic [1:0] lk_size;
   longint unsigned lk_t;
+  bit lk_bi_met;
 
   typedef struct {
     bit valid;
@@ -459,6 +460,7 @@ module jc_dc_scoreboard #(
     longint unsigned t;
     bit disturbed;
     longint unsigned t_disturb;
+    bit loose;
   } resv_t;
   resv_t resv[2];
 
@@ -505,6 +507,7 @@ module jc_dc_scoreboard #(
     wb_checks.delete();
     dbl_seen = 1'b0;
     lk_busy = 1'b0;
+    lk_bi_met = 1'b0;
     lk_wr_due = 1'b0;
     clean_on = 1'b0;
     fill_pulse_due = 1'b0;
@@ -711,6 +714,8 @@ module jc_dc_scoreboard #(
       bi_arrive_t[l] = cyc;
       if (l == trace_line) $display("%s trace %0d: back-invalidate arrives", NAME, cyc);
       for (int h = 0; h < 2; h++) disturb(h, bi_inv_line_i);
+      // An LR whose miss the back-invalidate meets reserves nothing
+      if (lk_busy && lk_kind == LK_LR && lk_addr[39:6] == bi_inv_line_i) lk_bi_met = 1'b1;
     end
     if (bi_done_valid_i) begin
       if (bi_pending[bi_done_slot_i] == 0) fail($sformatf("completion of idle back-invalidate slot %0d", bi_done_slot_i));
@@ -961,7 +966,8 @@ module jc_dc_scoreboard #(
         end else if (lk_kind == LK_SC) begin
           bit holds = resv[lk_hart].valid && resv[lk_hart].addr == lk_addr;
           bit clear_before = holds && resv[lk_hart].disturbed && resv[lk_hart].t_disturb < lk_t;
-          bit untouched = holds && !resv[lk_hart].disturbed && !(tag_inj_any && tag_inj_t >= resv[lk_hart].t);
+          bit untouched = holds && !resv[lk_hart].disturbed && !resv[lk_hart].loose &&
+              !(tag_inj_any && tag_inj_t >= resv[lk_hart].t);
           if (lk_rsp_resv_i && (!holds || clear_before))
             fail($sformatf("SC at 0x%010h given a reservation %s", lk_addr,
                            holds ? "that was cleared before it" : "that the hart does not hold"));
@@ -980,6 +986,8 @@ module jc_dc_scoreboard #(
             resv[lk_hart].addr = lk_addr;
             resv[lk_hart].t = cyc;
             resv[lk_hart].disturbed = 1'b0;
+            // A back-invalidate of the line during the LR may have met its miss
+            resv[lk_hart].loose = lk_bi_met;
           end
         end
       end
@@ -994,6 +1002,7 @@ module jc_dc_scoreboard #(
       lk_addr = lk_req_paddr_i;
       lk_size = lk_req_size_i;
       lk_t = cyc;
+      lk_bi_met = 1'b0;
       pass();
     end
 
