@@ -34,9 +34,18 @@ the target reports them and does not fail on them.
   blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw
   no disagreement with the design. The case needs a program of its own.
 * make test-ra-smt2: ra_both_full (ra_mlp on both harts, seed 11, PF_CAP 16). No period ends
-  without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
-  redesigned overlap filter and the runahead load changes merged, and the cause is not
-  known. It points to MSHR use in runahead (jc_dc or jc_ra).
+  without a free MSHR, so cp_ra_no_free_mshr is not hit. The MSHRs are released as
+  specified. A period has no free cycle only if its blocking MSHR is the oldest of 16 busy
+  MSHRs at entry, because with a fixed DRAM latency every older MSHR fills and is freed
+  first. In ra_mlp every period starts on a pointer-chase miss that no period prefetched, so
+  the overlap filter never blocks it, and that miss allocates after the MSHRs in flight. A
+  monitor bound into the make test-ra-smt2 run of this case for the diagnosis (not kept in
+  the project) saw 585 entries, 316 of them with all 16 MSHRs busy, and in each of those 1 to
+  15 older MSHRs were still waiting for their fill (the first freed 1 to 248 cycles after
+  entry). The earlier overlap
+  filter held a hart out of runahead for some steps after each exit, so the MSHRs could
+  drain before a chase miss, which is the likely reason why the point was hit before. The
+  case needs a program of its own.
 * make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
   and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
   hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of

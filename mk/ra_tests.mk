@@ -116,8 +116,8 @@ RA_FULL_SMT2 = \
 # Cases that fail on known faults, each listed in the known issues with its reason. ra_overlap:
 # under the per-MSHR overlap marks no head load of hash-probe waits on a line that the last
 # period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero.
-# ra_both_full: with the merged design no period ends without a free MSHR, at 150 or 300 steps
-# a hart, so cp_ra_no_free_mshr stays at zero.
+# ra_both_full: every period of ra_mlp starts on a fresh chase miss, younger than MSHRs still in
+# flight, so no period ends without a free MSHR and cp_ra_no_free_mshr stays at zero.
 RA_KNOWN ?= ra_overlap ra_both_full
 
 ra_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
