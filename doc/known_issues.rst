@@ -201,8 +201,11 @@ Weaknesses found
 * The kernels' runahead on and off identity is checked only in make ra-full, which has not
   been run, because those runs are too long for make test. make test-ra compares random
   programs built to miss.
-* make inject's tag injections check only that the logged line is one the core read. The
-  directed row-17 runs check the exact line. In the written-back kind the flipped bytes are
+* make inject's tag injections check only that the logged line is one the core read, by the
+  end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
+  the access that found the error, and the line whose dirty data a double tag flip lost is
+  not known to the core, so make inject's count of lost bytes looks at the logged line, which
+  is the lost line only when the access was to that line. In the written-back kind the flipped bytes are
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
   hide the entry without an event and are judged by the commit stream alone, and double
   flips outside the protection pass only if the commit stream still equals Spike's.
