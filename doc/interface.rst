@@ -843,12 +843,12 @@ The core responds when all of these hold:
 * every MSHR or L1I miss for the line that was outstanding when the request was accepted
   has received its whole fill.
 
-A fill that arrives for such a miss serves the requests that wait on it and is not
-installed. A load served by it is marked and replays at its hart's ROB head unless it was
-already at the head, so it can read newer data. An LR served by it sets no reservation,
-so the following SC fails. A committed store, SC or AMO does not use such a fill. It
-requests the line again after the response. A request for a line that neither L1 holds
-and that no miss or write-back involves, I/O lines included, is answered without AXI
+A fill that arrives for such a miss serves the loads that wait on it and is not installed.
+A load served by it is marked and replays at its hart's ROB head unless it was already at
+the head, so it can read newer data. A committed store, LR, SC or AMO does not use such a
+fill. It requests the line again after the response. An LR whose miss ended with such a
+fill sets no reservation, so the following SC fails. A request for a line that neither L1
+holds and that no miss or write-back involves, I/O lines included, is answered without AXI
 traffic.
 
 .. list-table::
@@ -1316,11 +1316,13 @@ at one edge, the bit stays set.
        fills.
 
 The log captures an event while VALID is clear, and then holds it. ERR_ADDR_LO and
-ERR_ADDR_HI hold the event's address: the physical line address of the access that found
-a cache error or of a write-back, the AXI address of a failed transaction, and the
-virtual page address (bits 38:12) of the access that found a TLB error. If a capture and
-a write that clears VALID meet at one edge, the new event is captured. The captured
-fields stay readable after VALID is cleared until the next capture.
+ERR_ADDR_HI hold the event's address: the physical line address of the access that found a
+cache error or of a write-back, the AXI address of a failed transaction, and the virtual
+page address (bits 38:12) of the access that found a TLB error. An L1D tag error that a
+back-invalidate or a FENCE.I clean finds names the line of the stored tag, as read for an
+uncorrectable error. If a capture and a write that clears VALID meet at one edge, the new
+event is captured. The captured fields stay readable after VALID is cleared until the next
+capture.
 
 .. list-table:: ERR_INJ (0x030)
    :header-rows: 1

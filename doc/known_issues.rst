@@ -27,23 +27,23 @@ Failing tests
 These runs fail and are listed by name in their make target's known-failure list, so that
 the target reports them and does not fail on them.
 
-* make test-mem: inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean. jc_dc finds both
-  uncorrectable tag errors, but ERR_ADDR names the line that the corrupted tag points to,
-  not the line of the access (seen 0x1_8000_8240 and 0x8000_1280, expected 0x8000_0240 and
-  0x8000_0280). make inject SEED=7 fails injections inj09 and inj15 for the same reason.
-* make test-mem: bi_fill_replay_lr. An LR that waits at the ROB head on a miss that a
-  back-invalidate meets reads the line again after the response, so its reservation holds
-  and the following SC succeeds. The jc_core interface (Back-invalidate) says that an LR
-  served by such a fill sets no reservation. Either the core or the interface text has to
-  change.
 * make test-ra: ra_overlap. Under the overlap filter's per-MSHR marks, no head load of
   hash-probe waits on a line that the last period prefetched early, so no decision is
   blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw
   no disagreement with the design. The case needs a program of its own.
 * make test-ra-smt2: ra_both_full (ra_mlp on both harts, seed 11, PF_CAP 16). No period ends
-  without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
-  redesigned overlap filter and the runahead load changes merged, and the cause is not
-  known. It points to MSHR use in runahead (jc_dc or jc_ra).
+  without a free MSHR, so cp_ra_no_free_mshr is not hit. The MSHRs are released as
+  specified. A period has no free cycle only if its blocking MSHR is the oldest of 16 busy
+  MSHRs at entry, because with a fixed DRAM latency every older MSHR fills and is freed
+  first. In ra_mlp every period starts on a pointer-chase miss that no period prefetched, so
+  the overlap filter never blocks it, and that miss allocates after the MSHRs in flight. A
+  monitor bound into the make test-ra-smt2 run of this case for the diagnosis (not kept in
+  the project) saw 585 entries, 316 of them with all 16 MSHRs busy, and in each of those 1 to
+  15 older MSHRs were still waiting for their fill (the first freed 1 to 248 cycles after
+  entry). The earlier overlap
+  filter held a hart out of runahead for some steps after each exit, so the MSHRs could
+  drain before a chase miss, which is the likely reason why the point was hit before. The
+  case needs a program of its own.
 
 Targets not met
 ===============
@@ -330,8 +330,11 @@ Weaknesses found
 * The kernels' runahead on and off identity is checked only in make ra-full, which has not
   been run, because those runs are too long for make test. make test-ra compares random
   programs built to miss.
-* make inject's tag injections check only that the logged line is one the core read. The
-  directed row-17 runs check the exact line. In the written-back kind the flipped bytes are
+* make inject's tag injections check only that the logged line is one the core read, by the
+  end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
+  the access that found the error, and the line whose dirty data a double tag flip lost is
+  not known to the core, so make inject's count of lost bytes looks at the logged line, which
+  is the lost line only when the access was to that line. In the written-back kind the flipped bytes are
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
   hide the entry without an event and are judged by the commit stream alone, and double
   flips outside the protection pass only if the commit stream still equals Spike's.
