@@ -159,6 +159,8 @@ int jc_ref_last_store(long long* paddr) {
   return model().last_store_valid ? 1 : 0;
 }
 
+int jc_ref_last_info(void) { return static_cast<int>(model().last_info); }
+
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});
 }

@@ -59,6 +59,11 @@ package jc_dpi_pkg;
   );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
+
+  // What the last checked slot was: bit 0 FP instruction, 1 FP load, 2 FP store, 3 I/O access,
+  // 5:4 privilege, 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after
+  // a store of the other hart to its line, 11:9 bus fault (1 fetch, 2 load, 3 I/O load, 4 walk)
+  import "DPI-C" function int jc_ref_last_info();
   import "DPI-C" function void jc_ref_read_error_window(
     input longint lo,
     input longint hi

@@ -569,6 +569,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     if (word && !commit.rd_from_trace) value = sext32(value);
     reservation_valid_ = true;
     reservation_addr_ = paddr;
+    reservation_hit_ = false;
     write_rd(rd, value, commit);
     return;
   }
@@ -578,6 +579,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     bool success = reservation_valid_ && reservation_addr_ == paddr;
     if (seen_ != nullptr && !seen_->trap && !seen_->st_valid) success = false;
     reservation_valid_ = false;
+    commit.sc_failed_after_other = !success && reservation_hit_;
     if (success) store_value(addr, paddr, source, size, commit);
     write_rd(rd, success ? 0 : 1, commit);
     return;

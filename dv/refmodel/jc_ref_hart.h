@@ -142,6 +142,9 @@ enum class Access : unsigned {
 
 constexpr unsigned kPmpEntries = 16;
 
+// A reservation covers one 64-byte line
+constexpr unsigned kReservationShift = 6;
+
 // One commit-trace slot
 struct Slot {
   uint64_t pc = 0;
@@ -179,6 +182,7 @@ struct Commit {
   uint64_t store_value = 0;
   std::vector<CsrWrite> csr_writes;
   bool rd_from_trace = false;
+  bool sc_failed_after_other = false;
   bool unimplemented = false;
   std::string what;
 };
@@ -225,6 +229,15 @@ class Hart {
   bool reservation_valid() const { return reservation_valid_; }
   uint64_t reservation_addr() const { return reservation_addr_; }
   void clear_reservation() { reservation_valid_ = false; }
+
+  // A store of another hart to the line of the last LR, which can explain a failed SC
+  void note_other_store(uint64_t paddr) {
+    if ((paddr >> kReservationShift) == (reservation_addr_ >> kReservationShift)) reservation_hit_ = true;
+  }
+  bool reservation_hit() const { return reservation_hit_; }
+
+  // Data accesses of the current mode go through Sv39
+  bool data_translated() const;
 
   uint64_t pc() const { return pc_; }
   uint64_t xreg(unsigned index) const { return x_[index]; }
@@ -333,6 +346,7 @@ class Hart {
   uint64_t pmpaddr_[kPmpEntries] = {};
   bool reservation_valid_ = false;
   uint64_t reservation_addr_ = 0;
+  bool reservation_hit_ = false;
 
   // Per-step bookkeeping
   const Slot* seen_ = nullptr;

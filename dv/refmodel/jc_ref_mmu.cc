@@ -74,6 +74,10 @@ unsigned Hart::data_priv() const {
   return priv_;
 }
 
+bool Hart::data_translated() const {
+  return (satp_ >> kSatpModeShift) == kSatpModeSv39 && data_priv() != kPrivM;
+}
+
 uint64_t Hart::translate(uint64_t vaddr, unsigned size, Access access, unsigned priv) const {
   const bool sv39 = (satp_ >> kSatpModeShift) == kSatpModeSv39;
   uint64_t paddr = vaddr;

@@ -181,6 +181,8 @@ void MemoryOrderChecker::begin(unsigned hart, const uint32_t insn, bool trap, bo
       op_.extend = 4;
       op_.extend_signed = true;
     }
+    // C.FLD and C.FLDSP read 8 bytes into an FP register
+    op_.fp = (quadrant == 0 || quadrant == 2) && f3 == 1;
     return;
   }
   const unsigned opcode = insn & 0x7f;
@@ -189,6 +191,11 @@ void MemoryOrderChecker::begin(unsigned hart, const uint32_t insn, bool trap, bo
     static const unsigned sizes[8] = {1, 2, 4, 8, 1, 2, 4, 8};
     op_.extend = sizes[f3];
     op_.extend_signed = f3 < 3;
+  } else if (opcode == 0x07 && (f3 == 2 || f3 == 3)) {
+    // FLW reads 4 bytes and NaN-boxes them, FLD reads 8
+    op_.fp = true;
+    op_.extend = f3 == 2 ? 4 : 8;
+    op_.nan_box = f3 == 2;
   } else if (opcode == 0x2f) {
     const unsigned f5 = insn >> 27;
     op_.lr = f5 == 0x02;
@@ -240,6 +247,7 @@ bool MemoryOrderChecker::load(uint64_t paddr, unsigned size, uint64_t model_valu
     if (op_.amo) return fail("RVWMO checker: an AMO to shared data with rd x0 shows no loaded value to judge");
     return true;
   }
+  if (op_.fp) counts_.fp_loads++;
 
   for (unsigned i = 0; i < size; i++) {
     const uint64_t addr = paddr + i;
@@ -370,6 +378,15 @@ bool MemoryOrderChecker::end(bool trapped) {
   if (!error_.empty()) return false;
   if (trapped) return true;
 
+  // A single taken from the trace must be NaN-boxed
+  if (op_.has_value && op_.node != kNone && op_.nan_box && !op_.read_source.empty()) {
+    const uint64_t expected = op_.value | 0xffffffff00000000ull;
+    if (expected != op_.value) {
+      return fail("RVWMO checker: FLW value " + hex(op_.value) + " is not NaN-boxed, expected " + hex(expected));
+    }
+    return true;
+  }
+
   // A value taken from the trace must be a proper extension of the bytes read
   if (op_.has_value && op_.node != kNone && op_.extend != 0 && op_.extend < 8 && !op_.read_source.empty()) {
     const unsigned bits = 8 * op_.extend;
@@ -445,14 +462,16 @@ bool MemoryOrderChecker::final_byte(uint64_t paddr, uint8_t value) {
 }
 
 std::string MemoryOrderChecker::summary() const {
-  char text[400];
+  char text[480];
   std::snprintf(text, sizeof(text),
                 "rvwmo: %" PRIu64 " loads and %" PRIu64 " stores of shared data judged, %" PRIu64
                 " bytes read from the other hart, %" PRIu64 " bytes read from an older store than the last committed, %" PRIu64
                 " bytes of ambiguous source, %" PRIu64 " atomic stores, %" PRIu64 " fences, %" PRIu64
-                " acquires, %" PRIu64 " releases, %" PRIu64 " final bytes, %" PRIu64 " order edges",
+                " acquires, %" PRIu64 " releases, %" PRIu64 " final bytes, %" PRIu64 " order edges, %" PRIu64
+                " FP loads",
                 counts_.loads, counts_.stores, counts_.bytes_external, counts_.stale_reads, counts_.bytes_ambiguous,
-                counts_.atomics, counts_.fences, counts_.acquires, counts_.releases, counts_.finals, counts_.edges);
+                counts_.atomics, counts_.fences, counts_.acquires, counts_.releases, counts_.finals, counts_.edges,
+                counts_.fp_loads);
   return text;
 }
 

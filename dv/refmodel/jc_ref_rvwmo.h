@@ -43,6 +43,7 @@ class MemoryOrderChecker {
     uint64_t releases = 0;
     uint64_t edges = 0;
     uint64_t finals = 0;
+    uint64_t fp_loads = 0;
   };
   const Counts& counts() const { return counts_; }
 
@@ -88,6 +89,8 @@ class MemoryOrderChecker {
     bool aq = false;
     bool rl = false;
     bool fence = false;
+    bool fp = false;
+    bool nan_box = false;
     unsigned pred = 0;
     unsigned succ = 0;
     bool tso = false;

@@ -90,6 +90,9 @@ void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) 
   // A store of one hart ends the other harts' reservations on the line. In a shared region
   // a plain store reaches the L1D at a time after its commit that the trace does not show,
   // so only an AMO or SC, which is performed at commit, ends them there.
+  for (auto& other : harts_) {
+    if (other->index() != hart) other->note_other_store(addr);
+  }
   if (shared && !memory_order.atomic_store()) return;
   for (auto& other : harts_) {
     if (other->index() != hart && other->reservation_valid() &&
@@ -142,10 +145,46 @@ bool System::line_read_fails(uint64_t addr) const {
   return false;
 }
 
+// FP loads and stores, including the compressed forms, and every other F or D instruction
+static unsigned fp_class(uint32_t insn) {
+  constexpr unsigned kFpOther = 1;
+  constexpr unsigned kFpLoad = 2;
+  constexpr unsigned kFpStore = 4;
+  if ((insn & 3) != 3) {
+    const unsigned quadrant = insn & 3;
+    const unsigned f3 = (insn >> 13) & 7;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 1) return kFpOther | kFpLoad;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 5) return kFpOther | kFpStore;
+    return 0;
+  }
+  const unsigned opcode = insn & 0x7f;
+  if (opcode == 0x07) return kFpOther | kFpLoad;
+  if (opcode == 0x27) return kFpOther | kFpStore;
+  if (opcode == 0x53 || opcode == 0x43 || opcode == 0x47 || opcode == 0x4b || opcode == 0x4f) return kFpOther;
+  return 0;
+}
+
+// Bits of jc_ref_last_info: 0 FP instruction, 1 FP load, 2 FP store, 3 I/O access, 5:4 privilege,
+// 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after a store of another
+// hart to its line, 11:9 bus fault kind
+unsigned System::slot_info(const Commit& commit, bool translated, bool fp_load_judged, unsigned bus_fault_kind) {
+  unsigned info = 0;
+  if (!commit.slot.trap) info |= fp_class(commit.slot.insn);
+  const bool io = (commit.load_valid && is_io(commit.load_paddr)) || (commit.slot.st_valid && is_io(commit.store_paddr));
+  if (io) info |= 1u << 3;
+  info |= (commit.priv & 3) << 4;
+  if (translated) info |= 1u << 6;
+  if (fp_load_judged) info |= 1u << 7;
+  if (commit.sc_failed_after_other) info |= 1u << 8;
+  info |= (bus_fault_kind & 7) << 9;
+  return info;
+}
+
 int System::check(unsigned index, const Slot& seen, std::string& error) {
   char prefix[96];
   std::snprintf(prefix, sizeof(prefix), "hart %u pc 0x%016" PRIx64 " insn 0x%08x: ", index, seen.pc, seen.insn);
   error.clear();
+  last_info = 0;
   last_load_valid = false;
   last_store_valid = false;
   if (index >= harts_.size()) {
@@ -196,8 +235,10 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
   hart.walk_reads.clear();
   const bool judged = memory_order.enabled();
   if (judged) {
-    memory_order.begin(index, seen.insn, seen.trap, seen.rd_we && !seen.rd_fp && seen.rd != 0, seen.rd_data);
+    memory_order.begin(index, seen.insn, seen.trap, seen.rd_we && (seen.rd_fp || seen.rd != 0), seen.rd_data);
   }
+  const uint64_t fp_loads_before = memory_order.counts().fp_loads;
+  const bool translated = hart.data_translated();
   load_error_.clear();
   in_check_ = true;
   hart.step(&seen, commit);
@@ -229,7 +270,9 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
       }
     }
   }
+  unsigned bus_fault_kind = kNoBusFault;
   if (walk_fault) {
+    bus_fault_kind = kWalkFault;
     const uint32_t insn = fetch_walk ? 0 : commit.slot.insn;
     hart = *before;
     hart.take_exception(seen.cause, seen.tval, commit);
@@ -248,6 +291,7 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     const bool load_fault = seen.cause == kCauseLoadAccess && commit.load_valid && !commit.slot.st_valid &&
                             seen.tval == commit.load_addr;
     if (fetch_fault || load_fault) {
+      bus_fault_kind = fetch_fault ? kFetchFault : is_io(commit.load_paddr) ? kIoLoadFault : kLoadFault;
       const uint32_t insn = commit.slot.insn;
       hart = *before;
       hart.take_exception(seen.cause, seen.tval, commit);
@@ -270,6 +314,7 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     error = std::string(prefix) + difference;
     return 1;
   }
+  last_info = slot_info(commit, translated, memory_order.counts().fp_loads != fp_loads_before, bus_fault_kind);
 
   // An interrupt that stays ready must be taken within a bounded number of commits
   if (!commit.slot.trap && hart.interrupts_ready() != 0) {

@@ -49,6 +49,10 @@ class System {
   uint64_t last_store_paddr = 0;
   bool accept_bus_faults = false;
 
+  // What the last checked slot was, for the testbench's cover points (jc_ref_last_info)
+  enum BusFaultKind : unsigned { kNoBusFault = 0, kFetchFault = 1, kLoadFault = 2, kIoLoadFault = 3, kWalkFault = 4 };
+  unsigned last_info = 0;
+
   // Cause 24 at a load, LR or AMO, which only an injected error in the L1D decides
   bool accept_poison = false;
   unsigned poison_traps = 0;
@@ -63,6 +67,7 @@ class System {
   unsigned interrupt_commit_limit = 4096;
 
  private:
+  static unsigned slot_info(const Commit& commit, bool translated, bool fp_load_judged, unsigned bus_fault_kind);
   std::vector<std::unique_ptr<Hart>> harts_;
   std::vector<unsigned> ready_commits_;
   std::unordered_map<uint64_t, unsigned> writer_;

@@ -16,6 +16,8 @@ constexpr uint64_t kY = 0x82000040;
 constexpr uint32_t kLd = 0x00003083;
 constexpr uint32_t kLw = 0x00002083;
 constexpr uint32_t kSd = 0x00003023;
+constexpr uint32_t kFld = 0x00003087;
+constexpr uint32_t kFlw = 0x00002087;
 constexpr uint32_t kFenceRwRw = 0x0330000f;
 constexpr uint32_t kFenceRR = 0x0220000f;
 constexpr uint32_t kFenceWW = 0x0110000f;
@@ -37,7 +39,7 @@ class Trace {
     if (!ok) return false;
     checker.begin(hart, insn, false, true, value);
     bool use_trace = false;
-    const unsigned size = insn == kLw ? 4 : 8;
+    const unsigned size = insn == kLw || insn == kFlw ? 4 : 8;
     ok = checker.load(addr, size, memory(addr), use_trace) && checker.end(false);
     return ok;
   }
@@ -121,6 +123,13 @@ int main() {
       {"Value that no store wrote", false, [](Trace& t) { return t.store(0, kX, 1) && t.load(1, kX, 7); }},
       {"Sign extension of a word load", false,
        [](Trace& t) { return t.store(0, kX, 0x80000000) && t.load(1, kX, 0x80000000, kLw); }},
+      {"FLW value not NaN-boxed", false,
+       [](Trace& t) { return t.store(0, kX, 0x3f800000) && t.load(1, kX, 0x3f800000, kFlw); }},
+      {"MP with fences and FLD: flag seen, data old", false,
+       [](Trace& t) {
+         return t.store(0, kX, 1) && t.fence(0, kFenceWW) && t.store(0, kY, 1) && t.load(1, kY, 1) &&
+                t.fence(1, kFenceRR) && t.load(1, kX, 0, kFld);
+       }},
 
       // Message passing and store buffering with fences
       {"MP with fences: flag seen, data old", false,
@@ -161,6 +170,13 @@ int main() {
        [](Trace& t) { return t.store(1, kX, 3) && t.load(0, kX, 3) && t.atomic(0, kAmoAdd, kX, 0, 1); }},
 
       // Executions RVWMO allows, which must pass
+      {"FLW of the other hart's store, NaN-boxed", true,
+       [](Trace& t) { return t.store(0, kX, 0x3f800000) && t.load(1, kX, 0xffffffff3f800000ull, kFlw); }},
+      {"MP with fences and FLD: flag seen, data new", true,
+       [](Trace& t) {
+         return t.store(0, kX, 1) && t.fence(0, kFenceWW) && t.store(0, kY, 1) && t.load(1, kY, 1) &&
+                t.fence(1, kFenceRR) && t.load(1, kX, 1, kFld);
+       }},
       {"MP without fences: flag seen, data old", true,
        [](Trace& t) {
          return t.store(0, kX, 1) && t.store(0, kY, 1) && t.load(1, kY, 1) && t.load(1, kX, 0);
