@@ -827,6 +827,7 @@ module tb
 
   // Every named event was logged, and every POISON_TRAP names the line of a load that took cause 24
   task automatic err_final_check();
+    longint unsigned poison_events;
     if (inj_pending) $display("tb: injection ERR_INJ %h not applied by the end", inj_current);
     foreach (err_expected[i]) begin
       int code;
@@ -853,6 +854,14 @@ module tb
     if (err_events[k].code == APB_ERR_EVT_POISON_TRAP && !u_trace.poison_line.exists(
             longint'(line_of(err_events[k].addr)))) begin
       $error("tb: POISON_TRAP names line %h, where no load took cause 24", err_events[k].addr);
+      errors++;
+    end
+    // A load of a hart in runahead raises nothing, so there is no POISON_TRAP without a trap
+    poison_events = 0;
+    foreach (err_events[k]) if (err_events[k].code == APB_ERR_EVT_POISON_TRAP) poison_events++;
+    if (poison_events > u_trace.poison_traps) begin
+      $error("tb: %0d POISON_TRAP events logged for %0d loads that took cause 24", poison_events,
+             u_trace.poison_traps);
       errors++;
     end
     if (u_trace.poison_traps != 0 && !err_seen_status[APB_ERR_EVT_POISON_TRAP]) begin
@@ -887,6 +896,19 @@ module tb
 
   cp_tag_double_dirty :
   cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_TAG][APB_ERR_EVT_TAG_LOSS]);
+
+  // Bus events that name their transaction kind, logged with array 7
+  cp_bus_err_pf :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_PF]);
+
+  cp_bus_err_wb :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_WB]);
+
+  cp_bus_err_io_st :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_IO_ST]);
+
+  cp_bus_err_st_fill :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_ST_FILL]);
 
   // Data bits that the armed L1D data flips invert
   function automatic logic [63:0] inj_data_mask();
@@ -1246,6 +1268,7 @@ module tb
       end
     end
     failed += u_core.u_mmu_monitor.check();
+    failed += u_core.u_mem_cover_checker.check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);

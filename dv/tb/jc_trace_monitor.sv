@@ -271,10 +271,15 @@ module jc_trace_monitor
     return 1'b1;
   endfunction
 
-  // Bytes and sign of a load instruction, or 0 for anything else
-  function automatic int load_bytes(logic [31:0] insn, output bit signed_load);
+  // Bytes and sign of a load instruction, or 0 for anything else. FLW NaN-boxes its 4 bytes.
+  function automatic int load_bytes(logic [31:0] insn, output bit signed_load, output bit nan_box);
     signed_load = 1'b0;
+    nan_box = 1'b0;
     if (insn[1:0] == 2'b11) begin
+      if (insn[6:0] == 7'b0000111 && (insn[14:12] == 3'b010 || insn[14:12] == 3'b011)) begin
+        nan_box = !insn[12];
+        return 1 << insn[13:12];
+      end
       if (insn[6:0] != 7'b0000011) return 0;
       signed_load = !insn[14];
       return 1 << insn[13:12];
@@ -284,6 +289,7 @@ module jc_trace_monitor
       return 4;
     end
     if (insn[15:13] == 3'b011 && (insn[1:0] == 2'b00 || insn[1:0] == 2'b10)) return 8;
+    if (insn[15:13] == 3'b001 && (insn[1:0] == 2'b00 || insn[1:0] == 2'b10)) return 8;
     return 0;
   endfunction
 
@@ -293,6 +299,7 @@ module jc_trace_monitor
     io_read_t r;
     int bytes;
     bit signed_load;
+    bit nan_box;
     logic [63:0] value;
     int index;
     if (jc_ref_last_load(addr) == 0 || !is_io(PADDR_W'(addr)) || (addr >> PADDR_W) != 0) return;
@@ -308,7 +315,7 @@ module jc_trace_monitor
     end
     r = io_reads[index];
     io_reads.delete(index);
-    bytes = load_bytes(trc_insn_i[32*s+:32], signed_load);
+    bytes = load_bytes(trc_insn_i[32*s+:32], signed_load, nan_box);
     if (bytes != 0 && r.size != bytes) begin
       $error("jc_trace_monitor: cycle %0d hart %0d I/O load at %h size %0d, the AXI read was at %h size %0d",
              cycle, h, addr, bytes, r.addr, r.size);
@@ -334,7 +341,8 @@ module jc_trace_monitor
     case (bytes)
       1: value = signed_load ? {{56{value[7]}}, value[7:0]} : {56'h0, value[7:0]};
       2: value = signed_load ? {{48{value[15]}}, value[15:0]} : {48'h0, value[15:0]};
-      4: value = signed_load ? {{32{value[31]}}, value[31:0]} : {32'h0, value[31:0]};
+      4: value = nan_box ? {32'hFFFF_FFFF, value[31:0]} : signed_load ? {{32{value[31]}}, value[31:0]} :
+          {32'h0, value[31:0]};
       default: ;
     endcase
     if (trc_rd_data_i[64*s+:64] != value) begin
@@ -378,6 +386,7 @@ module jc_trace_monitor
       $finish;
     end
     check_io_load(s, h);
+    note_slot_kind(jc_ref_last_info());
     if (trc_trap_i[s] && !trc_intr_i[s] && trc_cause_i[6*s+:6] == CAUSE_POISON) begin
       longint paddr;
       if (jc_ref_last_load(paddr) == 1) poison_line[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
@@ -395,6 +404,50 @@ module jc_trace_monitor
     if (trc_st_valid_i[s] && !trc_trap_i[s]) record_store(s, h);
   endfunction
 
+  // Kinds of checked slots that the cover points below count, for one cycle
+  localparam int INFO_FP = 0;
+  localparam int INFO_FP_LOAD = 1;
+  localparam int INFO_FP_STORE = 2;
+  localparam int INFO_IO = 3;
+  localparam int INFO_PRIV_LSB = 4;
+  localparam int INFO_SV39 = 6;
+  localparam int INFO_FP_SHARED = 7;
+  localparam int INFO_SC_OTHER = 8;
+  localparam int INFO_BUS_LSB = 9;
+  localparam int PRIV_S = 1;
+  localparam int PRIV_U = 0;
+  bit seen_fp_s_sv39;
+  bit seen_fp_u_sv39;
+  bit seen_fp_io_load;
+  bit seen_fp_io_store;
+  bit seen_fp_shared_load;
+  bit seen_sc_fail_other;
+  bit [4:0] seen_bus_fault;
+
+  function automatic void clear_seen();
+    seen_fp_s_sv39 = 1'b0;
+    seen_fp_u_sv39 = 1'b0;
+    seen_fp_io_load = 1'b0;
+    seen_fp_io_store = 1'b0;
+    seen_fp_shared_load = 1'b0;
+    seen_sc_fail_other = 1'b0;
+    seen_bus_fault = '0;
+  endfunction
+
+  function automatic void note_slot_kind(int info);
+    logic [31:0] bits;
+    int priv;
+    bits = 32'(info);
+    priv = int'(bits[INFO_PRIV_LSB+:2]);
+    if (bits[INFO_FP] && bits[INFO_SV39] && priv == PRIV_S) seen_fp_s_sv39 = 1'b1;
+    if (bits[INFO_FP] && bits[INFO_SV39] && priv == PRIV_U) seen_fp_u_sv39 = 1'b1;
+    if (bits[INFO_FP_LOAD] && bits[INFO_IO]) seen_fp_io_load = 1'b1;
+    if (bits[INFO_FP_STORE] && bits[INFO_IO]) seen_fp_io_store = 1'b1;
+    if (bits[INFO_FP_SHARED]) seen_fp_shared_load = 1'b1;
+    if (bits[INFO_SC_OTHER]) seen_sc_fail_other = 1'b1;
+    seen_bus_fault[int'(bits[INFO_BUS_LSB+:3])] = 1'b1;
+  endfunction
+
   // Adds this cycle to each running hart's histogram of commit slots
   function automatic void count_commits();
     int n[NUM_HARTS];
@@ -410,6 +463,7 @@ module jc_trace_monitor
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear();
+      clear_seen();
       released = 0;
     end else if (released < 3) begin
       released++;
@@ -423,6 +477,7 @@ module jc_trace_monitor
         $error("jc_trace_monitor: cycle %0d trace valid unknown (%b)", cycle, trc_valid_i);
         mismatch = 1'b1;
       end else if (!mismatch) begin
+        clear_seen();
         count_commits();
         for (int s = 0; s < SLOTS; s++) if (trc_valid_i[s] && !mismatch) check_slot(s);
         if (trc_valid_i != 0) last_commit_cycle = cycle;
@@ -432,5 +487,36 @@ module jc_trace_monitor
   end
 
   final if (log_fd != 0) $fclose(log_fd);
+
+  // Cover points of checked slots, each taken in the cycle after its slot
+  cp_fp_s_sv39 :
+  cover property (@(posedge clk_i) seen_fp_s_sv39);
+
+  cp_fp_u_sv39 :
+  cover property (@(posedge clk_i) seen_fp_u_sv39);
+
+  cp_fp_io_load :
+  cover property (@(posedge clk_i) seen_fp_io_load);
+
+  cp_fp_io_store :
+  cover property (@(posedge clk_i) seen_fp_io_store);
+
+  cp_rvwmo_fp_load :
+  cover property (@(posedge clk_i) seen_fp_shared_load);
+
+  cp_sc_fail_other_hart :
+  cover property (@(posedge clk_i) seen_sc_fail_other);
+
+  cp_bus_err_fetch :
+  cover property (@(posedge clk_i) seen_bus_fault[1]);
+
+  cp_bus_err_load :
+  cover property (@(posedge clk_i) seen_bus_fault[2]);
+
+  cp_bus_err_io_load :
+  cover property (@(posedge clk_i) seen_bus_fault[3]);
+
+  cp_bus_err_walk :
+  cover property (@(posedge clk_i) seen_bus_fault[4]);
 
 endmodule
