@@ -1,6 +1,9 @@
 # Memory system, MMU and error tests of jc_core on the st1 model
 
 MEM_BUILD = $(BUILD)/mem_tests
+
+# Cover points of the memory system, bound in every top-level build
+TB_EXTRA += dv/sva/jc_mem_cover_checker.sv dv/sva/jc_mem_cover_bind.sv
 MEM_RUN_DIR = $(MEM_BUILD)/run
 MEM_MAILBOX := 0200e000
 MEM_INJ_DEPS := $(CD_DEPS) $(CD_DIR)/jc_mailbox.h
@@ -10,13 +13,16 @@ MEM_VARIANTS := inj_consume:inj_stream:INJ_CONSUME inj_writeback:inj_stream:INJ_
   inj_read:inj_stream:INJ_READ inj_l1d_tag_single:inj_l1d_tag:TAG_SINGLE \
   inj_l1d_tag_double_dirty:inj_l1d_tag:TAG_DOUBLE_DIRTY inj_l1d_tag_double_clean:inj_l1d_tag:TAG_DOUBLE_CLEAN \
   bi_fill_replay_lr:bi_fill_replay:FILL_LR
-MEM_PROGRAMS := inj_poison wb_after_wb bi_order bi_fill_replay l2_exclusive bus_err_write bus_err_walk sfence_pte mmu_pages
+MEM_PROGRAMS := inj_poison wb_after_wb bi_order bi_fill_replay l2_exclusive bus_err_write bus_err_walk sfence_pte mmu_pages \
+  inj_l1d_data_clean inj_ra_poison ra_io
+# Programs with FP instructions
+MEM_FP_PROGRAMS := bus_err_io
 
 # Lines that the L2 model holds back or answers slowly lie in their own section
 MEM_HELD := 80400000
 MEM_LDFLAGS := -Wl,--section-start=.held=0x$(MEM_HELD)
 MEM_ELFS = $(foreach v,$(MEM_VARIANTS),$(MEM_BUILD)/$(word 1,$(subst :, ,$(v))).elf) \
-  $(foreach name,$(MEM_PROGRAMS),$(MEM_BUILD)/$(name).elf)
+  $(foreach name,$(MEM_PROGRAMS) $(MEM_FP_PROGRAMS),$(MEM_BUILD)/$(name).elf)
 
 $(foreach v,$(MEM_VARIANTS),$(eval \
 $(MEM_BUILD)/$(word 1,$(subst :, ,$(v))).elf: $(CD_DIR)/$(word 2,$(subst :, ,$(v))).S $(MEM_INJ_DEPS) ; \
@@ -25,9 +31,18 @@ $(MEM_BUILD)/$(word 1,$(subst :, ,$(v))).elf: $(CD_DIR)/$(word 2,$(subst :, ,$(v
 
 $(MEM_BUILD)/%.elf: $(CD_DIR)/%.S $(MEM_INJ_DEPS)
 	@mkdir -p $(@D)
-	$(RISCV_PREFIX)gcc $(CD_CFLAGS) $(MEM_LDFLAGS) -o $@ $(CD_START) $<
+	$(RISCV_PREFIX)gcc $(CD_CFLAGS) $(MEM_LDFLAGS) $(if $(filter $*,$(MEM_FP_PROGRAMS)),-march=rv64imafdc_zicsr_zifencei) \
+	  -o $@ $(CD_START) $<
 
 mem_symbol = $(shell $(RISCV_PREFIX)nm $(MEM_BUILD)/$(1).elf 2>/dev/null | awk '$$3 == "$(2)" {print $$1}')
+
+# The I/O window of bus_err_io, and the slow line that blocks the head in the runahead programs.
+# ra_io runs with the filters off (RA_CTRL of 1), because its first blocking miss is issued early
+# and has been outstanding longer than RA_SHORT.LIMIT at the entry decision.
+MEM_IO_ERR := lo=02020000,+axi_%_hi=02021000
+mem_rd_window = +axi_$(1)_$(subst %,$(1),$(2))
+MEM_HELD_READ_ERR := lo=$(MEM_HELD),+axi_%_hi=80401000
+MEM_RA_SLOW := +axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400080,+axi_lat=2000,+memlat=300,+axi_l2_lat=14
 
 # Runs as NAME,PROGRAM,SEED[,+PLUSARG...], with the traffic of the directed tests
 MEM_TRAFFIC := +axi_jitter=20,+axi_bp=20
@@ -52,7 +67,15 @@ MEM_CASES = \
   bus_err_walk.slverr,$(MEM_BUILD)/bus_err_walk.elf,1,$(MEM_TRAFFIC),$(MEM_ERR),+axi_slverr_lo=$(MEM_HELD),+axi_slverr_hi=80401000 \
   sfence_pte,$(MEM_BUILD)/sfence_pte.elf,1,+axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400040,+axi_lat=2500,+across_pc=$(call mem_symbol,sfence_pte,sfence_point),+expect_across=1,+expect_two_walks,+expect_fetch_data_walks \
   mmu_pages,$(MEM_BUILD)/mmu_pages.elf,1,$(MEM_TRAFFIC),+expect_l2tlb_hits,+expect_two_walks \
-  bus_err_walk.decerr,$(MEM_BUILD)/bus_err_walk.elf,2,$(MEM_TRAFFIC),$(MEM_ERR),+axi_decerr_lo=$(MEM_HELD),+axi_decerr_hi=80401000
+  bus_err_walk.decerr,$(MEM_BUILD)/bus_err_walk.elf,2,$(MEM_TRAFFIC),$(MEM_ERR),+axi_decerr_lo=$(MEM_HELD),+axi_decerr_hi=80401000 \
+  bus_err_io.slverr,$(MEM_BUILD)/bus_err_io.elf,1,$(MEM_TRAFFIC),$(MEM_ERR),$(call mem_rd_window,slverr,$(MEM_IO_ERR)),$(call \
+    mem_rd_window,decerr,$(MEM_HELD_READ_ERR)),+err_irq_expect=1 \
+  bus_err_io.decerr,$(MEM_BUILD)/bus_err_io.elf,2,$(MEM_TRAFFIC),$(MEM_ERR),$(call mem_rd_window,decerr,$(MEM_IO_ERR)),$(call \
+    mem_rd_window,slverr,$(MEM_HELD_READ_ERR)),+err_irq_expect=1 \
+  inj_l1d_data_clean,$(MEM_BUILD)/inj_l1d_data_clean.elf,1,$(MEM_TRAFFIC),$(MEM_ERR) \
+  inj_ra_poison,$(MEM_BUILD)/inj_ra_poison.elf,1,$(MEM_ERR),+poison_ok,$(MEM_RA_SLOW),+bi_rate=0,+ra_poison_pc=$(call \
+    mem_symbol,inj_ra_poison,ra_poison_load),+expect_ra_poison=1 \
+  ra_io,$(MEM_BUILD)/ra_io.elf,1,$(MEM_RA_SLOW),+bi_rate=0,+ra_ctrl=1,+ra_io_pc=$(call mem_symbol,ra_io,ra_io_load),+expect_ra_io=1
 
 # The DTLB thrash on smt2, one copy of the program per hart
 MEM_THRASH_ELFS := $(MEM_BUILD)/hart0/mmu_thrash.elf $(MEM_BUILD)/hart1/mmu_thrash.elf
@@ -107,13 +130,19 @@ mem-runs: core-model $(MEM_ELFS)
 test-mem: mem-runs
 	@test "$$(cat $(MEM_BUILD)/status)" = 0
 
-# The DTLB thrash from both harts on the smt2 model
+# The DTLB thrash from both harts on the smt2 model, whose coverage joins make coverage
 MEM_SMT2_KNOWN ?=
 TESTS += test-mem-smt2
+COVERAGE_RUNS += mem-smt2-runs
+COVERAGE_DATA += $(MEM_BUILD)/smt2
 
-.PHONY: test-mem-smt2
-test-mem-smt2: core-model-smt2 $(MEM_THRASH_ELFS)
+.PHONY: test-mem-smt2 mem-smt2-runs
+mem-smt2-runs: core-model-smt2 $(MEM_THRASH_ELFS)
 	@rm -rf $(MEM_BUILD)/smt2
+	@mkdir -p $(MEM_BUILD)/smt2
 	@$(PYTHON) dv/scripts/core_test.py --name test-mem-smt2 --bin $(SMT2_BIN) --work $(MEM_BUILD)/smt2 \
 	  --jobs 1 --timeout $(CORE_TIMEOUT) --plusarg=+max_cycles=3000000 \
-	  $(addprefix --known=,$(MEM_SMT2_KNOWN)) $(MEM_SMT2_CASES)
+	  $(addprefix --known=,$(MEM_SMT2_KNOWN)) $(MEM_SMT2_CASES); echo $$? > $(MEM_BUILD)/status.smt2
+
+test-mem-smt2: mem-smt2-runs
+	@test "$$(cat $(MEM_BUILD)/status.smt2)" = 0
