@@ -14,9 +14,27 @@ FP_CORE_ARGS_fp_irq := +irq_rate=400 +irq_width=60 +irq_mask=7 +mtimecmp0=3000 +
 # stores cycle counts and fp_irq takes interrupts, both of which differ from Spike's by design
 fp_core_args = $(call FP_CORE_TRACE,$(1))$(if $(FP_CORE_ARGS_$(1)),$(comma)$(subst $(space),$(comma),$(FP_CORE_ARGS_$(1))))
 FP_CORE_CASES = $(foreach n,$(FP_CORE_PROGRAMS),$(n),$(CASES_BUILD)/hart0/$(n).elf,1,$(call fp_core_args,$(n))) \
-  $(foreach s,$(FP_CORE_SEEDS),randfp$(s),$(RANDPROG_BUILD)/fp_seed$(s).elf,$(s),$(call FP_CORE_TRACE,randfp$(s)))
-FP_CORE_COSIM = $(filter-out fp_fma_rate$(comma)% fp_irq$(comma)%,$(FP_CORE_CASES))
-FP_CORE_ELFS = $(foreach n,$(FP_CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDFP_ELFS)
+  $(foreach s,$(FP_CORE_SEEDS),randfp$(s),$(RANDPROG_BUILD)/fp_seed$(s).elf,$(s),$(call FP_CORE_TRACE,randfp$(s))) \
+  $(foreach n,$(FP_MODE_PROGRAMS),$(n),$(FP_CORE_BUILD)/$(n).elf,1,$(call fp_core_args,$(n)))
+
+# FP in S and U mode under Sv39, and FP loads and stores to I/O space. fp_io's I/O values come
+# from the L2 model, so its commit log does not go to Spike.
+FP_MODE_PROGRAMS := fp_priv fp_io
+$(FP_CORE_BUILD)/fp_%.elf: dv/tests/cases/fp_%.S $$(CASES_DEPS) dv/tests/cases/priv_test.h
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) -DJC_HART=0 -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart0) \
+	  -o $@ $(CASES_START) $<
+
+# FP loads of shared data, judged by the RVWMO checker: message passing with FSD, FLD and FLW
+FP_LITMUS_ITERS ?= 40
+FP_LITMUS_ELF = $(FP_CORE_BUILD)/litmus/hart$(1)/litmus_fp.elf
+$(FP_CORE_BUILD)/litmus/hart%/litmus_fp.elf: dv/tests/cases/litmus_fp.S $$(CASES_DEPS) dv/tests/cases/litmus.h
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_FP_ARCH) $(CASES_CFLAGS) -DJC_HART=$* -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$*) \
+	  -DLITMUS_ITERS=$(FP_LITMUS_ITERS) -o $@ $(CASES_START) $<
+FP_CORE_COSIM = $(filter-out fp_fma_rate$(comma)% fp_irq$(comma)% fp_io$(comma)%,$(FP_CORE_CASES))
+FP_CORE_ELFS = $(foreach n,$(FP_CORE_PROGRAMS),$(CASES_BUILD)/hart0/$(n).elf) $(RANDFP_ELFS) \
+  $(foreach n,$(FP_MODE_PROGRAMS),$(FP_CORE_BUILD)/$(n).elf)
 
 # FP random programs are also linked at hart 1's boot address
 $(SMT2_RAND_BUILD)/fp_seed%.elf: $$(RANDPROG_BUILD)/fp_seed%.S $$(CASES_DEPS)
@@ -32,9 +50,10 @@ FP_SMT2_PAIRS ?= fp_arith+fp_convert:1 fp_spec+fp_mem:2 fp_csr+fp_misc:3 randfp1
 fp_smt2_elf = $(if $(filter randfp%,$(1)),$(if $(filter 0,$(2)),$(RANDPROG_BUILD),$(SMT2_RAND_BUILD))/fp_seed$(patsubst \
   randfp%,%,$(1)).elf,$(CASES_BUILD)/hart$(2)/$(1).elf)
 FP_SMT2_CASES = $(foreach pair,$(FP_SMT2_PAIRS),smt2-$(call smt2_name,$(pair)),$(call fp_smt2_elf,$(call \
-  smt2_hart,$(pair),1),0),$(call smt2_seed,$(pair)),+elf1=$(call fp_smt2_elf,$(call smt2_hart,$(pair),2),1))
+  smt2_hart,$(pair),1),0),$(call smt2_seed,$(pair)),+elf1=$(call fp_smt2_elf,$(call smt2_hart,$(pair),2),1)) \
+  smt2-litmus_fp,$(call FP_LITMUS_ELF,0),1,+elf1=$(call FP_LITMUS_ELF,1)
 FP_SMT2_ELFS = $(foreach pair,$(FP_SMT2_PAIRS),$(call fp_smt2_elf,$(call smt2_hart,$(pair),1),0) $(call \
-  fp_smt2_elf,$(call smt2_hart,$(pair),2),1))
+  fp_smt2_elf,$(call smt2_hart,$(pair),2),1)) $(call FP_LITMUS_ELF,0) $(call FP_LITMUS_ELF,1)
 
 # The smt2 pairs with a kernel on each hart run longest
 FP_CORE_TIMEOUT ?= 1800
