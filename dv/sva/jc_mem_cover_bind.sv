@@ -52,5 +52,11 @@ bind jc_core jc_mem_cover_checker #(
     .bfill_valid_i(biu_dc_fill_valid),
     .bfill_ready_i(dc_fill_ready),
     .bfill_mshr_i(biu_dc_fill_mshr),
-    .bfill_last_i(biu_dc_fill_last)
+    .bfill_last_i(biu_dc_fill_last),
+    .apb_psel_i(apb_psel_i),
+    .apb_penable_i(apb_penable_i),
+    .apb_pwrite_i(apb_pwrite_i),
+    .apb_paddr_i(apb_paddr_i[11:0]),
+    .apb_pready_i(apb_pready_o),
+    .mshr_busy_i(dc_mshr_busy)
 );

@@ -64,7 +64,15 @@ module jc_mem_cover_checker #(
     input logic bfill_valid_i,
     input logic bfill_ready_i,
     input logic [3:0] bfill_mshr_i,
-    input logic bfill_last_i
+    input logic bfill_last_i,
+
+    // APB writes and the MSHRs in use, which MSHR_OCC adds every cycle
+    input logic apb_psel_i,
+    input logic apb_penable_i,
+    input logic apb_pwrite_i,
+    input logic [11:0] apb_paddr_i,
+    input logic apb_pready_i,
+    input logic [4:0] mshr_busy_i
 );
 
   localparam int MSHRS = 16;
@@ -74,6 +82,8 @@ module jc_mem_cover_checker #(
   localparam int BANK_LSB = 3;
   localparam int BANK_W = 3;
   localparam int LINE_LSB = 6;
+  localparam logic [11:0] MSHR_OCC_LO = 12'h080;
+  localparam int COUNT_LAG = 8;
 
   // PCs whose pseudo-retirement in a period the runahead cover points look for
   longint unsigned ra_io_pc = 0;
@@ -130,6 +140,9 @@ module jc_mem_cover_checker #(
   bit mshr_open[MSHRS];
   bit mshr_pf[MSHRS];
 
+  // Cycles in a row with an MSHR in use, so that MSHR_OCC has an increment due at every edge
+  int unsigned busy_run;
+
   // Pseudo-retired instructions of each hart in its current period
   longint unsigned retired[NUM_HARTS];
 
@@ -178,6 +191,7 @@ module jc_mem_cover_checker #(
         mshr_pf[m] = 1'b0;
       end
       cycle = 0;
+      busy_run = 0;
       cov_bi_l1i = 1'b0;
       cov_bi_reserved = 1'b0;
       cov_bi_amo = 1'b0;
@@ -189,6 +203,7 @@ module jc_mem_cover_checker #(
       cov_drain_fill = 1'b0;
     end else begin
       cycle++;
+      busy_run = mshr_busy_i != 0 ? busy_run + 1 : 0;
       cov_bi_l1i = 1'b0;
       cov_bi_reserved = 1'b0;
       cov_bi_amo = 1'b0;
@@ -331,6 +346,12 @@ module jc_mem_cover_checker #(
 
   cp_cross_hart_store_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cov_cross_hart);
+
+  // An APB write of MSHR_OCC while it counts MSHRs that have been in use for longer than the
+  // counting lag, so an increment meets the write at its edge
+  cp_apb_write_vs_inc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_psel_i && apb_penable_i && apb_pwrite_i &&
+      apb_pready_i && apb_paddr_i == MSHR_OCC_LO && busy_run > COUNT_LAG);
 
   // A hart in runahead reached an I/O load or a load of a poisoned word
   cp_ra_io_pseudo_retired :

@@ -281,16 +281,17 @@ module jc_bi_source
     end else begin
       cycle++;
 
-      // A response is checked in its first cycle, against the state before this edge
+      // A response is checked in its first cycle, against the state before this edge. The
+      // cover flags of a taken response are cleared first, so they hold for one cycle.
       closing.delete();
+      rsp_met_read = 1'b0;
+      rsp_met_wb = 1'b0;
+      rsp_wb_after = 1'b0;
       if (bi_rsp_valid_i && !rsp_held) check_response(longint'(bi_rsp_addr_i));
       if (bi_rsp_valid_i && bi_rsp_ready_o) take_response(longint'(bi_rsp_addr_i));
       rsp_held = bi_rsp_valid_i && !bi_rsp_ready_o;
       if (axi_arvalid_i && !ar_held) check_read_issue();
       ar_held = axi_arvalid_i && !axi_arready_i;
-      rsp_met_read = 1'b0;
-      rsp_met_wb = 1'b0;
-      rsp_wb_after = 1'b0;
       if (bi_req_valid_o && bi_req_ready_i) begin
         bi_open[longint'(bi_req_addr_o)] = cycle;
         if (rd_open.exists(longint'(bi_req_addr_o))) met_read[longint'(bi_req_addr_o)] = 1'b1;
