@@ -42,6 +42,9 @@ mem_symbol = $(shell $(RISCV_PREFIX)nm $(MEM_BUILD)/$(1).elf 2>/dev/null | awk '
 MEM_IO_ERR := lo=02020000,+axi_%_hi=02021000
 mem_rd_window = +axi_$(1)_$(subst %,$(1),$(2))
 MEM_HELD_READ_ERR := lo=$(MEM_HELD),+axi_%_hi=80401000
+# bi_four offers up to six back-invalidates at once, so that the core must hold a fifth off, and
+# writes MSHR_OCC while misses are open
+MEM_BI_FOUR := +bi_rate=150,+bi_max_open=6,+bi_window=64,+apbw0=080:0,+apbw_delay=3000
 MEM_RA_SLOW := +axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400080,+axi_lat=2000,+memlat=300,+axi_l2_lat=14
 
 # Runs as NAME,PROGRAM,SEED[,+PLUSARG...], with the traffic of the directed tests
@@ -75,7 +78,8 @@ MEM_CASES = \
   inj_l1d_data_clean,$(MEM_BUILD)/inj_l1d_data_clean.elf,1,$(MEM_TRAFFIC),$(MEM_ERR) \
   inj_ra_poison,$(MEM_BUILD)/inj_ra_poison.elf,1,$(MEM_ERR),+poison_ok,$(MEM_RA_SLOW),+bi_rate=0,+ra_poison_pc=$(call \
     mem_symbol,inj_ra_poison,ra_poison_load),+expect_ra_poison=1 \
-  ra_io,$(MEM_BUILD)/ra_io.elf,1,$(MEM_RA_SLOW),+bi_rate=0,+ra_ctrl=1,+ra_io_pc=$(call mem_symbol,ra_io,ra_io_load),+expect_ra_io=1
+  ra_io,$(MEM_BUILD)/ra_io.elf,1,$(MEM_RA_SLOW),+bi_rate=0,+ra_ctrl=1,+ra_io_pc=$(call mem_symbol,ra_io,ra_io_load),+expect_ra_io=1 \
+  bi_four,$(CD_BUILD)/bi_traffic.elf,7,$(MEM_TRAFFIC),$(MEM_BI_FOUR)
 
 # The DTLB thrash on smt2, one copy of the program per hart
 MEM_THRASH_ELFS := $(MEM_BUILD)/hart0/mmu_thrash.elf $(MEM_BUILD)/hart1/mmu_thrash.elf
@@ -120,7 +124,7 @@ COVERAGE_DATA += $(MEM_RUN_DIR)
 .PHONY: test-mem mem-runs mem-programs
 mem-programs: $(MEM_ELFS)
 
-mem-runs: core-model $(MEM_ELFS)
+mem-runs: core-model $(MEM_ELFS) $(CD_BUILD)/bi_traffic.elf
 	@rm -rf $(MEM_RUN_DIR)
 	@mkdir -p $(MEM_RUN_DIR)
 	@$(PYTHON) dv/scripts/core_test.py --name test-mem --bin $(CORE_BIN) --work $(MEM_RUN_DIR) \
