@@ -180,20 +180,24 @@ Weaknesses found
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.
-* FP runs only in M mode, with no FP in S or U mode, under Sv39 or to I/O space. FP under
-  runahead is exercised lightly: the FP-store-in-runahead cover point was hit once, in the
-  smt2 FP pairs, and no top-level check reads what that store leaves in the runahead cache.
+* FP in S and U mode under Sv39 is run by one directed program (fp_priv), and FP to I/O space
+  by one (fp_io). The random FP programs run in M mode only. FP under runahead is exercised
+  lightly: the FP-store-in-runahead cover point was hit once, in the smt2 FP pairs, and no
+  top-level check reads what that store leaves in the runahead cache.
 * The RVWMO checker leaves address, data and control dependencies out of program order and
   looks at the last 64 shared accesses of each hart, which makes it weaker, never stricter.
-  When two stores wrote the same value, a load of that value adds no order. FP loads of
-  shared data are not judged, and such a load fails the run. Within a shared region only an
-  AMO or SC of the other hart ends a reservation in the checker's view.
+  When two stores wrote the same value, a load of that value adds no order. Within a shared
+  region only an AMO or SC of the other hart ends a reservation in the checker's view. FP
+  loads of shared data are judged, but only litmus_fp (message passing with FSD, FLD and FLW)
+  runs them, because the random shared programs have no FP.
 * SFENCE.VMA on one hart leaving the other's translations cannot be seen at the ports, so
   only correct results are checked. A store of one hart meeting the other's load while it
   waits on an MSHR is shown by outcome counts only.
 * The runahead invariant checker checks I/O writes by count, not address, and its entry
-  and overlap assertions follow its own model of the jc_ra document. No I/O access attempted
-  by a hart in runahead was covered, only the other hart's.
+  and overlap assertions follow its own model of the jc_ra document. ra_io and inj_ra_poison
+  show that a period reached their load by counting pseudo-retired lanes from the exit PC,
+  which holds only while the period runs straight-line code without compressed
+  instructions, as in those programs.
 * The cover points cp_ra_irq_with_fill (an interrupt and the blocking fill in one cycle)
   and cp_br_resolve_after_exit were never hit. The first has its test only in make ra-full,
   which has not been run. ra_inv_branch_exit uses the unresolved-branch and busy-divider
@@ -206,9 +210,8 @@ Weaknesses found
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
   hide the entry without an event and are judged by the commit stream alone, and double
   flips outside the protection pass only if the commit stream still equals Spike's.
-* Not covered at the top level: bus errors on I/O loads and on fills for committed stores,
-  and a poisoned word loaded in runahead. The DTLB thrash of make test-mem-smt2 does not
-  provoke jc_mmu's forward-progress weakness below.
+* Not covered at the top level: a bus error on the fill of an LR, SC or AMO. The DTLB thrash
+  of make test-mem-smt2 does not provoke jc_mmu's forward-progress weakness below.
 * jc_mmu's forward progress rests on pinning the DTLB entry that a walk answered until its
   access replays (jc_mmu unit document, Walks, kills and answers). A PTE changed without the
   SFENCE.VMA that the privileged specification requires can give an overlapping fill of
@@ -247,19 +250,56 @@ Weaknesses found
   replacement that ignores a reservation) were not found by them. See the protocol models
   document.
 * Line and branch coverage is 97.8% and 93.0% against the 90% target, from the 129
-  top-level runs of make test on this tree (core, smt2, directed, FP, memory and runahead
+  top-level runs of make test (core, smt2, directed, FP, memory and runahead
   runs), merged and reported by the steps of make coverage. The litmus, contention and
   isolation runs are not in the merge. The lowest groups are the RAM wrappers and
   synchronizers under rtl/common (29% of lines, 50% of branches, most of it wrapper shapes
   that the core does not instantiate), jc_mmu's branches (85%), jc_biu's branches (86%) and
   jc_dc's branches (90%). The uncovered lines and branches have not been listed one by one
-  with their reasons. Of the 84 cover points of the verification plan, 55 were hit, 14 were
-  not (among them cp_ra_irq_with_fill, cp_br_resolve_after_exit, the back-invalidate points
-  cp_bi_dirty, cp_bi_wb_pending and cp_bi_four, the tag and ECC double-error points,
-  cp_walks_two_harts and the first-cycle reset points), and 15 have no cover property.
+  with their reasons. These figures were measured before the memory cover checker and
+  the runs of the next item were added, and make coverage was not run again. The plan now
+  lists 98 cover points.
+* Cover points of the memory system, MMU, FP, errors and reset, from the coverage data of
+  single runs of make test's lists on this tree (test-mem and test-mem-smt2 in full, fp_priv,
+  fp_io, fp_arith and fp_convert of test-core-fp, litmus_fp on smt2, and one contention run).
+  bi_four takes about 170,000 cycles, 8 to 9 minutes on a loaded machine.
+  Hit: cp_bi_l1i_miss, cp_bi_reserved, cp_bi_amo_locked, cp_bi_prefetched, cp_bi_four,
+  cp_uninstalled_fill_replay, cp_uninstalled_fill_lr, cp_bank_conflict, cp_drain_fill_set,
+  cp_cross_hart_store_load, cp_walks_two_harts, cp_ecc_double_clean, the FP points, the
+  runahead I/O and poison points, and the bus error kinds of I/O loads, PTE reads,
+  write-backs, I/O stores and store fills. cp_sc_fail_other_hart is hit by make
+  test-smt-contention, whose data make coverage does not merge. Not hit or not run there:
+
+  * cp_bi_mshr, cp_bi_dirty and cp_bi_wb_pending could never be hit before this work,
+    because the back-invalidate source cleared their flags after setting them in the same
+    edge. The checks behind them (the mailbox flags of bi_order) used other flags and were
+    not affected. With the source fixed, bi_order, bi_fill_replay and bi_four hit
+    cp_bi_mshr and cp_bi_dirty. cp_bi_wb_pending is still not hit: no test sends a
+    back-invalidate of a line whose write-back waits for its B response.
+  * cp_apb_write_vs_inc was not hit by bi_four, whose one write of MSHR_OCC did not come
+    after more than 8 cycles of MSHRs in use. The write's timing was not tuned.
+  * cp_ra_useless_eighth has no cover property. It is a runahead point, outside this work.
+  * cp_rst_first_axi cannot be hit. In the first cycle after reset the core has no request
+    (its first read follows a few cycles later, jc_core interface, Reset) and the L2 owes no
+    response.
+  * cp_rst_first_bi was not hit in any of these runs: the core keeps bi_req_ready_o low in
+    the first cycle after reset, which the interface (Reset) allows. cp_rst_first_apb is
+    hit in every run.
+  * cp_tag_double_clean and cp_tag_double_dirty are hit only by inj_l1d_tag_double_clean and
+    inj_l1d_tag_double_dirty, which fail on the ERR_ADDR fault above, and a failing run
+    keeps no coverage data.
+  * cp_irq_held_io and cp_irq_held_atomic are aimed at by irq_once and irq_load of make
+    test-core-directed, and cp_parity_l1i, cp_parity_tlb, cp_ecc_single, cp_bus_err_fetch,
+    cp_bus_err_load, cp_bus_err_pf, cp_apb_slverr and the cp_rst_mid points by runs of
+    test-core-directed, test-core, test-inject and test-ra. Those targets were not run on
+    this tree, so whether these points are hit is not known.
+  * No run takes a bus error on the fill of an LR, SC or AMO.
 * The new overlap assertions of the runahead checker have not been shown to fire on a
   planted wrong block or entry.
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
   because the watchdog stops before the final blocks.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and
-  pair, make ra-full and make test-smt-full, and was not run in full.
+  pair, make ra-full and make test-smt-full, and was not run in full. One run, started on the
+  tree before this work with 2 jobs on a machine loaded about fourfold, had passed the unit
+  tests of the RAM wrappers, jc_biu, jc_bp, jc_dc, jc_ex, jc_fe, the decoder, jc_fp, jc_iq
+  and jc_lsu after two hours, with no failure, and had not reached the top-level lists.

@@ -158,7 +158,8 @@ initial value, can be the source without closing a cycle, and no older source th
 hart has already seen (CoRR, CoWR). When several stores of one value could be the source,
 the load is accepted and adds no reads-from or coherence edge, so the checker never
 rejects a legal execution on a guess. A load value must also be the sign or zero extension
-of its bytes. The search for a cycle stops after four million visits and then fails the
+of its bytes. FP loads are judged in the same way: FLD and C.FLD read 8 bytes, and FLW reads
+4 bytes whose value in the register must be NaN-boxed. The search for a cycle stops after four million visits and then fails the
 run, so an undecided load is never accepted.
 
 The checker cannot see when a plain store reaches the L1D, so the model ends the other
@@ -166,11 +167,12 @@ hart's reservation only on an AMO or SC of that hart. An SC that succeeds althou
 store of the other hart was written between its LR and itself is found only when
 coherence edges already place that store there. Syntactic dependencies (address, data
 and control) are not part of the preserved program order it builds, which makes it weaker
-and never stricter. make test-rvwmo replays 21 hand-made traces through it: 15 forbidden
-ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, MP, SB, LB
-and 2+2W with fences, MP with release and acquire, two AMOs reading one value, an SC after
-the other hart's AMO, an AMO older than its hart's view) that it must refuse, and 6 allowed
-ones that it must accept.
+and never stricter. make test-rvwmo replays 25 hand-made traces through it: 17 forbidden
+ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, an FLW value
+that is not NaN-boxed, MP, SB, LB and 2+2W with fences, MP with fences and an FLD, MP with
+release and acquire, two AMOs reading one value, an SC after the other hart's AMO, an AMO
+older than its hart's view) that it must refuse, and 8 allowed ones, two of them with FLW and
+FLD, that it must accept.
 
 Top-level test lists
 ====================
@@ -209,23 +211,27 @@ run, and a run passes only on the testbench's PASS line.
        256-byte region with loads, stores, AMOs, LR/SC and fences.
    * - make test-core-fp
      - st1 and smt2
-     - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
-       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
-       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
-       other, beside random FP programs and beside integer kernels. It prints the cycles of
-       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
+     - The directed FP programs, the FP kernels, fp_priv, fp_io and the random F and D
+       programs of seeds 1 to 4 on st1 with the traffic of test-core, each commit log but
+       those of fp_irq, fp_fma_rate and fp_io also compared with Spike, and six smt2 runs:
+       five pairs of FP programs beside each other, beside random FP programs and beside
+       integer kernels, and litmus_fp. make test-full runs seeds 1 to 8 and ten pairs. It
+       prints the cycles of fp_fma_rate's dependent chain and independent stream of 256 FMAs
+       each.
    * - make test-mem
      - st1
      - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE
-       reads, I/O stores and write-backs, and mmu_pages, each at seed 1 or 2 with the options
-       of the L2 model that its case needs (see `Memory system and MMU programs`_).
+       reads, I/O loads, I/O stores, write-backs and the fill of a committed store, a
+       poisoned word and an I/O load reached in runahead, more back-invalidates offered than
+       the core takes, and mmu_pages, each with the options of the L2 model that its case
+       needs (see `Memory system and MMU programs`_).
    * - make test-mem-refmodel
      - none
      - The reference model against Spike on the memory and MMU programs that Spike can run, and
        bus_err_walk on Spike with its error window unmapped.
    * - make test-mem-smt2
      - smt2
-     - mmu_thrash on both harts.
+     - mmu_thrash on both harts. Its coverage joins make coverage.
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -302,6 +308,12 @@ release atomics (o2).
      - Hart 0 writes x twice, hart 1 reads it twice. Each read is 0 (older), 1 or 2, and
        the outcome is the first plus three times the second.
      - 1, 2 and 5 (the second read older than the first), with no ordering.
+   * - litmus_fp (o1 only)
+     - Hart 0 writes x with FSD, then y, hart 1 reads y, then x with FLD and with FLW. Bit
+       0: new y, bit 1: FLD read new x, bit 2: FLW read the new low word of x. Run by make
+       test-core-fp on smt2, so that the RVWMO checker judges FP loads (cp_rvwmo_fp_load).
+     - 1, 2, 3 and 5 (new y with an old x, or FLD new and the younger FLW old). FENCE w,w
+       and FENCE r,r.
 
 smt_contention runs these phases on both harts, with hart 0's counts of SC failures,
 broken reservations, failed SCs after the other hart's SC, and old and new values seen
@@ -460,6 +472,18 @@ Directed programs
    * - fp_fma_rate
      - A dependent chain and an independent stream of 256 FMADD.D each.
      - Their cycle counts, printed by make test-core-fp, and the trace.
+   * - fp_priv
+     - Under Sv39, FP arithmetic, FLD, FSD, FLW, FSW and FMADD.S in S mode through a
+       gigapage and a 4 KiB page, and in U mode through the user alias, with fflags read
+       in both modes, sstatus.SD after FP writes, and an FLD and an FSW in U mode to a
+       supervisor page (causes 13 and 15).
+     - Values, flags, causes and tval, and the trace against the model and Spike.
+       cp_fp_s_sv39 and cp_fp_u_sv39.
+   * - fp_io
+     - FSD, FSW, FLD, FLW, C.FSD and C.FLD to I/O registers that keep their value, with
+       integer loads of the same words, and an FP result sent out and read back.
+     - Each I/O read's value against the FP register (FLW NaN-boxed) by the trace monitor,
+       the values in the program, and the trace. cp_fp_io_load and cp_fp_io_store.
 
 The port checkers run in every run. They cover the SVA items of the specification: the
 AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity checks
@@ -499,6 +523,34 @@ Memory system and MMU programs
        the 32 DTLB entries, with independent loads.
      - No hang and every value right. Cycles in which the two walkers read for different
        harts.
+   * - bus_err_io
+     - I/O loads of 8, 4, 2 and 1 bytes, an FLD and an FLW, one behind a miss, into an I/O
+       window whose reads fail, and a committed store whose line read fails, run with
+       SLVERR on the I/O window and DECERR on the line and then swapped.
+     - Cause 5 with the address in tval and the destination unchanged for each I/O load,
+       BUS_FAULT with the I/O address, the I/O read's error response by the trace monitor.
+       For the store, no trap, BUS_ST_FILL with the line, and err_irq raised and cleared.
+   * - bi_four
+     - bi_traffic with the back-invalidate source allowed six open requests at 150 per
+       thousand cycles, and an APB write of MSHR_OCC 3,000 cycles after reset.
+     - The port checkers, which fail more than four accepted requests, and the checks of
+       bi_traffic. cp_bi_four (a fifth request held off) and cp_apb_write_vs_inc.
+   * - inj_l1d_data_clean
+     - A double flip in word 0 of a load's fill, which installs the line clean.
+     - REFETCHED with the line, and memory's value for every load (cp_ecc_double_clean).
+   * - inj_ra_poison
+     - A store poisons word 0 of a dirty line. A load of a 2,000-cycle line blocks the ROB
+       head, and a load of the poisoned word that waits for a divide chain is reached in the
+       period.
+     - No trap and no event in the period, one POISON_TRAP for the one load that took cause
+       24, which is the load after the exit. The run fails unless a period pseudo-retired
+       past the poisoned load (cp_ra_poison_pseudo_retired, +expect_ra_poison).
+   * - ra_io
+     - A load of a 2,000-cycle line blocks the ROB head, and an I/O load that waits for a
+       divide chain is reached in the period, twice.
+     - No I/O read in the period (runahead checker), one read for each committed I/O load
+       with its value (trace monitor). The run fails unless a period pseudo-retired past the
+       I/O load (cp_ra_io_pseudo_retired, +expect_ra_io).
 
 PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
 lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
@@ -966,14 +1018,18 @@ events. The TLBs are left out, because the programs run in bare mode.
    * - Partial store, then full store, into a poisoned word
      - The partial store keeps the poison (a later load takes cause 24). The full store
        clears it.
-   * - A hart in runahead loads a poisoned word
+   * - A hart in runahead loads a poisoned word (inj_ra_poison in make test-mem)
      - No trap and no event during the period. The real load after the exit takes cause
-       24.
+       24. The testbench fails a run with more POISON_TRAP events than loads that took
+       cause 24.
    * - Double-bit flips in L1I data under two parity bits
      - REFETCHED and an identical commit stream.
    * - Bus error on each transaction kind of the bus error table
      - The outcome and event of that table, BUS_ERR counts each failed transaction once,
-       and a prefetch error adds to PF_DROPPED.
+       and a prefetch error adds to PF_DROPPED. The runs are bus_err (fetch and demand
+       fill), bus_err_walk (PTE read), bus_err_io (I/O load, fill for a committed store),
+       bus_err_write (I/O store, write-back) and ra_pf_bus_err (runahead prefetch). An LR,
+       SC or AMO fill with an error response is not run.
 
 Cover points
 ============
@@ -1042,37 +1098,64 @@ Cover points
        executes in jc_fp in runahead.
    * - cp_ra_fp_store
      - An FP store is dispatched in runahead, so that its data goes to the runahead cache.
+   * - cp_fp_s_sv39, cp_fp_u_sv39
+     - An FP instruction committed in S mode and in U mode with data translation by Sv39
+       (reference model).
+   * - cp_fp_io_load, cp_fp_io_store
+     - An FP load and an FP store to I/O space committed (reference model).
+   * - cp_rvwmo_fp_load
+     - An FP load of shared data judged by the RVWMO checker.
+   * - cp_ra_io_pseudo_retired, cp_ra_poison_pseudo_retired
+     - A period pseudo-retires past an I/O load, and past a load of a poisoned word, at the
+       PC given by +ra_io_pc and +ra_poison_pc. Counted from the commit lanes marked as
+       pseudo-retirement against the exit PC, in programs without compressed code there.
    * - cp_bi_mshr, cp_bi_l1i_miss
-     - A back-invalidate meets an MSHR or an L1I miss of its line. cp_bi_mshr is taken at the
-       ports, as a request accepted while a read of its line, of either L1, is open.
+     - A back-invalidate meets an MSHR or an L1I miss of its line. Both are taken at the
+       ports, as a request accepted while a read of its line is open, of either L1 for
+       cp_bi_mshr and an instruction read (ARPROT bit 2) for cp_bi_l1i_miss.
    * - cp_bi_dirty, cp_bi_wb_pending
      - A back-invalidate meets a dirty line, or a write-back of its line waiting for B. Taken
        at the ports, as a write-back of the line between the request and its response, and a
-       request accepted while a write-back of its line waits for B.
+       request accepted while a write-back of its line waits for B. Like cp_bi_mshr, each is
+       taken in the cycle after the response's handshake.
    * - cp_bi_reserved, cp_bi_amo_locked
-     - A back-invalidate meets a reserved line, or a line held by a locked AMO.
+     - A back-invalidate meets a reserved line, or a line held by a locked AMO. Taken as a
+       request accepted at the ports for a line that an LR accepted by jc_dc reserved, before
+       that hart's next locked request, or that an accepted AMO holds until its write.
    * - cp_bi_prefetched
-     - A back-invalidate meets a prefetch in flight of a hart in runahead.
+     - A back-invalidate meets a prefetch in flight of a hart in runahead. Taken as a
+       request accepted for the line of an MSHR read marked as a prefetch whose fill has not
+       ended.
    * - cp_bi_rsp_reordered
      - Back-invalidate responses leave in another order than their requests.
    * - cp_bi_four
      - Four back-invalidates in progress, with bi_req_ready_o low.
    * - cp_uninstalled_fill_replay, cp_uninstalled_fill_lr
      - A load marked for replay, or an LR left without a reservation, by a fill that is
-       not installed.
+       not installed. Taken as a fill response to a waiting load with jc_dc's not-installed
+       flag, and as a request accepted for the line of an LR that jc_dc accepted while a
+       read of that line is open at the ports.
    * - cp_wb_after_wb
      - A write-back held because its line has an earlier write-back waiting for B. Taken at
        the ports, as a write-back of a line within 64 cycles after the held B of its last one.
    * - cp_irq_held_io, cp_irq_held_atomic
      - An interrupt held off by an I/O load on the bus, or by an accepted LR, SC or AMO.
+       Taken as an interrupt pending for the hart (jc_rob) in a cycle in which its I/O read
+       request goes to jc_biu, or in which jc_dc accepts its LR, SC or AMO.
    * - cp_bank_conflict
-     - Two loads on different rows of one bank in one cycle.
+     - Two loads on different rows of one bank in one cycle. Taken as two loads in TG in
+       one cycle with equal address bits 5:3 and different lines.
    * - cp_drain_fill_set
-     - A store drain and a fill on one set in one cycle.
+     - A store drain and a fill on one set in one cycle. Taken as the last beat of a fill
+       accepted by jc_dc while jc_lsu offers a drain to the fill's set.
    * - cp_cross_hart_store_load
-     - A store of one hart marks an executed load of the other hart.
+     - A store of one hart marks an executed load of the other hart. Taken as a store, SC
+       or AMO of one hart written to a line (jc_dc line event) to which the other hart sent
+       a load to jc_dc within the last 64 cycles, so it approximates the mark.
    * - cp_sc_fail_other_hart
-     - An SC fails because the other hart stored to the reserved line.
+     - An SC fails because the other hart stored to the reserved line. Taken from the
+       reference model: a failed SC on the trace after the other hart committed a store, SC
+       or AMO to the line of the hart's last LR.
    * - cp_arid_shared
      - Two outstanding reads share one ARID.
    * - cp_r_interleave
@@ -1083,13 +1166,18 @@ Cover points
      - Each L1D tag error outcome.
    * - cp_parity_l1i, cp_parity_tlb
      - A parity error in the L1I and in each TLB.
-   * - cp_bus_err_kind
-     - A bus error on each transaction kind of the bus error table.
+   * - cp_bus_err_fetch, cp_bus_err_load, cp_bus_err_io_load, cp_bus_err_walk
+     - A bus error on an L1I fill, a demand data fill, an I/O load and a PTE read, each
+       taken from the reference model's judgement of the access fault on the trace.
+   * - cp_bus_err_pf, cp_bus_err_wb, cp_bus_err_io_st, cp_bus_err_st_fill
+     - A bus error on a runahead prefetch, a write-back, an I/O store and the fill of a
+       committed store, each taken from its event in ERR_LOG.
    * - cp_two_walks, cp_walks_two_harts, cp_fetch_data_walks
      - Both walkers have a PTE read outstanding, for two harts, and while a fetch walk is
        open (MMU monitor).
    * - cp_apb_write_vs_inc
-     - An APB counter write and an increment at one edge.
+     - An APB counter write and an increment at one edge. Taken as a write of MSHR_OCC's low
+       word while an MSHR has been in use for more than the counting lag of 8 cycles.
    * - cp_apb_wait
      - An APB transfer with wait states.
    * - cp_apb_slverr
