@@ -478,6 +478,13 @@ Commit trace ports
      - 4*64
      - 0
      - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i.
+   * - trc_fflags_o
+     - out
+     - 4*5
+     - 0
+     - Accrued exception flags (fflags) of the slot's hart after the instruction, with
+       NV, DZ, OF, UF and NX in bits 4 to 0. Valid in a commit slot of an F or D
+       instruction and zero in every other slot.
 
 Reset
 =====
@@ -642,7 +649,10 @@ software writes, as the RISC-V privileged specification, section "Machine Interr
 Registers", allows. SSIP and STIP are written by software. A pending and enabled
 interrupt is taken at an instruction boundary within 100 cycles, except while it is held
 off as described below, and a hart in WFI resumes when an interrupt becomes pending and
-enabled in mie, whatever the global enable bits are.
+enabled in mie, whatever the global enable bits are. From the commit of its WFI until it
+resumes, a hart fetches nothing and holds no ROB row, issue queue or LQ entry, and its SQ
+holds only committed stores that still drain. Its next
+trace slot is the instruction after the WFI or the trap slot of the interrupt.
 
 An interrupt is taken only if it is pending and enabled at the boundary where it is taken.
 The core decides that boundary in one cycle, from mip (the inputs registered once) and the
@@ -681,6 +691,13 @@ and trc_st_data_o give its store. An AMO reports both its loaded value as rd and
 it stores. A failed SC reports rd and no store. A store is reported at commit, which for a
 cacheable store comes before it is written to the L1D, and for an I/O store before it is
 sent on AXI.
+
+A commit slot of an F or D instruction (FP loads, stores, moves, conversions, compares and
+classifications included) gives the hart's fflags after that instruction in trc_fflags_o.
+That is the value a read of fflags placed right after the instruction would return, so it
+includes the flags that the instruction itself raised and those of every older
+instruction of the hart, in the same cycle or before. Every other slot shows zero,
+including every trap slot and a CSR instruction that reads or writes fflags or fcsr.
 
 For a trap slot, trc_pc_o is the PC written to mepc or sepc, trc_cause_o and trc_intr_o
 give the cause, and trc_tval_o gives the value written to mtval or stval. trc_insn_o holds

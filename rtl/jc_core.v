@@ -77,7 +77,8 @@ module jc_core #(
     trc_st_valid_o,
     trc_st_addr_o,
     trc_st_mask_o,
-    trc_st_data_o
+    trc_st_data_o,
+    trc_fflags_o
 );
 
   `include "jc_params.vh"
@@ -173,6 +174,7 @@ module jc_core #(
   output wire [COMMIT_W*XLEN-1:0] trc_st_addr_o;
   output wire [COMMIT_W*WORD_BYTES-1:0] trc_st_mask_o;
   output wire [COMMIT_W*XLEN-1:0] trc_st_data_o;
+  output wire [COMMIT_W*FFLAGS_W-1:0] trc_fflags_o;
 
   genvar g;
 
@@ -672,6 +674,7 @@ module jc_core #(
   wire rob_sfence_all_addr;
   wire rob_sfence_all_asid;
   wire [NUM_HARTS-1:0] rob_sleep;
+  wire [NUM_HARTS-1:0] rob_wfi_stop;
   wire [NUM_HARTS*3-1:0] rob_frm;
   wire [NUM_HARTS*2-1:0] rob_csr_priv;
   wire [NUM_HARTS-1:0] rob_csr_mprv;
@@ -788,7 +791,6 @@ module jc_core #(
   wire [NUM_HARTS*INSTRET_EVT_W-1:0] core_instret;
   wire [HART_W-1:0] core_pop_hart;
   wire [POP_CNT_W-1:0] core_pop_count;
-  wire [NUM_HARTS-1:0] core_fetch_stop;
   wire core_sfence_addr_valid;
   wire [VPN_W-1:0] core_sfence_vpn;
   wire core_sfence_asid_valid;
@@ -868,9 +870,6 @@ module jc_core #(
     end
   endgenerate
 
-  // A sleeping hart fetches nothing
-  assign core_fetch_stop = ra_fetch_stop | rob_sleep;
-
   // SFENCE.VMA operands in the translation units' form
   assign core_sfence_addr_valid = !rob_sfence_all_addr;
   assign core_sfence_vpn = rob_sfence_vaddr[PAGE_OFF_W+:VPN_W];
@@ -901,6 +900,7 @@ module jc_core #(
     ren_ds_br_snap,
     rob_drain_req,
     rob_ra_head_id,
+    rob_sleep,
     rob_sfence_vaddr[XLEN-1:PAGE_OFF_W+VPN_W],
     rob_sfence_vaddr[PAGE_OFF_W-1:0]
   };
@@ -915,7 +915,8 @@ module jc_core #(
       .boot_pc_i(core_boot_pc),
       .be_icount_i(core_be_icount),
       .ra_active_i(ra_active),
-      .ra_fetch_stop_i(core_fetch_stop),
+      .ra_fetch_stop_i(ra_fetch_stop),
+      .wfi_stop_i(rob_wfi_stop),
       .smt_ra_yield_i(biu_smt_ra_yield),
       .brk_valid_i(core_brk_valid),
       .brk_mispredict_i(core_brk_mispredict),
@@ -2007,6 +2008,7 @@ module jc_core #(
       .sfence_all_asid_o(rob_sfence_all_asid),
       .sfence_done_i(mmu_sfence_done),
       .sleep_o(rob_sleep),
+      .wfi_stop_o(rob_wfi_stop),
       .frm_o(rob_frm),
       .csr_priv_o(rob_csr_priv),
       .csr_mprv_o(rob_csr_mprv),
@@ -2054,7 +2056,8 @@ module jc_core #(
       .trc_st_valid_o(trc_st_valid_o),
       .trc_st_addr_o(trc_st_addr_o),
       .trc_st_mask_o(trc_st_mask_o),
-      .trc_st_data_o(trc_st_data_o)
+      .trc_st_data_o(trc_st_data_o),
+      .trc_fflags_o(trc_fflags_o)
   );
 
   // Runahead controller
@@ -2081,9 +2084,6 @@ module jc_core #(
       .ra_head_dst_fp_i(rob_ra_head_dst_fp),
       .ra_head_dst_preg_i(rob_ra_head_dst_preg),
       .irq_pending_i(rob_irq_pending),
-      .cm_valid_i(rob_cm_valid),
-      .cm_hart_i(rob_cm_hart),
-      .cm_ra_i(rob_cm_ra),
       .ds_valid_i(ren_ds_valid),
       .ds_lq_i(ren_ds_lq),
       .ds_lq_idx_i(ren_ds_lq_idx),
