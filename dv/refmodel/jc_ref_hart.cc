@@ -171,8 +171,9 @@ void Hart::step(const Slot* seen, Commit& commit) {
       execute(insn, commit);
     }
 
-    // Retire
+    // Retire, with the accrued flags that the trace shows after an F or D instruction
     pc_ = pc_next_;
+    if ((fp_insn_class(commit.slot.insn) & kFpInsn) != 0) commit.slot.fflags = fflags_;
     if (!counters_written_) {
       if ((mcountinhibit_ & 4) == 0) minstret_++;
       if ((mcountinhibit_ & 1) == 0) mcycle_++;

@@ -142,6 +142,26 @@ enum class Access : unsigned {
 
 constexpr unsigned kPmpEntries = 16;
 
+// FP instruction classes: any F or D instruction, an FP load and an FP store, compressed
+// forms included
+constexpr unsigned kFpInsn = 1;
+constexpr unsigned kFpLoadInsn = 2;
+constexpr unsigned kFpStoreInsn = 4;
+inline unsigned fp_insn_class(uint32_t insn) {
+  if ((insn & 3) != 3) {
+    const unsigned quadrant = insn & 3;
+    const unsigned f3 = (insn >> 13) & 7;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 1) return kFpInsn | kFpLoadInsn;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 5) return kFpInsn | kFpStoreInsn;
+    return 0;
+  }
+  const unsigned opcode = insn & 0x7f;
+  if (opcode == 0x07) return kFpInsn | kFpLoadInsn;
+  if (opcode == 0x27) return kFpInsn | kFpStoreInsn;
+  if (opcode == 0x53 || opcode == 0x43 || opcode == 0x47 || opcode == 0x4b || opcode == 0x4f) return kFpInsn;
+  return 0;
+}
+
 // A reservation covers one 64-byte line
 constexpr unsigned kReservationShift = 6;
 

@@ -112,9 +112,13 @@ std::string compare_slots(const Slot& expected, const Slot& seen) {
       return "expected insn " + hex(expected.insn) + ", seen insn " + hex(seen.insn);
     }
     if (seen.rd_we || seen.st_valid) return "expected no write in a trap slot, seen " + describe(seen);
+    if (seen.fflags != 0) return "expected fflags 0 in a trap slot, seen " + hex(seen.fflags);
     return "";
   }
   if (expected.insn != seen.insn) return "expected insn " + hex(expected.insn) + ", seen insn " + hex(seen.insn);
+  if (expected.fflags != seen.fflags) {
+    return "expected fflags " + hex(expected.fflags) + ", seen fflags " + hex(seen.fflags) + " (" + difference + ")";
+  }
   if (seen.rd_we && seen.rd == 0 && !seen.rd_fp) return "expected no write to x0, seen " + describe(seen);
   if (expected.rd_we != seen.rd_we) return difference;
   if (expected.rd_we &&
@@ -145,31 +149,12 @@ bool System::line_read_fails(uint64_t addr) const {
   return false;
 }
 
-// FP loads and stores, including the compressed forms, and every other F or D instruction
-static unsigned fp_class(uint32_t insn) {
-  constexpr unsigned kFpOther = 1;
-  constexpr unsigned kFpLoad = 2;
-  constexpr unsigned kFpStore = 4;
-  if ((insn & 3) != 3) {
-    const unsigned quadrant = insn & 3;
-    const unsigned f3 = (insn >> 13) & 7;
-    if ((quadrant == 0 || quadrant == 2) && f3 == 1) return kFpOther | kFpLoad;
-    if ((quadrant == 0 || quadrant == 2) && f3 == 5) return kFpOther | kFpStore;
-    return 0;
-  }
-  const unsigned opcode = insn & 0x7f;
-  if (opcode == 0x07) return kFpOther | kFpLoad;
-  if (opcode == 0x27) return kFpOther | kFpStore;
-  if (opcode == 0x53 || opcode == 0x43 || opcode == 0x47 || opcode == 0x4b || opcode == 0x4f) return kFpOther;
-  return 0;
-}
-
 // Bits of jc_ref_last_info: 0 FP instruction, 1 FP load, 2 FP store, 3 I/O access, 5:4 privilege,
 // 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after a store of another
 // hart to its line, 11:9 bus fault kind
 unsigned System::slot_info(const Commit& commit, bool translated, bool fp_load_judged, unsigned bus_fault_kind) {
   unsigned info = 0;
-  if (!commit.slot.trap) info |= fp_class(commit.slot.insn);
+  if (!commit.slot.trap) info |= fp_insn_class(commit.slot.insn);
   const bool io = (commit.load_valid && is_io(commit.load_paddr)) || (commit.slot.st_valid && is_io(commit.store_paddr));
   if (io) info |= 1u << 3;
   info |= (commit.priv & 3) << 4;
