@@ -164,11 +164,11 @@ Weaknesses found
   prefetch.
 * The overlap rule assumes that the blocking miss and the prefetched line take about equally
   long, as misses to DRAM do (design review row 19).
-* fflags is on the commit trace (trc_fflags_o), but the reference model does not compare it
-  yet, so a wrong flag from the core is caught only when a later instruction reads fflags,
-  fcsr or mstatus. The bound trace checker does not check the field either (its reset value
-  and zero outside F and D commits). The jc_rob unit testbench checks it in every slot. The directed FP programs read fflags after every operation, the random
-  programs only at random points.
+* The reference model compares trc_fflags_o in every slot: the accrued flags after each F
+  or D commit, zero in every other slot. The models with the core's trace port were being
+  rebuilt at the end of this work, so make test-core-fp has not yet run with the comparison
+  (make test-refmodel-dpi passed with it). The bound trace checker does not check the
+  field's reset value.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.

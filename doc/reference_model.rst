@@ -192,9 +192,9 @@ know the cycle on which something happens, so the following rules apply.
 |                               | register or store.                                                   |
 +-------------------------------+----------------------------------------------------------------------+
 | FP results                    | rd_fp, rd and the 64-bit value must match, single results with their |
-|                               | NaN box. A write of f0 is reported. The trace's fflags reaches the   |
-|                               | model but is not compared yet, so the flags an operation raises are  |
-|                               | checked when a later instruction reads fflags, fcsr or mstatus.      |
+|                               | NaN box. A write of f0 is reported. fflags must equal the hart's     |
+|                               | accrued flags after every F or D commit, and zero in every other     |
+|                               | slot, trap slots included.                                           |
 +-------------------------------+----------------------------------------------------------------------+
 | Everything else               | Must match exactly: pc, insn, rd_we, rd_fp, rd, rd_data, st_valid,   |
 |                               | st_addr, st_mask.                                                    |
