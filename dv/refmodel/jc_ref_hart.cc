@@ -163,8 +163,9 @@ void Hart::step(const Slot* seen, Commit& commit) {
       execute(insn, commit);
     }
 
-    // Retire
+    // Retire, with the accrued flags that the trace shows after an F or D instruction
     pc_ = pc_next_;
+    if ((fp_insn_class(commit.slot.insn) & kFpInsn) != 0) commit.slot.fflags = fflags_;
     if (!counters_written_) {
       if ((mcountinhibit_ & 4) == 0) minstret_++;
       if ((mcountinhibit_ & 1) == 0) mcycle_++;
@@ -561,6 +562,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     if (word && !commit.rd_from_trace) value = sext32(value);
     reservation_valid_ = true;
     reservation_addr_ = paddr;
+    reservation_hit_ = false;
     write_rd(rd, value, commit);
     return;
   }
@@ -570,6 +572,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     bool success = reservation_valid_ && reservation_addr_ == paddr;
     if (seen_ != nullptr && !seen_->trap && !seen_->st_valid) success = false;
     reservation_valid_ = false;
+    commit.sc_failed_after_other = !success && reservation_hit_;
     if (success) store_value(addr, paddr, source, size, commit);
     write_rd(rd, success ? 0 : 1, commit);
     return;
