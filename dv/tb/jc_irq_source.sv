@@ -31,6 +31,17 @@ module jc_irq_source
   longint unsigned mtip_width = plus_dec("mtip_width", 0);
   longint unsigned mtip_period = plus_dec("mtip_period", 0);
 
+  // Pulses of MEIP timed from a read request: each read that the testbench reports with
+  // read_sent() raises MEIP of one hart after a delay that steps from irq_rd_min to irq_rd_max
+  // and wraps, so that the pulses sweep over the cycle in which the read's fill arrives
+  longint unsigned rd_min = plus_dec("irq_rd_min", 0);
+  longint unsigned rd_max = plus_dec("irq_rd_max", 0);
+  longint unsigned rd_width = plus_dec("irq_rd_width", 40);
+  longint unsigned rd_hart = plus_dec("irq_rd_hart", 0);
+  longint unsigned rd_delay;
+  longint unsigned rd_due[$];
+  longint unsigned rd_end;
+
   // State
   jc_rng rng = new(plus_seed(), 64'h1C);
   longint unsigned cycle;
@@ -67,6 +78,11 @@ module jc_irq_source
     end
     cycle = 0;
     tick = 0;
+    rd_delay = rd_min;
+    rd_end = 0;
+    if (rd_max != 0)
+      $display("jc_irq_source: MEIP of hart %0d %0d to %0d cycles after each reported read, width %0d",
+               rd_hart, rd_min, rd_max, rd_width);
     irq_mtip_o = '0;
     irq_msip_o = '0;
     irq_meip_o = '0;
@@ -84,6 +100,23 @@ module jc_irq_source
   // Sends every hart's levels again, after the reference model was reset
   function automatic void refresh();
     for (int h = 0; h < NUM_HARTS; h++) mip_sent[h] = '1;
+  endfunction
+
+  // A read was requested in this cycle: schedule its pulse and step the delay
+  function automatic void read_sent();
+    if (rd_max == 0) return;
+    rd_due.push_back(cycle + rd_delay);
+    rd_delay = rd_delay >= rd_max ? rd_min : rd_delay + 1;
+  endfunction
+
+  // Level of the read-timed pulse of hart h in this cycle
+  function automatic bit read_level(int h);
+    if (rd_max == 0 || h != int'(rd_hart)) return 1'b0;
+    while (rd_due.size() != 0 && rd_due[0] <= cycle) begin
+      void'(rd_due.pop_front());
+      rd_end = cycle + rd_width;
+    end
+    return cycle < rd_end;
   endfunction
 
   // Draws the next random change of one source
@@ -139,7 +172,7 @@ module jc_irq_source
       mip = '0;
       mip[MIP_MTIP] = pulse[h][K_MTIP] || timer_level(h, now);
       mip[MIP_MSIP] = pulse[h][K_MSIP];
-      mip[MIP_MEIP] = pulse[h][K_MEIP];
+      mip[MIP_MEIP] = pulse[h][K_MEIP] || read_level(h);
       mip[MIP_SEIP] = pulse[h][K_SEIP];
       irq_mtip_o[h] <= mip[MIP_MTIP];
       irq_msip_o[h] <= mip[MIP_MSIP];

@@ -390,6 +390,13 @@ module tb
     end
   end
 
+  // Reads of the window +irq_rd_lo to +irq_rd_hi time the read-timed interrupt pulses
+  logic [AXI_ADDR_W-1:0] irq_rd_lo = AXI_ADDR_W'(plus_hex("irq_rd_lo", 0));
+  logic [AXI_ADDR_W-1:0] irq_rd_hi = AXI_ADDR_W'(plus_hex("irq_rd_hi", 0));
+  always @(posedge clk)
+    if (rst_n && axi_arvalid && axi_arready && axi_araddr >= irq_rd_lo && axi_araddr < irq_rd_hi)
+      u_irq.read_sent();
+
   // Commits of one PC while a read of the L2 model's fixed-latency region is open, to show that a
   // fence met a walk in flight
   logic [63:0] across_pc;

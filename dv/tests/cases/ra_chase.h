@@ -16,6 +16,7 @@ ra_chase:
   .zero 48
   .set ra_slot, ra_slot + 1
   .endr
+ra_chase_end:
   .endm
 
 // Steps over an exception. An interrupt clears its own enable bit and counts in s10.
