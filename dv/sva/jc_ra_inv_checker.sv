@@ -844,6 +844,16 @@ module jc_ra_inv_checker #(
       jc_sva_pkg::failures++;
     end
 
+    // jc_ex drops the resolution of a branch whose hart is flushed (jc_ex unit document,
+    // Kills), so no branch that the exit killed resolves after it
+    a_ra_no_late_resolve :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !br_late[h])
+    else begin
+      $error("jc_ra_inv_checker: hart %0d branch %0d resolved after the runahead exit that killed it", h,
+             br_rob_id_i);
+      jc_sva_pkg::failures++;
+    end
+
     // Lines that the test names
     a_ra_bad_line :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -851,6 +861,79 @@ module jc_ra_inv_checker #(
     else begin
       $error("jc_ra_inv_checker: line %h was read, which only a stale runahead load reaches", rd_req_line_i);
       jc_sva_pkg::failures++;
+    end
+  end
+
+  // Runahead loads dropped by jc_dc for want of an MSHR (all 16 in use) and at the prefetch
+  // cap, seen on jc_ra's counter increments one cycle after jc_dc's report. A cycle with a
+  // failed prefetch fill is left out, because that fill counts as dropped too.
+  logic [4:0] drop_busy_d1;
+  logic [4:0] drop_pf_busy_d1;
+  logic [4:0] drop_cap_d1;
+  logic drop_err_d1;
+  logic [NUM_HARTS-1:0] drop_active_d1;
+  logic [NUM_HARTS-1:0] drop_no_mshr;
+  logic [NUM_HARTS-1:0] drop_at_cap;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_busy_d1 <= '0;
+      drop_pf_busy_d1 <= '0;
+      drop_cap_d1 <= '0;
+      drop_err_d1 <= 1'b0;
+      drop_active_d1 <= '0;
+    end else begin
+      drop_busy_d1 <= mshr_busy_i;
+      drop_pf_busy_d1 <= pf_busy_i;
+      drop_cap_d1 <= pf_cap_i;
+      drop_err_d1 <= bfill_valid_i && bfill_err_i;
+      drop_active_d1 <= ra_active_i;
+    end
+  end
+  always_comb
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      drop_no_mshr[h] = drop_active_d1[h] && !drop_err_d1 && evt_pf_dropped_i[h*2+:2] != 2'd0 &&
+          drop_busy_d1 == 5'd16;
+      drop_at_cap[h] = drop_active_d1[h] && !drop_err_d1 && evt_pf_dropped_i[h*2+:2] != 2'd0 &&
+          drop_busy_d1 < 5'd16 && drop_pf_busy_d1 >= drop_cap_d1;
+    end
+
+  // Event log of decisions, periods, MSHRs and load results, printed with +ra_log
+  bit ra_log;
+  longint unsigned log_cycle;
+  initial ra_log = $test$plusargs("ra_log");
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_cycle <= 0;
+    end else begin
+      log_cycle <= log_cycle + 1;
+      if (ra_log) begin
+        for (int h = 0; h < NUM_HARTS; h++) begin
+          if (decide[h])
+            $display("ra_log %0d: hart %0d decision lq %0d mshr %0d age %0d mark %b fill %b", log_cycle, h,
+                     head_lq_i[h*5+:5], mk_mshr[head_lq_i[h*5+:5]], age_now[mk_mshr[head_lq_i[h*5+:5]]],
+                     ov_mark[h][mk_mshr[head_lq_i[h*5+:5]]], decide_fill[h]);
+          if (evt_entered_i[h] || evt_short_i[h] || evt_overlap_i[h] || evt_useless_i[h])
+            $display("ra_log %0d: hart %0d outcome entered %b short %b overlap %b useless %b", log_cycle, h,
+                     evt_entered_i[h], evt_short_i[h], evt_overlap_i[h], evt_useless_i[h]);
+          if (now_fill[h] || now_irq[h] || now_disable[h])
+            $display("ra_log %0d: hart %0d exit cause fill %b irq %b disable %b, blocking mshr %0d age %0d marks %h",
+                     log_cycle, h, now_fill[h], now_irq[h], now_disable[h], blk_now[h], age_now[blk_now[h]],
+                     ov_mark[h]);
+          if (ra_exit_i[h]) $display("ra_log %0d: hart %0d exit", log_cycle, h);
+        end
+        for (int m = 0; m < 16; m++)
+        if (mshr_alloc_i[m])
+          $display("ra_log %0d: mshr %0d allocated, prefetch of harts %b, busy %0d pf %0d", log_cycle, m,
+                   {mshr_alloc_pf_i[(NUM_HARTS-1)*16+m], mshr_alloc_pf_i[m]}, mshr_busy_i, pf_busy_i);
+        if (fill_valid_i) $display("ra_log %0d: mshr %0d filled, age %0d", log_cycle, fill_mshr_i, age_now[fill_mshr_i]);
+        if (rd_req_valid_i && rd_req_ready_i)
+          $display("ra_log %0d: mshr %0d reads line %h prefetch %b", log_cycle, rd_req_mshr_i, rd_req_line_i,
+                   rd_req_pf_i);
+        for (int p = 0; p < 2; p++)
+        if (ld_res_valid_i[p] && ld_res_miss_i[p])
+          $display("ra_log %0d: hart %0d load lq %0d misses on mshr %0d", log_cycle, ld_res_hart_i[p],
+                   ld_res_lq_i[p*5+:5], ld_res_mshr_i[p*4+:4]);
+      end
     end
   end
 
@@ -889,6 +972,10 @@ module jc_ra_inv_checker #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) &ra_active_i && NUM_HARTS == 2 && mshr_busy_i == 5'd16);
   cp_ra_no_free_mshr :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |exit_no_free);
+  cp_ra_drop_no_mshr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_no_mshr);
+  cp_ra_drop_at_cap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_at_cap);
   cp_pf_cap_reached :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |pf_capped);
   cp_br_resolve_after_exit :
