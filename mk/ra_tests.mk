@@ -26,6 +26,8 @@ RA_SRC_ra_inv_branch_short := ra_inv_branch
 RA_CFLAGS_ra_inv_branch_short := -DRA_STEPS=60
 RA_SRC_ra_mlp_short := ra_mlp
 RA_CFLAGS_ra_mlp_short := -DRA_STEPS=150
+RA_SRC_ra_overlap_irq := ra_overlap
+RA_CFLAGS_ra_overlap_irq := -DRA_IRQ -DRA_STEPS=120
 ra_src = $(RA_DIR)/$(or $(RA_SRC_$(1)),$(1)).S
 
 $(RA_BUILD)/h0/%.elf: $$(call ra_src,$$*) $$(RA_DEPS)
@@ -64,6 +66,18 @@ RA_PLUSARGS := +memlat=300 +axi_l2_lat=14 +max_cycles=4000000 +stall_cycles=4000
 RA_SMT_CAP16 := +apbw0=010:1002
 RA_SMT_CAP0 := +apbw0=010:0002
 ra_entry = +apbw1=104:$(1)
+# Hart 0 at RA_ENTRY.THRESHOLD 8 and RA_SHORT.LIMIT 1,000 for the overlap program. At the reset
+# limit of 200 and a 300-cycle miss, a head load on a line that the last period prefetched early
+# has waited on that line for at least half the blocking miss plus the threshold and the
+# refetch, more than 200 cycles, so the short filter counts it before the overlap filter is
+# evaluated (39 of 39 decisions in ra_overlap_early). The threshold of 8 leaves room for the
+# probe to be prefetched within the first half of the blocking miss.
+RA_OVERLAP_SET := +apbw1=104:8,+apbw2=108:3e8
+# External interrupt pulses timed from each read of the chase region, stepping over the cycles
+# in which the blocking fill can arrive
+RA_IRQ_RD_MIN := 290
+RA_IRQ_RD_MAX := 320
+RA_IRQ_AT_FILL := +irq_rd_lo=addr:ra_chase,+irq_rd_hi=addr:ra_chase_end,+irq_rd_min=$(RA_IRQ_RD_MIN),+irq_rd_max=$(RA_IRQ_RD_MAX)
 
 # Runahead on and off, commit logs compared hart by hart: random programs that miss, on st1.
 # make test runs two seeds and make ra-full the next eight.
@@ -86,14 +100,25 @@ RA_ST1_CASES = \
   ra_no_free_mshr,$(call ra_h0,ra_chase_short),8,+ra_ctrl=9,$(RA_SMT_CAP0),@nouseless=0,@cover=cp_ra_no_free_mshr \
   ra_disable_mid,$(call ra_h0,ra_chase_short),9,+ra_disable_mid=10,@cover=cp_ra_exit_disable \
   ra_overlap,$(call ra_kernel,hashprobe),10,@overlap=0,@cover=cp_ra_flt_overlap \
+  ra_overlap_early,$(call ra_h0,ra_overlap),17,$(RA_OVERLAP_SET),@overlap=0,@cover=cp_ra_flt_overlap,@cover=cp_ra_ovl_kept \
+  ra_irq_fill_sweep,$(call ra_h0,ra_overlap_irq),18,$(RA_OVERLAP_SET),$(RA_IRQ_AT_FILL),@cover=cp_ra_irq_with_fill,@cover=cp_ra_exit_irq \
+  ra_l1_alone,$(call ra_h0,ra_l1_loop),19,@ipc=0 \
   ra_walk_exit,$(call ra_h0,ra_walk),14,+ra_ctrl=1,+axi_lat_lo=addr:ra_pt,+axi_lat_hi=addr:ra_pt_end,+axi_lat=900,@cover=cp_walk_across_exit
 
 # Corner cases and one runahead on and off pair on smt2, ra_detach short in make test
 RA_COVER_BOTH_FULL := @enter=0,@enter=1,@cover=cp_mshr_full_both_ra,@cover=cp_ra_no_free_mshr
+# ra_both_full again with RA_ENTRY.THRESHOLD 0 on both harts, so that a period can start in the
+# first cycle in which its load waits, before an MSHR frees
+RA_THRESHOLD0 := +apbw1=104:0,+apbw2=204:0
 RA_COVER_DETACH := @enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period
+# Hart 0 runs ahead with PF_CAP at 16 beside hart 1's L1-resident loop, whose IPC is printed
+# beside that of ra_l1_alone in make test-ra
+RA_COVER_PRIO := @enter=0,@ipc=1,@cover=cp_ra_drop_no_mshr,@cover=cp_pf_cap_reached
 RA_SMT2_CASES = \
   ra_both_full,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
+  ra_both_full_thr0,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_THRESHOLD0),$(RA_COVER_BOTH_FULL) \
   ra_detach,$(call ra_h0,ra_mlp_short),12,+elf1=$(call ra_h1,rshort11),$(RA_COVER_DETACH) \
+  ra_prio_l1,$(call ra_h0,ra_mlp_short),20,+elf1=$(call ra_h1,ra_l1_loop),$(RA_SMT_CAP16),$(RA_COVER_PRIO) \
   ra_atomics,$(call ra_h0,ra_amo_h0),13,+elf1=$(call ra_h1,ra_amo_h1),@enter=0,@cover=cp_ra_amo_other_resv,@cover=cp_ra_watch_locked \
   onoff-smt2-rshort12,$(call ra_h0,rshort12),12,+elf1=$(call ra_h1,rshort13),@onoff
 

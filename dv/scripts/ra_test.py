@@ -15,6 +15,7 @@ import coverage_report  # noqa: E402
 COUNTER_RE = re.compile(r"^tb: hart (\d+) runahead: periods entered (\d+), filtered (\d+) "
                         r"\(short (\d+), overlapping (\d+), useless (\d+)\), cycles (\d+)")
 PREFETCH_RE = re.compile(r"^tb: hart (\d+) prefetches issued (\d+) dropped (\d+)")
+TRACE_RE = re.compile(r"^tb: hart (\d+) trace: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
 SLOT_RE = re.compile(r"^core +(\d+): (.*)$")
 INSN_RE = re.compile(r"^- 0x[0-9a-f]+ \(0x([0-9a-f]+)\)")
 
@@ -73,6 +74,10 @@ def read_log(path):
     prefetch = {}
     with open(path, errors="replace") as log:
         for line in log:
+            match = TRACE_RE.match(line)
+            if match:
+                counters.setdefault("trace", {})[int(match.group(1))] = (int(match.group(2)), int(match.group(3)),
+                                                                        float(match.group(4)))
             match = COUNTER_RE.match(line)
             if match:
                 hart = int(match.group(1))
@@ -210,6 +215,14 @@ def judge(case, results, options):
                 problems.append(f"hart {argument}: no entry blocked by the overlap filter")
             else:
                 notes.append(f"{c['overlap']} blocked as overlapping")
+        elif name == "ipc":
+            # The hart's IPC up to its exit, from the commit trace
+            hart = int(argument)
+            trace = counters.get("trace", {}).get(hart)
+            if trace is None or trace[1] == 0:
+                problems.append(f"hart {hart}: no trace figures in {log_path}")
+            else:
+                notes.append(f"hart {hart} ipc {trace[2]:.3f} ({trace[1]} instructions in {trace[0]} cycles)")
         elif name == "pfdrop":
             hart = int(argument)
             if prefetch.get(hart, (0, 0))[1] == 0:
