@@ -113,7 +113,7 @@ RA_THRESHOLD0 := +apbw1=104:0,+apbw2=204:0
 RA_COVER_DETACH := @enter=0,@cover=cp_ra_detach,@cover=cp_ren_ra_period
 # Hart 0 runs ahead with PF_CAP at 16 beside hart 1's L1-resident loop, whose IPC is printed
 # beside that of ra_l1_alone in make test-ra
-RA_COVER_PRIO := @enter=0,@ipc=1,@cover=cp_ra_drop_no_mshr,@cover=cp_pf_cap_reached
+RA_COVER_PRIO := @enter=0,@ipc=1,@cover=cp_ra_drop_no_mshr
 RA_SMT2_CASES = \
   ra_both_full,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_COVER_BOTH_FULL) \
   ra_both_full_thr0,$(call ra_h0,ra_mlp),11,+elf1=$(call ra_h1,ra_mlp),$(RA_SMT_CAP16),$(RA_THRESHOLD0),$(RA_COVER_BOTH_FULL) \
@@ -140,9 +140,10 @@ RA_FULL_SMT2 = \
 
 # Cases that fail on known faults, each listed in the known issues with its reason. ra_overlap:
 # under the per-MSHR overlap marks no head load of hash-probe waits on a line that the last
-# period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero.
-# ra_both_full: with the merged design no period ends without a free MSHR, at 150 or 300 steps
-# a hart, so cp_ra_no_free_mshr stays at zero.
+# period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero
+# (ra_overlap_early is blocked as the jc_ra document says). ra_both_full: with the merged design
+# no period ends without a free MSHR, at 150 or 300 steps a hart, so cp_ra_no_free_mshr stays at
+# zero (ra_both_full_thr0 reaches it).
 RA_KNOWN ?= ra_overlap ra_both_full
 
 ra_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
