@@ -121,7 +121,10 @@ test-mem those of the memory rows.
        target, with no entry blocked as overlapping. ra_overlap in make test-ra fails and is
        listed: under the new rule no head load of hash-probe waits on a line that the last
        period prefetched early, so no decision is blocked, although marks survived 184
-       exits. The case needs a program of its own.
+       exits. ra_overlap_early in make test-ra, a program of its own, passes: 39 of 40
+       probe loads are blocked as overlapping, each on a mark the checker also holds, with
+       RA_ENTRY.THRESHOLD 8 and RA_SHORT.LIMIT 1,000. At the reset values the short filter
+       counts all 39 first (known issues).
    * - 9
      - The prefetches of one hart in runahead take all 16 MSHRs and all 16 read IDs, so
        the other hart's demand misses and L1I misses wait about 250 cycles. With one
@@ -133,7 +136,9 @@ test-mem those of the memory rows.
      - ra_both_full in make test-ra-smt2, with PF_CAP at 16, passed before the redesigned
        overlap filter (every MSHR in use with both harts in runahead for 850 cycles, no
        hang). On the final tree no period ends without a free MSHR, so its cover point is
-       not hit and the run is listed as failing. The 75% target of make sim
+       not hit and the run is listed as failing. ra_both_full_thr0 in make test-ra-smt2,
+       the same programs at RA_ENTRY.THRESHOLD 0, passes with two periods that never found
+       a free MSHR. The 75% target of make sim
        with hash-probe beside compute is not met (known issues).
    * - 10
      - TG held the DTLB CAM, the PPN mux, the 8-way tag compare, the way encode and the
@@ -270,9 +275,11 @@ test-mem those of the memory rows.
      - Low
      - The fill governs the marks when it comes with an interrupt or EN cleared, as
        jc_ra already did. The jc_ra unit document now says so.
-     - Open. make test-jc_ra counts the pairing but has never produced it, and the
-       top-level cover point cp_ra_irq_with_fill is only in make ra-full, which has not
-       been run.
+     - make test-jc_ra counts the pairing but has never produced it. ra_irq_fill_sweep in
+       make test-ra steps interrupt pulses over the blocking fill and hits
+       cp_ra_irq_with_fill four times, with the marks kept at those exits, and passes. No
+       later decision fell on such a mark, so the rule is judged only by the checker's model
+       of the marks there.
    * - 22
      - A period ends on an interrupt 120 cycles after entry. The blocking load's MSHR was
        a demand allocation and carries no mark, so when the load returns to the head 78

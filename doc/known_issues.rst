@@ -38,14 +38,20 @@ the target reports them and does not fail on them.
   and the following SC succeeds. The jc_core interface (Back-invalidate) says that an LR
   served by such a fill sets no reservation. Either the core or the interface text has to
   change.
-* make test-ra: ra_overlap. Under the overlap filter's per-MSHR marks, no head load of
-  hash-probe waits on a line that the last period prefetched early, so no decision is
-  blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw
-  no disagreement with the design. The case needs a program of its own.
+* make test-ra: ra_overlap (hash-probe at the reset values of RA_CTRL, RA_ENTRY and RA_SHORT).
+  Under the overlap filter's per-MSHR marks, no head load of hash-probe waits on a line that
+  the last period prefetched early, so no decision is blocked and cp_ra_flt_overlap is not
+  hit, although marks survived 184 exits. The checker saw no disagreement with the design.
+  ra_overlap_early, a program of its own, is blocked as the jc_ra document says (see the
+  weakness on the reset values below).
 * make test-ra-smt2: ra_both_full (ra_mlp on both harts, seed 11, PF_CAP 16). No period ends
   without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
-  redesigned overlap filter and the runahead load changes merged, and the cause is not
-  known. It points to MSHR use in runahead (jc_dc or jc_ra).
+  redesigned overlap filter and the runahead load changes merged. A probe of the MSHRs found
+  no fault in their use: every MSHR is freed after its fill, and at each entry with all 16
+  busy an MSHR older than the blocking one was still waiting, so it freed during the period.
+  The blocking load is the next step's chase load, which no period can prefetch and which
+  therefore always allocates behind the MSHRs in flight. ra_both_full_thr0 runs the same
+  programs with RA_ENTRY.THRESHOLD 0 on both harts and hits the cover point.
 * make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
   and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
   hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of
@@ -194,10 +200,38 @@ Weaknesses found
 * The runahead invariant checker checks I/O writes by count, not address, and its entry
   and overlap assertions follow its own model of the jc_ra document. No I/O access attempted
   by a hart in runahead was covered, only the other hart's.
-* The cover points cp_ra_irq_with_fill (an interrupt and the blocking fill in one cycle)
-  and cp_br_resolve_after_exit were never hit. The first has its test only in make ra-full,
-  which has not been run. ra_inv_branch_exit uses the unresolved-branch and busy-divider
-  cover points instead of the second.
+* cp_br_resolve_after_exit cannot be hit by a design that meets its documents. jc_ex drops
+  the resolution of a branch whose hart is flushed, in every stage in the cycle of the flush
+  (jc_ex unit document, Kills), and every queue applies the same kill (architecture
+  document, Kills and recovery). The runahead checker therefore asserts the opposite
+  (a_ra_no_late_resolve) in every top-level run, and the cover point stays at zero.
+  ra_inv_branch_exit shows branches still open at an exit with cp_ra_exit_branch_open and
+  cp_ra_exit_div_busy. Its branches on the blocking load's value are INV in runahead and run
+  again after the exit, and the trace matches the model, but no cover point shows such a
+  branch resolving after the exit.
+* Of the verification plan's runahead and two-hart cover points, cp_ra_useless_eighth,
+  cp_bi_prefetched, cp_cross_hart_store_load and cp_sc_fail_other_hart have no property. The
+  runahead checker keeps no useless table, so the eighth decision is checked only by
+  ra_useless_recover's counters (15 of 120 decisions enter). smt_contention shows the two
+  two-hart cases by its outcome counts (SCs failed after the other hart's SC, old and new
+  values of a line the other hart stored to). No run shows a back-invalidate meeting a
+  prefetch in flight.
+* At the reset values of RA_ENTRY.THRESHOLD (32) and RA_SHORT.LIMIT (200) and a 300-cycle
+  DRAM miss, the overlap filter never counts. A head load waits on a marked line only when
+  its prefetch had at least half the blocking miss's age at the exit, so by its decision the
+  line has been outstanding for half the blocking miss plus the threshold and the refetch,
+  more than 200 cycles, and the short filter, which comes first, counts it. ra_overlap_early
+  run at the reset values gives 39 short and 0 overlapping decisions, and 39 overlapping with
+  RA_SHORT.LIMIT at 1,000 and the threshold at 8. The overlap rule or the reset values need a
+  decision in the specification.
+* The rule that the blocking fill governs the overlap marks when an interrupt comes in the
+  same cycle (design review row 21) is exercised at the top level by ra_irq_fill_sweep, where
+  the marks are kept at such exits, but no later decision fell on such a mark in that run, so
+  only the checker's own model of the marks judged those exits.
+* The cover point for a load of a hart that is not in runahead chosen over a ready load of a
+  hart in runahead has no property. Readiness in the memory queue is not on any port of
+  jc_iq, and the proposed smt2 hart priority keeps the memory-queue and load-pipe order. The
+  proposal was not merged into the tree that these runs used.
 * The kernels' runahead on and off identity is checked only in make ra-full, which has not
   been run, because those runs are too long for make test. make test-ra compares random
   programs built to miss.

@@ -533,6 +533,10 @@ Corner cases
        MSHRs are taken.
      - No hang. Each blocking fill ends its period. The demand misses after exit are
        served. The useless counters are not lowered (cp_ra_no_free_mshr).
+   * - ra_both_full_thr0
+     - ra_both_full with RA_ENTRY.THRESHOLD at 0 on both harts, so that a period can start
+       in the first cycle in which its load waits, before an MSHR frees.
+     - As ra_both_full, with cp_mshr_full_both_ra and cp_ra_no_free_mshr.
    * - ra_inv_branch_exit
      - A branch depends on the blocking load through a long divide chain, so it resolves
        after the exit.
@@ -604,8 +608,9 @@ make test-ra-smt2, ra_both_full runs a pointer chase with eight independent miss
 both harts, and make ra-full adds list-walk on both harts. ra_inv_branch_exit shows its case
 with cp_ra_exit_branch_open and cp_ra_exit_div_busy. In its runs no branch of the exited hart
 reached the resolution port after the exit, as the kill rule of the architecture document
-expects, so cp_br_resolve_after_exit stays at zero. A case that fails on a known fault is listed in
-RA_KNOWN. Four more cases of the same targets go beyond the requirements' list:
+expects, so cp_br_resolve_after_exit stays at zero, and jc_ra_inv_checker asserts that no
+branch killed by an exit resolves after it (a_ra_no_late_resolve). A case that fails on a known
+fault is listed in RA_KNOWN. More cases of the same targets go beyond the requirements' list:
 
 .. list-table::
    :header-rows: 1
@@ -627,9 +632,20 @@ RA_KNOWN. Four more cases of the same targets go beyond the requirements' list:
    * - ra_disable_mid
      - The testbench clears RA_CTRL.EN when RA_CTRL.ACTIVE reads 1, ten times.
      - The exit within 16 cycles, cp_ra_exit_disable.
+   * - ra_irq_fill_sweep
+     - The overlap program for 120 steps with external interrupts. The testbench raises
+       MEIP 290 to 320 cycles after each chase read (+irq_rd_min, +irq_rd_max), one cycle
+       later at each read, so the pulses step over the cycle of the blocking fill.
+     - cp_ra_irq_with_fill and cp_ra_exit_irq, and the trace matches the model.
    * - ra_irq_fill (make ra-full)
      - A chase of 4,000 steps with random external interrupt pulses.
      - cp_ra_irq_with_fill, an interrupt pending in the cycle of the blocking fill.
+   * - ra_prio_l1, ra_l1_alone
+     - On smt2, hart 0 runs the chase with eight further misses a step (150 steps) with
+       PF_CAP at 16, so its prefetches may take every MSHR, beside an L1-resident loop on
+       hart 1 (2 KiB summed 150 times). ra_l1_alone runs the loop alone on st1.
+     - Both harts against the model commit by commit, hart 0 enters runahead, and
+       cp_ra_drop_no_mshr. Both runs print the loop's IPC.
 
 Design review rows 1 to 12
 --------------------------
@@ -660,6 +676,12 @@ Design review rows 1 to 12
        jc_ra_inv_checker keeps its own overlap marks from the jc_ra document and fails
        a decision blocked as overlapping on an unmarked MSHR, and one on a marked MSHR
        with the filter enabled that neither the short nor the overlap filter blocked.
+   * - ra_overlap_early
+     - A program of its own (ra_overlap.S): each step's chase load misses about 105 cycles
+       before it reaches the head, and a probe load 160 instructions later is prefetched
+       early in the period. After the exit the probe reaches the head on that line, still
+       in flight. RA_ENTRY.THRESHOLD is 8 and RA_SHORT.LIMIT 1,000, because at the reset
+       limit the short filter counts every such decision first.
    * - ra_useless_recover
      - A load PC whose periods found no free MSHR keeps entering, and a low counter lets
        every eighth decision through.
@@ -685,13 +707,15 @@ shorter program in make test, and make ra-full runs its long form under the name
    * - st1
      - On and off on rshort seeds 1 and 2. ra_fill_at_entry, ra_irq, ra_inv_branch_exit
        (short, 60 steps), ra_pf_bus_err, ra_st_ld, ra_bi_reserved (short, 80 steps),
-       ra_useless_recover, ra_no_free_mshr, ra_disable_mid, ra_overlap, ra_walk_exit.
+       ra_useless_recover, ra_no_free_mshr, ra_disable_mid, ra_overlap, ra_overlap_early,
+       ra_irq_fill_sweep, ra_l1_alone, ra_walk_exit.
      - On and off on rshort seeds 3 to 10, rand seeds 1 to 30 and the kernels
        intkernel, hashprobe, listwalk, compute and sgemm. ra_inv_branch_exit_long (200
        steps), ra_bi_reserved_long (160 steps), ra_irq_fill.
    * - smt2
-     - ra_both_full (300 steps a hart), ra_detach (short, 150 steps beside rshort seed
-       11), ra_atomics, the on and off pair of rshort seeds 12 and 13.
+     - ra_both_full and ra_both_full_thr0 (300 steps a hart), ra_detach (short, 150 steps
+       beside rshort seed 11), ra_prio_l1, ra_atomics, the on and off pair of rshort seeds 12
+       and 13.
      - ra_detach_long (300 steps beside rand seed 11), ra_both_full_listwalk, the on and off pairs of rshort seeds 14 and 15 and of
        rand seeds 16 to 25.
 
@@ -1008,7 +1032,11 @@ Cover points
    * - cp_mshr_full_both_ra
      - All 16 MSHRs in use while both harts are in runahead.
    * - cp_br_resolve_after_exit
-     - A branch resolution arrives after its hart's runahead exit.
+     - A branch resolution arrives after its hart's runahead exit. No design that meets the
+       jc_ex kill rule can hit it, and a_ra_no_late_resolve asserts that it never happens.
+   * - cp_ra_drop_no_mshr, cp_ra_drop_at_cap
+     - A runahead load dropped (completed INV) by jc_dc while all 16 MSHRs were in use, and
+       while the prefetch cap was reached with an MSHR free.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill
