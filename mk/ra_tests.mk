@@ -143,8 +143,10 @@ RA_FULL_SMT2 = \
 # period prefetched early, so no decision is blocked and cp_ra_flt_overlap stays at zero
 # (ra_overlap_early is blocked as the jc_ra document says). ra_both_full: with the merged design
 # no period ends without a free MSHR, at 150 or 300 steps a hart, so cp_ra_no_free_mshr stays at
-# zero (ra_both_full_thr0 reaches it).
-RA_KNOWN ?= ra_overlap ra_both_full
+# zero (ra_both_full_thr0 reaches it). onoff-intkernel and onoff-compute (make ra-full): the
+# L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no entry
+# decision is taken and the check that runahead was entered fails. Their commit logs match.
+RA_KNOWN ?= ra_overlap ra_both_full onoff-intkernel onoff-compute
 
 ra_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
