@@ -52,6 +52,9 @@ the target reports them and does not fail on them.
   The blocking load is the next step's chase load, which no period can prefetch and which
   therefore always allocates behind the MSHRs in flight. ra_both_full_thr0 runs the same
   programs with RA_ENTRY.THRESHOLD 0 on both harts and hits the cover point.
+* make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
+  entry decision with runahead enabled, so the check that runahead was entered fails. Their
+  commit logs are identical with runahead on and off.
 * make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
   and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
   hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of
@@ -228,13 +231,27 @@ Weaknesses found
   same cycle (design review row 21) is exercised at the top level by ra_irq_fill_sweep, where
   the marks are kept at such exits, but no later decision fell on such a mark in that run, so
   only the checker's own model of the marks judged those exits.
+* Beside hart 0 running ahead with PF_CAP at 16, the L1-resident loop on hart 1 keeps 65.7% of
+  its IPC alone (1.394 in ra_prio_l1 of make test-ra-smt2, seed 20, against 2.123 in
+  ra_l1_alone of make test-ra, seed 19). Hart 0's runahead loads were dropped for want of an
+  MSHR in 1,356 cycles. The proposed smt2 hart priority was not merged into these runs.
 * The cover point for a load of a hart that is not in runahead chosen over a ready load of a
   hart in runahead has no property. Readiness in the memory queue is not on any port of
   jc_iq, and the proposed smt2 hart priority keeps the memory-queue and load-pipe order. The
   proposal was not merged into the tree that these runs used.
-* The kernels' runahead on and off identity is checked only in make ra-full, which has not
-  been run, because those runs are too long for make test. make test-ra compares random
-  programs built to miss.
+* The kernels' runahead on and off identity is checked only in make ra-full, because those
+  runs are too long for make test. On the tree before these runahead cases (the models
+  differ only in testbench code that needs its own plusargs), the commit logs of hash-probe,
+  list-walk, intkernel, compute and sgemm were identical with runahead on and off.
+  onoff-intkernel and onoff-compute still fail and are listed in RA_KNOWN: these
+  L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no
+  entry decision is taken, and the check that runahead was entered fails.
+* make ra-full was run once but not to its end within the session: all 8 smt2 cases passed,
+  and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 27
+  passed (35 cases, none failed). The remaining rand seeds, the kernels inside that list
+  (run separately above), ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did
+  not finish. make test-smt-full finished 2 of its 78 runs (both passed) before the session
+  ended.
 * make inject's tag injections check only that the logged line is one the core read. The
   directed row-17 runs check the exact line. In the written-back kind the flipped bytes are
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
