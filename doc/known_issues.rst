@@ -247,11 +247,11 @@ Weaknesses found
   L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no
   entry decision is taken, and the check that runahead was entered fails.
 * make ra-full was run once but not to its end within the session: all 8 smt2 cases passed,
-  and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 27
-  passed (35 cases, none failed). The remaining rand seeds, the kernels inside that list
-  (run separately above), ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did
-  not finish. make test-smt-full finished 2 of its 78 runs (both passed) before the session
-  ended.
+  and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 30
+  passed with identical commit logs, as did the kernels' pairs named above.
+  ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did not finish. make
+  test-smt-full finished 4 of its 78 runs (the litmus_mp and litmus_sb_o0 runs of seed 2, all
+  passed) before the session ended.
 * make inject's tag injections check only that the logged line is one the core read. The
   directed row-17 runs check the exact line. In the written-back kind the flipped bytes are
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
