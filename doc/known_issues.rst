@@ -27,10 +27,12 @@ Failing tests
 These runs fail and are listed by name in their make target's known-failure list, so that
 the target reports them and does not fail on them.
 
-* make test-ra: ra_overlap. Under the overlap filter's per-MSHR marks, no head load of
-  hash-probe waits on a line that the last period prefetched early, so no decision is
-  blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw
-  no disagreement with the design. The case needs a program of its own.
+* make test-ra: ra_overlap (hash-probe at the reset values of RA_CTRL, RA_ENTRY and RA_SHORT).
+  Under the overlap filter's per-MSHR marks, no head load of hash-probe waits on a line that
+  the last period prefetched early, so no decision is blocked and cp_ra_flt_overlap is not
+  hit, although marks survived 184 exits. The checker saw no disagreement with the design.
+  ra_overlap_early, a program of its own, is blocked as the jc_ra document says (see the
+  weakness on the reset values below).
 * make test-ra-smt2: ra_both_full (ra_mlp on both harts, seed 11, PF_CAP 16). No period ends
   without a free MSHR, so cp_ra_no_free_mshr is not hit. The MSHRs are released as
   specified. A period has no free cycle only if its blocking MSHR is the oldest of 16 busy
@@ -40,10 +42,13 @@ the target reports them and does not fail on them.
   monitor bound into the make test-ra-smt2 run of this case for the diagnosis (not kept in
   the project) saw 585 entries, 316 of them with all 16 MSHRs busy, and in each of those 1 to
   15 older MSHRs were still waiting for their fill (the first freed 1 to 248 cycles after
-  entry). The earlier overlap
-  filter held a hart out of runahead for some steps after each exit, so the MSHRs could
-  drain before a chase miss, which is the likely reason why the point was hit before. The
-  case needs a program of its own.
+  entry). The earlier overlap filter held a hart out of runahead for some steps after each
+  exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
+  was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
+  harts and hits the cover point.
+* make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
+  entry decision with runahead enabled, so the check that runahead was entered fails. Their
+  commit logs are identical with runahead on and off.
 
 Targets not met
 ===============
@@ -327,13 +332,51 @@ Weaknesses found
   show that a period reached their load by counting pseudo-retired lanes from the exit PC,
   which holds only while the period runs straight-line code without compressed
   instructions, as in those programs.
-* The cover points cp_ra_irq_with_fill (an interrupt and the blocking fill in one cycle)
-  and cp_br_resolve_after_exit were never hit. The first has its test only in make ra-full,
-  which has not been run. ra_inv_branch_exit uses the unresolved-branch and busy-divider
-  cover points instead of the second.
-* The kernels' runahead on and off identity is checked only in make ra-full, which has not
-  been run, because those runs are too long for make test. make test-ra compares random
-  programs built to miss.
+* cp_br_resolve_after_exit cannot be hit by a design that meets its documents. jc_ex drops
+  the resolution of a branch whose hart is flushed, in every stage in the cycle of the flush
+  (jc_ex unit document, Kills), and every queue applies the same kill (architecture
+  document, Kills and recovery). The runahead checker therefore asserts the opposite
+  (a_ra_no_late_resolve) in every top-level run, and the cover point stays at zero.
+  ra_inv_branch_exit shows branches still open at an exit with cp_ra_exit_branch_open and
+  cp_ra_exit_div_busy. Its branches on the blocking load's value are INV in runahead and run
+  again after the exit, and the trace matches the model, but no cover point shows such a
+  branch resolving after the exit.
+* Of the verification plan's runahead cover points, cp_ra_useless_eighth has no property.
+  The runahead checker keeps no useless table, so the eighth decision is checked only by
+  ra_useless_recover's counters (15 of 120 decisions enter).
+* At the reset values of RA_ENTRY.THRESHOLD (32) and RA_SHORT.LIMIT (200) and a 300-cycle
+  DRAM miss, the overlap filter never counts. A head load waits on a marked line only when
+  its prefetch had at least half the blocking miss's age at the exit, so by its decision the
+  line has been outstanding for half the blocking miss plus the threshold and the refetch,
+  more than 200 cycles, and the short filter, which comes first, counts it. ra_overlap_early
+  run at the reset values gives 39 short and 0 overlapping decisions, and 39 overlapping with
+  RA_SHORT.LIMIT at 1,000 and the threshold at 8. The overlap rule or the reset values need a
+  decision in the specification.
+* The rule that the blocking fill governs the overlap marks when an interrupt comes in the
+  same cycle (design review row 21) is exercised at the top level by ra_irq_fill_sweep, where
+  the marks are kept at such exits, but no later decision fell on such a mark in that run, so
+  only the checker's own model of the marks judged those exits.
+* Beside hart 0 running ahead with PF_CAP at 16, the L1-resident loop on hart 1 keeps 65.7% of
+  its IPC alone (1.394 in ra_prio_l1 of make test-ra-smt2, seed 20, against 2.123 in
+  ra_l1_alone of make test-ra, seed 19). Hart 0's runahead loads were dropped for want of an
+  MSHR in 1,356 cycles. The proposed smt2 hart priority was not merged into these runs.
+* The cover point for a load of a hart that is not in runahead chosen over a ready load of a
+  hart in runahead has no property. Readiness in the memory queue is not on any port of
+  jc_iq, and the proposed smt2 hart priority keeps the memory-queue and load-pipe order. The
+  proposal was not merged into the tree that these runs used.
+* The kernels' runahead on and off identity is checked only in make ra-full, because those
+  runs are too long for make test. On the tree before these runahead cases (the models
+  differ only in testbench code that needs its own plusargs), the commit logs of hash-probe,
+  list-walk, intkernel, compute and sgemm were identical with runahead on and off.
+  onoff-intkernel and onoff-compute still fail and are listed in RA_KNOWN: these
+  L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no
+  entry decision is taken, and the check that runahead was entered fails.
+* make ra-full was run once but not to its end within the session: all 8 smt2 cases passed,
+  and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 30
+  passed with identical commit logs, as did the kernels' pairs named above.
+  ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did not finish. make
+  test-smt-full finished 4 of its 78 runs (the litmus_mp and litmus_sb_o0 runs of seed 2, all
+  passed) before the session ended.
 * make inject's tag injections check only that the logged line is one the core read, by the
   end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
   the access that found the error, and the line whose dirty data a double tag flip lost is
