@@ -165,10 +165,9 @@ Weaknesses found
 * The overlap rule assumes that the blocking miss and the prefetched line take about equally
   long, as misses to DRAM do (design review row 19).
 * The reference model compares trc_fflags_o in every slot: the accrued flags after each F
-  or D commit, zero in every other slot. The models with the core's trace port were being
-  rebuilt at the end of this work, so make test-core-fp has not yet run with the comparison
-  (make test-refmodel-dpi passed with it). The bound trace checker does not check the
-  field's reset value.
+  or D commit, zero in every other slot. make test-core-fp passed with it on st1 (18 runs,
+  Spike 15 of 15), and four of its six smt2 runs had passed when this was written. make
+  test-refmodel-dpi passed. The bound trace checker does not check the field's reset value.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.
