@@ -166,7 +166,7 @@ Weaknesses found
   long, as misses to DRAM do (design review row 19).
 * The reference model compares trc_fflags_o in every slot: the accrued flags after each F
   or D commit, zero in every other slot. make test-core-fp passed with it on st1 (18 runs,
-  Spike 15 of 15), and four of its six smt2 runs had passed when this was written. make
+  Spike 15 of 15) and on smt2 (6 runs, litmus_fp among them). make
   test-refmodel-dpi passed. The bound trace checker does not check the field's reset value.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
