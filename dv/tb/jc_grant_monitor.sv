@@ -16,7 +16,11 @@ module jc_grant_monitor #(
     rn_ready_i,
     rn_go_i,
     rn_pick_i,
-    rn_lane_i
+    rn_lane_i,
+    f2_taken_i,
+    f2_hart_i,
+    f1_valid_i,
+    f1_hart_i
 );
 
   `include "jc_params.vh"
@@ -36,6 +40,10 @@ module jc_grant_monitor #(
   input logic rn_go_i;
   input logic [HART_W-1:0] rn_pick_i;
   input logic [LANES-1:0] rn_lane_i;
+  input logic f2_taken_i;
+  input logic [HART_W-1:0] f2_hart_i;
+  input logic f1_valid_i;
+  input logic [HART_W-1:0] f1_hart_i;
 
   // Counts per hart, over the cycles that the slot monitor counts
   longint unsigned cycles[NH];
@@ -50,6 +58,9 @@ module jc_grant_monitor #(
   longint unsigned other_ra[NH];
   longint unsigned fe_lost_ra[NH];
   longint unsigned rn_lost_ra[NH];
+  longint unsigned taken[NH];
+  longint unsigned taken_own[NH];
+  longint unsigned taken_other[NH];
 
   initial
     for (int h = 0; h < NH; h++) begin
@@ -65,6 +76,9 @@ module jc_grant_monitor #(
       other_ra[h] = 0;
       fe_lost_ra[h] = 0;
       rn_lost_ra[h] = 0;
+      taken[h] = 0;
+      taken_own[h] = 0;
+      taken_other[h] = 0;
     end
 
   // Count every cycle of a running hart
@@ -91,6 +105,13 @@ module jc_grant_monitor #(
         other_ra[h] += ra_other;
         fe_lost_ra[h] += ra_other && fe_elig_i[h] && fe_go_i && !fe_mine;
         rn_lost_ra[h] += ra_other && rn_ready_i[h] && rn_go_i && !rn_mine;
+
+        // Count taken redirects in F2 and whose block sits behind them in F1
+        if (f2_taken_i && int'(f2_hart_i) == h) begin
+          taken[h]++;
+          if (f1_valid_i && int'(f1_hart_i) == h) taken_own[h]++;
+          if (f1_valid_i && int'(f1_hart_i) != h) taken_other[h]++;
+        end
       end
 
   // Print one line per stage and hart
@@ -100,12 +121,16 @@ module jc_grant_monitor #(
                other_ra[h]);
       $display("grants: hart %0d   fetch eligible %0d, granted %0d, eligible but other hart granted %0d",
                h, fe_elig[h], fe_grant[h], fe_lost[h]);
-      $display({"grants: hart %0d   rename group waiting %0d, group over a cap or free count %0d, ",
-                "granted %0d, ready but other hart granted %0d, instructions renamed %0d (%0.2f a grant)"},
-               h, rn_group[h], rn_nofit[h], rn_grant[h], rn_lost[h], rn_lanes[h],
+      // Print the rename counts on two lines, because a concatenated format prints wrongly
+      $display("grants: hart %0d   rename group waiting %0d, group over a cap or free count %0d", h,
+               rn_group[h], rn_nofit[h]);
+      $display("grants: hart %0d   rename granted %0d, ready but other hart granted %0d, renamed %0d (%0.2f a grant)",
+               h, rn_grant[h], rn_lost[h], rn_lanes[h],
                rn_grant[h] == 0 ? 0.0 : real'(rn_lanes[h]) / real'(rn_grant[h]));
       $display("grants: hart %0d   lost to the other hart in runahead: fetch %0d, rename %0d", h,
                fe_lost_ra[h], rn_lost_ra[h]);
+      $display("grants: hart %0d   taken redirects in F2 %0d, own block squashed in F1 %0d, other hart's block in F1 %0d",
+               h, taken[h], taken_own[h], taken_other[h]);
     end
 
 endmodule
@@ -126,5 +151,9 @@ bind jc_core jc_grant_monitor #(
     .rn_ready_i(u_ren.u_r1.ready),
     .rn_go_i(u_ren.u_r1.r1_go),
     .rn_pick_i(u_ren.u_r1.pick),
-    .rn_lane_i(u_ren.u_r1.sel_lane)
+    .rn_lane_i(u_ren.u_r1.sel_lane),
+    .f2_taken_i(u_fe.f2_taken),
+    .f2_hart_i(u_fe.f2_hart_q),
+    .f1_valid_i(u_fe.f1_valid),
+    .f1_hart_i(u_fe.f1_hart)
 );
