@@ -147,3 +147,23 @@ ISOLATE_ELFS = $(foreach k,flood irq wfi sv39 stream,$(call isolate_elf,$(k),0) 
 test-smt-isolation: smt-model $$(ISOLATE_ELFS)
 	@$(call smt_run,$@,$(ISOLATE_CASES))
 FULL_TARGETS += test-smt-full
+
+# Compute's share of its st1 IPC beside hash-probe on smt2, at MEMLAT=300 and every APB
+# register at reset, with the grant and load-pipe monitors. The models are built in a folder
+# of their own, so that the monitors never enter the models of the tests.
+SMT_SHARE_BUILD = $(BUILD)/smt-share
+SMT_SHARE_MONITORS := dv/tb/jc_grant_monitor.sv dv/tb/jc_ldpipe_monitor.sv
+SMT_SHARE_ELFS = $(CASES_BUILD)/hart0/compute.elf $(CASES_BUILD)/hart0/hashprobe.elf $(CASES_BUILD)/hart1/compute.elf
+smt_share_sim = $(MAKE) --no-print-directory BUILD=$(abspath $(SMT_SHARE_BUILD)) TB_MONITORS="$(SMT_SHARE_MONITORS)" \
+  MEMLAT=300 SEED=$(SEED) VARIANT=$(1) $(2) sim > $(SMT_SHARE_BUILD)/$(1).log 2>&1 || \
+  { tail -20 $(SMT_SHARE_BUILD)/$(1).log; exit 1; }
+
+.PHONY: smt-share
+smt-share: $$(SMT_SHARE_ELFS)
+	@mkdir -p $(SMT_SHARE_BUILD)
+	@echo "smt-share: compute alone on st1"
+	@$(call smt_share_sim,st1,ELF0=$(abspath $(CASES_BUILD)/hart0/compute.elf))
+	@echo "smt-share: hash-probe on hart 0 and compute on hart 1 on smt2"
+	@$(call smt_share_sim,smt2,ELF0=$(abspath $(CASES_BUILD)/hart0/hashprobe.elf) \
+	  ELF1=$(abspath $(CASES_BUILD)/hart1/compute.elf))
+	@$(PYTHON) dv/scripts/smt_share.py --st1 $(SMT_SHARE_BUILD)/st1.log --smt2 $(SMT_SHARE_BUILD)/smt2.log

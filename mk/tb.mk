@@ -49,6 +49,9 @@ TB_OPT_SELFTEST := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TB_CORE_FILES ?= -f rtl/$(VARIANT).f
 TB_CORE_DEPS ?= $(shell find rtl -type f -name '*.v' -o -type f -name '*.vh' -o -type f -name '*.f')
 TB_EXTRA ?=
+# Monitors that a measurement adds to its own build
+TB_MONITORS ?=
+TB_EXTRA += $(TB_MONITORS)
 
 # Unit checkers bound inside jc_core
 TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv
