@@ -65,10 +65,13 @@ Targets not met
      - Measured
      - Make target
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
-     - 57.3% (IPC 0.996 against 1.738 on st1, MEMLAT=300), unchanged in this landing. The
-       breakdown below shows where the slots go. The change of hart selection that it points
-       to has not been designed or reviewed.
-     - make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300
+     - 57.2% (compute 114,629 cycles beside hash-probe against 65,568 alone, IPC 0.994
+       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 232,912
+       cycles in the same run. The breakdown below shows that compute loses fetch cycles,
+       not load-pipe cycles. A change of the fetch hart choice is proposed and waits for
+       review, so the figure is unchanged on this branch.
+     - make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300 against make
+       sim VARIANT=st1 ELF0=compute.elf MEMLAT=300
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
      - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
        CPU-minutes spent. make formal and make mutants come after that and were timed
@@ -134,7 +137,68 @@ shares: runahead off for hart 0, 84.4%; SMT_CTRL.PF_CAP at 0, 86.1%; SMT_CTRL.RA
 74.5%; RA_YIELD at 1, 53.1%; the caps of either hart, 57.1% to 58.3%. In the first three,
 hash-probe had not finished within 300,000 cycles, so their slot tables were not printed. The
 loss comes with hash-probe's runahead, through its prefetches and the fetch grants it takes.
-Why compute's L1-resident loads wait at the head was not probed.
+
+The load-pipe monitor (dv/tb/jc_ldpipe_monitor.sv) counts what the two load pipes do with
+each hart's loads. These counts come from the two make sim runs above, with the grant and
+load-pipe monitors added through TB_EXTRA, seed 1, and are the sums over P4 and P5. make
+smt-share builds the same two runs with both monitors and prints the share, but it had not
+yet been run to its end when these figures were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event of a compute load
+     - st1
+     - smt2
+   * - Issued from the memory queue
+     - 28,224
+     - 28,277
+   * - Replay injected by jc_lsu
+     - 1,716
+     - 1,984
+   * - L1D hit
+     - 28,224
+     - 28,040
+   * - L1D miss (a line that hash-probe's fills evicted)
+     - 0
+     - 237
+   * - Replay, bank taken by a fill install or victim read
+     - 0
+     - 367
+   * - Replay, bank taken by a store drain
+     - 60
+     - 44
+   * - Replay, P5 bank taken by a P4 load of another line
+     - 1,656
+     - 1,491
+   * - Replay, tag change or lock in the load's set
+     - 0
+     - 5
+   * - Ready load entries not selected in a cycle (sum over cycles)
+     - 1,668
+     - 932
+
+hash-probe's own loads in the smt2 run made 120 replays in 232,912 cycles. 4,451 of its
+runahead loads missed and completed INV at once, 2,096 of them without a new MSHR (the
+prefetch cap reached or the line already requested). No cycle had all 16 MSHRs busy. So a
+runahead load never waits or replays for an MSHR, compute's ready loads are not held back
+by hash-probe's loads, and fills and evictions cost compute a few hundred replays and 237
+misses, nearly all L2 hits.
+
+The loss is in fetch. compute is fetch-bound on st1, where it is granted fetch in 62,388
+of its 65,569 cycles. Its inner loop of seven instructions spans three 16-byte blocks and
+ends in a taken branch, and the sequential fetch behind that branch is squashed by the F2
+redirect, so an iteration takes four fetch cycles (IPC 1.75). On smt2 compute lost 42,159
+cycles in which it could fetch to hash-probe, 15,803 of them while hash-probe was in
+runahead, and a lost fetch cycle costs compute about one cycle. The growth of partly
+filled head rows, young heads and head loads not yet complete in the slot table is the
+drained window of this starved front end. A diagnosis run with SMT_CTRL.RA_YIELD at 15
+(not a figure for the target) gave 74.5%, with hash-probe at 415,195 cycles, most of them
+beside compute's finished hart, which spins on a jump and keeps winning fetch.
+
+The proposed change gives the squashed fetch cycle of a hart (the cycle after its taken
+block entered F1) to the other hart, and resets RA_YIELD to 15. It is described in the
+architecture document, section "SMT policy", and waits for review before it is built.
 
 Mutants
 =======
