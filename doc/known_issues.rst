@@ -66,12 +66,11 @@ Targets not met
      - Make target
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 57.2% (compute 114,629 cycles beside hash-probe against 65,568 alone, IPC 0.994
-       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 232,912
-       cycles in the same run. The breakdown below shows that compute loses fetch cycles,
+       against 1.738, MEMLAT=300, every APB register at reset, RA_YIELD 2). hash-probe
+       took 232,912 cycles in the same run. The breakdown below shows that compute loses fetch cycles,
        not load-pipe cycles. A change of the fetch hart choice is proposed and waits for
        review, so the figure is unchanged on this branch.
-     - make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300 against make
-       sim VARIANT=st1 ELF0=compute.elf MEMLAT=300
+     - make smt-share
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
      - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
        CPU-minutes spent. make formal and make mutants come after that and were timed
@@ -138,11 +137,10 @@ shares: runahead off for hart 0, 84.4%; SMT_CTRL.PF_CAP at 0, 86.1%; SMT_CTRL.RA
 hash-probe had not finished within 300,000 cycles, so their slot tables were not printed. The
 loss comes with hash-probe's runahead, through its prefetches and the fetch grants it takes.
 
-The load-pipe monitor (dv/tb/jc_ldpipe_monitor.sv) counts what the two load pipes do with
-each hart's loads. These counts come from the two make sim runs above, with the grant and
-load-pipe monitors added through TB_EXTRA, seed 1, and are the sums over P4 and P5. make
-smt-share builds the same two runs with both monitors and prints the share, but it had not
-yet been run to its end when these figures were written.
+make smt-share runs compute alone on st1 and beside hash-probe on smt2, seed 1, with the
+grant monitor and the load-pipe monitor (dv/tb/jc_ldpipe_monitor.sv), which counts what
+the two load pipes do with each hart's loads. The counts below are the sums over P4 and
+P5.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +186,10 @@ misses, nearly all L2 hits.
 The loss is in fetch. compute is fetch-bound on st1, where it is granted fetch in 62,388
 of its 65,569 cycles. Its inner loop of seven instructions spans three 16-byte blocks and
 ends in a taken branch, and the sequential fetch behind that branch is squashed by the F2
-redirect, so an iteration takes four fetch cycles (IPC 1.75). On smt2 compute lost 42,159
+redirect, so an iteration takes four fetch cycles (IPC 1.75). The grant monitor counts
+15,680 taken redirects of compute on st1, and in 15,679 of them compute's own squashed
+block was in F1. On smt2 it counts 16,136, with compute's own squashed block in F1 in
+11,818 and a block of hash-probe there in 4,314. On smt2 compute lost 42,159
 cycles in which it could fetch to hash-probe, 15,803 of them while hash-probe was in
 runahead, and a lost fetch cycle costs compute about one cycle. The growth of partly
 filled head rows, young heads and head loads not yet complete in the slot table is the
