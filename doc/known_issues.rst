@@ -68,8 +68,8 @@ Targets not met
      - 57.2% (compute 114,629 cycles beside hash-probe against 65,568 alone, IPC 0.994
        against 1.738, MEMLAT=300, every APB register at reset, RA_YIELD 2). hash-probe
        took 232,912 cycles in the same run. The breakdown below shows that compute loses fetch cycles,
-       not load-pipe cycles. A change of the fetch hart choice is proposed and waits for
-       review, so the figure is unchanged on this branch.
+       not load-pipe cycles. A change of the fetch hart choice is designed but not in this
+       tree, so the figure is unchanged.
      - make smt-share
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
      - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
@@ -197,9 +197,9 @@ drained window of this starved front end. A diagnosis run with SMT_CTRL.RA_YIELD
 (not a figure for the target) gave 74.5%, with hash-probe at 415,195 cycles, most of them
 beside compute's finished hart, which spins on a jump and keeps winning fetch.
 
-The proposed change gives the squashed fetch cycle of a hart (the cycle after its taken
-block entered F1) to the other hart, and resets RA_YIELD to 15. It is described in the
-architecture document, section "SMT policy", and waits for review before it is built.
+A change that gives the squashed fetch cycle of a hart (the cycle after its taken block
+entered F1) to the other hart, and resets RA_YIELD to 15, has been designed and reviewed
+but is not in this tree, because it has not yet passed the top-level tests.
 
 Mutants
 =======
