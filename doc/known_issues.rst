@@ -67,9 +67,9 @@ Targets not met
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 57.2% (compute 114,629 cycles beside hash-probe against 65,568 alone, IPC 0.994
        against 1.738, MEMLAT=300, every APB register at reset, RA_YIELD 2). hash-probe
-       took 232,912 cycles in the same run. The breakdown below shows that compute loses fetch cycles,
-       not load-pipe cycles. A change of the fetch hart choice is designed but not in this
-       tree, so the figure is unchanged.
+       took 232,912 cycles in the same run. The breakdown below shows that compute loses
+       fetch cycles, not load-pipe cycles. A change of the fetch hart choice is designed but
+       not in this tree, so the figure is unchanged.
      - make smt-share
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
      - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
