@@ -32,7 +32,7 @@ Pipeline
      - Work
    * - F0
      - jc_fe
-     - Hart choice by ICOUNT, next PC.
+     - Hart choice (taken block, runahead yield, ICOUNT), next PC.
    * - F1
      - jc_fe, jc_bp
      - L1I tag and data read, ITLB lookup, BTB, bimodal and TAGE table reads.
@@ -450,16 +450,36 @@ that arrives after the exit is dropped by the kill, and a walk still fills the T
 SMT policy
 ==========
 
-Fetch and rename each pick one hart a cycle by ICOUNT, the count of the hart's
-instructions in the front end and the issue queues. A hart in runahead yields to a hart
-that is not in all but one of every N cycles, with N from the APB (2 by default). Each
-hart has APB caps on ROB rows, issue queue entries, LQ and SQ entries and branch
+Fetch picks one hart a cycle among the harts that may fetch, by these rules in order:
+
+1. A hart whose block in F1 is its taken block gives the cycle to the other hart. The
+   taken block of a hart is the last block of that hart in which F2 found a
+   predicted-taken branch. The sequential fetch that the hart would make in this cycle is
+   squashed by that redirect in the next cycle, so the other hart takes a cycle that the
+   first would waste. In a loop that ends in a taken branch, as in most compute kernels,
+   this cycle comes once an iteration.
+2. A hart in runahead yields to a hart that is not in all but one of every N cycles, with
+   N from the APB (RA_YIELD, 15 by default).
+3. The hart with the lower ICOUNT wins, the count of the hart's instructions in the front
+   end and the issue queues. Equal counts alternate.
+
+A rule only decides between two harts that may both fetch, so a hart that gives way in
+one rule still fetches when the other hart cannot. Rename picks one hart a cycle by rules
+2 and 3.
+
+Each hart has APB caps on ROB rows, issue queue entries, LQ and SQ entries and branch
 snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB rows,
 15, 15, 18 and 15 entries of the queues A, B, memory and FP, 24 of 32 LQ entries, 18 of 24
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
 default) is shared by both harts. A hart in WFI holds no resources beyond its committed
 state.
+
+The issue queues select the oldest ready entry whatever its hart, and the load pipes and
+MSHRs serve the harts in the order their loads arrive. A runahead load never waits for
+an MSHR and never replays for want of one. It allocates a prefetch MSHR only under the
+prefetch cap and otherwise completes INV at once, so the prefetch cap is what keeps MSHRs
+free for a hart that is not in runahead.
 
 Errors
 ======

@@ -1007,7 +1007,7 @@ cleared by writing 1, and writing 0 to them has no effect.
    * - 0x010
      - SMT_CTRL
      - RW
-     - 0x0000_0C02
+     - 0x0000_0C0F
      - Runahead fetch yield and prefetch cap.
    * - 0x020
      - ERR_STATUS
@@ -1188,7 +1188,7 @@ Core registers
    * - 3:0
      - RA_YIELD
      - RW
-     - 2
+     - 15
      - N. A hart in runahead yields fetch and rename to a hart that is not in runahead
        in all but one of every N cycles. 0 acts as 1, which never yields.
    * - 12:8

@@ -31,12 +31,23 @@ while its instruction queue holds more than 20 entries, and no hart fetches in
 a cycle in which ``fe_fill_valid_i`` is high, because the fill beat is written
 into the data array in the next cycle.
 
-Between two harts that may fetch, the hart with the lower count wins. The
-count is the hart's ``iq_count_o`` plus its ``be_icount_i``, the instructions it
-holds in rename and the issue queues. Equal counts alternate. A counter runs
-from 0 to ``smt_ra_yield_i`` - 1, and in every cycle in which it is not 0 a
-hart with ``ra_active_i`` set loses to a hart without it. With
-``smt_ra_yield_i`` at 1 a runahead hart never yields.
+Between two harts that may fetch, three rules decide in this order:
+
+1. Taken block. F0 keeps for each hart the block address of the last block of
+   that hart in which F2 found a predicted-taken branch (``bp_f2_taken_i``), with
+   a valid bit. A hart whose block in F1 is that block loses, because F2 will
+   redirect it in the next cycle and squash what it would fetch now. When F2
+   finds the hart's taken block without a predicted-taken branch, the valid bit
+   is cleared. The taken block is a hint only: a wrong one costs a cycle of
+   fetch and never changes what is fetched.
+2. Runahead yield. A counter runs from 0 to ``smt_ra_yield_i`` - 1, and in every
+   cycle in which it is not 0 a hart with ``ra_active_i`` set loses to a hart
+   without it. With ``smt_ra_yield_i`` at 1 a runahead hart never yields.
+3. ICOUNT. The hart with the lower count wins. The count is the hart's
+   ``iq_count_o`` plus its ``be_icount_i``, the instructions it holds in rename
+   and the issue queues. Equal counts alternate.
+
+When both harts lose in rule 1, or neither does, rule 2 decides, and so on.
 
 The address of the chosen hart passes through a priority multiplexer of this
 cycle's redirects, so a redirect and the first request from its target share a
