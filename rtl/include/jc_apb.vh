@@ -71,7 +71,7 @@ localparam integer APB_SMT_CTRL_RA_YIELD_W = 4;
 localparam integer APB_SMT_CTRL_PF_CAP_LSB = 8;
 localparam integer APB_SMT_CTRL_PF_CAP_W = 5;
 localparam [31:0] APB_SMT_CTRL_WMASK = 32'h0000_1F0F;
-localparam [31:0] APB_SMT_CTRL_RST = 32'h0000_0C02;
+localparam [31:0] APB_SMT_CTRL_RST = 32'h0000_0C0F;
 
 // Error events, one ERR_STATUS bit each
 localparam integer APB_ERR_EVT_W = 4;

@@ -23,6 +23,10 @@ module jc_fe_f0 #(
     hint_hart_i,
     hint_vpage_i,
     hint_flip_i,
+    tb_valid_i,
+    tb_taken_i,
+    tb_hart_i,
+    tb_block_i,
     f1_valid_o,
     f1_hart_o,
     f1_pc_o,
@@ -64,6 +68,12 @@ module jc_fe_f0 #(
   input wire [VPAGE_BITS-1:0] hint_vpage_i;
   input wire hint_flip_i;
 
+  // F2 outcome of a block, for the taken-block handoff
+  input wire tb_valid_i;
+  input wire tb_taken_i;
+  input wire [HART_W-1:0] tb_hart_i;
+  input wire [BLOCK_PC_W-1:0] tb_block_i;
+
   // F1 request
   output reg f1_valid_o;
   output reg [HART_W-1:0] f1_hart_o;
@@ -92,7 +102,7 @@ module jc_fe_f0 #(
     end
   end
 
-  // Pick a hart by ICOUNT, with the runahead yield
+  // Pick a hart by the taken block, the runahead yield and ICOUNT
   wire yield_now = yield_q != {YIELD_W{1'b0}};
   reg pick_valid;
   reg [HART_W-1:0] pick;
@@ -104,18 +114,62 @@ module jc_fe_f0 #(
         pick = {HART_W{1'b0}};
       end
 
-      wire unused_policy = ^{be_icount_i, ra_active_i, turn_q, yield_now};
+      wire unused_policy = ^{be_icount_i, ra_active_i, turn_q, yield_now, tb_valid_i, tb_taken_i, tb_hart_i,
+          tb_block_i};
     end else begin : g_two
+      // Taken block of each hart: the last block in which F2 found a predicted-taken branch
+      reg [BLOCK_PC_W-1:0] taken_block_q[0:NUM_HARTS-1];
+      reg [NUM_HARTS-1:0] taken_valid_q;
+      reg [NUM_HARTS-1:0] f1_taken;
+
+      always @(posedge clk_i or negedge rst_ni) begin : b_taken_valid
+        integer h;
+        if (!rst_ni) begin
+          taken_valid_q <= {NUM_HARTS{1'b0}};
+        end else begin
+          for (h = 0; h < NUM_HARTS; h = h + 1) begin
+            if (tb_valid_i && tb_hart_i == h[HART_W-1:0]) begin
+              if (tb_taken_i) begin
+                taken_valid_q[h] <= 1'b1;
+              end else if (tb_block_i == taken_block_q[h]) begin
+                taken_valid_q[h] <= 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      always @(posedge clk_i) begin : b_taken_block
+        integer h;
+        for (h = 0; h < NUM_HARTS; h = h + 1) begin
+          if (tb_valid_i && tb_taken_i && tb_hart_i == h[HART_W-1:0]) begin
+            taken_block_q[h] <= tb_block_i;
+          end
+        end
+      end
+
+      // A hart whose taken block is in F1 would fetch what F2 squashes in the next cycle
+      always @(*) begin : b_f1_taken
+        integer h;
+        for (h = 0; h < NUM_HARTS; h = h + 1) begin
+          f1_taken[h] = f1_valid_o && f1_hart_o == h[HART_W-1:0] && taken_valid_q[h] &&
+              f1_pc_o[PC_W-1:BLOCK_OFF_W] == taken_block_q[h];
+        end
+      end
+
       wire [SUM_W-1:0] count0 = {2'b00, iq_count_i[IQ_COUNT_W-1:0]} + {1'b0, be_icount_i[ICOUNT_W-1:0]};
       wire [SUM_W-1:0] count1 = {2'b00, iq_count_i[2*IQ_COUNT_W-1:IQ_COUNT_W]} +
           {1'b0, be_icount_i[2*ICOUNT_W-1:ICOUNT_W]};
       wire yield0 = yield_now && ra_active_i[0] && !ra_active_i[1];
       wire yield1 = yield_now && ra_active_i[1] && !ra_active_i[0];
       wire fewer1 = count1 < count0 || (count1 == count0 && turn_q);
+      wire give0 = f1_taken[0] && !f1_taken[1];
+      wire give1 = f1_taken[1] && !f1_taken[0];
 
+      // Taken block first, then the runahead yield, then ICOUNT
       always @(*) begin
         pick_valid = |elig;
-        pick = elig[1] && (!elig[0] || yield0 || (!yield1 && fewer1));
+        pick = elig[1] && (!elig[0] || give0 || (!give1 && (yield0 || (!yield1 && fewer1))));
       end
     end
   endgenerate

@@ -48,7 +48,7 @@ logic [31:0] m_cap_b[2];
 logic [31:0] m_cap_c[2];
 
 task automatic model_reset();
-  m_smt = 32'h0000_0C02;
+  m_smt = 32'h0000_0C0F;
   m_status = 0;
   m_log_valid = 0;
   m_log_ovf = 0;
