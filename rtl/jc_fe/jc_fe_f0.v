@@ -163,13 +163,17 @@ module jc_fe_f0 #(
       wire yield0 = yield_now && ra_active_i[0] && !ra_active_i[1];
       wire yield1 = yield_now && ra_active_i[1] && !ra_active_i[0];
       wire fewer1 = count1 < count0 || (count1 == count0 && turn_q);
-      wire give0 = f1_taken[0] && !f1_taken[1];
-      wire give1 = f1_taken[1] && !f1_taken[0];
 
-      // Taken block first, then the runahead yield, then ICOUNT
+      // Apply the taken block and then the runahead yield as enables from flops, so that the
+      // late ICOUNT compare passes only the last select
+      wire taken_may0 = elig[0] && !(f1_taken[0] && elig[1]);
+      wire taken_may1 = elig[1] && !(f1_taken[1] && elig[0]);
+      wire may0 = taken_may0 && !(yield0 && taken_may1);
+      wire may1 = taken_may1 && !(yield1 && taken_may0);
+
       always @(*) begin
         pick_valid = |elig;
-        pick = elig[1] && (!elig[0] || give0 || (!give1 && (yield0 || (!yield1 && fewer1))));
+        pick = may1 && (!may0 || fewer1);
       end
     end
   endgenerate
