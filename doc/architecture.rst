@@ -215,8 +215,9 @@ Reorder buffer and commit
 =========================
 
 The ROB is 32 rows of four slots. Rename writes one row a cycle for one hart, and the
-rows of each hart form a list in program order. Within a hart the issue queues, the LQ
-and the SQ keep age with local age matrices. Commit takes up to four instructions a
+rows of each hart form a list in program order. The issue queues keep the dispatch order
+of the entries of both harts in one age matrix per queue, and the LQ and the SQ keep age
+within a hart with local age matrices. Commit takes up to four instructions a
 cycle from the two hart heads. The hart with priority alternates every cycle, and no hart
 commits more than its commit cap in one cycle.
 
@@ -450,22 +451,22 @@ that arrives after the exit is dropped by the kill, and a walk still fills the T
 SMT policy
 ==========
 
-Fetch picks one hart a cycle among the harts that may fetch, by these rules in order:
+Fetch and rename each pick one hart a cycle. A hart whose last fetch would be squashed
+gives its fetch cycle to the other hart: when F1 holds the hart's taken block, the last
+block of that hart in which F2 found a predicted-taken branch, F2 redirects the hart in
+the next cycle and squashes what it would fetch now. In a loop with one taken branch per
+iteration, as in most compute kernels, this cycle comes once an iteration. After that a
+hart in runahead yields to a hart that is not in all but one of every N cycles, with N
+from the APB (RA_YIELD), and last the lower ICOUNT wins, the count of the hart's
+instructions in the front end and the issue queues. Rename applies the yield and ICOUNT.
+The exact rules of fetch are in the jc_fe document, section "Hart choice and fetch
+address", and those of rename in the jc_ren and jc_ra documents.
 
-1. A hart whose block in F1 is its taken block gives the cycle to the other hart. The
-   taken block of a hart is the last block of that hart in which F2 found a
-   predicted-taken branch. The sequential fetch that the hart would make in this cycle is
-   squashed by that redirect in the next cycle, so the other hart takes a cycle that the
-   first would waste. In a loop that ends in a taken branch, as in most compute kernels,
-   this cycle comes once an iteration.
-2. A hart in runahead yields to a hart that is not in all but one of every N cycles, with
-   N from the APB (RA_YIELD, 15 by default).
-3. The hart with the lower ICOUNT wins, the count of the hart's instructions in the front
-   end and the issue queues. Equal counts alternate.
-
-A rule only decides between two harts that may both fetch, so a hart that gives way in
-one rule still fetches when the other hart cannot. Rename picks one hart a cycle by rules
-2 and 3.
+A rule only decides between two harts that may both fetch or rename, so a hart that gives
+way still fetches when the other hart cannot. The yield bounds nothing for the runahead
+hart: in the one cycle of a window in which it does not yield, ICOUNT decides, and a
+normal hart with the lower count can keep it from renaming for a whole period. The
+period still ends on its blocking fill, an interrupt or EN cleared.
 
 Each hart has APB caps on ROB rows, issue queue entries, LQ and SQ entries and branch
 snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB rows,
@@ -476,8 +477,8 @@ default) is shared by both harts. A hart in WFI holds no resources beyond its co
 state.
 
 The issue queues select the oldest ready entry whatever its hart, and the load pipes and
-MSHRs serve the harts in the order their loads arrive. A runahead load never waits for
-an MSHR and never replays for want of one. It allocates a prefetch MSHR only under the
+MSHRs serve loads without regard to hart, in the pipe order of the jc_dc document. A
+runahead load never waits for an MSHR and never replays for want of one. It allocates a prefetch MSHR only under the
 prefetch cap and otherwise completes INV at once, so the prefetch cap is what keeps MSHRs
 free for a hart that is not in runahead.
 

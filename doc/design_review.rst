@@ -8,7 +8,9 @@ and resets in mid-operation, and the budgets. Each row below is a fault that a r
 showed with a failing case, followed by what the design does about it. The first twelve
 rows come from the first review and the next six from the second. Rows 19 to 22 come from
 a later review of the redesigned overlap filter, which worked cases through the changed
-architecture and runahead controller documents. The specification (the jc_core interface
+architecture and runahead controller documents. Rows 23 to 29 come from a review of the
+smt2 hart priority (the taken-block handoff and the RA_YIELD reset), which worked cases
+through the changed architecture, jc_fe and interface documents. The specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
 
@@ -285,3 +287,63 @@ test-mem those of the memory rows.
        interrupt or EN cleared, at the cost of at most one lost period. It costs time only
        and is listed in the known issues.
      - Open. No test yet.
+   * - 23
+     - The interface gave the new SMT_CTRL reset (RA_YIELD 15) while the RTL, the register
+       header and the jc_biu bench of the same branch still reset to 0x0C02, so a read
+       after reset disagreed with the specification. The share figure of the known
+       issues, measured with RA_YIELD 2, was labelled as taken at reset.
+     - Medium
+     - The documents, jc_apb.vh, jc_regs.h and the jc_biu bench change together on one
+       branch, and the figure names the RA_YIELD of the build that measured it.
+     - make test-jc_biu checks the reset of every register. Not run on this change yet.
+   * - 24
+     - RA_YIELD 15, hart 0 in runahead, compute on hart 1. F1 holds compute's taken block
+       while the yield counter is not 0, the handoff gives the cycle to hart 0, and the
+       interface said a runahead hart yields fetch in all but one of every N cycles.
+     - Medium
+     - The interface's RA_YIELD row now says that a fetch cycle the other hart gives away
+       goes to the runahead hart whatever the window.
+     - fe_taken_block (planned) checks both rules in one bound checker.
+   * - 25
+     - No test checked the new fetch rule, and the jc_fe bench's pick check could either
+       fire on the first handoff against a hart with the higher ICOUNT or not see the rule
+       at all. "A runahead load never replays for want of an MSHR" had no check either.
+     - Medium
+     - The verification plan lists fe_taken_block and ra_miss_no_mshr with their bound
+       checks, cover points and a deliberate-fault copy with rule 1 inverted.
+     - Open. Both are planned, not written.
+   * - 26
+     - The 37-bit compare of F1's block with the hart's taken block, placed first in the
+       pick, would put one more select after the late ICOUNT compare on a unit with 5 ps
+       of margin.
+     - Medium
+     - The taken block and the yield act as enables of each hart from flops, so the
+       ICOUNT compare passes only the last select. Synthesis of jc_fe at two harts with
+       non-negative slack is a condition of landing.
+     - Open. make synth of jc_fe has not been run on the change.
+   * - 27
+     - A normal hart with the lower ICOUNT wins the one cycle of each window in which the
+       runahead hart does not yield, in rename too, so the runahead hart can rename
+       nothing for a whole period. The plan claimed one cycle in 15 for it.
+     - Low
+     - The claim is withdrawn. The architecture says that the yield bounds nothing for the
+       runahead hart and that the period still ends on its fill, an interrupt or EN
+       cleared. This was so under RA_YIELD 2 as well.
+     - No test needed for a statement that bounds nothing.
+   * - 28
+     - One taken block per hart misses a loop with two taken branches per iteration, and
+       an inner loop's exit pass yields a cycle that would have been useful. The
+       architecture said the handoff comes once an iteration of any loop.
+     - Low
+     - The architecture now says a loop with one taken branch per iteration. A wrong
+       taken block costs one fetch cycle and never changes what is fetched.
+     - fe_taken_block (planned) includes a loop with two taken branches.
+   * - 29
+     - Loose statements: both harts losing in rule 1 cannot happen, the rules and the
+       RA_YIELD default were stated twice, the MSHRs had no "arrival order" between
+       same-cycle loads, and the ROB section said the issue queues keep age within a hart.
+     - Low
+     - The sentence is gone, the fetch rules live in the jc_fe document, the MSHRs follow
+       the pipe order of the jc_dc document, and the ROB section says the issue queues
+       order the entries of both harts in one age matrix.
+     - Documents only.

@@ -1190,7 +1190,10 @@ Core registers
      - RW
      - 15
      - N. A hart in runahead yields fetch and rename to a hart that is not in runahead
-       in all but one of every N cycles. 0 acts as 1, which never yields.
+       in all but one of every N cycles. 0 acts as 1, which never yields. A fetch cycle
+       that the other hart gives away because its own fetch would be squashed (the
+       architecture document, section SMT policy) goes to the runahead hart whatever
+       the window.
    * - 12:8
      - PF_CAP
      - RW

@@ -42,12 +42,16 @@ Between two harts that may fetch, three rules decide in this order:
    fetch and never changes what is fetched.
 2. Runahead yield. A counter runs from 0 to ``smt_ra_yield_i`` - 1, and in every
    cycle in which it is not 0 a hart with ``ra_active_i`` set loses to a hart
-   without it. With ``smt_ra_yield_i`` at 1 a runahead hart never yields.
+   without it, unless rule 1 already took the cycle from that hart. With
+   ``smt_ra_yield_i`` at 1 a runahead hart never yields.
 3. ICOUNT. The hart with the lower count wins. The count is the hart's
    ``iq_count_o`` plus its ``be_icount_i``, the instructions it holds in rename
    and the issue queues. Equal counts alternate.
 
-When both harts lose in rule 1, or neither does, rule 2 decides, and so on.
+Rules 1 and 2 act as enables of the two harts, taken from flops, so that the
+ICOUNT compare passes only the last select of the pick. F1 holds one block of
+one hart, so at most one hart loses in rule 1. RA_YIELD resets to 15 (the
+jc_core interface, SMT_CTRL).
 
 The address of the chosen hart passes through a priority multiplexer of this
 cycle's redirects, so a redirect and the first request from its target share a
