@@ -49,6 +49,10 @@ module jc_fe_checker #(
     f0_go,
     f0_pick,
     f0_yield_now,
+    f2_next,
+    bp_f2_taken_i,
+    f2_pc_q,
+    bp_f1_pc_o,
     ra_active_i,
     iq_count_o,
     be_icount_i,
@@ -110,6 +114,10 @@ module jc_fe_checker #(
   input logic f0_go;
   input logic [HART_W-1:0] f0_pick;
   input logic f0_yield_now;
+  input logic f2_next;
+  input logic bp_f2_taken_i;
+  input logic [PC_W-1:0] f2_pc_q;
+  input logic [PC_W-2:0] bp_f1_pc_o;
   input logic [NUM_HARTS-1:0] ra_active_i;
   input logic [NUM_HARTS*6-1:0] iq_count_o;
   input logic [NUM_HARTS*7-1:0] be_icount_i;
@@ -262,15 +270,46 @@ module jc_fe_checker #(
     cover property (@(posedge clk_i) disable iff (!rst_ni) miss_busy[h]);
   end
 
-  // ICOUNT choice when both harts can fetch and no yield applies
+  // Taken block of each hart, kept from the F2 outcomes as the jc_fe document gives it
+  logic [NUM_HARTS-1:0] tb_valid;
+  logic [PC_W-5:0] tb_block[NUM_HARTS];
+  logic [NUM_HARTS-1:0] f1_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) tb_valid <= '0;
+    else
+      for (int h = 0; h < NUM_HARTS; h++)
+      if (f2_next && int'(f2_hart_q) == h) begin
+        if (bp_f2_taken_i) begin
+          tb_valid[h] <= 1'b1;
+          tb_block[h] <= f2_pc_q[PC_W-1:4];
+        end else if (f2_pc_q[PC_W-1:4] == tb_block[h]) tb_valid[h] <= 1'b0;
+      end
+
+  always_comb
+    for (int h = 0; h < NUM_HARTS; h++)
+      f1_taken[h] = bp_f1_valid_o && int'(bp_f1_hart_o) == h && tb_valid[h] &&
+          bp_f1_pc_o[PC_W-2:3] == tb_block[h];
+
+  // ICOUNT choice when both harts can fetch and no taken block or yield applies
   if (NUM_HARTS == 2) begin : g_icount
     wire yield_any = f0_yield_now && (ra_active_i[0] != ra_active_i[1]);
+
+    a_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        f0_elig == 2'b11 && f1_taken != 2'b00 |-> f0_pick == HART_W'(f1_taken[0]))
+    else $error("jc_fe_checker: hart %0d fetched behind its own taken block", f0_pick);
+
+    c_taken :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        f0_elig == 2'b11 && f1_taken != 2'b00);
+
     wire [7:0] f0_count0 = 8'(iq_count_o[5:0]) + 8'(be_icount_i[6:0]);
     wire [7:0] f0_count1 = 8'(iq_count_o[11:6]) + 8'(be_icount_i[13:7]);
 
     a_icount :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        f0_elig == 2'b11 && !yield_any && f0_count0 != f0_count1 |->
+        f0_elig == 2'b11 && f1_taken == 2'b00 && !yield_any && f0_count0 != f0_count1 |->
         f0_pick == HART_W'(f0_count1 < f0_count0))
     else
       $error(
@@ -282,7 +321,7 @@ module jc_fe_checker #(
 
     a_yield :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        f0_elig == 2'b11 && f0_yield_now && ra_active_i == 2'b01 |-> f0_pick == 1'b1)
+        f0_elig == 2'b11 && f1_taken == 2'b00 && f0_yield_now && ra_active_i == 2'b01 |-> f0_pick == 1'b1)
     else $error("jc_fe_checker: hart 0 in runahead did not yield");
 
     c_yield :
