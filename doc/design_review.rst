@@ -309,9 +309,13 @@ test-mem those of the memory rows.
        fire on the first handoff against a hart with the higher ICOUNT or not see the rule
        at all. "A runahead load never replays for want of an MSHR" had no check either.
      - Medium
-     - The verification plan lists fe_taken_block and ra_miss_no_mshr with their bound
-       checks, cover points and a deliberate-fault copy with rule 1 inverted.
-     - Open. Both are planned, not written.
+     - The fetch checker (jc_fe_checker) keeps its own taken block per hart from the F2
+       outcomes and asserts that the other hart is granted when F1 holds a hart's taken
+       block. Its ICOUNT and yield assertions leave those cycles out. The verification
+       plan lists fe_taken_block and ra_miss_no_mshr for the rest.
+     - make test-jc_fe passes on Verilator and the simulator with the new assertion.
+       Whether its cover point was hit was not read. The deliberate-fault copy,
+       fe_taken_block and ra_miss_no_mshr are open.
    * - 26
      - The 37-bit compare of F1's block with the hart's taken block, placed first in the
        pick, would put one more select after the late ICOUNT compare on a unit with 5 ps

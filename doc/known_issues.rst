@@ -65,11 +65,11 @@ Targets not met
      - Measured
      - Make target
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
-     - 57.2% (compute 114,629 cycles beside hash-probe against 65,568 alone, IPC 0.994
-       against 1.738, MEMLAT=300, every APB register at reset, RA_YIELD 2). hash-probe
-       took 232,912 cycles in the same run. The breakdown below shows that compute loses
-       fetch cycles, not load-pipe cycles. A change of the fetch hart choice is designed but
-       not in this tree, so the figure is unchanged.
+     - 61.8% (compute 106,013 cycles beside hash-probe against 65,568 alone, IPC 1.075
+       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 162,353
+       cycles in the same run. Before the taken-block handoff and the RA_YIELD reset of 15
+       the figures were 57.2% and 232,912 cycles. The st1 run was not repeated after the
+       change, because st1's fetch choice and compute's program are unchanged by it.
      - make smt-share
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
      - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
@@ -197,9 +197,14 @@ drained window of this starved front end. A diagnosis run with SMT_CTRL.RA_YIELD
 (not a figure for the target) gave 74.5%, with hash-probe at 415,195 cycles, most of them
 beside compute's finished hart, which spins on a jump and keeps winning fetch.
 
-A change that gives the squashed fetch cycle of a hart (the cycle after its taken block
-entered F1) to the other hart, and resets RA_YIELD to 15, has been designed and reviewed
-but is not in this tree, because it has not yet passed the top-level tests.
+The fetch choice now gives the squashed fetch cycle of a hart (the cycle after its taken
+block entered F1) to the other hart, and RA_YIELD resets to 15. The tables above were
+measured before that change. After it, on smt2, compute lost 35,515 fetch cycles that it
+could use, 14,194 of them handed over behind its taken blocks, and its own squashed
+fetches fell from 11,818 to 1,688. compute still needs about 65,000 grants where alone
+it used about 47,000 unsquashed ones, so it now gets fewer instructions from each block
+it fetches. Why was not probed. The top-level targets and make ra-sweep have not been
+run on the change.
 
 Mutants
 =======
