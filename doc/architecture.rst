@@ -20,6 +20,10 @@ synchronizer wrapper in rtl/common, so the core has exactly one reset domain. Ev
 unit resets its control state from the synchronized reset. RAM contents are never reset,
 and every RAM has flop valid bits in front of it.
 
+Every unit is timed alone with the same port budgets, which give half of the cycle left
+after the clock uncertainty to the driving unit and half to the receiving one. The physical
+design document gives the budgets and the unit-by-unit layout.
+
 Pipeline
 ========
 
@@ -260,8 +264,8 @@ both harts at the same moment, when it is written to the L1D.
 7. LR, SC and AMOs execute at the ROB head after the hart's stores drain, as a locked
    read-modify-write in jc_dc. The reservation is cleared by SC, a trap, a
    back-invalidate or eviction of the line, and a store, SC or AMO of the other hart to
-   the line. An LR served by a fill that is not installed sets no reservation. A
-   reserved line is kept from replacement for 64 cycles after the LR.
+   the line. An LR whose miss ends with a fill that is not installed reads the line
+   again after the back-invalidate and sets no reservation. A reserved line is kept from replacement for 64 cycles after the LR.
 8. I/O loads execute at the ROB head and never take forwarded data. An I/O load waits
    until every older I/O store of its hart has its B response. I/O stores drain in order.
    Neither is ever performed in runahead.
@@ -474,7 +478,8 @@ snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
 default) is shared by both harts. A hart in WFI holds no resources beyond its committed
-state.
+state. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
+until it wakes, so nothing is fetched or dispatched for it in between.
 
 The issue queues select the oldest ready entry whatever its hart, and the load pipes and
 MSHRs serve loads without regard to hart, in the pipe order of the jc_dc document. A

@@ -9,16 +9,14 @@ it.
 Features not built yet
 ======================
 
-* make pnr is not written. No unit has been placed and routed, and no routed netlist has
-  been checked for equivalence.
+* No synthesized netlist has run a top-level test with a program checked by the reference
+  model, which the sign-off paragraph of the requirements asks for. The check that a netlist
+  leaves reset from unknown values with its control outputs known runs on each routed unit
+  alone (make pnr-xstart-UNIT), not on jc_core's netlist, and it picks the control outputs by
+  their names.
 * The top-level testbench runs on Verilator only. The simulator runs its self-test
   (make test-tb) but not the core.
 * The reference model has no TLB (see the reference model document, Known limits).
-* jc_fe has no WFI input. jc_core stops its fetch with the runahead fetch stop, ORed with
-  the hart's sleep state.
-* No concurrent assertion checks jc_rob's PMP and satp handshakes. Snapshot caps are not
-  asserted at the top, because jc_core has no per-hart snapshot count. The other per-hart
-  caps are asserted by the bound two-hart checker.
 * Two faults of the redesigned overlap filter, found by its design review, are not fixed
   (design review rows 19 and 22). Both can only block or allow one period wrongly, which
   changes timing and never results.
@@ -29,31 +27,23 @@ Failing tests
 These runs fail and are listed by name in their make target's known-failure list, so that
 the target reports them and does not fail on them.
 
-* make test-mem: inj_l1d_tag_double_dirty and inj_l1d_tag_double_clean. jc_dc finds both
-  uncorrectable tag errors, but ERR_ADDR names the line that the corrupted tag points to,
-  not the line of the access (seen 0x1_8000_8240 and 0x8000_1280, expected 0x8000_0240 and
-  0x8000_0280). make inject SEED=7 fails injections inj09 and inj15 for the same reason.
-* make test-mem: bi_fill_replay_lr. An LR that waits at the ROB head on a miss that a
-  back-invalidate meets reads the line again after the response, so its reservation holds
-  and the following SC succeeds. The jc_core interface (Back-invalidate) says that an LR
-  served by such a fill sets no reservation. Either the core or the interface text has to
-  change.
 * make test-ra: ra_overlap. Under the overlap filter's per-MSHR marks, no head load of
   hash-probe waits on a line that the last period prefetched early, so no decision is
   blocked and cp_ra_flt_overlap is not hit, although marks survived 184 exits. The checker saw
   no disagreement with the design. The case needs a program of its own.
 * make test-ra-smt2: ra_both_full (ra_mlp on both harts, seed 11, PF_CAP 16). No period ends
-  without a free MSHR, so cp_ra_no_free_mshr is not hit. It was hit four times before the
-  redesigned overlap filter and the runahead load changes merged, and the cause is not
-  known. It points to MSHR use in runahead (jc_dc or jc_ra).
-* make test-core-directed: irq_load.plain.seed1, irq_load.shortlat.seed2, irq_load.plain.seed3
-  and irq_load.plain.seed4. The bound two-hart checker, now in every top-level build, finds
-  hart 0 in WFI holding one ROB row and entries in integer queues A and B, the fault of
-  iso-wfi-runahead below.
-* make test-smt-isolation: iso-wfi-runahead (seed 8). A hart whose sleep state has been set
-  for three cycles still holds one ROB row and one entry in each of integer queues A and B,
-  while the other hart runs ahead. The architecture lets a hart in WFI hold nothing beyond
-  its committed state. It points to something dispatched after the WFI flush.
+  without a free MSHR, so cp_ra_no_free_mshr is not hit. The MSHRs are released as
+  specified. A period has no free cycle only if its blocking MSHR is the oldest of 16 busy
+  MSHRs at entry, because with a fixed DRAM latency every older MSHR fills and is freed
+  first. In ra_mlp every period starts on a pointer-chase miss that no period prefetched, so
+  the overlap filter never blocks it, and that miss allocates after the MSHRs in flight. A
+  monitor bound into the make test-ra-smt2 run of this case for the diagnosis (not kept in
+  the project) saw 585 entries, 316 of them with all 16 MSHRs busy, and in each of those 1 to
+  15 older MSHRs were still waiting for their fill (the first freed 1 to 248 cycles after
+  entry). The earlier overlap
+  filter held a hart out of runahead for some steps after each exit, so the MSHRs could
+  drain before a chase miss, which is the likely reason why the point was hit before. The
+  case needs a program of its own.
 
 Targets not met
 ===============
@@ -64,6 +54,28 @@ Targets not met
    * - Target
      - Measured
      - Make target
+   * - Every unit meets 2,780 ps at the slow corner with even port budgets
+     - 12 of 13 units miss, from jc_ra by 48 ps to jc_mmu by 1,049 ps, by the synthesis
+       tool's layout estimate. jc_fe_decode meets it by 1 ps. Nearly every failing path
+       crosses a unit boundary (the RTL fixes are listed below the table).
+     - make synth-units
+   * - The whole core meets 2,780 ps at the slow corner
+     - Missed by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells.
+     - make synth-core
+   * - Every unit routed with no DRC violation and no negative setup or hold slack at WC and
+       BC, its routed netlist proved equal to its RTL, and its control outputs known after
+       reset from an unknown state
+     - No unit passes. jc_ra, jc_ex, jc_fp, jc_biu, jc_rob and jc_dc are routed with every
+       net routed, no router violation, hold met at both corners and the routed netlist
+       proved equal, but setup fails at both corners on boundary paths (worst at WC: jc_ra
+       -75 ps, jc_fp -261 ps, jc_ex -277 ps, jc_biu -318 ps, jc_dc -525 ps, jc_rob
+       -609 ps), while paths between registers meet. jc_rob leaves reset with
+       ra_head_dst_we_o unknown. jc_bp ends routing with 1,297 violations. jc_mmu stops in
+       routing with 1,591 violations and unrouted nets, both around fakeregfile_128x64
+       macros. jc_ren is routed and proved equal as the first six are, with setup at
+       -621 ps at WC, hold at -0.2 ps at BC, and ds_src_ready_o unknown after reset. jc_fe, jc_lsu and jc_iq were not laid out, for
+       lack of time.
+     - make pnr
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 61.8% (compute 106,013 cycles beside hash-probe against 65,568 alone, IPC 1.075
        against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 162,353
@@ -72,11 +84,10 @@ Targets not met
        change, because st1's fetch choice and compute's program are unchanged by it.
      - make smt-share
    * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
-     - On this 8-core machine, from the start to the end of make test, 28 minutes, with 141
-       CPU-minutes spent. make formal and make mutants come after that and were timed
-       separately, not in one run. A run with the jobs limited to 2 was not made. The CPU
-       time of the part measured puts it above 70 minutes on 2 cores before formal and
-       mutants, so the 2-core case may not fit.
+     - Not known for this landing. A 2-core run on a clean clone was stopped unfinished
+       after 92 minutes, with 83 CPU-minutes spent in the recipes that ended, because other work held the
+       machine's load average near 28 (see `CI time`_). No 8-core run was made. The previous
+       landing took 28 minutes and 141 CPU-minutes for make test alone on 8 cores.
      - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the
@@ -206,13 +217,114 @@ it used about 47,000 unsquashed ones, so it now gets fewer instructions from eac
 it fetches. Why was not probed. The top-level targets and make ra-sweep have not been
 run on the change.
 
+Unit port budgets
+-----------------
+
+The unit boundary paths that miss the even port budgets (make synth-units, list in
+``build/syn/ports.txt``) need these RTL changes. None is made yet.
+
+* Kill and flush masking of outgoing valids. jc_ex, jc_fp, jc_iq, jc_lsu, jc_ren, jc_mmu,
+  jc_dc, jc_fe and jc_ra mask an outgoing valid with brk_tag_i, brk_mispredict_i or
+  flush_valid_i in the cycle they arrive (jc_lsu brk_tag_i to wb_valid_o, -867 ps). Register
+  the valid unmasked and let the receiver apply the kill, which it already takes.
+* Kill decode against every entry. brk_tag_i is decoded against the branch mask of every
+  entry in the cycle it arrives (jc_iq 10,022 endpoints, -457 ps; jc_lsu 7,981, -594 ps;
+  jc_ren 3,152, -363 ps; jc_dc 1,937, -642 ps). Register brk_tag_i at the unit's input, or
+  send the one-hot kill mask from a register in the branch unit.
+* Operand bypass. Results leave jc_ex, pass jc_iq's bypass multiplexers to p*_rs*_o and
+  return into jc_ex's ALUs in one cycle (jc_iq p3_wb_valid_i to hx_rs1_o, -439 ps; jc_ex
+  p2_op_i to its result registers, -377 ps). The path crosses two boundaries, so no even
+  split holds it. Move the bypass multiplexers into the executing units, or give these ports
+  a split of their own with the results driven straight from registers.
+* Ready from the request's own fields. jc_biu dc_wb_req_line_i to dc_wb_req_ready_o
+  (-290 ps), jc_dc lk_req_hart_i to lk_req_ready_o (-363 ps) and ptw_req_id_i to
+  ptw_req_ready_o, jc_mmu flush_hart_i to itw_req_ready_o, fe_pmp_hart_i to fe_pmp_ok_o
+  (-1,016 ps) and pmp_rd_addr_i to pmp_rd_data_o (-728 ps), jc_ren inq_uop_i to inq_pop_o
+  (-662 ps). Make each ready depend on registered state alone, and return the PMP read a
+  cycle later.
+* Wide inputs decoded into large state on arrival. jc_mmu sfence_hart_i into every TLB
+  entry (-1,512 ps), jc_ren ra_enter_i into the free-list snapshots (-493 ps), jc_lsu
+  ra_active_i into the runahead cache (-820 ps), cm_sq_idx_i and lk_rsp_data_i into the
+  store queue head (-949 ps), jc_rob res_rob_id_i into the slots (-431 ps), jc_bp rs_bpq_i
+  and cm_bpq_i (-543 ps), jc_iq ld4_wb_prd_i and ld5_wb_prd_i into the wakeup (-726 ps).
+  Register the input at the boundary and apply it one cycle later.
+* jc_bp's redirect. f3_pd_jump_i reaches f3_redirect_o and f3_npc_o with no register
+  (-674 ps). Register the redirect, or move the predecode compare into jc_bp's own stage.
+* jc_rob's PMP write. pmp_wr_addr_o, pmp_wr_data_o, pmp_wr_hart_o and pmp_wr_valid_o are
+  computed from the head row in the cycle they leave (-786 ps). Register them.
+* Error injection. inj_done_o depends on the injection inputs in the same cycle in jc_dc,
+  jc_mmu and jc_fe (jc_mmu -639 ps). Register inj_done_o.
+
+CI time
+-------
+
+bash .ci/run now spends its time as follows.
+
+* make test runs the FP kernels once, in test-core-fp. test-core's second run of them is
+  left to make test-full.
+* The st1 and smt2 models wait on the reference model library's file rather than on a
+  phony check, so that make -j starts them first. Before, make -j put them behind every
+  unit test, and the top-level runs with them.
+* lint and elab have one target a unit. They, make formal and make mutants run in the same
+  make -j call as make test, and make coverage then merges the data of make test without
+  running it again.
+* Verilator compiles through ccache where it is installed, so that its runtime library is
+  compiled once for all builds with the same options. A jc_bp harness build took 65
+  CPU-seconds with an empty cache and 42 for a mutated copy whose runtime library came
+  from the cache. Other files of a mutated model differ and are compiled again.
+* Each mutant row's test runs with one make job, so that its first failing part ends it,
+  and the rows run side by side, the longest first. M29 and M30 each ended after about six
+  minutes, where their earlier runs timed out.
+
+The 2-core run was made on a clean clone of this branch at the commit before the models
+were made to start first, in a folder outside the worktrees, with an empty HOME, under
+``taskset -c 0,1`` (so nproc, make -j, TB_JOBS and MUTANT_JOBS were 2). Every make recipe
+line was timed through a wrapper shell given in MAKEFLAGS. The parts that ended before the
+run was stopped took these CPU times, and their wall times were two to four times longer
+because of the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of bash .ci/run
+     - CPU minutes
+   * - The smt2 model build (one Verilator run with coverage, -O1)
+     - 13.8
+   * - make test-jc_iq (two harness builds, two Verilator runs, two simulator runs)
+     - 10.6
+   * - The other 13 unit tests, test-common and test-tb, with their builds
+     - 21
+   * - The reference model and its library
+     - 1.3
+   * - make formal (formal-jc_ren)
+     - 0.3
+   * - make elab and most of make lint
+     - 4.2
+   * - Eight mutant rows (M19 with its two proofs, M22 to M25, M28 to M30)
+     - 31
+
+The st1 model build started only after every unit test (the ordering fixed since) and had not
+ended after 26 minutes, so no top-level run, no reference model comparison and no coverage
+merge ran, and 22 mutant rows did not end. The mutant rows that ended agree with the
+verdicts below. From these parts and the previous landing's 141 CPU-minutes for make test,
+the whole of bash .ci/run is estimated at about 200 CPU-minutes, which is near the
+120-minute limit on two idle cores. That is an estimate, not a measurement.
+
+Each top-level model build is a single Verilator run at -O1, and the jc_iq harnesses and
+the mutants' rebuilds of them are the largest unit costs. A mutant rebuilds its whole unit
+harness, as the C++ of a mutated model differs in most files. Building the unchanged parts
+once would need Verilator's hierarchical blocks in each unit harness, which has not been
+tried.
+
 Mutants
 =======
 
-* M19 (jc_rob) is proved equivalent by eqy at one hart with a proof of its own
-  (dv/mutants/M19.eqy). The readers of the commit priority are flattened into jc_rob and the
-  other submodules are black boxes. At two harts the original and the mutated condition are
-  both true, which rests on reading, not on a proof.
+* M19 (jc_rob) survives make test-jc_rob and is proved equivalent by eqy at one and at two
+  harts, each with a proof of its own (dv/mutants/M19.eqy and M19_h2.eqy), at the full size
+  of jc_rob. The readers of the commit priority are flattened into jc_rob and the other
+  submodules are black boxes. Run alone by make mutants' runner (python3 dv/mutants/run.py
+  M19), the test passed in 118 s, the one-hart proof in 176 s and the two-hart proof, of
+  542 partitions, in 521 s.
 * M24 (jc_lsu) is waived. Its loop ends only when its 32-bit index wraps, so simulation stays
   at time zero, where no cycle watchdog runs. make mutants checks instead that the
   elaboration check refuses the mutated line. M24 and M28 are the two waivers.
@@ -221,6 +333,16 @@ Mutants
   just after it, and M28 still survives. A side-by-side simulation of product and mutant
   differed only in the operand outputs of idle ports in the first cycle after reset, which
   carry no meaning while their valid is low, so M28 is waived with that reason.
+* M29 and M30 (jc_iq), which timed out in the last complete run, are killed by
+  make test-jc_iq. Run alone by make mutants' runner (python3 dv/mutants/run.py M29 M30), each
+  failed in its first part, the two-hart Verilator run, on the checker's assertion that the
+  second grant of a queue is one-hot (queue B for M29, queue A for M30), after 329 s and
+  376 s on the loaded machine.
+* In the 2-core run of bash .ci/run (see `CI time`_), the rows that ended gave the same
+  verdicts: M19 proved equivalent by both proofs, M22, M23, M25, M29 and M30 killed, M24's
+  elaboration refusal confirmed and M28 passing its test under its waiver. The other 22 rows
+  were not run to the end in this landing, so their verdicts are those of the last complete
+  run of make mutants.
 * Rows whose line moved because of edits above it are applied at the nearest line with the
   drawn text, and make mutants prints each such move. The jc_iq rows still apply after the
   per-queue fold.
@@ -228,14 +350,19 @@ Mutants
 Weaknesses found
 ================
 
-* Timing is known only from the synthesis tool's layout estimate, and no unit has been
-  placed and routed. The whole core meets 2,780 ps by 89 ps (make synth-core), but the
-  grouped path list of make synth-core comes from a second timing report that times the
-  netlist without the layout estimate. It shows about 1,000 endpoints below zero, the worst
-  -373 ps from jc_lsu's load queue to jc_iq's queue B, then jc_rob to jc_mmu (-274 ps) and
-  jc_rob to jc_dc (-221 ps). The tool's own estimate moves by about 2% (about 55 ps) with
-  small changes to the text. Some unit margins
-  are thin (jc_fe 5 ps, jc_iq 13 ps, jc_dc 16 ps, jc_ren 22 ps, jc_bp 28 ps, jc_lsu 42 ps).
+* The grouped path list of make synth-core comes from a second timing report that times the
+  netlist without the layout estimate, without port buffers and without repair. Its 1,000
+  latest endpoints all lie in jc_rob, down to -1,132 ps behind an unbuffered gate with a
+  fan-out of 26, while the estimate puts the worst path at -306 ps inside jc_fp's divider.
+  The list stops at 1,000 endpoints, so it does not tell how many paths across units are
+  below zero. The tool's own estimate moves by about 2% (about 55 ps) with small changes
+  to the text.
+* The hold budgets of the unit SDC count on a clock tree latency of 100 ps at both ends of a
+  boundary. The routed units have trees from 111 ps (jc_ra) to 357 ps (jc_ren), and up to
+  605 ps with 304 ps of skew in jc_dc (203 ps to 423 ps in jc_rob), the two routed units
+  with memory macros (make pnr-layout-UNIT, clock tree step). A boundary between units of unlike trees has
+  less hold margin, or less setup margin, than the SDC assumes, so the unit results hold
+  for the core only with its trees balanced to about 100 ps or the budgets adjusted.
 * jc_iq.v has 1,513 lines after the per-queue fold, because the unit top has about 230
   ports: 455 lines of port list and declarations, 470 lines of instance connections, 212
   wire declarations and about 270 lines of assignments and processes.
@@ -244,26 +371,32 @@ Weaknesses found
   prefetch.
 * The overlap rule assumes that the blocking miss and the prefetched line take about equally
   long, as misses to DRAM do (design review row 19).
-* fflags is not on the commit trace, so a wrong flag from the core is caught only when a
-  later instruction reads fflags, fcsr or mstatus. The directed FP programs read fflags after
-  every operation, the random programs only at random points.
+* The reference model compares trc_fflags_o in every slot: the accrued flags after each F
+  or D commit, zero in every other slot. The models with the core's trace port were being
+  rebuilt at the end of this work, so make test-core-fp has not yet run with the comparison
+  (make test-refmodel-dpi passed with it). The bound trace checker does not check the
+  field's reset value.
 * make test-fp-vectors takes NaN results and invalid integer conversions from the
   specification, not from softfloatpy, whose NaN rules differ. FMIN, FMAX and FCLASS come
   from softfloatpy's compares and the specification.
-* FP runs only in M mode, with no FP in S or U mode, under Sv39 or to I/O space. FP under
-  runahead is exercised lightly: the FP-store-in-runahead cover point was hit once, in the
-  smt2 FP pairs, and no top-level check reads what that store leaves in the runahead cache.
+* FP in S and U mode under Sv39 is run by one directed program (fp_priv), and FP to I/O space
+  by one (fp_io). The random FP programs run in M mode only. FP under runahead is exercised
+  lightly: the FP-store-in-runahead cover point was hit once, in the smt2 FP pairs, and no
+  top-level check reads what that store leaves in the runahead cache.
 * The RVWMO checker leaves address, data and control dependencies out of program order and
   looks at the last 64 shared accesses of each hart, which makes it weaker, never stricter.
-  When two stores wrote the same value, a load of that value adds no order. FP loads of
-  shared data are not judged, and such a load fails the run. Within a shared region only an
-  AMO or SC of the other hart ends a reservation in the checker's view.
+  When two stores wrote the same value, a load of that value adds no order. Within a shared
+  region only an AMO or SC of the other hart ends a reservation in the checker's view. FP
+  loads of shared data are judged, but only litmus_fp (message passing with FSD, FLD and FLW)
+  runs them, because the random shared programs have no FP.
 * SFENCE.VMA on one hart leaving the other's translations cannot be seen at the ports, so
   only correct results are checked. A store of one hart meeting the other's load while it
   waits on an MSHR is shown by outcome counts only.
 * The runahead invariant checker checks I/O writes by count, not address, and its entry
-  and overlap assertions follow its own model of the jc_ra document. No I/O access attempted
-  by a hart in runahead was covered, only the other hart's.
+  and overlap assertions follow its own model of the jc_ra document. ra_io and inj_ra_poison
+  show that a period reached their load by counting pseudo-retired lanes from the exit PC,
+  which holds only while the period runs straight-line code without compressed
+  instructions, as in those programs.
 * The cover points cp_ra_irq_with_fill (an interrupt and the blocking fill in one cycle)
   and cp_br_resolve_after_exit were never hit. The first has its test only in make ra-full,
   which has not been run. ra_inv_branch_exit uses the unresolved-branch and busy-divider
@@ -271,14 +404,16 @@ Weaknesses found
 * The kernels' runahead on and off identity is checked only in make ra-full, which has not
   been run, because those runs are too long for make test. make test-ra compares random
   programs built to miss.
-* make inject's tag injections check only that the logged line is one the core read. The
-  directed row-17 runs check the exact line. In the written-back kind the flipped bytes are
+* make inject's tag injections check only that the logged line is one the core read, by the
+  end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
+  the access that found the error, and the line whose dirty data a double tag flip lost is
+  not known to the core, so make inject's count of lost bytes looks at the logged line, which
+  is the lost line only when the access was to that line. In the written-back kind the flipped bytes are
   not compared when a later pass stores the word again. Single TLB flips in bits 28 to 63
   hide the entry without an event and are judged by the commit stream alone, and double
   flips outside the protection pass only if the commit stream still equals Spike's.
-* Not covered at the top level: bus errors on I/O loads and on fills for committed stores,
-  and a poisoned word loaded in runahead. The DTLB thrash of make test-mem-smt2 does not
-  provoke jc_mmu's forward-progress weakness below.
+* Not covered at the top level: a bus error on the fill of an LR, SC or AMO. The DTLB thrash
+  of make test-mem-smt2 does not provoke jc_mmu's forward-progress weakness below.
 * jc_mmu's forward progress rests on pinning the DTLB entry that a walk answered until its
   access replays (jc_mmu unit document, Walks, kills and answers). A PTE changed without the
   SFENCE.VMA that the privileged specification requires can give an overlapping fill of
@@ -312,24 +447,83 @@ Weaknesses found
 * No R or B beat can be offered in the first cycle after reset, because the L2 owes no
   response across a reset, so that part of the first-cycle reset test checks the L2 model's
   ready signals only.
+* The write-back and read order of jc_biu is proved only to a depth of 14 cycles (make
+  formal, formal-jc_biu), with no back-invalidate, APB access, I/O access or error event, and
+  with an L2 that answers a write only while every accepted write has all its W beats. The
+  whole unit did not close by induction in the time tried. The concurrent form of the
+  property runs without these limits in the jc_biu and jc_dc benches and at the top.
+* The snapshot cap assertion (jc_smt_snap_checker) has run only in make test-core, where no
+  cap is set, so its cover point c_snap_at_cap was not hit. make test-smt-isolation, whose
+  iso-caps runs set small caps, has not been run with it. In the same make test-core runs
+  jc_rob's PMP write and satp change cover points were hit 62 and 12 times.
+* The proof of jc_rob's commit order covers the choice within each hart's head row. The
+  order of rows across cycles is checked only by the commit model of the top-level runs.
+* The proof of jc_lsu's store queue lets dispatch allocate four of the 24 entries, because
+  the induction at the full size did not finish in the time tried. The concurrent form of its
+  properties runs at the full size in the jc_lsu bench and at the top.
 * The Murphi models leave out data values beyond three ages, beats, backpressure, I/O,
   AMOs, ECC and runahead, and two planted faults (a response sent before the L1I fill, and
   replacement that ignores a reservation) were not found by them. See the protocol models
   document.
-* Line and branch coverage is 97.8% and 93.0% against the 90% target, from the 129
-  top-level runs of make test on this tree (core, smt2, directed, FP, memory and runahead
-  runs), merged and reported by the steps of make coverage. The litmus, contention and
-  isolation runs are not in the merge. The lowest groups are the RAM wrappers and
-  synchronizers under rtl/common (29% of lines, 50% of branches, most of it wrapper shapes
-  that the core does not instantiate), jc_mmu's branches (85%), jc_biu's branches (86%) and
-  jc_dc's branches (90%). The uncovered lines and branches have not been listed one by one
-  with their reasons. Of the 84 cover points of the verification plan, 55 were hit, 14 were
-  not (among them cp_ra_irq_with_fill, cp_br_resolve_after_exit, the back-invalidate points
-  cp_bi_dirty, cp_bi_wb_pending and cp_bi_four, the tag and ECC double-error points,
-  cp_walks_two_harts and the first-cycle reset points), and 15 have no cover property.
-* The new overlap assertions of the runahead checker have not been shown to fire on a
-  planted wrong block or entry.
+* Line and branch coverage was 97.8% and 93.0% against the 90% target, from the 129
+  top-level runs of make test in the previous landing (core, smt2, directed, FP, memory and
+  runahead runs), merged and reported by the steps of make coverage. The lowest groups were
+  the RAM wrappers and synchronizers under rtl/common (29% of lines, 50% of branches, most
+  of it wrapper shapes that the core does not instantiate), jc_mmu's branches (85%),
+  jc_biu's branches (86%) and jc_dc's branches (90%). Of the 84 cover points of the
+  verification plan, 55 were hit, 14 were not (among them cp_ra_irq_with_fill,
+  cp_br_resolve_after_exit, the back-invalidate points cp_bi_dirty, cp_bi_wb_pending and
+  cp_bi_four, the tag and ECC double-error points, cp_walks_two_harts and the first-cycle
+  reset points), and 15 have no cover property. make coverage now also merges the litmus,
+  contention, isolation, smt2 FP, test-mem-smt2 and test-inject runs, and bash .ci/run runs
+  it over the data of make test, where it fails on the cover points until all are hit. It
+  has not been run on this landing's tree, because its top-level runs did not finish on the
+  loaded machine (see the CI row above), so the uncovered lines and branches are still not
+  listed one by one with their reasons.
+* Cover points of the memory system, MMU, FP, errors and reset, from the coverage data of
+  single runs of make test's lists on this tree (test-mem and test-mem-smt2 in full, fp_priv,
+  fp_io, fp_arith and fp_convert of test-core-fp, litmus_fp on smt2, and one contention run).
+  bi_four takes about 170,000 cycles, 8 to 9 minutes on a loaded machine.
+  Hit: cp_bi_l1i_miss, cp_bi_reserved, cp_bi_amo_locked, cp_bi_prefetched, cp_bi_four,
+  cp_uninstalled_fill_replay, cp_uninstalled_fill_lr, cp_bank_conflict, cp_drain_fill_set,
+  cp_cross_hart_store_load, cp_walks_two_harts, cp_ecc_double_clean, the FP points, the
+  runahead I/O and poison points, and the bus error kinds of I/O loads, PTE reads,
+  write-backs, I/O stores and store fills. cp_sc_fail_other_hart is hit by make
+  test-smt-contention, whose data make coverage does not merge. Not hit or not run there:
+
+  * cp_bi_mshr, cp_bi_dirty and cp_bi_wb_pending could never be hit before this work,
+    because the back-invalidate source cleared their flags after setting them in the same
+    edge. The checks behind them (the mailbox flags of bi_order) used other flags and were
+    not affected. With the source fixed, bi_order, bi_fill_replay and bi_four hit
+    cp_bi_mshr and cp_bi_dirty. cp_bi_wb_pending is still not hit: no test sends a
+    back-invalidate of a line whose write-back waits for its B response.
+  * cp_apb_write_vs_inc was not hit by bi_four, whose one write of MSHR_OCC did not come
+    after more than 8 cycles of MSHRs in use. The write's timing was not tuned.
+  * cp_ra_useless_eighth has no cover property. It is a runahead point, outside this work.
+  * cp_rst_first_axi cannot be hit. In the first cycle after reset the core has no request
+    (its first read follows a few cycles later, jc_core interface, Reset) and the L2 owes no
+    response.
+  * cp_rst_first_bi was not hit in any of these runs: the core keeps bi_req_ready_o low in
+    the first cycle after reset, which the interface (Reset) allows. cp_rst_first_apb is
+    hit in every run.
+  * cp_tag_double_clean and cp_tag_double_dirty are hit only by inj_l1d_tag_double_clean and
+    inj_l1d_tag_double_dirty, which fail on the ERR_ADDR fault above, and a failing run
+    keeps no coverage data.
+  * cp_irq_held_io and cp_irq_held_atomic are aimed at by irq_once and irq_load of make
+    test-core-directed, and cp_parity_l1i, cp_parity_tlb, cp_ecc_single, cp_bus_err_fetch,
+    cp_bus_err_load, cp_bus_err_pf, cp_apb_slverr and the cp_rst_mid points by runs of
+    test-core-directed, test-core, test-inject and test-ra. Those targets were not run on
+    this tree, so whether these points are hit is not known.
+  * No run takes a bus error on the fill of an LR, SC or AMO.
+* Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
+  verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
+  caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
+  overlap mark, the cause of the ra_overlap failure above, so a_ra_overlap_blocks never
+  judges a decision. The wrong block and both wrong entries were caught.
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
   because the watchdog stops before the final blocks.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and
-  pair, make ra-full and make test-smt-full, and was not run in full.
+  pair, make ra-full and make test-smt-full, and was not run in full. One run, started on the
+  tree before this work with 2 jobs on a machine loaded about fourfold, had passed the unit
+  tests of the RAM wrappers, jc_biu, jc_bp, jc_dc, jc_ex, jc_fe, the decoder, jc_fp, jc_iq
+  and jc_lsu after two hours, with no failure, and had not reached the top-level lists.

@@ -158,7 +158,8 @@ initial value, can be the source without closing a cycle, and no older source th
 hart has already seen (CoRR, CoWR). When several stores of one value could be the source,
 the load is accepted and adds no reads-from or coherence edge, so the checker never
 rejects a legal execution on a guess. A load value must also be the sign or zero extension
-of its bytes. The search for a cycle stops after four million visits and then fails the
+of its bytes. FP loads are judged in the same way: FLD and C.FLD read 8 bytes, and FLW reads
+4 bytes whose value in the register must be NaN-boxed. The search for a cycle stops after four million visits and then fails the
 run, so an undecided load is never accepted.
 
 The checker cannot see when a plain store reaches the L1D, so the model ends the other
@@ -166,11 +167,12 @@ hart's reservation only on an AMO or SC of that hart. An SC that succeeds althou
 store of the other hart was written between its LR and itself is found only when
 coherence edges already place that store there. Syntactic dependencies (address, data
 and control) are not part of the preserved program order it builds, which makes it weaker
-and never stricter. make test-rvwmo replays 21 hand-made traces through it: 15 forbidden
-ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, MP, SB, LB
-and 2+2W with fences, MP with release and acquire, two AMOs reading one value, an SC after
-the other hart's AMO, an AMO older than its hart's view) that it must refuse, and 6 allowed
-ones that it must accept.
+and never stricter. make test-rvwmo replays 25 hand-made traces through it: 17 forbidden
+ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, an FLW value
+that is not NaN-boxed, MP, SB, LB and 2+2W with fences, MP with fences and an FLD, MP with
+release and acquire, two AMOs reading one value, an SC after the other hart's AMO, an AMO
+older than its hart's view) that it must refuse, and 8 allowed ones, two of them with FLW and
+FLD, that it must accept.
 
 Top-level test lists
 ====================
@@ -191,9 +193,11 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-core
      - st1
      - The team's RV64IMC programs, the privilege programs, the random programs of seeds
-       1 to 20 and the random S- and U-mode programs of seeds 1 to 10, at a 100-cycle miss
+       1 to 8 and the random S- and U-mode programs of seeds 1 to 5, at a 100-cycle miss
        latency with random backpressure on every channel, out-of-order responses and
-       random back-invalidates, and two resets in traffic.
+       random back-invalidates, and two resets in traffic. make test-full adds the FP
+       kernels, which make test runs in make test-core-fp, random seeds 9 to 20 and S- and
+       U-mode seeds 6 to 10.
    * - make test-core-directed
      - st1
      - Each directed program below at seed 1 with the L2 model's default latencies, all
@@ -209,23 +213,27 @@ run, and a run passes only on the testbench's PASS line.
        256-byte region with loads, stores, AMOs, LR/SC and fences.
    * - make test-core-fp
      - st1 and smt2
-     - The directed FP programs, the FP kernels and the random F and D programs of seeds 1
-       to 8 on st1 with the traffic of test-core, each commit log but those of fp_irq and
-       fp_fma_rate also compared with Spike, and ten smt2 pairs of FP programs beside each
-       other, beside random FP programs and beside integer kernels. It prints the cycles of
-       fp_fma_rate's dependent chain and independent stream of 256 FMAs each.
+     - The directed FP programs, the FP kernels, fp_priv, fp_io and the random F and D
+       programs of seeds 1 to 4 on st1 with the traffic of test-core, each commit log but
+       those of fp_irq, fp_fma_rate and fp_io also compared with Spike, and six smt2 runs:
+       five pairs of FP programs beside each other, beside random FP programs and beside
+       integer kernels, and litmus_fp. make test-full runs seeds 1 to 8 and ten pairs. It
+       prints the cycles of fp_fma_rate's dependent chain and independent stream of 256 FMAs
+       each.
    * - make test-mem
      - st1
      - The design-review rows 5 and 14 to 18, the directed error programs, bus errors on PTE
-       reads, I/O stores and write-backs, and mmu_pages, each at seed 1 or 2 with the options
-       of the L2 model that its case needs (see `Memory system and MMU programs`_).
+       reads, I/O loads, I/O stores, write-backs and the fill of a committed store, a
+       poisoned word and an I/O load reached in runahead, more back-invalidates offered than
+       the core takes, and mmu_pages, each with the options of the L2 model that its case
+       needs (see `Memory system and MMU programs`_).
    * - make test-mem-refmodel
      - none
      - The reference model against Spike on the memory and MMU programs that Spike can run, and
        bus_err_walk on Spike with its error window unmapped.
    * - make test-mem-smt2
      - smt2
-     - mmu_thrash on both harts.
+     - mmu_thrash on both harts. Its coverage joins make coverage.
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -302,6 +310,12 @@ release atomics (o2).
      - Hart 0 writes x twice, hart 1 reads it twice. Each read is 0 (older), 1 or 2, and
        the outcome is the first plus three times the second.
      - 1, 2 and 5 (the second read older than the first), with no ordering.
+   * - litmus_fp (o1 only)
+     - Hart 0 writes x with FSD, then y, hart 1 reads y, then x with FLD and with FLW. Bit
+       0: new y, bit 1: FLD read new x, bit 2: FLW read the new low word of x. Run by make
+       test-core-fp on smt2, so that the RVWMO checker judges FP loads (cp_rvwmo_fp_load).
+     - 1, 2, 3 and 5 (new y with an old x, or FLD new and the younger FLW old). FENCE w,w
+       and FENCE r,r.
 
 smt_contention runs these phases on both harts, with hart 0's counts of SC failures,
 broken reservations, failed SCs after the other hart's SC, and old and new values seen
@@ -321,8 +335,9 @@ smt_isolate holds one program per kind. The smt checker bound inside jc_core che
 that no hart grows a resource past its cap (ROB rows, the four issue queues, LQ and SQ)
 once the cap has been stable for four cycles, except by one group from holding none as
 the jc_ren document allows (a store, AMO, LR or SC takes two memory queue entries), and
-that no hart commits more than its commit cap in a cycle. Snapshots are not checked,
-because no net of jc_core counts a hart's snapshots. It checks that a hart in WFI holds
+that no hart commits more than its commit cap in a cycle. A second checker,
+jc_smt_snap_checker, reads each hart's snapshot count inside jc_ren and checks the snapshot
+caps by the same rule, a group taking at most two snapshots. The smt checker also checks that a hart in WFI holds
 no ROB row, queue entry or LQ entry two cycles after it sleeps and takes no SQ entry
 (unless +no_wfi_hold_check), and that with +commit_gap_max no hart goes longer without a
 commit outside WFI. At the end it prints the cycles at a small cap, the interrupts,
@@ -460,6 +475,18 @@ Directed programs
    * - fp_fma_rate
      - A dependent chain and an independent stream of 256 FMADD.D each.
      - Their cycle counts, printed by make test-core-fp, and the trace.
+   * - fp_priv
+     - Under Sv39, FP arithmetic, FLD, FSD, FLW, FSW and FMADD.S in S mode through a
+       gigapage and a 4 KiB page, and in U mode through the user alias, with fflags read
+       in both modes, sstatus.SD after FP writes, and an FLD and an FSW in U mode to a
+       supervisor page (causes 13 and 15).
+     - Values, flags, causes and tval, and the trace against the model and Spike.
+       cp_fp_s_sv39 and cp_fp_u_sv39.
+   * - fp_io
+     - FSD, FSW, FLD, FLW, C.FSD and C.FLD to I/O registers that keep their value, with
+       integer loads of the same words, and an FP result sent out and read back.
+     - Each I/O read's value against the FP register (FLW NaN-boxed) by the trace monitor,
+       the values in the program, and the trace. cp_fp_io_load and cp_fp_io_store.
 
 The port checkers run in every run. They cover the SVA items of the specification: the
 AXI4, APB3 and back-invalidate protocol and reset rules, the commit-trace sanity checks
@@ -499,6 +526,34 @@ Memory system and MMU programs
        the 32 DTLB entries, with independent loads.
      - No hang and every value right. Cycles in which the two walkers read for different
        harts.
+   * - bus_err_io
+     - I/O loads of 8, 4, 2 and 1 bytes, an FLD and an FLW, one behind a miss, into an I/O
+       window whose reads fail, and a committed store whose line read fails, run with
+       SLVERR on the I/O window and DECERR on the line and then swapped.
+     - Cause 5 with the address in tval and the destination unchanged for each I/O load,
+       BUS_FAULT with the I/O address, the I/O read's error response by the trace monitor.
+       For the store, no trap, BUS_ST_FILL with the line, and err_irq raised and cleared.
+   * - bi_four
+     - bi_traffic with the back-invalidate source allowed six open requests at 150 per
+       thousand cycles, and an APB write of MSHR_OCC 3,000 cycles after reset.
+     - The port checkers, which fail more than four accepted requests, and the checks of
+       bi_traffic. cp_bi_four (a fifth request held off) and cp_apb_write_vs_inc.
+   * - inj_l1d_data_clean
+     - A double flip in word 0 of a load's fill, which installs the line clean.
+     - REFETCHED with the line, and memory's value for every load (cp_ecc_double_clean).
+   * - inj_ra_poison
+     - A store poisons word 0 of a dirty line. A load of a 2,000-cycle line blocks the ROB
+       head, and a load of the poisoned word that waits for a divide chain is reached in the
+       period.
+     - No trap and no event in the period, one POISON_TRAP for the one load that took cause
+       24, which is the load after the exit. The run fails unless a period pseudo-retired
+       past the poisoned load (cp_ra_poison_pseudo_retired, +expect_ra_poison).
+   * - ra_io
+     - A load of a 2,000-cycle line blocks the ROB head, and an I/O load that waits for a
+       divide chain is reached in the period, twice.
+     - No I/O read in the period (runahead checker), one read for each committed I/O load
+       with its value (trace monitor). The run fails unless a period pseudo-retired past the
+       I/O load (cp_ra_io_pseudo_retired, +expect_ra_io).
 
 PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
 lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
@@ -981,14 +1036,18 @@ events. The TLBs are left out, because the programs run in bare mode.
    * - Partial store, then full store, into a poisoned word
      - The partial store keeps the poison (a later load takes cause 24). The full store
        clears it.
-   * - A hart in runahead loads a poisoned word
+   * - A hart in runahead loads a poisoned word (inj_ra_poison in make test-mem)
      - No trap and no event during the period. The real load after the exit takes cause
-       24.
+       24. The testbench fails a run with more POISON_TRAP events than loads that took
+       cause 24.
    * - Double-bit flips in L1I data under two parity bits
      - REFETCHED and an identical commit stream.
    * - Bus error on each transaction kind of the bus error table
      - The outcome and event of that table, BUS_ERR counts each failed transaction once,
-       and a prefetch error adds to PF_DROPPED.
+       and a prefetch error adds to PF_DROPPED. The runs are bus_err (fetch and demand
+       fill), bus_err_walk (PTE read), bus_err_io (I/O load, fill for a committed store),
+       bus_err_write (I/O store, write-back) and ra_pf_bus_err (runahead prefetch). An LR,
+       SC or AMO fill with an error response is not run.
 
 Cover points
 ============
@@ -1057,37 +1116,64 @@ Cover points
        executes in jc_fp in runahead.
    * - cp_ra_fp_store
      - An FP store is dispatched in runahead, so that its data goes to the runahead cache.
+   * - cp_fp_s_sv39, cp_fp_u_sv39
+     - An FP instruction committed in S mode and in U mode with data translation by Sv39
+       (reference model).
+   * - cp_fp_io_load, cp_fp_io_store
+     - An FP load and an FP store to I/O space committed (reference model).
+   * - cp_rvwmo_fp_load
+     - An FP load of shared data judged by the RVWMO checker.
+   * - cp_ra_io_pseudo_retired, cp_ra_poison_pseudo_retired
+     - A period pseudo-retires past an I/O load, and past a load of a poisoned word, at the
+       PC given by +ra_io_pc and +ra_poison_pc. Counted from the commit lanes marked as
+       pseudo-retirement against the exit PC, in programs without compressed code there.
    * - cp_bi_mshr, cp_bi_l1i_miss
-     - A back-invalidate meets an MSHR or an L1I miss of its line. cp_bi_mshr is taken at the
-       ports, as a request accepted while a read of its line, of either L1, is open.
+     - A back-invalidate meets an MSHR or an L1I miss of its line. Both are taken at the
+       ports, as a request accepted while a read of its line is open, of either L1 for
+       cp_bi_mshr and an instruction read (ARPROT bit 2) for cp_bi_l1i_miss.
    * - cp_bi_dirty, cp_bi_wb_pending
      - A back-invalidate meets a dirty line, or a write-back of its line waiting for B. Taken
        at the ports, as a write-back of the line between the request and its response, and a
-       request accepted while a write-back of its line waits for B.
+       request accepted while a write-back of its line waits for B. Like cp_bi_mshr, each is
+       taken in the cycle after the response's handshake.
    * - cp_bi_reserved, cp_bi_amo_locked
-     - A back-invalidate meets a reserved line, or a line held by a locked AMO.
+     - A back-invalidate meets a reserved line, or a line held by a locked AMO. Taken as a
+       request accepted at the ports for a line that an LR accepted by jc_dc reserved, before
+       that hart's next locked request, or that an accepted AMO holds until its write.
    * - cp_bi_prefetched
-     - A back-invalidate meets a prefetch in flight of a hart in runahead.
+     - A back-invalidate meets a prefetch in flight of a hart in runahead. Taken as a
+       request accepted for the line of an MSHR read marked as a prefetch whose fill has not
+       ended.
    * - cp_bi_rsp_reordered
      - Back-invalidate responses leave in another order than their requests.
    * - cp_bi_four
      - Four back-invalidates in progress, with bi_req_ready_o low.
    * - cp_uninstalled_fill_replay, cp_uninstalled_fill_lr
      - A load marked for replay, or an LR left without a reservation, by a fill that is
-       not installed.
+       not installed. Taken as a fill response to a waiting load with jc_dc's not-installed
+       flag, and as a request accepted for the line of an LR that jc_dc accepted while a
+       read of that line is open at the ports.
    * - cp_wb_after_wb
      - A write-back held because its line has an earlier write-back waiting for B. Taken at
        the ports, as a write-back of a line within 64 cycles after the held B of its last one.
    * - cp_irq_held_io, cp_irq_held_atomic
      - An interrupt held off by an I/O load on the bus, or by an accepted LR, SC or AMO.
+       Taken as an interrupt pending for the hart (jc_rob) in a cycle in which its I/O read
+       request goes to jc_biu, or in which jc_dc accepts its LR, SC or AMO.
    * - cp_bank_conflict
-     - Two loads on different rows of one bank in one cycle.
+     - Two loads on different rows of one bank in one cycle. Taken as two loads in TG in
+       one cycle with equal address bits 5:3 and different lines.
    * - cp_drain_fill_set
-     - A store drain and a fill on one set in one cycle.
+     - A store drain and a fill on one set in one cycle. Taken as the last beat of a fill
+       accepted by jc_dc while jc_lsu offers a drain to the fill's set.
    * - cp_cross_hart_store_load
-     - A store of one hart marks an executed load of the other hart.
+     - A store of one hart marks an executed load of the other hart. Taken as a store, SC
+       or AMO of one hart written to a line (jc_dc line event) to which the other hart sent
+       a load to jc_dc within the last 64 cycles, so it approximates the mark.
    * - cp_sc_fail_other_hart
-     - An SC fails because the other hart stored to the reserved line.
+     - An SC fails because the other hart stored to the reserved line. Taken from the
+       reference model: a failed SC on the trace after the other hart committed a store, SC
+       or AMO to the line of the hart's last LR.
    * - cp_arid_shared
      - Two outstanding reads share one ARID.
    * - cp_r_interleave
@@ -1098,13 +1184,18 @@ Cover points
      - Each L1D tag error outcome.
    * - cp_parity_l1i, cp_parity_tlb
      - A parity error in the L1I and in each TLB.
-   * - cp_bus_err_kind
-     - A bus error on each transaction kind of the bus error table.
+   * - cp_bus_err_fetch, cp_bus_err_load, cp_bus_err_io_load, cp_bus_err_walk
+     - A bus error on an L1I fill, a demand data fill, an I/O load and a PTE read, each
+       taken from the reference model's judgement of the access fault on the trace.
+   * - cp_bus_err_pf, cp_bus_err_wb, cp_bus_err_io_st, cp_bus_err_st_fill
+     - A bus error on a runahead prefetch, a write-back, an I/O store and the fill of a
+       committed store, each taken from its event in ERR_LOG.
    * - cp_two_walks, cp_walks_two_harts, cp_fetch_data_walks
      - Both walkers have a PTE read outstanding, for two harts, and while a fetch walk is
        open (MMU monitor).
    * - cp_apb_write_vs_inc
-     - An APB counter write and an increment at one edge.
+     - An APB counter write and an increment at one edge. Taken as a write of MSHR_OCC's low
+       word while an MSHR has been in use for more than the counting lag of 8 cycles.
    * - cp_apb_wait
      - An APB transfer with wait states.
    * - cp_apb_slverr
@@ -1118,10 +1209,147 @@ Cover points
 Formal and protocol models
 ==========================
 
-SymbiYosys proves, at small sizes, that the free lists and ownership vectors never lose
-or duplicate a register and that checkpoint restore returns the committed map. A bounded
-proof states its depth. Each property is also written as concurrent SVA and runs in
-simulation.
+make formal runs the SymbiYosys proofs below. Each unit registers its proof in FORMAL in its
+make fragment. A proof reads the RTL as it is, at the sizes that its include files fix, through
+a harness under dv/formal that drives every other input freely and states what the
+specification promises of the unit's neighbours as assumptions. Where the whole unit is too
+large, the proof takes the submodule that owns the property and says so. A proof that fails
+or is undecided, a bounded proof that finds a counterexample and a cover task that leaves a
+cover unreached all fail make formal. The cover tasks show that the assumptions still let
+the harness reach the cases that the properties are about. The times below are from one run
+of make formal on this 8-core machine while other jobs kept its load average near 30, with
+the tasks of one target running side by side. That run of make formal took 36 minutes.
+
+.. list-table:: Proofs of make formal
+   :header-rows: 1
+   :widths: 16 18 44 22
+
+   * - Make target and task
+     - Design under proof
+     - Properties
+     - Kind, depth and result
+   * - formal-jc_ren, int and fp
+     - jc_ren's free lists, snapshots and checkpoint at 8 registers and 3 or 2 architectural
+       registers
+     - No register is lost or owned twice, and every recovery, flush and runahead exit
+       restores the map that the model expects.
+     - k-induction, depth 6, proved, under a minute each
+   * - formal-jc_dc, prove
+     - jc_dc_mshr, 16 MSHRs, full line addresses
+     - No two busy MSHRs hold one line. A read request names an MSHR that waits for it, with
+       its line. An MSHR has one read in flight, and every fill beat names an MSHR whose read
+       is out, so each fill answers one busy MSHR. Each read is reported by one allocation
+       bit before its fill pulse, and each allocation ends once. A request answered OK (a
+       merged load, store or walk, or an allocation) is held by the MSHR it names in the
+       next cycle, an MSHR with a waiting load is not freed, and merged store bytes end only
+       with an install or a failed fill.
+     - k-induction, depth 4, proved, 16 minutes
+   * - formal-jc_dc, reach
+     - the same
+     - A load merges into a read in flight, a miss ends, and a line is read again for its
+       merged stores in the cycle of its fill pulse.
+     - cover, 12 steps, reached at steps 4 and 5, 2 minutes
+   * - formal-jc_biu, rid
+     - jc_biu_rid, 16 IDs
+     - No ID holds more than two reads, a read finds an ID while fewer than 19 are
+       outstanding, and the reads of one ID are answered in order (one read, chosen freely,
+       is followed to its answer).
+     - k-induction, depth 4, proved, 1 minute
+   * - formal-jc_biu, order
+     - the whole of jc_biu
+     - A read of a line is never on AR while a write-back of that line is on AW or waits for
+       its B response.
+     - bounded, 14 steps, no counterexample, 11 minutes
+   * - formal-jc_biu, reach
+     - the same
+     - A read request of the watched line meets its write-back, and a read of that line is
+       on AR while a write-back of another line waits for its B response.
+     - cover, 14 steps, reached at steps 3 and 5, 1 minute
+   * - formal-jc_rob
+     - jc_rob_sel, both harts, every input
+     - Each hart commits only valid, complete slots of its head row, in slot order without
+       passing an older valid slot, within its commit cap (a cap of zero or above four acts
+       as four, a trap lane counts). Lanes equal slots, a head action commits one slot, a
+       blocked hart commits nothing, and a cycle has at most four lanes, one branch, one
+       flush and one sequencer start.
+     - k-induction, depth 1 (combinational, so every input is covered), proved, 5 seconds
+   * - formal-jc_lsu, prove
+     - jc_lsu_sq with jc_lsu_drain, both harts, 24 entries of which dispatch allocates the
+       first four
+     - A store is staged for the L1D or the I/O channel, and handed over, only when it has
+       committed and every older store of its hart still in the SQ has been, so stores leave
+       in program order. Each store is staged and handed over once. A committed store leaves
+       the SQ only after it was handed over. The unit's age matrix agrees with the
+       allocation order.
+     - k-induction, depth 2, proved, 4 minutes
+   * - formal-jc_lsu, reach
+     - the same
+     - A store is drained behind an older store of its hart that waits for its answer, an I/O
+       write is taken, and a drained store is freed by its answer.
+     - cover, 12 steps, reached at steps 4 and 5, 8 minutes
+
+The environment of each proof, from the specification:
+
+* jc_dc_mshr: jc_biu answers only reads that it accepted, each with one last beat, and the
+  main pipe grants an install only when one is requested and reports the end of each
+  granted install once (jc_dc document, Misses).
+* jc_biu_rid: the return path retires a read only for an ID that has one outstanding, and at
+  most 19 reads are outstanding (16 MSHRs, one L1I read per hart and one I/O read).
+* jc_biu order: no back-invalidate, APB access, I/O access or error event arrives, the
+  requesters hold a request until it is taken and have one request at a time per write-back
+  entry, MSHR and L1I port, and the L2 answers a write only while every accepted write has
+  all of its W beats, which is stricter than AXI. The proof is bounded because the whole unit
+  did not close by induction in the time tried.
+* jc_rob_sel: none. The order of head rows across cycles is not in this proof. The commit
+  model of every top-level run checks it.
+* jc_lsu_sq and jc_lsu_drain: dispatch allocates free entries of one hart, one per lane, in
+  program order, commits and runahead frees come in program order per hart and only for
+  valid entries that have not committed, a commit never names an atomic, jc_dc answers each
+  drained store once and the I/O channel each I/O write once. The address, data, walk,
+  atomic and replay inputs are free. At the full 24 entries the induction did not finish in
+  the time tried, so the proof lets dispatch use four entries, and the other 20 stay free.
+
+Each property is also written as a concurrent assertion in a checker module beside the
+unit's own checker. Each runs in the unit's bench on Verilator and on the simulator, and in
+every top-level Verilator run through dv/sva/jc_core_bind.sv. make test-jc_dc, test-jc_biu,
+test-jc_rob and test-jc_lsu passed with them on both simulators, and make test-core passed
+all 37 runs with them and with the snapshot cap checker below. The other top-level targets
+have not been run with them yet.
+
+.. list-table:: Concurrent forms of the proofs
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Checker
+     - Bound to
+     - Assertions
+   * - jc_ren_checker
+     - jc_ren
+     - Ownership, conservation and the checkpoint, as listed under Invariants.
+   * - jc_dc_mshr_checker (dv/sva/jc_dc_checker.sv)
+     - jc_dc_mshr
+     - a_line_once, a_read_waits, a_one_read, a_out_state, a_fill_busy, a_fill_reported,
+       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept
+   * - jc_biu_rid_checker and jc_biu_order_checker (dv/sva/jc_biu_checker.sv)
+     - jc_biu_rid and jc_biu
+     - a_two_per_id, a_id_found, a_valid_is_out, a_pop_out, a_in_order, a_wb_read_order
+   * - jc_rob_sel_checker (dv/sva/jc_rob_checker.sv)
+     - jc_rob, on its commit choice
+     - a_commit_complete, a_commit_in_order, a_commit_cap, a_lanes_counted, a_serial_alone,
+       a_blocked_idle, a_four_lanes, a_one_branch, a_one_flush
+   * - jc_lsu_sq_checker (dv/sva/jc_lsu_checker.sv)
+     - jc_lsu, on its SQ and drain
+     - a_stage_order, a_send_order and their I/O forms, a_stage_once, a_send_once and their
+       I/O forms, a_committed_kept, a_age_order
+
+The jc_biu unit bench binds the jc_biu checkers, and the jc_dc bench, which also holds a
+jc_biu, binds the MSHR checker. jc_rob_csr_checker, beside them in dv/sva/jc_rob_checker.sv,
+checks jc_rob's PMP and satp handshakes in the jc_rob bench and at the top. A PMP write names a
+PMP CSR, comes with the commit of its CSR instruction outside runahead and is followed by its
+hart's flush two cycles later, and a PMP read names the hart of the head operation. satp
+changes only at the end of the hart's drain, in the cycle that the whole-TLB fence of that
+hart starts, and the hart takes no interrupt until the write commits. The TLB fence request
+holds with its operands until done.
 
 The fill, write-back and back-invalidate protocol between the L1s and the L2 is model
 checked with Murphi models run by make model, outside CI. Each counterexample they find
@@ -1136,14 +1364,63 @@ there. A fault the test does not catch is proved equal to the original by eqy, o
 waived with the reason given in its row, and at most two rows are waived.
 
 The eqy proof of a row compares the whole unit at every hart count, unless the row has a
-proof of its own beside the table. M19 has one, because the whole-unit proof of jc_rob
-splits into thousands of partitions. It flattens the readers of the commit priority into
-jc_rob and reads every other submodule as a black box, which holds for the whole unit
-because those sources are the same on both sides and their inputs are compared.
+proof of its own beside the table. M19 has two, one for each hart count, because the
+whole-unit proof of jc_rob splits into thousands of partitions. Each flattens the readers of
+the commit priority into jc_rob and reads every other submodule as a black box, which holds
+for the whole unit because those sources are the same on both sides and their inputs are
+compared.
+
+Each row's test runs with one make job, so that its first failing part ends it, and the rows
+run side by side, the longest first.
 
 M24 and M28 are the two waivers. M24 turns a loop into one that does not end, so the
 simulator stays at time zero and no cycle watchdog can see it. The runner does not simulate
 it and instead checks that the elaboration check refuses the mutated line.
+
+Planted runahead faults
+=======================
+
+The table below lists deliberate test bugs, planted to show that the entry and overlap
+assertions of the runahead checkers (jc_ra_inv_checker and jc_ra_checker) fire. They are not
+mutants of the mutant table and never a switch in the product. ``make planted-ra`` copies the
+tree once per row into the build folder, replaces the row's line of rtl/jc_ra/jc_ra_hart.v in
+the copy, builds the st1 model there and runs every run of make test-ra against it with the
+known-failure list emptied. A row is caught when a runahead checker reports an assertion in a
+run's log. The rows and their lines are in dv/planted/ra_planted.tsv, and the runner is
+dv/planted/run.py. The target fails when a row is not caught, unless PLANTED_UNCAUGHT lists it
+with its reason in the known issues. Each row took 17 to 26 minutes on a loaded machine, most
+of it the model's build.
+
+.. list-table:: Planted runahead faults (deliberate test bugs)
+   :header-rows: 1
+   :widths: 6 30 30 34
+
+   * - Row
+     - Original line and planted line
+     - Fault
+     - Result of the make test-ra runs
+   * - P1
+     - ``overlap_en_i && ovl_mark_q[mark_mshr_i]`` becomes
+       ``overlap_en_i && !ovl_mark_q[mark_mshr_i]``
+     - wrong block: a decision whose MSHR carries no overlap mark is blocked, and one on a
+       marked MSHR enters
+     - Caught by a_ra_overlap_marked in onoff-rshort1, onoff-rshort2, ra_irq, ra_pf_bus_err,
+       ra_disable_mid and ra_overlap. The runs with the filters off (RA_CTRL of 1 or 9) pass.
+   * - P2
+     - ``decide && en_i && !head_fill`` becomes ``decide && en_i``
+     - wrong entry: the hart enters although the blocking fill arrives in the decision cycle
+     - Caught by a_ra_fill_at_decision in ra_fill_at_entry, ra_bi_reserved and ra_walk_exit.
+       ra_fill_at_entry is the run built for this case (cp_ra_fill_at_decision).
+   * - P3
+     - ``reach_useless && !useless_hit`` becomes ``reach_useless``
+     - wrong entry: the hart enters on a decision that the useless filter blocks
+     - Caught by a_ra_decision_counted in onoff-rshort2, ra_irq, ra_useless_recover and
+       ra_disable_mid.
+   * - P4
+     - ``overlap_en_i && ovl_mark_q[mark_mshr_i]`` becomes ``1'b0``
+     - missed block: no decision is ever blocked as overlapping
+     - Not caught. Only ra_overlap failed, on its cover point as in the known issues. No run
+       reaches a decision on a marked MSHR, so a_ra_overlap_blocks has nothing to judge.
 
 Targets
 =======

@@ -78,10 +78,10 @@ $(SMT_SHARED_BUILD)/hart1/seed%.elf: $(SMT_SHARED_BUILD)/shared_seed%.S $$(CASES
 
 .PRECIOUS: $(SMT_SHARED_BUILD)/shared_seed%.S
 
-# Runs that fail today on known core faults, each named in the known issues. iso-wfi-runahead
-# finds ROB rows and queue entries held by a hart in WFI; iso-wfi-wake runs the same case
-# without that assertion, so its wakes are still checked.
-SMT_KNOWN ?= iso-wfi-runahead
+# Runs that fail today on known core faults, each named in the known issues. None fails now.
+# iso-wfi-wake runs the WFI case of iso-wfi-runahead on another seed without the assertion
+# that a hart in WFI holds nothing, so that its wakes are checked on their own.
+SMT_KNOWN ?=
 
 TESTS += test-smt-litmus test-smt-contention test-smt-isolation
 .PHONY: test-smt-litmus test-smt-contention test-smt-full smt-model
@@ -147,6 +147,11 @@ ISOLATE_ELFS = $(foreach k,flood irq wfi sv39 stream,$(call isolate_elf,$(k),0) 
 test-smt-isolation: smt-model $$(ISOLATE_ELFS)
 	@$(call smt_run,$@,$(ISOLATE_CASES))
 FULL_TARGETS += test-smt-full
+
+# The two-hart runs of make test add their coverage data to make coverage
+COVERAGE_RUNS += test-smt-litmus test-smt-contention test-smt-isolation
+COVERAGE_DATA += $(SMT_BUILD)/logs/test-smt-litmus $(SMT_BUILD)/logs/test-smt-contention \
+  $(SMT_BUILD)/logs/test-smt-isolation
 
 # Compute's share of its st1 IPC beside hash-probe on smt2, at MEMLAT=300 and every APB
 # register at reset, with the grant and load-pipe monitors. The models are built in a folder

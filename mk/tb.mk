@@ -54,7 +54,8 @@ TB_MONITORS ?=
 TB_EXTRA += $(TB_MONITORS)
 
 # Unit checkers bound inside jc_core
-TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv
+TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv \
+  dv/sva/jc_dc_checker.sv dv/sva/jc_biu_checker.sv dv/sva/jc_rob_checker.sv dv/sva/jc_lsu_checker.sv
 
 # sim and cosim
 ELF0 ?=

@@ -116,7 +116,7 @@ void jc_ref_set_mtime(long long mtime) { model().mtime = static_cast<uint64_t>(m
 
 int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause, long long tval, int rd_we,
                  int rd_fp, int rd, long long rd_data, int st_valid, long long st_addr, int st_mask,
-                 long long st_data) {
+                 long long st_data, int fflags) {
   jc::Slot slot;
   slot.pc = static_cast<uint64_t>(pc);
   slot.insn = static_cast<uint32_t>(insn);
@@ -132,6 +132,7 @@ int jc_ref_check(int hart, long long pc, int insn, int trap, int intr, int cause
   slot.st_addr = static_cast<uint64_t>(st_addr);
   slot.st_mask = static_cast<uint32_t>(st_mask) & 0xff;
   slot.st_data = static_cast<uint64_t>(st_data);
+  slot.fflags = static_cast<uint32_t>(fflags) & 0x1f;
   if (hart < 0) {
     last_error() = "hart " + std::to_string(hart) + ": expected a hart number, seen a negative one";
     return 1;
@@ -158,6 +159,8 @@ int jc_ref_last_store(long long* paddr) {
   if (paddr != nullptr) *paddr = static_cast<long long>(model().last_store_paddr);
   return model().last_store_valid ? 1 : 0;
 }
+
+int jc_ref_last_info(void) { return static_cast<int>(model().last_info); }
 
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});

@@ -46,7 +46,8 @@ package jc_dpi_pkg;
     input int st_valid,
     input longint st_addr,
     input int st_mask,
-    input longint st_data
+    input longint st_data,
+    input int fflags
   );
   import "DPI-C" function string jc_ref_last_error();
   import "DPI-C" function void jc_ref_accept_bus_faults(input int enable);
@@ -59,6 +60,11 @@ package jc_dpi_pkg;
   );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
+
+  // What the last checked slot was: bit 0 FP instruction, 1 FP load, 2 FP store, 3 I/O access,
+  // 5:4 privilege, 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after
+  // a store of the other hart to its line, 11:9 bus fault (1 fetch, 2 load, 3 I/O load, 4 walk)
+  import "DPI-C" function int jc_ref_last_info();
   import "DPI-C" function void jc_ref_read_error_window(
     input longint lo,
     input longint hi

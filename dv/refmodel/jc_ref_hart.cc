@@ -1,24 +1,16 @@
 // Reference hart execution
 #include "jc_ref_hart.h"
 
+#include "jc_ref_fields.h"
 #include "jc_ref_system.h"
 
 namespace jc {
 
 namespace {
 
-// Instruction fields
-inline unsigned opcode(uint32_t insn) { return insn & 0x7f; }
-inline unsigned rd_of(uint32_t insn) { return (insn >> 7) & 0x1f; }
-inline unsigned funct3(uint32_t insn) { return (insn >> 12) & 0x7; }
-inline unsigned rs1_of(uint32_t insn) { return (insn >> 15) & 0x1f; }
-inline unsigned rs2_of(uint32_t insn) { return (insn >> 20) & 0x1f; }
+// Fields of the integer instructions
 inline unsigned funct7(uint32_t insn) { return insn >> 25; }
 
-inline int64_t imm_i(uint32_t insn) { return static_cast<int32_t>(insn) >> 20; }
-inline int64_t imm_s(uint32_t insn) {
-  return static_cast<int32_t>((insn & 0xfe000000) | ((insn >> 7) & 0x1f) << 20) >> 20;
-}
 inline int64_t imm_b(uint32_t insn) {
   const uint32_t value = (insn & 0x80000000) | ((insn & 0x80) << 23) | ((insn >> 1) & 0x3f000000) | ((insn << 12) & 0x00f00000);
   return static_cast<int32_t>(value) >> 19;
@@ -171,8 +163,9 @@ void Hart::step(const Slot* seen, Commit& commit) {
       execute(insn, commit);
     }
 
-    // Retire
+    // Retire, with the accrued flags that the trace shows after an F or D instruction
     pc_ = pc_next_;
+    if ((fp_insn_class(commit.slot.insn) & kFpInsn) != 0) commit.slot.fflags = fflags_;
     if (!counters_written_) {
       if ((mcountinhibit_ & 4) == 0) minstret_++;
       if ((mcountinhibit_ & 1) == 0) mcycle_++;
@@ -569,6 +562,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     if (word && !commit.rd_from_trace) value = sext32(value);
     reservation_valid_ = true;
     reservation_addr_ = paddr;
+    reservation_hit_ = false;
     write_rd(rd, value, commit);
     return;
   }
@@ -578,6 +572,7 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
     bool success = reservation_valid_ && reservation_addr_ == paddr;
     if (seen_ != nullptr && !seen_->trap && !seen_->st_valid) success = false;
     reservation_valid_ = false;
+    commit.sc_failed_after_other = !success && reservation_hit_;
     if (success) store_value(addr, paddr, source, size, commit);
     write_rd(rd, success ? 0 : 1, commit);
     return;

@@ -142,6 +142,29 @@ enum class Access : unsigned {
 
 constexpr unsigned kPmpEntries = 16;
 
+// FP instruction classes: any F or D instruction, an FP load and an FP store, compressed
+// forms included
+constexpr unsigned kFpInsn = 1;
+constexpr unsigned kFpLoadInsn = 2;
+constexpr unsigned kFpStoreInsn = 4;
+inline unsigned fp_insn_class(uint32_t insn) {
+  if ((insn & 3) != 3) {
+    const unsigned quadrant = insn & 3;
+    const unsigned f3 = (insn >> 13) & 7;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 1) return kFpInsn | kFpLoadInsn;
+    if ((quadrant == 0 || quadrant == 2) && f3 == 5) return kFpInsn | kFpStoreInsn;
+    return 0;
+  }
+  const unsigned opcode = insn & 0x7f;
+  if (opcode == 0x07) return kFpInsn | kFpLoadInsn;
+  if (opcode == 0x27) return kFpInsn | kFpStoreInsn;
+  if (opcode == 0x53 || opcode == 0x43 || opcode == 0x47 || opcode == 0x4b || opcode == 0x4f) return kFpInsn;
+  return 0;
+}
+
+// A reservation covers one 64-byte line
+constexpr unsigned kReservationShift = 6;
+
 // One commit-trace slot
 struct Slot {
   uint64_t pc = 0;
@@ -158,6 +181,8 @@ struct Slot {
   uint64_t st_addr = 0;
   uint32_t st_mask = 0;
   uint64_t st_data = 0;
+  // Accrued fflags after an F or D instruction, zero in every other slot
+  uint32_t fflags = 0;
 };
 
 struct CsrWrite {
@@ -179,6 +204,7 @@ struct Commit {
   uint64_t store_value = 0;
   std::vector<CsrWrite> csr_writes;
   bool rd_from_trace = false;
+  bool sc_failed_after_other = false;
   bool unimplemented = false;
   std::string what;
 };
@@ -225,6 +251,15 @@ class Hart {
   bool reservation_valid() const { return reservation_valid_; }
   uint64_t reservation_addr() const { return reservation_addr_; }
   void clear_reservation() { reservation_valid_ = false; }
+
+  // A store of another hart to the line of the last LR, which can explain a failed SC
+  void note_other_store(uint64_t paddr) {
+    if ((paddr >> kReservationShift) == (reservation_addr_ >> kReservationShift)) reservation_hit_ = true;
+  }
+  bool reservation_hit() const { return reservation_hit_; }
+
+  // Data accesses of the current mode go through Sv39
+  bool data_translated() const;
 
   uint64_t pc() const { return pc_; }
   uint64_t xreg(unsigned index) const { return x_[index]; }
@@ -333,6 +368,7 @@ class Hart {
   uint64_t pmpaddr_[kPmpEntries] = {};
   bool reservation_valid_ = false;
   uint64_t reservation_addr_ = 0;
+  bool reservation_hit_ = false;
 
   // Per-step bookkeeping
   const Slot* seen_ = nullptr;

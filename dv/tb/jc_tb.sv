@@ -107,6 +107,7 @@ module tb
   logic [SLOTS*64-1:0] trc_st_addr;
   logic [SLOTS*8-1:0] trc_st_mask;
   logic [SLOTS*64-1:0] trc_st_data;
+  logic [SLOTS*5-1:0] trc_fflags;
 
   jc_core #(
       .NUM_HARTS(NUM_HARTS)
@@ -185,7 +186,8 @@ module tb
       .trc_st_valid_o(trc_st_valid),
       .trc_st_addr_o(trc_st_addr),
       .trc_st_mask_o(trc_st_mask),
-      .trc_st_data_o(trc_st_data)
+      .trc_st_data_o(trc_st_data),
+      .trc_fflags_o(trc_fflags)
   );
 
   jc_axi_mem #(
@@ -301,7 +303,8 @@ module tb
       .trc_st_valid_i(trc_st_valid),
       .trc_st_addr_i(trc_st_addr),
       .trc_st_mask_i(trc_st_mask),
-      .trc_st_data_i(trc_st_data)
+      .trc_st_data_i(trc_st_data),
+      .trc_fflags_i(trc_fflags)
   );
 
   // Settings
@@ -549,6 +552,7 @@ module tb
   logic [APB_DATA_W-1:0] inj_current;
   logic [APB_DATA_W-1:0] inj_history[$];
   err_event_t err_events[$];
+  err_event_t err_read_due[$];
   logic [63:0] err_expected[$];
   logic [APB_DATA_W-1:0] err_seen_status;
   longint unsigned err_overflows;
@@ -645,11 +649,9 @@ module tb
           seen_event[APB_ARRAY_L1I_DATA][APB_ERR_EVT_REFETCHED];
       inj_seen_parity_tlb = seen_event[APB_ARRAY_ITLB][APB_ERR_EVT_REFETCHED] ||
           seen_event[APB_ARRAY_DTLB][APB_ERR_EVT_REFETCHED] || seen_event[APB_ARRAY_L2TLB][APB_ERR_EVT_REFETCHED];
-      if (e.array <= APB_ARRAY_L1D_DATA && !u_bi.ever_read.exists(longint'(line_of(e.addr)))) begin
-        $error("tb: %s of array %0d names line %h, which the core never read", err_event_name(e.code), e.array,
-               e.addr);
-        errors++;
-      end
+      // The access that found a cache error may read its line only after the repair, so the
+      // line is checked at the end of the run
+      if (e.array <= APB_ARRAY_L1D_DATA) err_read_due.push_back(e);
       if (e.code == APB_ERR_EVT_WB_POISON) wb_poison_line[longint'(line_of(e.addr))] = 1'b1;
       if (e.code == APB_ERR_EVT_TAG_LOSS) tag_loss_line[longint'(line_of(e.addr))] = 1'b1;
       apb_write_checked(APB_ERR_LOG_OFS, APB_ERR_LOG_W1C_MASK);
@@ -827,6 +829,7 @@ module tb
 
   // Every named event was logged, and every POISON_TRAP names the line of a load that took cause 24
   task automatic err_final_check();
+    longint unsigned poison_events;
     if (inj_pending) $display("tb: injection ERR_INJ %h not applied by the end", inj_current);
     foreach (err_expected[i]) begin
       int code;
@@ -853,6 +856,14 @@ module tb
     if (err_events[k].code == APB_ERR_EVT_POISON_TRAP && !u_trace.poison_line.exists(
             longint'(line_of(err_events[k].addr)))) begin
       $error("tb: POISON_TRAP names line %h, where no load took cause 24", err_events[k].addr);
+      errors++;
+    end
+    // A load of a hart in runahead raises nothing, so there is no POISON_TRAP without a trap
+    poison_events = 0;
+    foreach (err_events[k]) if (err_events[k].code == APB_ERR_EVT_POISON_TRAP) poison_events++;
+    if (poison_events > u_trace.poison_traps) begin
+      $error("tb: %0d POISON_TRAP events logged for %0d loads that took cause 24", poison_events,
+             u_trace.poison_traps);
       errors++;
     end
     if (u_trace.poison_traps != 0 && !err_seen_status[APB_ERR_EVT_POISON_TRAP]) begin
@@ -887,6 +898,19 @@ module tb
 
   cp_tag_double_dirty :
   cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_TAG][APB_ERR_EVT_TAG_LOSS]);
+
+  // Bus events that name their transaction kind, logged with array 7
+  cp_bus_err_pf :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_PF]);
+
+  cp_bus_err_wb :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_WB]);
+
+  cp_bus_err_io_st :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_IO_ST]);
+
+  cp_bus_err_st_fill :
+  cover property (@(posedge clk) seen_event[APB_ARRAY_NONE][APB_ERR_EVT_BUS_ST_FILL]);
 
   // Data bits that the armed L1D data flips invert
   function automatic logic [63:0] inj_data_mask();
@@ -1246,6 +1270,13 @@ module tb
       end
     end
     failed += u_core.u_mmu_monitor.check();
+    foreach (err_read_due[i])
+    if (!u_bi.ever_read.exists(longint'(line_of(err_read_due[i].addr)))) begin
+      $error("tb: %s of array %0d names line %h, which the core never read", err_event_name(err_read_due[i].code),
+             err_read_due[i].array, err_read_due[i].addr);
+      failed++;
+    end
+    failed += u_core.u_mem_cover_checker.check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);

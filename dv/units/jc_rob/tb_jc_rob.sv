@@ -79,7 +79,8 @@ package tb_jc_rob_pkg;
     localparam int C_SRET = 26;
     localparam int C_TRAP_S = 27;
     localparam int C_WIDE = 28;
-    localparam int C_N = 29;
+    localparam int C_TRACE_FFLAGS = 29;
+    localparam int C_N = 30;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -208,6 +209,7 @@ package tb_jc_rob_pkg;
     logic [XLEN-1:0] sfence_vaddr_o;
     logic [ASID_W-1:0] sfence_asid_o;
     logic [NH-1:0] sleep_o;
+    logic [NH-1:0] wfi_stop_o;
     logic [NH*3-1:0] frm_o;
     logic [NH*2-1:0] csr_priv_o;
     logic [NH-1:0] csr_mprv_o;
@@ -241,6 +243,7 @@ package tb_jc_rob_pkg;
     logic [LN*XLEN-1:0] trc_rd_data_o;
     logic [LN*XLEN-1:0] trc_st_addr_o;
     logic [LN*XLEN-1:0] trc_st_data_o;
+    logic [LN*5-1:0] trc_fflags_o;
     logic [LN*INSN_W-1:0] trc_insn_o;
     logic [LN*CAUSE_W-1:0] trc_cause_o;
     logic [LN*AREG_W-1:0] trc_rd_o;
@@ -1274,6 +1277,7 @@ package tb_jc_rob_pkg;
 
     // ---------------------------------------------------------------- stimulus state per cycle
     bit [NH-1:0] flushed_now;
+    bit [NH-1:0] wfi_flush_now;
     bit [NH-1:0] mispred_now;
     bit [3:0] ex_busy;
     bit [1:0] mem_busy;
@@ -1474,6 +1478,7 @@ package tb_jc_rob_pkg;
       int  cand;
       ev_t e;
       flushed_now = '0;
+      wfi_flush_now = '0;
       if (!flush_valid_o) return;
       h = int'(flush_hart_o);
       flushed_now[h] = 1;
@@ -1505,6 +1510,7 @@ package tb_jc_rob_pkg;
           ) && !evq[h][$].flushed && last_cm[h] == cyc) begin
         evq[h][$].flushed  = 1;
         evq[h][$].flush_pc = flush_pc_o;
+        wfi_flush_now[h] = (db[evq[h][$].uid].kind == K_WFI);
         // The empty scene: after its mstatus write, two plain instructions, then a stall
         if (db[evq[h][$].uid].scripted && db[evq[h][$].uid].sc.tag == TAG_SCENE_CSR) begin
           scene_flush[h] = 0;
@@ -1792,6 +1798,13 @@ package tb_jc_rob_pkg;
         if (trc_st_addr_o[j*XLEN+:XLEN] != x.st_addr || trc_st_mask_o[j*8+:8] != x.st_mask ||
             trc_st_data_o[j*XLEN+:XLEN] != x.st_data)
           fail($sformatf("uid %0d: trace store fields", x.uid));
+      end
+      begin
+        // Accrued flags after an FP instruction, zero after any other
+        bit [4:0] flags_exp = uses_fp(x.kind) ? (arch[h].fflags | x.fflags) : 5'd0;
+        if (trc_fflags_o[j*5+:5] != flags_exp)
+          fail($sformatf("uid %0d: trace fflags %02h, expected %02h", x.uid, trc_fflags_o[j*5+:5], flags_exp));
+        if (uses_fp(x.kind) && x.fflags != 0) count[C_TRACE_FFLAGS]++;
       end
 
       // State after the commit
@@ -2477,7 +2490,7 @@ package tb_jc_rob_pkg;
       bit holes;
       if (!gen_on || !rob_row_valid_o || chance(150)) return;
       h = rnd(NH);
-      if (flushed_now[h] || mispred_now[h] || sleep_o[h] || cyc < stall_until[h]) return;
+      if (flushed_now[h] || mispred_now[h] || wfi_stop_o[h] || cyc < stall_until[h]) return;
       if (int'(rob_used_o[h*6+:6]) >= row_cap[h]) return;
       lanes = 1 + rnd(4);
       holes = chance(60);
@@ -2662,8 +2675,16 @@ package tb_jc_rob_pkg;
 
     // ---------------------------------------------------------------- WFI
     bit [NH-1:0] sleep_prev;
+    bit [NH-1:0] wfi_stop_prev;
     function void sleep_check();
       for (int h = 0; h < NH; h++) begin
+        // Fetch stops from the WFI flush on and while the hart sleeps
+        if (wfi_stop_o[h] != (sleep_o[h] || wfi_flush_now[h]))
+          fail($sformatf("hart %0d: WFI fetch stop %0d with sleep %0d and WFI flush %0d", h, wfi_stop_o[h],
+                         sleep_o[h], wfi_flush_now[h]));
+        if (!sleep_prev[h] && sleep_o[h] && !wfi_stop_prev[h])
+          fail($sformatf("hart %0d sleeps without a fetch stop in the cycle of its WFI flush", h));
+        wfi_stop_prev[h] = wfi_stop_o[h];
         if (sleep_prev[h] && !sleep_o[h]) begin
           bit [ 3:0] l = line_hist.exists(cyc - 2) ? line_hist[cyc-2][h] : 4'd0;
           bit [11:0] mip = arch[h].mip_sw | {l[0], 1'b0, l[1], 1'b0, l[2], 3'd0, l[3], 3'd0};
@@ -2727,6 +2748,7 @@ package tb_jc_rob_pkg;
       eng_wait   = -1;
       eng_owner  = -1;
       sleep_prev = '0;
+      wfi_stop_prev = '0;
       maps_reset();
       lsu_hold_req_i = '0;
       drain_done_i = '0;
@@ -2752,7 +2774,8 @@ package tb_jc_rob_pkg;
     function bit any_output();
       return trc_valid_o != 0 || cm_valid_o != 0 || flush_valid_o || cm_br_valid_o || hx_wb_valid_o ||
           drain_req_o != 0 || dc_clean_req_o || ic_inval_req_o || sfence_req_o || head_valid_o != 0 ||
-          rf_rd_valid_o != 0 || sq_lk_valid_o != 0 || hold_ack_o != 0 || sleep_o != 0 || rob_used_o != 0;
+          rf_rd_valid_o != 0 || sq_lk_valid_o != 0 || hold_ack_o != 0 || sleep_o != 0 || wfi_stop_o != 0 ||
+          rob_used_o != 0;
     endfunction
 
 
@@ -2787,7 +2810,8 @@ package tb_jc_rob_pkg;
           "traps taken from S or U mode",
           "SRET",
           "traps taken to S mode",
-          "traps at an address that no PC can hold"
+          "traps at an address that no PC can hold",
+          "FP commits that raise flags"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -3140,6 +3164,7 @@ module tb_jc_rob #(
   logic [XLEN-1:0] sfence_vaddr_o;
   logic [ASID_W-1:0] sfence_asid_o;
   logic [NH-1:0] sleep_o;
+  logic [NH-1:0] wfi_stop_o;
   logic [NH*3-1:0] frm_o;
   logic [NH*2-1:0] csr_priv_o, csr_mpp_o;
   logic [NH-1:0] csr_mprv_o, csr_sum_o, csr_mxr_o, csr_satp_sv39_o;
@@ -3163,6 +3188,7 @@ module tb_jc_rob #(
   logic [LN*CAUSE_W-1:0] trc_cause_o;
   logic [LN*AREG_W-1:0] trc_rd_o;
   logic [LN*8-1:0] trc_st_mask_o;
+  logic [LN*5-1:0] trc_fflags_o;
 
   jc_rob #(
       .NUM_HARTS(NUM_HARTS)
@@ -3284,6 +3310,7 @@ module tb_jc_rob #(
       .sfence_all_asid_o(sfence_all_asid_o),
       .sfence_done_i(sfence_done_i),
       .sleep_o(sleep_o),
+      .wfi_stop_o(wfi_stop_o),
       .frm_o(frm_o),
       .csr_priv_o(csr_priv_o),
       .csr_mprv_o(csr_mprv_o),
@@ -3326,7 +3353,8 @@ module tb_jc_rob #(
       .trc_st_valid_o(trc_st_valid_o),
       .trc_st_addr_o(trc_st_addr_o),
       .trc_st_mask_o(trc_st_mask_o),
-      .trc_st_data_o(trc_st_data_o)
+      .trc_st_data_o(trc_st_data_o),
+      .trc_fflags_o(trc_fflags_o)
   );
 
   rob_env #(NUM_HARTS) env;
@@ -3398,6 +3426,7 @@ module tb_jc_rob #(
     env.sfence_vaddr_o = sfence_vaddr_o;
     env.sfence_asid_o = sfence_asid_o;
     env.sleep_o = sleep_o;
+    env.wfi_stop_o = wfi_stop_o;
     env.frm_o = frm_o;
     env.csr_priv_o = csr_priv_o;
     env.csr_mprv_o = csr_mprv_o;
@@ -3431,6 +3460,7 @@ module tb_jc_rob #(
     env.trc_rd_data_o = trc_rd_data_o;
     env.trc_st_addr_o = trc_st_addr_o;
     env.trc_st_data_o = trc_st_data_o;
+    env.trc_fflags_o = trc_fflags_o;
     env.trc_insn_o = trc_insn_o;
     env.trc_cause_o = trc_cause_o;
     env.trc_rd_o = trc_rd_o;
