@@ -36,7 +36,7 @@ Pipeline
      - Work
    * - F0
      - jc_fe
-     - Hart choice by ICOUNT, next PC.
+     - Hart choice (taken block, runahead yield, ICOUNT), next PC.
    * - F1
      - jc_fe, jc_bp
      - L1I tag and data read, ITLB lookup, BTB, bimodal and TAGE table reads.
@@ -219,8 +219,9 @@ Reorder buffer and commit
 =========================
 
 The ROB is 32 rows of four slots. Rename writes one row a cycle for one hart, and the
-rows of each hart form a list in program order. Within a hart the issue queues, the LQ
-and the SQ keep age with local age matrices. Commit takes up to four instructions a
+rows of each hart form a list in program order. The issue queues keep the dispatch order
+of the entries of both harts in one age matrix per queue, and the LQ and the SQ keep age
+within a hart with local age matrices. Commit takes up to four instructions a
 cycle from the two hart heads. The hart with priority alternates every cycle, and no hart
 commits more than its commit cap in one cycle.
 
@@ -454,10 +455,24 @@ that arrives after the exit is dropped by the kill, and a walk still fills the T
 SMT policy
 ==========
 
-Fetch and rename each pick one hart a cycle by ICOUNT, the count of the hart's
-instructions in the front end and the issue queues. A hart in runahead yields to a hart
-that is not in all but one of every N cycles, with N from the APB (2 by default). Each
-hart has APB caps on ROB rows, issue queue entries, LQ and SQ entries and branch
+Fetch and rename each pick one hart a cycle. A hart whose last fetch would be squashed
+gives its fetch cycle to the other hart: when F1 holds the hart's taken block, the last
+block of that hart in which F2 found a predicted-taken branch, F2 redirects the hart in
+the next cycle and squashes what it would fetch now. In a loop with one taken branch per
+iteration, as in most compute kernels, this cycle comes once an iteration. After that a
+hart in runahead yields to a hart that is not in all but one of every N cycles, with N
+from the APB (RA_YIELD), and last the lower ICOUNT wins, the count of the hart's
+instructions in the front end and the issue queues. Rename applies the yield and ICOUNT.
+The exact rules of fetch are in the jc_fe document, section "Hart choice and fetch
+address", and those of rename in the jc_ren and jc_ra documents.
+
+A rule only decides between two harts that may both fetch or rename, so a hart that gives
+way still fetches when the other hart cannot. The yield bounds nothing for the runahead
+hart: in the one cycle of a window in which it does not yield, ICOUNT decides, and a
+normal hart with the lower count can keep it from renaming for a whole period. The
+period still ends on its blocking fill, an interrupt or EN cleared.
+
+Each hart has APB caps on ROB rows, issue queue entries, LQ and SQ entries and branch
 snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB rows,
 15, 15, 18 and 15 entries of the queues A, B, memory and FP, 24 of 32 LQ entries, 18 of 24
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
@@ -465,6 +480,12 @@ most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSH
 default) is shared by both harts. A hart in WFI holds no resources beyond its committed
 state. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
 until it wakes, so nothing is fetched or dispatched for it in between.
+
+The issue queues select the oldest ready entry whatever its hart, and the load pipes and
+MSHRs serve loads without regard to hart, in the pipe order of the jc_dc document. A
+runahead load never waits for an MSHR and never replays for want of one. It allocates a prefetch MSHR only under the
+prefetch cap and otherwise completes INV at once, so the prefetch cap is what keeps MSHRs
+free for a hart that is not in runahead.
 
 Errors
 ======

@@ -1024,7 +1024,7 @@ cleared by writing 1, and writing 0 to them has no effect.
    * - 0x010
      - SMT_CTRL
      - RW
-     - 0x0000_0C02
+     - 0x0000_0C0F
      - Runahead fetch yield and prefetch cap.
    * - 0x020
      - ERR_STATUS
@@ -1205,9 +1205,12 @@ Core registers
    * - 3:0
      - RA_YIELD
      - RW
-     - 2
+     - 15
      - N. A hart in runahead yields fetch and rename to a hart that is not in runahead
-       in all but one of every N cycles. 0 acts as 1, which never yields.
+       in all but one of every N cycles. 0 acts as 1, which never yields. A fetch cycle
+       that the other hart gives away because its own fetch would be squashed (the
+       architecture document, section SMT policy) goes to the runahead hart whatever
+       the window.
    * - 12:8
      - PF_CAP
      - RW
