@@ -10,7 +10,9 @@ rows come from the first review and the next six from the second. Rows 19 to 22 
 a later review of the redesigned overlap filter, which worked cases through the changed
 architecture and runahead controller documents. Rows 23 to 29 come from a review of the
 smt2 hart priority (the taken-block handoff and the RA_YIELD reset), which worked cases
-through the changed architecture, jc_fe and interface documents. The specification (the jc_core interface
+through the changed architecture, jc_fe and interface documents. Rows 30 to 33 come from a
+review of the fetch stop for WFI, a signal from jc_rob to jc_fe added after the bound two-hart
+checker found a sleeping hart holding a ROB row and queue entries. The specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
 
@@ -358,3 +360,36 @@ test-mem those of the memory rows.
        the pipe order of the jc_dc document, and the ROB section says the issue queues
        order the entries of both harts in one age matrix.
      - Documents only.
+   * - 30
+     - WFI is the last word of its line and the next line misses in the L1I before the WFI
+       flush. The flush cannot end an L1I miss, so the AR leaves under backpressure after
+       the WFI's trace slot while the hart sleeps, and the fill is written into the L1I
+       then. The interface said a sleeping hart fetches nothing.
+     - Low
+     - The interface now says that a miss begun before the WFI flush completes and that the
+       hart fetches again only after its last beat. The interrupt bound still holds, because
+       an empty hart takes the interrupt at once.
+     - Documents only. No test sets up this case.
+   * - 31
+     - An interrupt that is pending in mip but masked in mie meets the WFI flush. The jc_rob
+       row read "an interrupt pending", so a masked timer would keep the hart from ever
+       sleeping, and the row named no cycle.
+     - Low
+     - The jc_rob row now says pending and enabled in mie, in the cycle of the WFI flush,
+       with wfi_stop_o still high in that cycle.
+     - Documents only. The jc_rob unit bench checks wfi_stop_o against sleep and WFI
+       flushes in every cycle.
+   * - 32
+     - The interface counted the WFI rule "from the commit", but the hart still fetches in
+       the two cycles after jc_rob's commit decision, and its next slot after a wake can be
+       an exception trap slot (an ECALL, or a fetch fault past the WFI).
+     - Low
+     - The interface counts from the WFI's trace slot and names the exception trap slot.
+     - Documents only.
+   * - 33
+     - The smt checker looks for entries of a sleeping hart two cycles after sleep_o rises,
+       so an entry freed one or two cycles late passes the checker although the interface
+       promises nothing is held from the trace slot on.
+     - Low
+     - Not changed. The two-cycle grace of the checker is listed in the known issues.
+     - make test-smt-isolation and make test-core-directed run the checker with the grace.

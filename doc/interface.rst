@@ -649,10 +649,12 @@ software writes, as the RISC-V privileged specification, section "Machine Interr
 Registers", allows. SSIP and STIP are written by software. A pending and enabled
 interrupt is taken at an instruction boundary within 100 cycles, except while it is held
 off as described below, and a hart in WFI resumes when an interrupt becomes pending and
-enabled in mie, whatever the global enable bits are. From the commit of its WFI until it
-resumes, a hart fetches nothing and holds no ROB row, issue queue or LQ entry, and its SQ
-holds only committed stores that still drain. Its next
-trace slot is the instruction after the WFI or the trap slot of the interrupt.
+enabled in mie, whatever the global enable bits are. From the trace slot of its WFI until
+it resumes, a hart starts no fetch and holds no ROB row, issue queue or LQ entry, and its SQ
+holds only committed stores that still drain. An L1I miss of the hart that began before the
+WFI's flush still completes, and the hart fetches again only after the last beat of that
+fill. Its next trace slot is that of the instruction after the WFI (a commit or an
+exception trap slot) or the trap slot of the interrupt.
 
 An interrupt is taken only if it is pending and enabled at the boundary where it is taken.
 The core decides that boundary in one cycle, from mip (the inputs registered once) and the

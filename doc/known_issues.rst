@@ -355,6 +355,11 @@ Mutants
 Weaknesses found
 ================
 
+* The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
+  sleep_o rises, so an entry freed one or two cycles late would pass it, although the
+  interface promises that nothing is held from the WFI's trace slot on (design review row 33).
+* jc_fe's WFI fetch stop was reviewed after it was built, not before (design review rows 30
+  to 33, all low and fixed in the documents, row 33 listed above).
 * The grouped path list of make synth-core comes from a second timing report that times the
   netlist without the layout estimate, without port buffers and without repair. Its 1,000
   latest endpoints all lie in jc_rob, down to -1,132 ps behind an unbuffered gate with a

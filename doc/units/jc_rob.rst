@@ -459,8 +459,8 @@ Where requests meet
      - one at a time
    * - hold request and interrupt decision of the same hart
      - the interrupt; the hold is not granted
-   * - ``sleep_o`` set and an interrupt pending in the same cycle
-     - the hart does not sleep
+   * - WFI flush and an interrupt pending and enabled in mie (mip as registered) in that cycle
+     - the hart does not sleep, and ``wfi_stop_o`` is still high in the flush cycle
    * - runahead exit request and a pending flush of the hart
      - the exit waits for the flush
 

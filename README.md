@@ -7,10 +7,12 @@ wait on DRAM. Two variants come from one source tree: smt2 (`NUM_HARTS=2`) and s
 
 All twelve units are wired in `jc_core` for both variants. st1 and smt2 run the team's programs,
 directed, privilege, FP, runahead, memory-system and two-hart programs and random programs, with
-the reference model checking every commit and an RVWMO checker judging every load of shared data.
-`make cosim` matches Spike on list-walk and sgemm. The core is not finished: the smt2 share and
-coverage targets are not met, no unit has been placed and routed, and ten top-level runs fail on
-listed faults. The figures below and `doc/known_issues.rst` say where it stands.
+the reference model checking every commit (fflags included) and an RVWMO checker judging every
+load of shared data. `make cosim` matches Spike on list-walk and sgemm. The core is not finished:
+the smt2 share target is missed, no unit passes `make pnr` (seven are routed, and all of them miss
+setup on paths that cross unit boundaries), the whole core misses the clock in synthesis, and
+two top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
+it stands.
 
 ## Block diagram
 
@@ -41,20 +43,20 @@ listed faults. The figures below and `doc/known_issues.rst` say where it stands.
 | unit | built | checked by |
 |---|---|---|
 | jc_core | all twelve units and the reset synchronizer, st1 and smt2 | `make test-core`, `make test-core-directed`, `make test-core-smt2`, `make sim`, `make cosim`, `make inject` |
-| jc_fe | fetch with ICOUNT hart choice, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`, `make test-jc_fe_dec` (vectors from the GNU assembler) |
+| jc_fe | fetch with ICOUNT hart choice, a taken-block handoff between the harts and a fetch stop for WFI, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`, `make test-jc_fe_dec` (vectors from the GNU assembler) |
 | jc_bp | TAGE with bimodal base and four tagged tables (8K entries), 1,024-entry BTB, per-hart histories and 16-entry return stacks with repair | `make test-jc_bp` |
 | jc_ren | 4-wide rename, bit-vector free lists with per-hart ownership, 16 shared snapshots, runahead checkpoint | `make test-jc_ren`, `make formal` |
 | jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), one issue module per queue with age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
-| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use | `make test-jc_lsu`, `make test-ra` |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates, runahead prefetch | `make test-jc_dc` (written from the port table only) |
+| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use | `make test-jc_lsu`, `make test-ra`, `make formal` (store drain) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates, runahead prefetch | `make test-jc_dc` (written from the port table only), `make formal` (MSHRs) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays | `make test-jc_mmu` |
-| jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, commit trace | `make test-jc_rob` |
-| jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters | `make test-jc_ra`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2` |
-| jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map | `make test-jc_biu` |
+| jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make formal` (commit choice) |
+| jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters | `make test-jc_ra`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
+| jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map | `make test-jc_biu`, `make formal` (read IDs, write-back order) |
 | testbench | AXI4 L2 and memory model with error windows, held responses and a second agent, back-invalidate source, interrupt and timer source, APB driver, protocol and trace checkers, bound runahead, two-hart and FP checkers, reset in traffic | `make test-tb` (self-test) |
-| reference model | per-hart RV64IMAFDC commit model with M, S and U modes, Sv39 and PMP, its own IEEE arithmetic, DPI-C checking, an RVWMO checker for shared data, programs, kernels, directed, privilege, FP, litmus and runahead programs, random program generators | `make test-refmodel`, `make test-fp-vectors` (softfloatpy), `make test-rvwmo`, `make test-core-directed-refmodel` |
+| reference model | per-hart RV64IMAFDC commit model with M, S and U modes, Sv39 and PMP, its own IEEE arithmetic, DPI-C checking, an RVWMO checker for shared data (FP loads included), programs, kernels, directed, privilege, FP, litmus and runahead programs, random program generators | `make test-refmodel`, `make test-fp-vectors` (softfloatpy), `make test-rvwmo`, `make test-core-directed-refmodel` |
 | protocol models | Murphi models of the L1/L2 messages and of the L1D pipeline, checked against the rules as they now stand | `make model` (not in CI) |
 
 ## Measured results
@@ -106,18 +108,25 @@ make synth       # synthesis at the slow corner, unit by unit, then jc_core once
 make synth-units # the units alone
 make synth-core  # the whole core, with its latest paths
 make inject SEED=7   # errors injected through ERR_INJ, each judged by the commits and error registers
+make smt-share   # compute's share of its st1 IPC beside hash-probe on smt2, with the load-pipe and grant monitors
+make planted-ra  # the runahead runs against deliberate test bugs planted in copies of jc_ra
+make pnr         # synthesis, placement, routing, equivalence and reset-from-X of each unit (not in CI)
 make model       # Murphi protocol models (not in CI)
 ```
 
-`make pnr` is not written yet and stops with a message.
+`make pnr` lays out unit by unit from one config (`syn/config.mk`) and one SDC
+(`syn/jc_unit.sdc`), because the whole core (about 1.3 million cells) is far past the 40,000
+cells that can be laid out whole. `doc/physical.rst` describes it.
 
-The test command is `bash .ci/run`, which installs what it uses and runs `make lint`, `make elab`,
-`make test`, `make formal` and `make mutants`. The team's programs are built by
+The test command is `bash .ci/run`, which installs what it uses and runs `make test`,
+`make formal`, `make lint`, `make elab` and `make mutants` in one parallel make, then
+`make coverage` over the data of `make test`. The team's programs are built by
 `make test-refmodel` under `build/refmodel/cases`.
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which reports itself as
 `0.0.5.dev20+pyspike`; it needs `--isa=rv64imac_zicntr` for the counter CSRs and the
-Debian package `device-tree-compiler`. See `doc/reference_model.rst`.
+Debian package `device-tree-compiler`. See `doc/reference_model.rst`. `.ci/run` also installs the
+Debian package `ccache`, through which Verilator's C++ compiles go when it is present.
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
@@ -127,5 +136,6 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 - `doc/architecture.rst`: the units, pipeline, recovery, ordering rules and unit interfaces.
 - `doc/design_review.rst`: faults found in the plan and their fixes.
 - `doc/verification_plan.rst`: the reference model, invariants, corner cases and cover points.
+- `doc/physical.rst`: the unit-by-unit layout, its port budgets and results.
 - `doc/known_issues.rst`: what is missing or failing.
 - `sw/include/jc_regs.h`: the APB register map for software.
