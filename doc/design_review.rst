@@ -304,7 +304,7 @@ test-mem those of the memory rows.
      - Medium
      - The documents, jc_apb.vh, jc_regs.h and the jc_biu bench change together on one
        branch, and the figure names the RA_YIELD of the build that measured it.
-     - make test-jc_biu checks the reset of every register. Not run on this change yet.
+     - make test-jc_biu checks the reset of every register. Passes with the new reset.
    * - 24
      - RA_YIELD 15, hart 0 in runahead, compute on hart 1. F1 holds compute's taken block
        while the yield counter is not 0, the handoff gives the cycle to hart 0, and the
@@ -333,7 +333,10 @@ test-mem those of the memory rows.
      - The taken block and the yield act as enables of each hart from flops, so the
        ICOUNT compare passes only the last select. Synthesis of jc_fe at two harts with
        non-negative slack is a condition of landing.
-     - Open. make synth of jc_fe has not been run on the change.
+     - make synth-units SYN_UNITS=jc_fe on the landed RTL: paths between registers meet
+       by 92 ps by the layout estimate. The unit misses by 232 ps on port paths of the new
+       port budgets (known issues), and the paths from be_icount_i into the pick fail by
+       32.6 ps, where they failed by 137.9 ps before the change.
    * - 27
      - A normal hart with the lower ICOUNT wins the one cycle of each window in which the
        runahead hart does not yield, in rename too, so the runahead hart can rename

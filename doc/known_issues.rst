@@ -88,11 +88,12 @@ Targets not met
        the figures were 57.2% and 232,912 cycles. The st1 run was not repeated after the
        change, because st1's fetch choice and compute's program are unchanged by it.
      - make smt-share
-   * - bash .ci/run within 30 minutes on 8 cores, and within the 120-minute CI limit on 2
-     - Not known for this landing. A 2-core run on a clean clone was stopped unfinished
-       after 92 minutes, with 83 CPU-minutes spent in the recipes that ended, because other work held the
-       machine's load average near 28 (see `CI time`_). No 8-core run was made. The previous
-       landing took 28 minutes and 141 CPU-minutes for make test alone on 8 cores.
+   * - bash .ci/run within the 120-minute CI limit on a 2-core machine
+     - Not measured. On this 8-core machine a clean clone with an empty HOME took 28 minutes
+       55 seconds and 195 CPU-minutes (user and system), which meets the aim of about 30
+       minutes there. Spread perfectly over two cores the same work takes about 98 minutes,
+       so a 2-core machine has little margin. A 2-core run (see `CI time`_) was stopped
+       unfinished on a loaded machine.
      - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the

@@ -86,7 +86,10 @@ With these budgets every unit but jc_fe_decode misses 2,780 ps at the slow corne
 synthesis tool's layout estimate (make synth-units). jc_fe_decode meets it with 1 ps to
 spare. The port groups come from the list that make synth-units writes to
 ``build/syn/ports.txt``, whose slacks are those of the tool's plain timing report and run
-somewhat below the estimate.
+somewhat below the estimate. The table was measured before the fetch handoff, the WFI fetch
+stop and the jc_dc error-address and reservation fixes reached the RTL. On the landed RTL,
+jc_fe misses by 232 ps with 5 port groups below zero (worst sf_hart_i to inj_done_o), and
+its paths between registers meet by 92 ps. The other units were not synthesized again.
 
 .. list-table::
    :header-rows: 1

@@ -63,25 +63,28 @@ it stands.
 
 | figure | value | measured by |
 |---|---|---|
-| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates: the team's programs and kernels (sgemm included), the privilege programs, 8 random programs, 5 random privilege programs and two resets in traffic | 37 of 37 runs pass | `make test-core` |
-| directed st1 programs (interrupts under load, bus errors, I/O order, FENCE.I over dirty code, page crossing, back-invalidates, resets, error injection) | 26 of 30 runs pass, 4 irq_load runs listed (a hart in WFI holds a ROB row and two queue entries); 8 of 8 commit logs match Spike | `make test-core-directed` |
+| st1 programs against the reference model, commit by commit, with random backpressure, out-of-order responses and back-invalidates: the team's programs and kernels, the privilege programs, 8 random programs, 5 random privilege programs and two resets in traffic | 34 of 34 runs pass | `make test-core` |
+| directed st1 programs (interrupts under load, bus errors, I/O order, FENCE.I over dirty code, page crossing, back-invalidates, resets, error injection) | 30 of 30 runs pass; 8 of 8 commit logs match Spike | `make test-core-directed` |
 | smt2 pairs, each hart checked commit by commit, three of them with a shared region judged by the RVWMO checker | 13 of 13 pairs pass | `make test-core-smt2` |
-| F and D programs, sgemm, FP kernels and random FP programs on st1 (also against Spike) and as smt2 pairs | st1 16 of 16 runs pass, their commit logs also match Spike; smt2 5 of 5 pairs pass | `make test-core-fp` |
+| F and D programs, sgemm, FP kernels, FP in S and U mode under Sv39, FP to I/O and random FP programs on st1, smt2 FP pairs and an FP litmus run, with fflags compared at every FP commit | st1 18 of 18 runs pass, 15 of 15 commit logs match Spike; smt2 6 of 6 pass | `make test-core-fp` |
 | FMA issue on P6, 256 dependent and 256 independent FMADD.D | 5.05 cycles each (latency 5) and 0.92 a cycle (one a cycle) | `make test-core-fp` |
-| runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 12 of 13 and smt2 3 of 4 runs pass; ra_overlap and ra_both_full fail on listed cover points | `make test-ra`, `make test-ra-smt2` |
-| litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome (relaxed SB and R outcomes seen without ordering); contention 2 of 2; isolation 9 of 10, iso-wfi-runahead listed | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
-| memory-system review rows, bus errors on walks, I/O stores and write-backs, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, DTLB thrash | 12 of 15 and 1 of 1 pass; inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean and bi_fill_replay_lr are listed | `make test-mem`, `make test-mem-smt2` |
-| injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections: 15 pass, 2 fail (double-bit L1D tag errors logged with the wrong line, listed) | `make inject SEED=7` |
-| st1 against Spike | list-walk 49,222 commits and sgemm 36,968 commits, 0 differences | `make cosim VARIANT=st1 ELF0=...` |
+| runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
+| litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
+| memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
+| injected errors, SEED=7, each armed at a random point and given a verdict | INJECT_FIGURE | `make inject SEED=7` |
+| st1 against Spike | COSIM_FIGURE | `make cosim VARIANT=st1 ELF0=...` |
 | st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met), in the runahead-on run at MEMLAT=300 and a 14-cycle L2 hit | `make ra-sweep` |
 | runahead gain (target 25%): hash-probe, list-walk | 53.3% and 52.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
-| smt2, compute beside hash-probe, share of its st1 IPC (target 75%) | 57.3%, not met (IPC 0.996 against 1.738) | `make sim VARIANT=smt2 ELF0=hashprobe.elf ELF1=compute.elf MEMLAT=300` |
-| line and branch coverage of the top-level runs (target 90%) | 97.8% of lines and 93.0% of branches (met), from the 129 top-level runs of `make test`; 55 of the 84 planned cover points hit | the merge and report steps of `make coverage`, on the data of `make test` |
+| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | SHARE_FIGURE | `make smt-share` |
+| line and branch coverage of the top-level runs (target 90%) | 98.2% of lines and 95.5% of branches (met), from the 186 top-level runs of `make test`; 91 of the 100 planned cover points hit, the other 9 listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
-| unit synthesis at the slow corner, 2,780 ps, slack by the synthesis tool's layout estimate | jc_fe +5 ps, jc_fe_decode +281 ps, jc_bp +28 ps, jc_ren +22 ps, jc_iq +13 ps, jc_ex +53 ps, jc_fp +34 ps, jc_lsu +42 ps, jc_dc +16 ps, jc_mmu +71 ps, jc_rob +76 ps, jc_ra +139 ps, jc_biu +103 ps | `make synth-units` |
-| whole core at the slow corner (smt2), same script and settings as the units | meets 2,780 ps with 89 ps to spare by the layout estimate, 1,332,242 cells, no path relaxed. A second timing report without the estimate shows paths across units below zero, worst -373 ps from jc_lsu to jc_iq (known issues) | `make synth-core` |
-| mutants | 30 rows: 24 killed, 3 proved equivalent by eqy (M19 with a proof of its own), 2 waived with their reasons (M24, M28); M29 and M30 (jc_iq) timed out in the last complete run, whose limit has since been raised | `make mutants` |
+| proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
+| unit synthesis at the slow corner, 2,780 ps, with port budgets that add up to the period (1,360 ps each side) | 12 of 13 units miss, from jc_ra by 48 ps to jc_mmu by 1,049 ps; jc_fe_decode meets it by 1 ps. The failing paths cross unit boundaries | `make synth-units` |
+| whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells | `make synth-core` |
+| layout unit by unit at WC and BC | 7 of 12 units routed with every net routed and proved equal to their RTL, 6 of them with no router violation; all 7 miss setup on port paths while paths between registers meet. jc_bp and jc_mmu fail routing, jc_fe, jc_lsu and jc_iq were not laid out. No unit passes | `make pnr` (table in `doc/physical.rst`) |
+| mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
+| bash .ci/run on this 8-core machine | 28 minutes 55 seconds, 195 CPU-minutes | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
