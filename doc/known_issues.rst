@@ -85,8 +85,8 @@ Targets not met
      - 61.8% (compute 106,013 cycles beside hash-probe against 65,568 alone, IPC 1.075
        against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 162,353
        cycles in the same run. Before the taken-block handoff and the RA_YIELD reset of 15
-       the figures were 57.2% and 232,912 cycles. The st1 run was not repeated after the
-       change, because st1's fetch choice and compute's program are unchanged by it.
+       the figures were 57.2% and 232,912 cycles. make smt-share on the landed tree gave the
+       same figures, with compute alone on st1 in 65,568 cycles.
      - make smt-share
    * - bash .ci/run within the 120-minute CI limit on a 2-core machine
      - Not measured. On this 8-core machine a clean clone with an empty HOME took 28 minutes
@@ -431,14 +431,15 @@ Weaknesses found
   same cycle (design review row 21) is exercised at the top level by ra_irq_fill_sweep, where
   the marks are kept at such exits, but no later decision fell on such a mark in that run, so
   only the checker's own model of the marks judged those exits.
-* Beside hart 0 running ahead with PF_CAP at 16, the L1-resident loop on hart 1 keeps 65.7% of
-  its IPC alone (1.394 in ra_prio_l1 of make test-ra-smt2, seed 20, against 2.123 in
-  ra_l1_alone of make test-ra, seed 19). Hart 0's runahead loads were dropped for want of an
-  MSHR in 1,356 cycles. The proposed smt2 hart priority was not merged into these runs.
+* Beside hart 0 running ahead with PF_CAP at 16, the L1-resident loop on hart 1 keeps 74.8% of
+  its IPC alone (1.589 in ra_prio_l1 of make test-ra-smt2, seed 20, against 2.123 in
+  ra_l1_alone of make test-ra, seed 19, both in the CI run of this landing, with the fetch
+  handoff and RA_YIELD at 15). Hart 0's runahead loads were dropped for want of an MSHR in 780
+  cycles. Before the handoff the same run gave 1.394 (65.7%).
 * The cover point for a load of a hart that is not in runahead chosen over a ready load of a
   hart in runahead has no property. Readiness in the memory queue is not on any port of
-  jc_iq, and the proposed smt2 hart priority keeps the memory-queue and load-pipe order. The
-  proposal was not merged into the tree that these runs used.
+  jc_iq, and the smt2 hart priority keeps the memory-queue and load-pipe order, because the
+  load-pipe counts showed no loss there (see the smt2 target above).
 * The kernels' runahead on and off identity is checked only in make ra-full, because those
   runs are too long for make test. On the tree before these runahead cases (the models
   differ only in testbench code that needs its own plusargs), the commit logs of hash-probe,

@@ -71,12 +71,12 @@ it stands.
 | runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
-| injected errors, SEED=7, each armed at a random point and given a verdict | INJECT_FIGURE | `make inject SEED=7` |
-| st1 against Spike | COSIM_FIGURE | `make cosim VARIANT=st1 ELF0=...` |
+| injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections, 17 pass | `make inject SEED=7` |
+| st1 against Spike | list-walk 49,222 commits and sgemm 36,968 commits, 0 differences | `make cosim VARIANT=st1 ELF0=...` |
 | st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met), in the runahead-on run at MEMLAT=300 and a 14-cycle L2 hit | `make ra-sweep` |
 | runahead gain (target 25%): hash-probe, list-walk | 53.3% and 52.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
-| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | SHARE_FIGURE | `make smt-share` |
+| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 61.8%, not met (compute IPC 1.075 beside hash-probe against 1.738 alone); hash-probe took 162,353 cycles in the same run, against 232,912 before the fetch handoff | `make smt-share` |
 | line and branch coverage of the top-level runs (target 90%) | 98.2% of lines and 95.5% of branches (met), from the 186 top-level runs of `make test`; 91 of the 100 planned cover points hit, the other 9 listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
