@@ -746,7 +746,7 @@ Design review rows 1 to 12
    * - fe_taken_block (planned)
      - Two harts on smt2, one running a loop with one taken branch per iteration, the
        other a loop of many blocks, with runahead on and off and RA_YIELD at 1, 2 and 15.
-     - A checker bound in jc_fe: when F1 holds hart h's valid taken block and the other
+       A checker bound in jc_fe: when F1 holds hart h's valid taken block and the other
        hart may fetch, the other hart is granted. The valid bit clears in the cycle after
        F2 sees that block without a predicted-taken branch. Outside that rule a runahead
        hart is not granted while the yield counter is not 0 and the other hart may fetch.
@@ -755,7 +755,7 @@ Design review rows 1 to 12
    * - ra_miss_no_mshr (planned)
      - A hart in runahead misses with the prefetch cap reached, with all 16 MSHRs busy and
        on a line that an MSHR already holds.
-     - An assertion bound in jc_dc: no load that counts as a runahead load in DA ends
+       An assertion bound in jc_dc: no load that counts as a runahead load in DA ends
        REPLAY for want of an MSHR. cp_ra_miss_no_mshr covers an INV completion without a
        new MSHR.
 
