@@ -83,7 +83,7 @@ def report_cover_points(plan, data, known):
         else:
             state = f"hit {hits[name]} times"
             hit += 1
-        if state.startswith("hit"):
+        if hits.get(name, 0):
             note = " (listed as a known issue, now hit)" if name in known else ""
         elif name in known:
             note = " (listed as a known issue)"
