@@ -8,7 +8,8 @@ BIU_BUILD := $(BUILD)/biu
 BIU_LIST := rtl/jc_biu/jc_biu.f
 BIU_TB := dv/sva/jc_sva_pkg.sv dv/sva/jc_axi_checker.sv dv/sva/jc_apb_checker.sv dv/sva/jc_bi_checker.sv \
   dv/sva/jc_biu_checker.sv dv/units/jc_biu/jc_biu_tb_pkg.sv dv/units/jc_biu/jc_biu_axi_slave.sv \
-  dv/units/jc_biu/jc_biu_bench.sv dv/units/jc_biu/jc_biu_bind.sv dv/units/jc_biu/tb_jc_biu.sv
+  dv/units/jc_biu/jc_biu_bench.sv dv/units/jc_biu/jc_biu_bind.sv dv/units/jc_biu/jc_biu_proof_bind.sv \
+  dv/units/jc_biu/tb_jc_biu.sv
 BIU_INC := -Irtl/include -Idv/units/jc_biu
 
 # One testbench runs the smt2 and st1 builds side by side; its seeds are fixed inside

@@ -10,7 +10,7 @@ DC_BIU_FILES := $(addprefix rtl/jc_biu/,$(filter %.v,$(shell cat rtl/jc_biu/jc_b
 DC_TB := dv/sva/jc_sva_pkg.sv dv/units/jc_biu/jc_biu_tb_pkg.sv dv/units/jc_biu/jc_biu_axi_slave.sv \
   dv/units/jc_dc/jc_dc_tb_pkg.sv dv/units/jc_dc/jc_dc_scoreboard.sv dv/units/jc_dc/jc_dc_bench.sv \
   dv/sva/jc_axi_checker.sv dv/sva/jc_bi_checker.sv dv/sva/jc_biu_checker.sv dv/sva/jc_dc_checker.sv \
-  dv/units/jc_dc/jc_dc_bind.sv dv/units/jc_dc/tb_jc_dc.sv
+  dv/units/jc_dc/jc_dc_bind.sv dv/units/jc_dc/jc_dc_proof_bind.sv dv/units/jc_dc/tb_jc_dc.sv
 DC_INC := -Irtl/include -Irtl/jc_biu -Idv/units/jc_dc
 DC_SIM_SRCS := $(DC_INC) -F $(DC_LIST) $(DC_BIU_FILES) $(MACRO_MODELS) $(DC_TB) --top tb_jc_dc --seed $(SEED)
 

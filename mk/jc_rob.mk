@@ -8,7 +8,7 @@ ROB_BUILD := $(BUILD)/rob
 ROB_LIST := rtl/jc_rob/jc_rob.f
 ROB_RTL := $(wildcard rtl/jc_rob/*.v rtl/jc_rob/*.vh rtl/include/*.vh rtl/common/*.v)
 ROB_TB := dv/sva/jc_sva_pkg.sv dv/sva/jc_rob_checker.sv dv/units/jc_rob/jc_rob_bind.sv \
-  dv/units/jc_rob/tb_jc_rob.sv
+  dv/units/jc_rob/jc_rob_proof_bind.sv dv/units/jc_rob/tb_jc_rob.sv
 ROB_SEEDS ?= 1 2
 ROB_CYCLES ?= 12000
 

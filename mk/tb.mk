@@ -53,9 +53,11 @@ TB_EXTRA ?=
 TB_MONITORS ?=
 TB_EXTRA += $(TB_MONITORS)
 
-# Unit checkers bound inside jc_core
+# Unit checkers bound inside jc_core, with the concurrent forms of the proofs of make formal
 TB_UNIT_SVA ?= dv/sva/jc_ren_checker.sv dv/units/jc_ren/jc_ren_bind.sv dv/sva/jc_core_fp_checker.sv \
-  dv/sva/jc_dc_checker.sv dv/sva/jc_biu_checker.sv dv/sva/jc_rob_checker.sv dv/sva/jc_lsu_checker.sv
+  dv/sva/jc_dc_checker.sv dv/sva/jc_biu_checker.sv dv/sva/jc_rob_checker.sv dv/sva/jc_lsu_checker.sv \
+  dv/units/jc_dc/jc_dc_proof_bind.sv dv/units/jc_biu/jc_biu_proof_bind.sv \
+  dv/units/jc_rob/jc_rob_proof_bind.sv dv/units/jc_lsu/jc_lsu_proof_bind.sv
 
 # sim and cosim
 ELF0 ?=

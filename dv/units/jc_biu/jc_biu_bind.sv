@@ -65,7 +65,3 @@ bind jc_biu_bench jc_bi_checker u_bi_checker (
 );
 
 bind jc_biu jc_biu_checker #(.NUM_HARTS(NUM_HARTS)) u_biu_checker (.*);
-
-bind jc_biu_rid jc_biu_rid_checker u_rid_checker (.*);
-
-bind jc_biu jc_biu_order_checker u_order_checker (.*);

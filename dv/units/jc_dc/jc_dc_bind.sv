@@ -73,11 +73,3 @@ bind jc_dc jc_dc_checker #(
     .mp2_way        (u_mpipe.mp2_way),
     .*
 );
-
-bind jc_dc_mshr jc_dc_mshr_checker u_mshr_checker (
-    .state_q (state_q),
-    .line_q  (line_q),
-    .st_merge(st_merge),
-    .st_idx  (st_idx),
-    .*
-);

@@ -35,26 +35,3 @@ bind jc_lsu jc_lsu_checker #(
     .hold_ack_i       (hold_ack_i),
     .lsu_hold_req_o   (lsu_hold_req_o)
 );
-
-bind jc_lsu jc_lsu_sq_checker u_sq_checker (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .al_valid         (sq_al),
-    .al_idx           (ds_sq_idx_i),
-    .al_hart          (ds_hart_i),
-    .sq_v             (sq_v),
-    .sq_hart          (sq_hart),
-    .sq_cm            (u_sq.sq_cm_q),
-    .sq_atom          (sq_atom),
-    .sq_old           (sq_old),
-    .d_stage          (u_drain.d_free && u_drain.d_found),
-    .d_idx            (u_drain.d_idx),
-    .i_stage          (u_drain.i_free && u_drain.i_found),
-    .i_idx            (u_drain.i_idx),
-    .dr_valid_o       (dr_valid_o),
-    .dr_ready_i       (dr_ready_i),
-    .dr_sq_idx_o      (dr_sq_idx_o),
-    .io_wr_req_valid_o(io_wr_req_valid_o),
-    .io_wr_req_ready_i(io_wr_req_ready_i),
-    .io_idx           (u_drain.iq_idx_q)
-);
