@@ -1338,11 +1338,10 @@ The environment of each proof, from the specification:
   the time tried, so the proof lets dispatch use four entries, and the other 20 stay free.
 
 Each property is also written as a concurrent assertion in a checker module beside the
-unit's own checker. Each runs in the unit's bench on Verilator and on the simulator, and in
-every top-level Verilator run through dv/sva/jc_core_bind.sv. make test-jc_dc, test-jc_biu,
-test-jc_rob and test-jc_lsu passed with them on both simulators, and make test-core passed
-all 37 runs with them and with the snapshot cap checker below. The other top-level targets
-have not been run with them yet.
+unit's own checker. One bind file a unit (dv/units/jc_dc/jc_dc_proof_bind.sv and its peers
+for jc_biu, jc_rob and jc_lsu) binds them in the unit's bench, on Verilator and on the
+simulator, and in every top-level Verilator run. Every target of make test passed with them
+in the CI run of this landing, with the snapshot cap checker below.
 
 .. list-table:: Concurrent forms of the proofs
    :header-rows: 1
