@@ -477,7 +477,8 @@ Commit trace ports
      - out
      - 4*64
      - 0
-     - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i.
+     - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i. Bytes outside
+       trc_st_mask_o carry no meaning.
    * - trc_fflags_o
      - out
      - 4*5
@@ -530,8 +531,9 @@ cycle after reset, and its first AXI read follows a few cycles later.
 
 After reset every hart is in M mode at its boot address with bare translation, as the
 RISC-V privileged specification, section "Reset", describes. mstatus.MIE and
-mstatus.MPRV are zero, every PMP entry is off, mcause is zero and misa reports RV64 with
-the extensions I, M, A, F, D, C, S and U.
+mstatus.MPRV are zero, mstatus.FS is Off (so F and D instructions and fcsr accesses raise an
+illegal instruction exception until software sets FS), every PMP entry is off, mcause is
+zero and misa reports RV64 with the extensions I, M, A, F, D, C, S and U.
 
 Programmer's model
 ==================
@@ -548,10 +550,13 @@ mstatus.MPP holds M, S or U and resets to U. A write of the reserved value 2 lea
 unchanged. satp holds the mode Bare or Sv39, a 16-bit ASID and a 44-bit PPN, and a write that
 names another mode changes no field. medeleg can delegate causes 1 to 9, 12, 13 and 15, and
 mideleg the supervisor interrupts. mcounteren and scounteren keep bits 0 to 2, and
-mcountinhibit keeps bits 0 and 2. menvcfg, senvcfg and mconfigptr read as zero, and writes
-to them are ignored. hpmcounter3 to hpmcounter31 and the odd pmpcfg registers are not
-implemented. pmpcfg4 to pmpcfg14 and pmpaddr16 to pmpaddr63 read as zero. WFI raises an
-illegal instruction exception in U mode, and in S mode while mstatus.TW is set.
+mcountinhibit keeps bits 0 and 2. A write to mcountinhibit takes effect from the next
+instruction, so the writing instruction is counted under the old value. menvcfg, senvcfg
+and mconfigptr read as zero, and writes to them are ignored. hpmcounter3 to hpmcounter31
+and the odd pmpcfg registers are not implemented. pmpaddr0 to pmpaddr15 keep bits 37:0
+(physical address bits 39:2), and their higher bits read as zero. pmpcfg4 to pmpcfg14 and
+pmpaddr16 to pmpaddr63 read as zero. WFI raises an illegal instruction exception in U
+mode, and in S mode while mstatus.TW is set.
 
 Memory map
 ----------
@@ -647,9 +652,11 @@ The interrupt inputs are level sensitive and registered once. mip.MTIP, mip.MSIP
 mip.MEIP follow their inputs. mip.SEIP reads as the OR of irq_seip_i and the bit that
 software writes, as the RISC-V privileged specification, section "Machine Interrupt
 Registers", allows. SSIP and STIP are written by software. A pending and enabled
-interrupt is taken at an instruction boundary within 100 cycles, except while it is held
-off as described below, and a hart in WFI resumes when an interrupt becomes pending and
-enabled in mie, whatever the global enable bits are. From the trace slot of its WFI until
+interrupt is taken at an instruction boundary within 100 cycles, counted from the first
+cycle in which mip (the inputs registered once) and the enable bits make it pending and
+enabled to its trap slot on the commit trace, except while it is held off as described
+below, and a hart in WFI resumes when an interrupt becomes pending and enabled in mie,
+whatever the global enable bits are. From the trace slot of its WFI until
 it resumes, a hart starts no fetch and holds no ROB row, issue queue or LQ entry, and its SQ
 holds only committed stores that still drain. An L1I miss of the hart that began before the
 WFI's flush still completes, and the hart fetches again only after the last beat of that

@@ -88,7 +88,10 @@ it stands.
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
-independent work. list-walk walks 1,024 lists of two 64-byte nodes scattered over 256 KiB, and
+independent work. Each probe computes its slot from the key with a second multiply, compares
+the slot's key with a branch and, on a match (seven probes in eight), loads the slot's value.
+As compiled (`build/refmodel/cases/hart0/hashprobe.elf`, the binary that `make ra-sweep`
+runs), a probe is 32 instructions on a match and 27 otherwise, 31.4 on average. list-walk walks 1,024 lists of two 64-byte nodes scattered over 256 KiB, and
 for each node also loads a record from a 256 KiB table at an address that does not depend on the
 chain, then mixes and stores back into the node. intkernel makes 48 passes over a 4 KiB table
 and compute multiplies two 24x24 int32 matrices, both in the L1D.
