@@ -48,6 +48,8 @@ type
   mshr_r: record
     st: mshr_st_t;
     no_install: boolean;
+    -- Bits of the committed stores merged into it
+    st_bits: val_t;
     data: val_t;
   end;
 
@@ -65,6 +67,8 @@ type
     st: bi_st_t;
     found: boolean;
     way: way_t;
+    -- Protection windows that the lookup waits for
+    pw: 0..2;
   end;
 
 var
@@ -82,6 +86,8 @@ var
   performed: val_t;
   last_seen: array[hart_t] of val_t;
   lr_val: array[hart_t] of val_t;
+  -- Reads of its line that a waiting store or LR has waited on or joined
+  rd: array[hart_t] of 0..3;
 
 -- Value bits
 
@@ -96,6 +102,18 @@ begin
     return a;
   end;
   return a + b;
+end;
+
+function merge_bits(a: val_t; b: val_t): val_t;
+var r: val_t;
+begin
+  r := a;
+  for k: 0..3 do
+    if has(b, 1 << k) then
+      r := join(r, 1 << k);
+    end;
+  end;
+  return r;
 end;
 
 function covers(a: val_t; b: val_t): boolean;
@@ -137,10 +155,22 @@ begin
       return way[w].data;
     end;
   end;
+  if mshr.st = M_HOLD | mshr.st = M_SENT then
+    if wbb.busy then
+      return merge_bits(wbb.data, mshr.st_bits);
+    end;
+    return merge_bits(l2_data, mshr.st_bits);
+  end;
   if wbb.busy then
     return wbb.data;
   end;
   return l2_data;
+end;
+
+-- An LR waits on the MSHR
+function mshr_locked(): boolean;
+begin
+  return exists h: hart_t do dop[h].kind = O_LR & dop[h].st = S_MISS end;
 end;
 
 procedure clear_load(h: hart_t; i: lq_t; st: load_st_t);
@@ -185,16 +215,67 @@ begin
   end;
 end;
 
--- Allocate or join the MSHR of the line
+-- Allocate or join the MSHR of the line, holding the read during a back-invalidate
 procedure miss();
 begin
   if mshr.st = M_FREE then
-    mshr.no_install := bi.st != B_NONE;
-    if wbb.busy then
+    mshr.no_install := false;
+    mshr.st_bits := 0;
+    if wbb.busy | bi.st != B_NONE then
       mshr.st := M_HOLD;
     else
       mshr.st := M_SENT;
     end;
+  end;
+end;
+
+procedure count_read(h: hart_t);
+begin
+  if rd[h] < 3 then
+    rd[h] := rd[h] + 1;
+  end;
+end;
+
+procedure done_waiting(h: hart_t);
+begin
+  assert "a committed store or LR needs at most two reads of its line" rd[h] <= 2;
+  undefine rd[h];
+end;
+
+-- A store merges its bits and is done, and its reads count until the install; an LR waits
+procedure join_mshr(h: hart_t);
+begin
+  count_read(h);
+  if dop[h].kind = O_ST then
+    mshr.st_bits := join(mshr.st_bits, bit_of(h));
+    performed := join(performed, bit_of(h));
+    mark_loads(1 - h);
+    set_op(h, O_ST, S_DONE);
+  else
+    set_op(h, O_LR, S_MISS);
+  end;
+end;
+
+-- A store or LR that waited for a freed marked MSHR takes a new one at once
+procedure handover();
+begin
+  for h: hart_t do
+    if !isundefined(rd[h]) then
+      if dop[h].st = S_WAIT then
+        cover "store or LR takes the MSHR after the marked one" true;
+        count_read(h);
+        miss();
+        join_mshr(h);
+      end;
+    end;
+  end;
+end;
+
+procedure start_protect(h: hart_t; bi_pend: boolean);
+begin
+  resv[h].protect := true;
+  if bi_pend & bi.pw < 2 then
+    bi.pw := bi.pw + 1;
   end;
 end;
 
@@ -210,13 +291,17 @@ ruleset p0: prog_t; p1: prog_t do
     end;
     mshr.st := M_FREE;
     undefine mshr.no_install;
+    undefine mshr.st_bits;
+    undefine mshr.data;
     wbb.busy := false;
     undefine wbb.data;
     bi.st := B_NONE;
     undefine bi.found;
     undefine bi.way;
+    undefine bi.pw;
     for h: hart_t do
       head[h] := 0;
+      undefine rd[h];
       for i: lq_t do
         if prog[h] = P_LOADS then
           clear_load(h, i, L_READY);
@@ -439,10 +524,18 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         dop[g].ok := false;
       elsif hit then
         assert "a read never meets a write of the drain ahead" !d2_write;
+        if !isundefined(rd[g]) then
+          done_waiting(g);
+        end;
         dop[g].word := cur_way[hw].data;
         if cur_dop[g].kind = O_LR then
           resv[g].valid := true;
-          resv[g].protect := true;
+          -- An LR during a back-invalidate starts no protection
+          if cur_bi.st = B_NONE then
+            start_protect(g, false);
+          else
+            cover "LR during a back-invalidate sets no protection" true;
+          end;
           lr_val[g] := dop[g].word;
           set_op(g, O_LR, S_DONE);
         else
@@ -458,16 +551,28 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         end;
       elsif fill_a | cur_mshr.st = M_SERVE then
         cover "drain misses in the cycle its fill lands" true;
+        if cur_dop[g].kind != O_SC & isundefined(rd[g]) then
+          rd[g] := 0;
+        end;
       else
         assert "SC with a reservation finds its line" cur_dop[g].kind != O_SC;
-        miss();
-        dop[g].st := S_MISS;
+        if isundefined(rd[g]) then
+          rd[g] := 0;
+        end;
+        -- Never join a marked MSHR: retry until it is freed
+        if mshr.st = M_SENT & mshr.no_install then
+          cover "store or LR waits for a marked MSHR" true;
+        else
+          miss();
+          join_mshr(g);
+        end;
       end;
     end;
 
     -- Fill of the tracked line
     if fill_a then
-      fill_data := l2_data;
+      assert "a marked MSHR holds no store" !(cur_mshr.no_install & cur_mshr.st_bits != 0);
+      fill_data := merge_bits(l2_data, cur_mshr.st_bits);
       for h: hart_t do
         for i: lq_t do
           if cur_lq[h][i].st = L_WAIT & lq[h][i].st = L_WAIT then
@@ -480,33 +585,48 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
           end;
         end;
         if cur_dop[h].st = S_MISS then
-          if cur_dop[h].kind = O_LR then
-            -- A fill that is not installed does not serve the LR, which reads the line again
-            if cur_mshr.no_install then
-              cover "LR meets an uninstalled fill and reads again" true;
-              set_op(h, O_LR, S_WAIT);
-            else
-              set_op(h, O_LR, S_DONE);
-              resv[h].valid := true;
-              resv[h].protect := true;
-              lr_val[h] := fill_data;
-            end;
-          else
-            set_op(h, cur_dop[h].kind, S_WAIT);
+          assert "no LR waits on a fill that is not installed" !cur_mshr.no_install;
+          -- The install of an MSHR with an LR starts a protection, during a back-invalidate too
+          if cur_bi.st != B_NONE then
+            assert "an excepted MSHR installs before the lookup" cur_bi.st = B_PEND;
+            cover "excepted MSHR with an LR installs during a back-invalidate" true;
           end;
+          set_op(h, O_LR, S_DONE);
+          done_waiting(h);
+          resv[h].valid := true;
+          start_protect(h, false);
+          lr_val[h] := fill_data;
+        end;
+      end;
+      -- One window for the LRs that the install serves
+      if cur_bi.st = B_PEND & exists h: hart_t do cur_dop[h].st = S_MISS end then
+        if bi.pw < 2 then
+          bi.pw := bi.pw + 1;
         end;
       end;
       if !cur_mshr.no_install then
+        if cur_mshr.st_bits != 0 & cur_bi.st != B_NONE then
+          cover "excepted MSHR with a store installs during a back-invalidate" true;
+        end;
         way[fw].tag := T_A;
-        way[fw].dirty := false;
+        way[fw].dirty := cur_mshr.st_bits != 0;
         way[fw].data := fill_data;
+        for h: hart_t do
+          if has(cur_mshr.st_bits, bit_of(h)) then
+            done_waiting(h);
+          end;
+        end;
       end;
+      undefine mshr.st_bits;
       if late_join then
         mshr.st := M_SERVE;
         mshr.data := fill_data;
       else
         mshr.st := M_FREE;
         undefine mshr.no_install;
+        if cur_mshr.no_install then
+          handover();
+        end;
       end;
     end;
 
@@ -527,6 +647,9 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
       mshr.st := M_FREE;
       undefine mshr.no_install;
       undefine mshr.data;
+      if cur_mshr.no_install then
+        handover();
+      end;
     end;
 
     -- Fill of another line, evicting the tracked one
@@ -545,7 +668,10 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
     end;
 
     -- Back-invalidate lookup and invalidation
-    if cur_bi.st = B_PEND & !(fill_a | fill_x) then
+    -- The lookup waits for the excepted MSHR's install and for the protection
+    if cur_bi.st = B_PEND & !(fill_a | fill_x)
+       & !(cur_mshr.st = M_SENT & !cur_mshr.no_install)
+       & !(cur_resv[0].protect | cur_resv[1].protect) then
       bi.st := B_TAG;
     elsif cur_bi.st = B_TAG then
       bi.found := hit;
@@ -574,7 +700,7 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
     end;
 
     -- Read issue after the write-back
-    if cur_mshr.st = M_HOLD & !cur_wbb_busy then
+    if cur_mshr.st = M_HOLD & !cur_wbb_busy & cur_bi.st = B_NONE then
       mshr.st := M_SENT;
     end;
   end;
@@ -597,9 +723,17 @@ rule "back-invalidate arrives"
 ==>
 begin
   bi.st := B_PEND;
+  bi.pw := (resv[0].protect | resv[1].protect) ? 1 : 0;
   if mshr.st != M_FREE then
     cover "back-invalidate meets the MSHR" true;
-    mshr.no_install := true;
+  end;
+  -- Mark the read on the bus unless it holds a store or an LR
+  if mshr.st = M_SENT then
+    if mshr.st_bits = 0 & !mshr_locked() then
+      mshr.no_install := true;
+    else
+      cover "back-invalidate excepts an MSHR with a store or LR" true;
+    end;
   end;
   if exists h: hart_t do dop[h].st = S_D2 end then
     cover "back-invalidate meets a drain in flight" true;
@@ -608,11 +742,17 @@ end;
 
 ruleset remote: boolean do
   rule "back-invalidate response"
-    bi.st = B_WAIT & mshr.st = M_FREE & !wbb.busy & (!remote | !remote_done)
+    bi.st = B_WAIT & mshr.st != M_SENT & !wbb.busy & (!remote | !remote_done)
   ==>
   begin
     assert "line invalid at the response" !line_present();
     bi.st := B_NONE;
+    undefine bi.pw;
+    -- Present the held read before another back-invalidate of the line
+    if mshr.st = M_HOLD then
+      cover "read held by a back-invalidate is issued after the response" true;
+      mshr.st := M_SENT;
+    end;
     if remote then
       l2_data := join(l2_data, BIT_REMOTE);
       performed := join(performed, BIT_REMOTE);
@@ -634,6 +774,12 @@ end;
 
 invariant "no store is lost"
   authority() = performed;
+
+invariant "a committed store or LR needs at most two reads of its line"
+  forall h: hart_t do !isundefined(rd[h]) -> rd[h] <= 2 end;
+
+invariant "a back-invalidate waits for at most one protection window"
+  bi.st != B_NONE -> bi.pw <= 1;
 
 invariant "line in at most one way"
   !(way[0].tag = T_A & way[1].tag = T_A);
