@@ -29,6 +29,8 @@ type
     st: miss_t;
     line: line_t;
     demand: boolean;
+    -- Holds a committed store or a locked access
+    wr: boolean;
     no_install: boolean;
     bih: boolean;
     data: data_t;
@@ -37,8 +39,18 @@ type
   imiss_r: record
     st: miss_t;
     line: line_t;
+    -- The fetch that started the miss, not flushed since
+    fetch: boolean;
     no_install: boolean;
     bih: boolean;
+    data: data_t;
+  end;
+
+  -- A committed store or locked access that missed, and the reads of its line that it met
+  wr_r: record
+    pend: boolean;
+    line: line_t;
+    reads: 0..3;
   end;
 
   wbb_r: record
@@ -67,6 +79,7 @@ var
   bi_state: array[line_t] of bi_t;
   bi_rsp: array[line_t] of boolean;
   l2: array[line_t] of l2_line_r;
+  wr: wr_r;
 
 -- Buffer and miss lookups
 
@@ -130,6 +143,34 @@ begin
   return exists s: slot_t do i_issued(s) & imiss[s].line = l end;
 end;
 
+function wr_for(l: line_t): boolean;
+begin
+  return wr.pend & wr.line = l;
+end;
+
+-- The waiting store or locked access of the line has joined an MSHR
+function wr_joined(l: line_t): boolean;
+begin
+  return exists s: slot_t do mshr[s].st != M_FREE & mshr[s].line = l & mshr[s].wr end;
+end;
+
+function marked_mshr(l: line_t): boolean;
+begin
+  return exists s: slot_t do mshr[s].st != M_FREE & mshr[s].line = l & mshr[s].no_install end;
+end;
+
+-- A store or locked access that misses looks the MSHRs up
+function wr_looks(l: line_t): boolean;
+begin
+  return l1d[l].st = D_INV & !wr.pend;
+end;
+
+-- An MSHR on the bus that a back-invalidate left unmarked because it holds a store or locked access
+function excepted(l: line_t): boolean;
+begin
+  return exists s: slot_t do m_issued(s) & mshr[s].line = l & mshr[s].wr end;
+end;
+
 -- Age every copy of a line behind a new write
 
 function aged(d: data_t): data_t;
@@ -158,8 +199,44 @@ begin
         mshr[s].data := aged(mshr[s].data);
       end;
     end;
+    if imiss[s].st = M_ANS & imiss[s].fetch then
+      if imiss[s].line = l then
+        imiss[s].data := aged(imiss[s].data);
+      end;
+    end;
   end;
   l2[l].data := aged(l2[l].data);
+end;
+
+-- Store into a line the L2 gave, making every other copy older
+procedure store_write(l: line_t);
+begin
+  assert "store to a line the L2 gave" l2[l].owned & l2[l].given;
+  new_write(l);
+  l1d[l].st := D_DIRTY;
+  l1d[l].data := NEWEST;
+end;
+
+procedure wr_done();
+begin
+  wr.pend := false;
+  undefine wr.line;
+  undefine wr.reads;
+end;
+
+-- Count a read that the store or locked access waited on or joined
+procedure count_read();
+begin
+  if wr.reads < 3 then
+    wr.reads := wr.reads + 1;
+  end;
+end;
+
+procedure wr_start(l: line_t);
+begin
+  wr.pend := true;
+  wr.line := l;
+  wr.reads := 0;
 end;
 
 -- Record read order when a read joins its ARID
@@ -201,6 +278,7 @@ begin
   mshr[s].st := M_FREE;
   undefine mshr[s].line;
   undefine mshr[s].demand;
+  undefine mshr[s].wr;
   undefine mshr[s].no_install;
   undefine mshr[s].bih;
   undefine mshr[s].data;
@@ -211,9 +289,39 @@ procedure free_imiss(s: slot_t);
 begin
   imiss[s].st := M_FREE;
   undefine imiss[s].line;
+  undefine imiss[s].fetch;
   undefine imiss[s].no_install;
   undefine imiss[s].bih;
+  undefine imiss[s].data;
   undefine fetch_first[s];
+end;
+
+-- Take a slot for the store or locked access, holding its read behind a write-back of the line
+procedure wr_alloc(s: slot_t; l: line_t);
+begin
+  count_read();
+  mshr[s].line := l;
+  mshr[s].demand := false;
+  mshr[s].wr := true;
+  mshr[s].no_install := false;
+  if wb_busy(l) then
+    mshr[s].st := M_HOLD;
+  else
+    issue_m(s);
+  end;
+end;
+
+-- Free a marked MSHR; the store or locked access that waits on it takes the slot at once
+procedure free_marked(s: slot_t);
+var l: line_t;
+begin
+  l := mshr[s].line;
+  free_mshr(s);
+  if wr_for(l) & !wr_joined(l) then
+    cover "store or locked access takes the MSHR after the marked one" true;
+    count_read();
+    wr_alloc(s, l);
+  end;
 end;
 
 -- Ready at once unless an earlier write-back of the line is still in the buffer
@@ -261,6 +369,7 @@ begin
     l2[l].regrant := false;
     l2[l].data := NEWEST;
   end;
+  wr_done();
   for s: slot_t do
     free_mshr(s);
     free_imiss(s);
@@ -278,13 +387,18 @@ ruleset l: line_t do
     l1d[l].st != D_INV
   ==>
   begin
-    assert "store to a line the L2 gave" l2[l].owned & l2[l].given;
     if wb_in_flight(l) then
       cover "store dirties a line whose write-back waits for B" true;
     end;
-    new_write(l);
-    l1d[l].st := D_DIRTY;
-    l1d[l].data := NEWEST;
+    store_write(l);
+  end;
+
+  -- A committed store, LR or AMO that misses and meets a marked MSHR retries until it is freed
+  rule "store or locked access meets a marked MSHR"
+    !wr.pend & l1d[l].st = D_INV & marked_mshr(l)
+  ==>
+  begin
+    wr_start(l);
   end;
 
   rule "clean eviction"
@@ -316,7 +430,7 @@ ruleset l: line_t do
     end;
 
     rule "bi lookup dirty"
-      bi_state[l] = B_LOOKUP & l1d[l].st = D_DIRTY & wbb[w].st = W_FREE & !wb_held(l)
+      bi_state[l] = B_LOOKUP & l1d[l].st = D_DIRTY & wbb[w].st = W_FREE & !wb_held(l) & !excepted(l)
     ==>
     begin
       fill_wbb(w, l);
@@ -337,7 +451,8 @@ ruleset l: line_t do
       begin
         mshr[s].line := l;
         mshr[s].demand := !prefetch;
-        mshr[s].no_install := bi_state[l] != B_NONE;
+        mshr[s].wr := false;
+        mshr[s].no_install := false;
         if bi_state[l] != B_NONE then
           cover "miss allocated during a back-invalidate" true;
         end;
@@ -358,12 +473,35 @@ ruleset l: line_t do
       mshr[s].demand := true;
     end;
 
+    -- Never joins a marked MSHR, which it waits to see freed
+    rule "store or locked access joins an MSHR"
+      wr_looks(l) & mshr[s].st != M_FREE & mshr[s].line = l & !mshr[s].no_install
+    ==>
+    begin
+      wr_start(l);
+      count_read();
+      mshr[s].wr := true;
+    end;
+
+    rule "store or locked access allocates an MSHR"
+      wr_looks(l) & !mshr_for(l) & mshr[s].st = M_FREE
+    ==>
+    begin
+      if bi_pending(l) then
+        cover "store or locked access allocates during a back-invalidate" true;
+      end;
+      wr_start(l);
+      wr_alloc(s, l);
+    end;
+
+    -- One L1I miss in flight at a time, to keep the state count down
     rule "fetch miss"
-      !l1i_valid[l] & imiss[s].st = M_FREE
+      !l1i_valid[l] & (forall t: slot_t do imiss[t].st = M_FREE end)
     ==>
     begin
       imiss[s].line := l;
-      imiss[s].no_install := bi_state[l] != B_NONE;
+      imiss[s].fetch := true;
+      imiss[s].no_install := false;
       if wb_in_flight(l) then
         cover "fetch read waits for a write-back B" true;
         imiss[s].st := M_HOLD;
@@ -378,7 +516,7 @@ ruleset l: line_t do
 
   -- Retry the lookup because an eviction or clean may have taken the dirty line
   rule "bi lookup"
-    bi_state[l] = B_LOOKUP & l1d[l].st != D_DIRTY
+    bi_state[l] = B_LOOKUP & l1d[l].st != D_DIRTY & !excepted(l)
   ==>
   begin
     cover "back-invalidate lookup finds its dirty line gone" true;
@@ -411,19 +549,22 @@ ruleset l: line_t do
     end;
     l2[l].bi_out := true;
     bi_state[l] := B_LOOKUP;
+    -- Mark the reads on the bus, except those with a store or locked access
     for s: slot_t do
-      if mshr[s].st != M_FREE then
-        if mshr[s].line = l then
+      if m_issued(s) then
+        if mshr[s].line = l & !mshr[s].wr then
           mshr[s].no_install := true;
         end;
       end;
-      if imiss[s].st != M_FREE then
+      if i_issued(s) then
         if imiss[s].line = l then
           imiss[s].no_install := true;
         end;
       end;
     end;
-    if l1d[l].st != D_DIRTY then
+    if excepted(l) then
+      cover "back-invalidate excepts an MSHR with a store or locked access" true;
+    elsif l1d[l].st != D_DIRTY then
       bi_invalidate(l);
     end;
   end;
@@ -493,6 +634,9 @@ begin
     if imiss[s].st != M_FREE then
       cover "FENCE.I drops an L1I fill in flight" true;
       imiss[s].no_install := true;
+      -- Detach the flushed fetch, whose fill is then dropped
+      imiss[s].fetch := false;
+      undefine imiss[s].data;
     end;
   end;
   for l: line_t do
@@ -517,6 +661,11 @@ begin
     if mshr[s].st = M_ANS then
       if mshr[s].data = OLD then
         mshr[s].data := OLD_FENCED;
+      end;
+    end;
+    if imiss[s].st = M_ANS & imiss[s].fetch then
+      if imiss[s].data = OLD then
+        imiss[s].data := OLD_FENCED;
       end;
     end;
   end;
@@ -559,20 +708,35 @@ ruleset s: slot_t do
       assert "fetch after FENCE.I reads no older value" l2[l].data != OLD_FENCED;
     end;
     imiss[s].st := M_ANS;
+    if imiss[s].fetch then
+      imiss[s].data := l2[l].data;
+    end;
     l2[l].given := true;
   end;
 
-  -- Fail a read of a line the L2 could not get, and take the response at once
+  -- Fail a read of a line the L2 could not get, or an excepted read, and take the response at once
   rule "fill error"
-    mshr[s].st = M_REQ & !mshr[s].bih & !(i_issued(s) & fetch_first[s]) & !l2[mshr[s].line].owned
+    mshr[s].st = M_REQ & !mshr[s].bih & !(i_issued(s) & fetch_first[s])
+    & (!l2[mshr[s].line].owned | (mshr[s].wr & bi_state[mshr[s].line] != B_NONE))
   ==>
   begin
     if mshr[s].demand then
       cover "error on a demand fill faults the load" true;
-    else
+    elsif !mshr[s].wr then
       cover "error on a prefetch fill is dropped" true;
     end;
-    free_mshr(s);
+    -- The store or locked access ends with a bus error
+    if mshr[s].wr then
+      if bi_state[mshr[s].line] != B_NONE then
+        cover "error on an excepted fill ends the lookup wait" true;
+      end;
+      wr_done();
+      free_mshr(s);
+    elsif mshr[s].no_install then
+      free_marked(s);
+    else
+      free_mshr(s);
+    end;
   end;
 
   rule "fetch error"
@@ -599,12 +763,28 @@ ruleset s: slot_t do
         cover "uninstalled fill serves a demand load" true;
       end;
     end;
+    assert "a marked MSHR holds no store or locked access" !(mshr[s].no_install & mshr[s].wr);
     if !mshr[s].no_install then
       assert "fill into an invalid line" l1d[l].st = D_INV;
       l1d[l].st := D_CLEAN;
       l1d[l].data := mshr[s].data;
+      -- Perform the store or locked access on the installed line
+      if mshr[s].wr then
+        if bi_state[l] != B_NONE then
+          cover "excepted fill installs during a back-invalidate" true;
+        end;
+        store_write(l);
+        wr_done();
+      end;
     end;
-    free_mshr(s);
+    if mshr[s].no_install then
+      if wr_for(l) then
+        cover "marked fill is dropped while a store or locked access waits" true;
+      end;
+      free_marked(s);
+    else
+      free_mshr(s);
+    end;
   end;
 
   rule "fetch response"
@@ -618,6 +798,11 @@ ruleset s: slot_t do
     l := imiss[s].line;
     if !imiss[s].no_install then
       l1i_valid[l] := true;
+    elsif imiss[s].fetch then
+      -- Serve the unflushed fetch that started the miss, once
+      cover "uninstalled L1I fill serves the fetch that missed" true;
+      assert "fetch served by an uninstalled fill reads no value older than FENCE.I"
+        imiss[s].data != OLD_FENCED;
     end;
     free_imiss(s);
   end;
@@ -692,6 +877,9 @@ invariant "L1D copy is the newest value"
 invariant "quiet line is newest in the L2 or memory"
   forall l: line_t do (l1d[l].st != D_DIRTY & !wb_busy(l)) -> l2[l].data = NEWEST end;
 
+invariant "a committed store or locked access needs at most two reads of its line"
+  wr.pend -> wr.reads <= 2;
+
 cover "two write-backs of one line in the buffer"
   exists w: wbb_t do exists v: wbb_t do
     w != v & wbb[w].st != W_FREE & wbb[v].st != W_FREE & wbb[w].line = wbb[v].line
@@ -700,4 +888,5 @@ cover "two write-backs of one line in the buffer"
 liveness "the core can always go quiet"
   (forall s: slot_t do mshr[s].st = M_FREE & imiss[s].st = M_FREE end)
   & (forall w: wbb_t do wbb[w].st = W_FREE end)
-  & (forall l: line_t do bi_state[l] = B_NONE & !bi_rsp[l] end);
+  & (forall l: line_t do bi_state[l] = B_NONE & !bi_rsp[l] end)
+  & !wr.pend;
