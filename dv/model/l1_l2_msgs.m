@@ -159,10 +159,16 @@ begin
   return exists s: slot_t do mshr[s].st != M_FREE & mshr[s].line = l & mshr[s].no_install end;
 end;
 
--- A store or locked access that misses looks the MSHRs up
+-- A store or locked access that misses, or retries after its marked MSHR was freed
 function wr_looks(l: line_t): boolean;
 begin
-  return l1d[l].st = D_INV & !wr.pend;
+  return l1d[l].st = D_INV & (!wr.pend | (wr.line = l & !marked_mshr(l) & !wr_joined(l)));
+end;
+
+-- No other request allocates an MSHR of the line meanwhile
+function wr_waits(l: line_t): boolean;
+begin
+  return wr_for(l) & !wr_joined(l);
 end;
 
 -- An MSHR on the bus that a back-invalidate left unmarked because it holds a store or locked access
@@ -311,16 +317,14 @@ begin
   end;
 end;
 
--- Free a marked MSHR; the store or locked access that waits on it takes the slot at once
+-- Free a marked MSHR, counting its read for the store or locked access that waits on it
 procedure free_marked(s: slot_t);
 var l: line_t;
 begin
   l := mshr[s].line;
   free_mshr(s);
-  if wr_for(l) & !wr_joined(l) then
-    cover "store or locked access takes the MSHR after the marked one" true;
+  if wr_waits(l) then
     count_read();
-    wr_alloc(s, l);
   end;
 end;
 
@@ -446,7 +450,7 @@ ruleset l: line_t do
     ruleset prefetch: boolean do
 
       rule "load miss"
-        l1d[l].st = D_INV & !mshr_for(l) & mshr[s].st = M_FREE
+        l1d[l].st = D_INV & !mshr_for(l) & mshr[s].st = M_FREE & !wr_waits(l)
       ==>
       begin
         mshr[s].line := l;
@@ -478,7 +482,9 @@ ruleset l: line_t do
       wr_looks(l) & mshr[s].st != M_FREE & mshr[s].line = l & !mshr[s].no_install
     ==>
     begin
-      wr_start(l);
+      if !wr.pend then
+        wr_start(l);
+      end;
       count_read();
       mshr[s].wr := true;
     end;
@@ -490,7 +496,11 @@ ruleset l: line_t do
       if bi_pending(l) then
         cover "store or locked access allocates during a back-invalidate" true;
       end;
-      wr_start(l);
+      if wr.pend then
+        cover "store or locked access allocates after its marked MSHR was freed" true;
+      else
+        wr_start(l);
+      end;
       wr_alloc(s, l);
     end;
 

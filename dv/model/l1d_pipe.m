@@ -256,17 +256,18 @@ begin
   end;
 end;
 
--- A store or LR that waited for a freed marked MSHR takes a new one at once
-procedure handover();
+-- A store or LR waits for its line and has not joined an MSHR
+function op_waits(h: hart_t): boolean;
+begin
+  return !isundefined(rd[h]) & dop[h].st = S_WAIT;
+end;
+
+-- Count the read of a freed marked MSHR for each store or LR that waited on it
+procedure count_marked();
 begin
   for h: hart_t do
-    if !isundefined(rd[h]) then
-      if dop[h].st = S_WAIT then
-        cover "store or LR takes the MSHR after the marked one" true;
-        count_read(h);
-        miss();
-        join_mshr(h);
-      end;
+    if op_waits(h) then
+      count_read(h);
     end;
   end;
 end;
@@ -480,6 +481,10 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
             lq[h][i].st := L_WAIT;
           elsif cur_mshr.st = M_SERVE then
             clear_load(h, i, L_READY);
+          elsif mshr.st = M_FREE & (op_waits(0) | op_waits(1)) then
+            -- No other request allocates the line while a store or LR waits to
+            cover "load replays while a store or LR waits to allocate" true;
+            clear_load(h, i, L_READY);
           else
             miss();
             lq[h][i].st := L_WAIT;
@@ -563,6 +568,9 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         if mshr.st = M_SENT & mshr.no_install then
           cover "store or LR waits for a marked MSHR" true;
         else
+          if mshr.st = M_FREE & rd[g] != 0 then
+            cover "store or LR allocates after its marked MSHR was freed" true;
+          end;
           miss();
           join_mshr(g);
         end;
@@ -625,7 +633,7 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
         mshr.st := M_FREE;
         undefine mshr.no_install;
         if cur_mshr.no_install then
-          handover();
+          count_marked();
         end;
       end;
     end;
@@ -648,7 +656,7 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
       undefine mshr.no_install;
       undefine mshr.data;
       if cur_mshr.no_install then
-        handover();
+        count_marked();
       end;
     end;
 
