@@ -44,10 +44,15 @@ parts.
      - L1D state (invalid, clean, dirty) and data age, L1I valid bit
    * - MSHRs
      - 2
-     - line, demand waiter or prefetch only, not-to-install flag, answer
+     - line, demand waiter or prefetch only, committed store or locked access,
+       not-to-install flag, answer
    * - L1I misses
-     - 1 per hart, 2 in all
-     - line, not-to-install flag, answer
+     - 1 in flight at a time, in the slot of either hart
+     - line, the fetch that started it (until a FENCE.I detaches it),
+       not-to-install flag, answer and its data age
+   * - Store or locked access
+     - 1 waiting at a time
+     - line, whether it has joined an MSHR, reads of its line that it met
    * - ARIDs
      - 2
      - ARID *s* carries MSHR *s* and the L1I miss of hart *s*, with their order
@@ -63,13 +68,36 @@ parts.
 
 A store hits a valid line and makes it dirty. A load or a runahead prefetch
 that misses allocates an MSHR, and a demand load can join a prefetch MSHR. A
+committed store, LR or AMO that misses (a store or locked access below; the
+model treats the three alike) joins the MSHR of its line, or allocates one
+when there is none. When the MSHR of its line is marked not to install, it
+waits until that MSHR is freed, and then allocates the next MSHR of the line
+itself: until it does, no load or prefetch allocates one for the line. The
+MSHR that holds it installs its fill and performs it on the line in the same
+step (the line becomes dirty), or ends it with an error response. A
 clean (the FENCE.I write-back) copies a dirty line into the write-back buffer
 and keeps it valid and clean, and it may happen to any dirty line at any time.
 FENCE.I completes when no line is dirty. Evictions happen at any time. The L2
 acquires and gives up lines, and while it does not own a line another agent
 may write it. It answers a read only while it owns the line. It may return
 SLVERR or DECERR on a read of a line that it could not get, which keeps error
-responses from hiding a deadlock.
+responses from hiding a deadlock, and on the read of an MSHR that a
+back-invalidate excepted, so that the error ends the lookup's wait.
+
+When the core accepts a back-invalidate, it marks not to install the MSHRs and
+the L1I miss of the line whose reads are on the bus, except an MSHR that holds
+a store or locked access. A read that has not gone out on AR (held behind a
+write-back, or requested during the back-invalidate) is never marked. A read
+requested during the back-invalidate is held until the response handshake and
+goes out in the step of the handshake, before the L2 can send another
+back-invalidate of the line. The lookup waits until every MSHR that it
+excepted has installed or ended with an error. A marked MSHR serves its
+waiting loads and is dropped. A marked L1I fill serves the fetch that started
+the miss, once, if no FENCE.I has detached it, and is dropped.
+
+The L2 may send a back-invalidate of a line in any step in which it owns the
+line and has none out for it. The model therefore includes the L2 that takes
+a line back after each read it accepts or answers.
 
 Data is kept as an age per copy instead of a counter. Every copy of a line
 (L1D, write-back buffer entry, fill answer, L2 or memory) is the newest
@@ -96,14 +124,18 @@ The model checks these properties.
        was seen before. After the last B of a line the L2 holds the newest
        value, and a line with no dirty copy and no write-back is newest in the
        L2 or memory. A fetch issued after FENCE.I reads no value older than the
-       one current at FENCE.I.
+       one current at FENCE.I, and so does a fetch served by an L1I fill that
+       is not installed.
    * - Order
      - Reads that share an ARID return in AR order. A fill lands in an invalid
        line. The L2 has one back-invalidate out per line and receives a
        response only for one that is out.
    * - Progress
-     - From every state the core can reach a state with no miss, write-back or
-       back-invalidate in flight (liveness), and rumur finds no deadlock.
+     - A store or locked access meets at most two reads of its line: the
+       marked MSHR that it waited for and the MSHR that serves it. A marked
+       MSHR never holds a store or locked access. From every state the core
+       can reach a state with no miss, write-back, back-invalidate or waiting
+       store in flight (liveness), and rumur finds no deadlock.
 
 Pipeline model
 --------------
@@ -126,13 +158,15 @@ the end of the reservation's protection happen between cycles.
      - tag (invalid, the tracked line, another line), dirty, data
    * - MSHR
      - 1, for the tracked line
-     - held behind a write-back or sent, not-to-install flag
+     - held behind a write-back or a back-invalidate, sent, not-to-install
+       flag, bits of the stores merged into it
    * - Write-back buffer
      - 1 entry
      - busy, data
    * - Back-invalidate
      - 1
-     - pending, tag cycle, invalidate cycle, waiting for the response
+     - pending, tag cycle, invalidate cycle, waiting for the response, the
+       protection windows that its lookup waits for
    * - Load pipes
      - 2 loads issued a cycle
      - TG, DA and LW held in the load queue entry
@@ -144,16 +178,33 @@ the end of the reservation's protection happen between cycles.
      - read cycle, then merge and write of one word (stores, LR and SC)
    * - Reservation
      - 1 per hart
-     - valid, protected from replacement
+     - valid, protected
    * - Harts
      - 2
-     - program and ROB head
+     - program, ROB head, reads of the line that its waiting store or LR met
 
 Each hart runs one of three programs, chosen at reset: two loads of the
 tracked line, one store to it, or an LR and SC that repeats until the SC
 succeeds. Data is a set of bits, one for each hart's store, one for a write by
 another agent (allowed once, at a back-invalidate response) and one that
 marks another line's data. A drain merges its bit into the word it read.
+
+A store that misses merges its bit into the MSHR of the line and is done, and
+it marks the other hart's loads as its write would; the MSHR then installs the
+line dirty. An LR that misses joins the MSHR and is
+served by its install. Neither joins a marked MSHR: it retries until the MSHR
+is freed and then allocates the next one itself, and until then a load that
+misses on the line replays instead of allocating. A back-invalidate marks the
+MSHR only when its read is on the bus and it holds no store and no LR. A read
+requested during a back-invalidate is held and goes out in the step of the
+response. The lookup starts only when no excepted MSHR is left to install and
+no reservation is protected. A reservation is protected from the LR that sets it
+while no back-invalidate is pending, and from the install of an MSHR that
+serves an LR, until the SC or the end of the 64-cycle window. An LR made while
+a back-invalidate is pending starts no protection. The lookup clears the
+reservations when it invalidates the line. A back-invalidate may arrive in
+any cycle in which none is pending, so the model includes the L2 that takes
+the line back after each read.
 
 The model checks these properties.
 
@@ -177,8 +228,13 @@ The model checks these properties.
        at the response. The line is in one way at most, and only the tracked
        line is dirty.
    * - Progress
-     - From every state every hart can finish its program (liveness), and
-       rumur finds no deadlock.
+     - A store or LR meets at most two reads of its line: the marked MSHR that
+       it waited for and the MSHR that serves it (a store's count runs until
+       its bits are installed). A back-invalidate's lookup waits for at most
+       one protection window. A marked MSHR holds no store, no LR waits on a
+       fill that is not installed, and an excepted MSHR installs before the
+       lookup. From every state every hart can finish its program
+       (liveness), and rumur finds no deadlock.
 
 What the models leave out
 -------------------------
@@ -189,12 +245,26 @@ returns its B in one step. A held write-back or read is sent in the step of
 the B that frees it. The L2 grants every read exclusively, including L1I
 reads. A back-invalidate is accepted in the step in which it is sent. An error
 response reaches the core in the step in which the L2 gives it, and only for
-a line that the L2 does not own. Write-backs never fail, so the error
-interrupt is not modelled. A store that misses takes the same MSHR path as a
-load and writes only after the fill, so an error on a committed store's fill
-is not modelled. The first version kept a data counter of three values per
-line and did not finish in five minutes (more than 19 million states when it
-was stopped). The data ages above replaced it.
+a line that the L2 does not own or for the read of an excepted MSHR.
+Write-backs never fail, so the error interrupt is not modelled. A store or
+locked access that misses is performed in the step in which its MSHR
+installs, so it is visible from its install in this model, not from its merge,
+and the protection window does not arise (the pipeline model checks it). Loads
+and walks are alike to the model, and so are stores, LRs and AMOs. The last
+beat, the serving of the waiters and the install are one step, so a waiter
+cannot join after the last beat. Flushes other than FENCE.I, which only detach
+a fetch from its miss, are left out.
+
+The model was cut down to finish in five minutes. The first version kept a
+data counter of three values per line and did not finish (more than 19
+million states when it was stopped); the data ages above replaced it. With the
+forward-progress rules, a waiting store or locked access per line and two L1I
+misses in flight, a draft of the present model reached 12,162,357 states in
+550 s. One waiting store or locked access in all still gave 6,500,466 states
+and 263 s before the liveness proof, on a machine with a load average near 25.
+One L1I miss in flight at a time brought it to the figure in `Results`_. Two
+L1I misses in flight at once, and two stores or locked accesses waiting at
+once, are therefore not checked.
 
 The pipeline model tracks one line and treats every other line as one clean
 line that is never accessed. Loads and stores of one hart never meet, so
@@ -203,15 +273,26 @@ and loads are left out. I/O, AMOs, traps, ECC and runahead are left out.
 Traps therefore never clear a reservation. The write-back buffer has one
 entry and only the tracked line is dirty, so a back-invalidate never waits for
 the buffer. Bank conflicts between two reads are not modelled. The 64-cycle
-protection of a reserved line ends at any cycle. A fill arrives in any cycle
-after its read was sent.
+protection of a reserved line ends at any cycle, so the model counts the
+windows that a lookup waits for, not cycles, and the 64-cycle bound of the
+wait is not checked. A fill arrives in any cycle after its read was sent.
+The last beat, the serving of the waiters and the install are one cycle: a
+load that misses in that cycle joins and is served in the next, and a load
+that misses after it replays. A back-invalidate arrives between cycles, so a
+drain or LR always sees the mark of a back-invalidate that arrived before its
+cycle, and the busy answer in the cycle of the arrival is not modelled. The
+reads of an LR are counted per LR, because the SC may come after the window
+in the model: an LR and SC pair whose SC fails starts again with a new count.
+Walks, the L1I, flushes and bus errors are left out too.
 
 Results
 -------
 
 ``make model`` measured these figures on one thread of a machine that was
-shared with other jobs (load average above 20 on eight cores), after rules B1,
-B4, B5, B7, B10, P4, P5, P6, P10 and P11 were changed in both models.
+shared with other jobs (load average between 15 and 21 on eight cores), after
+rules B4, B5, B7, P6, P11 and P12 were changed in both models so that a
+committed store, locked access, walk or fetch completes while the L2 takes its
+line back after every read.
 
 .. list-table::
    :header-rows: 1
@@ -222,14 +303,14 @@ B4, B5, B7, B10, P4, P5, P6, P10 and P11 were changed in both models.
      - Check time
      - Result
    * - ``l1_l2_msgs.m``
-     - 1,230,888
-     - 8,553,600
-     - 101 s
+     - 984,224
+     - 6,148,299
+     - 72 s
      - no error, every cover hit, liveness proved
    * - ``l1d_pipe.m``
-     - 254,678
-     - 1,197,047
-     - 38 s
+     - 285,954
+     - 1,342,207
+     - 31 s
      - no error, every cover hit, liveness proved
 
 The covers show that the collisions are reached.
@@ -240,43 +321,57 @@ The covers show that the collisions are reached.
    * - Message model cover
      - Hits
    * - store dirties a line whose write-back waits for B
-     - 216,600
+     - 111,408
    * - second write-back of a line waits for the first B
-     - 36,292
+     - 21,054
    * - miss allocated during a back-invalidate
-     - 563,484
+     - 325,612
    * - read waits for a write-back B
-     - 554,884
+     - 274,528
+   * - store or locked access allocates during a back-invalidate
+     - 112,654
+   * - store or locked access allocates after its marked MSHR was freed
+     - 31,994
    * - fetch read waits for a write-back B
-     - 208,859
+     - 67,104
    * - back-invalidate lookup finds its dirty line gone
-     - 628,084
+     - 536,626
    * - back-invalidate meets an MSHR in flight
-     - 555,586
+     - 279,802
    * - back-invalidate meets an L1I miss in flight
-     - 567,193
+     - 154,374
+   * - back-invalidate excepts an MSHR with a store or locked access
+     - 79,448
    * - read answered while the back-invalidate was out
-     - 60,042
+     - 39,272
    * - read held by a back-invalidate is issued after the response
-     - 157,788
+     - 98,526
    * - FENCE.I drops an L1I fill in flight
-     - 952,120
+     - 458,311
    * - L2 answers a fill while a back-invalidate is out
-     - 94,634
+     - 165,220
    * - error on a demand fill faults the load
-     - 22,450
+     - 43,720
    * - error on a prefetch fill is dropped
-     - 22,450
+     - 7,456
+   * - error on an excepted fill ends the lookup wait
+     - 58,120
    * - error on a fetch fill faults
-     - 34,156
+     - 10,103
    * - ARID shared by an L1I and an L1D read
-     - 126,076
+     - 51,774
    * - uninstalled fill serves a demand load
-     - 64,716
+     - 39,148
+   * - excepted fill installs during a back-invalidate
+     - 58,052
+   * - marked fill is dropped while a store or locked access waits
+     - 25,736
+   * - uninstalled L1I fill serves the fetch that missed
+     - 122,438
    * - back-invalidate response waits for a write-back B
-     - 249,909
+     - 216,206
    * - two write-backs of one line in the buffer
-     - 309,620
+     - 241,649
 
 .. list-table::
    :header-rows: 1
@@ -284,35 +379,49 @@ The covers show that the collisions are reached.
    * - Pipeline model cover
      - Hits
    * - marked load replays at the ROB head
-     - 291,272
+     - 287,902
    * - SC succeeds
-     - 8,736
+     - 11,264
    * - load in DA loses its bank to a write
-     - 80,592
+     - 80,896
    * - load in TG replays after a set change
-     - 262,224
+     - 295,936
    * - load misses in the cycle its fill lands
-     - 24,096
+     - 21,824
+   * - load replays while a store or LR waits to allocate
+     - 1,560
    * - store of the other hart marks loads
-     - 4,392
+     - 4,248
    * - drain read retried after a set change
-     - 51,576
+     - 58,908
    * - SC fails without a reservation
-     - 7,872
+     - 10,178
+   * - LR during a back-invalidate sets no protection
+     - 952
    * - drain misses in the cycle its fill lands
-     - 3,104
-   * - uninstalled fill serves a younger load
-     - 11,040
-   * - LR meets an uninstalled fill and reads again
-     - 3,520
-   * - load joined in the fill cycle is served after it
-     - 47,616
-   * - eviction of the tracked line
-     - 105,480
-   * - back-invalidate meets the MSHR
-     - 8,892
-   * - back-invalidate meets a drain in flight
+     - 3,408
+   * - store or LR waits for a marked MSHR
+     - 1,128
+   * - store or LR allocates after its marked MSHR was freed
      - 2,048
+   * - uninstalled fill serves a younger load
+     - 10,064
+   * - excepted MSHR with an LR installs during a back-invalidate
+     - 2,672
+   * - excepted MSHR with a store installs during a back-invalidate
+     - 1,584
+   * - load joined in the fill cycle is served after it
+     - 88,224
+   * - eviction of the tracked line
+     - 107,608
+   * - back-invalidate meets the MSHR
+     - 13,716
+   * - back-invalidate excepts an MSHR with a store or LR
+     - 1,504
+   * - back-invalidate meets a drain in flight
+     - 1,304
+   * - read held by a back-invalidate is issued after the response
+     - 11,896
 
 Rules for the specification
 ---------------------------
@@ -628,7 +737,14 @@ The faults below are deliberate test bugs. Each one was applied to a copy of a
 model under ``build/murphi/faults/``, never to ``dv/model/``, and the copy was
 checked with its covers turned into trivial assertions, so that a cover that
 the fault makes unreachable does not stop the liveness proof. Steps is the
-length of the counterexample trace.
+length of the counterexample trace, the start state included. Faults M8, M18
+to M21, P13 and P19 to P22 were checked against the present models, with the
+forward-progress rules for back-invalidates; the other rows were checked
+against the models before those rules and have not been checked again. M9 is
+no longer a fault: under B4 a miss allocated during a back-invalidate is held
+and installs its fill. P11 can no longer be planted as written, because no LR
+waits on a fill that is not installed; P20 shows the assertion that now
+guards that path.
 
 .. list-table::
    :header-rows: 1
@@ -723,6 +839,32 @@ length of the counterexample trace.
      - yes
      - liveness (the core can always go quiet)
      - 23
+   * - M18
+     - a load may allocate the next MSHR of the line while a store or locked
+       access waits for a marked MSHR (the rules without the allocation hold
+       of B5)
+     - yes
+     - a committed store or locked access needs at most two reads of its line
+     - 14
+   * - M19
+     - old marking: every MSHR and L1I miss of the line is marked at the
+       acceptance and at allocation during a back-invalidate, except an MSHR
+       on the bus that holds a store or locked access
+     - yes
+     - a marked MSHR holds no store or locked access
+     - 8
+   * - M20
+     - M19, and a marked MSHR that holds a store or locked access reads its
+       line again instead of being caught by that assertion
+     - yes
+     - a committed store or locked access needs at most two reads of its line
+     - 12
+   * - M21
+     - FENCE.I does not detach the fetch from its L1I miss, so a marked fill
+       serves a flushed fetch
+     - yes
+     - fetch served by an uninstalled fill reads no value older than FENCE.I
+     - 11
    * - P1
      - drain write kept after a set change
      - yes
@@ -813,6 +955,31 @@ length of the counterexample trace.
      - yes
      - no store is lost
      - 8
+   * - P19
+     - a load may allocate the next MSHR of the line while a store or LR
+       waits for a marked MSHR (the rules without the allocation hold of B5)
+     - yes
+     - a committed store or LR needs at most two reads of its line
+     - 11
+   * - P20
+     - old marking: a held read and a miss allocated during a
+       back-invalidate are marked, and so is an MSHR with a store or LR that
+       is not on the bus
+     - yes
+     - no LR waits on a fill that is not installed
+     - 7
+   * - P21
+     - P20, and a marked MSHR with a store reads its line again and an LR that
+       waited on it looks the line up again, instead of being caught by the
+       assertions
+     - yes
+     - a committed store or LR needs at most two reads of its line
+     - 9
+   * - P22
+     - an LR made while a back-invalidate is pending starts a protection
+     - yes
+     - a back-invalidate waits for at most one protection window
+     - 5
 
 Two faults were not found. M6 leaves no failure because a fill that is marked
 not to install leaves no copy, and the model checks L1I data only against
