@@ -738,7 +738,7 @@ model under ``build/murphi/faults/``, never to ``dv/model/``, and the copy was
 checked with its covers turned into trivial assertions, so that a cover that
 the fault makes unreachable does not stop the liveness proof. Steps is the
 length of the counterexample trace, the start state included. Faults M8, M18
-to M21, P13 and P19 to P22 were checked against the present models, with the
+to M22, P13 and P19 to P23 were checked against the present models, with the
 forward-progress rules for back-invalidates; the other rows were checked
 against the models before those rules and have not been checked again. M9 is
 no longer a fault: under B4 a miss allocated during a back-invalidate is held
@@ -865,6 +865,12 @@ guards that path.
      - yes
      - fetch served by an uninstalled fill reads no value older than FENCE.I
      - 11
+   * - M22
+     - the lookup does not wait for the install of an MSHR that the
+       back-invalidate excepted
+     - yes
+     - line invalid in both L1s at the response
+     - 8
    * - P1
      - drain write kept after a set change
      - yes
@@ -980,6 +986,12 @@ guards that path.
      - yes
      - a back-invalidate waits for at most one protection window
      - 5
+   * - P23
+     - the lookup does not wait for the install of an MSHR that the
+       back-invalidate excepted
+     - yes
+     - an excepted MSHR installs before the lookup
+     - 7
 
 Two faults were not found. M6 leaves no failure because a fill that is marked
 not to install leaves no copy, and the model checks L1I data only against
