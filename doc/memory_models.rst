@@ -253,7 +253,10 @@ and the protection window does not arise (the pipeline model checks it). Loads
 and walks are alike to the model, and so are stores, LRs and AMOs. The last
 beat, the serving of the waiters and the install are one step, so a waiter
 cannot join after the last beat. Flushes other than FENCE.I, which only detach
-a fetch from its miss, are left out.
+a fetch from its miss, are left out. FENCE.I has no hart in the model and
+detaches the fetches of both harts, which is stricter than the rule: the other
+hart's fetch, which may be served a value older than the FENCE.I because the
+ISA allows it without a FENCE.I of its own, is not checked.
 
 The model was cut down to finish in five minutes. The first version kept a
 data counter of three values per line and did not finish (more than 19
@@ -278,7 +281,10 @@ windows that a lookup waits for, not cycles, and the 64-cycle bound of the
 wait is not checked. A fill arrives in any cycle after its read was sent.
 The last beat, the serving of the waiters and the install are one cycle: a
 load that misses in that cycle joins and is served in the next, and a load
-that misses after it replays. A back-invalidate arrives between cycles, so a
+that misses after it replays. A back-invalidate therefore never meets an MSHR
+whose last beat has come and whose fill has served loads, and the line event
+for that case is not checked. A line that leaves marks every load that has
+read it, the load at the ROB head included. A back-invalidate arrives between cycles, so a
 drain or LR always sees the mark of a back-invalidate that arrived before its
 cycle, and the busy answer in the cycle of the arrival is not modelled. The
 reads of an LR are counted per LR, because the SC may come after the window
