@@ -295,7 +295,7 @@ Results
 -------
 
 ``make model`` measured these figures on one thread of a machine that was
-shared with other jobs (load average between 15 and 21 on eight cores), after
+shared with other jobs (load average between 13 and 17 on eight cores), after
 rules B4, B5, B7, P6, P11 and P12 were changed in both models so that a
 committed store, locked access, walk or fetch completes while the L2 takes its
 line back after every read.
@@ -311,12 +311,12 @@ line back after every read.
    * - ``l1_l2_msgs.m``
      - 984,224
      - 6,148,299
-     - 72 s
+     - 70 s
      - no error, every cover hit, liveness proved
    * - ``l1d_pipe.m``
      - 285,954
      - 1,342,207
-     - 31 s
+     - 30 s
      - no error, every cover hit, liveness proved
 
 The covers show that the collisions are reached.

@@ -272,10 +272,11 @@ begin
   end;
 end;
 
-procedure start_protect(h: hart_t; bi_pend: boolean);
+-- Count a window that starts before a pending lookup
+procedure start_protect(h: hart_t);
 begin
   resv[h].protect := true;
-  if bi_pend & bi.pw < 2 then
+  if bi.st = B_PEND & bi.pw < 2 then
     bi.pw := bi.pw + 1;
   end;
 end;
@@ -537,7 +538,7 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
           resv[g].valid := true;
           -- An LR during a back-invalidate starts no protection
           if cur_bi.st = B_NONE then
-            start_protect(g, false);
+            start_protect(g);
           else
             cover "LR during a back-invalidate sets no protection" true;
           end;
@@ -602,7 +603,7 @@ ruleset i00: boolean; i01: boolean; i10: boolean; i11: boolean; ds: 0..2; fe: 0.
           set_op(h, O_LR, S_DONE);
           done_waiting(h);
           resv[h].valid := true;
-          start_protect(h, false);
+          resv[h].protect := true;
           lr_val[h] := fill_data;
         end;
       end;
