@@ -162,6 +162,11 @@ int jc_ref_last_store(long long* paddr) {
 
 int jc_ref_last_info(void) { return static_cast<int>(model().last_info); }
 
+int jc_ref_last_walk_poison(long long* pte) {
+  if (pte != nullptr) *pte = static_cast<long long>(model().last_walk_pte);
+  return static_cast<int>(model().last_walk_kind);
+}
+
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});
 }

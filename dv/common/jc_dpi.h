@@ -26,6 +26,7 @@ void jc_ref_mem_write64(long long paddr, long long data);
 int jc_ref_last_load(long long* addr);
 int jc_ref_last_store(long long* paddr);
 int jc_ref_last_info(void);
+int jc_ref_last_walk_poison(long long* pte);
 void jc_ref_read_error_window(long long lo, long long hi);
 
 // Memory-order checker of shared data

@@ -65,6 +65,10 @@ package jc_dpi_pkg;
   // 5:4 privilege, 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after
   // a store of the other hart to its line, 11:9 bus fault (1 fetch, 2 load, 3 I/O load, 4 walk)
   import "DPI-C" function int jc_ref_last_info();
+
+  // Access type of the walk of the last slot that took cause 24 with a PTE read of that address
+  // (1 fetch, 2 load, 3 store, else 0), and the PTE the model's walk read last
+  import "DPI-C" function int jc_ref_last_walk_poison(output longint pte);
   import "DPI-C" function void jc_ref_read_error_window(
     input longint lo,
     input longint hi

@@ -284,13 +284,29 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     }
   }
 
-  // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
-  if (poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
-      seen.tval == commit.load_addr) {
-    const uint32_t insn = commit.slot.insn;
+  // A walk that reads a poisoned PTE ends with cause 24 for any access type, tval the virtual
+  // address. A translated load that takes cause 24 may have met its poisoned word in its data
+  // or in a PTE, so both lines are kept for the POISON_TRAP check.
+  last_walk_kind = kNoWalkPoison;
+  last_walk_pte = 0;
+  if (poison) {
+    for (const Hart::WalkRead& read : hart.walk_reads) {
+      if (read.vaddr != seen.tval) continue;
+      last_walk_kind = read.access == Access::kFetch  ? kFetchWalkPoison
+                       : read.access == Access::kLoad ? kLoadWalkPoison
+                                                      : kStoreWalkPoison;
+      last_walk_pte = read.pte_paddr;
+    }
+  }
+  const bool data_poison = poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
+                           seen.tval == commit.load_addr;
+  if (data_poison || last_walk_kind != kNoWalkPoison) {
+    // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
+    const uint32_t insn = !data_poison && last_walk_kind == kFetchWalkPoison ? 0 : commit.slot.insn;
     hart = *before;
     hart.take_exception(seen.cause, seen.tval, commit);
     commit.slot.insn = insn;
+    if (!data_poison) last_load_valid = false;
     poison_traps++;
   }
 

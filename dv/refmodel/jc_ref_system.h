@@ -53,9 +53,14 @@ class System {
   enum BusFaultKind : unsigned { kNoBusFault = 0, kFetchFault = 1, kLoadFault = 2, kIoLoadFault = 3, kWalkFault = 4 };
   unsigned last_info = 0;
 
-  // Cause 24 at a load, LR or AMO, which only an injected error in the L1D decides
+  // Cause 24 at a load, LR or AMO, which only an injected error in the L1D decides, and at an
+  // access whose walk read a PTE. For such a trap, last_walk_kind gives the access type of the
+  // walk and last_walk_pte the PTE it read last, else zero.
   bool accept_poison = false;
   unsigned poison_traps = 0;
+  enum WalkPoisonKind : unsigned { kNoWalkPoison = 0, kFetchWalkPoison = 1, kLoadWalkPoison = 2, kStoreWalkPoison = 3 };
+  unsigned last_walk_kind = kNoWalkPoison;
+  uint64_t last_walk_pte = 0;
 
   // Address windows whose line reads fail; when any is known, a fetch fault names its part
   struct Window {

@@ -47,24 +47,32 @@ class RaCase:
 
 def resolve_symbols(case, nm):
     """Plusarg values written sym:NAME become the line number of that symbol of the case's program,
-    and those written addr:NAME its address."""
-    wanted = [p for p in case.plusargs if "=sym:" in p or "=addr:" in p]
+    and those written addr:NAME its address. addr1:NAME takes the address from hart 1's program."""
+    wanted = [p for p in case.plusargs if "=sym:" in p or "=addr:" in p or "=addr1:" in p]
     if not wanted:
         return
-    table = {}
-    output = subprocess.run([nm, case.elf], capture_output=True, text=True, check=True).stdout
-    for line in output.splitlines():
-        fields = line.split()
-        if len(fields) == 3:
-            table[fields[2]] = int(fields[0], 16)
+    elfs = {"": case.elf}
+    elfs.update({"1": p.split("=", 1)[1] for p in case.plusargs if p.startswith("+elf1=")})
+    tables = {}
+    for hart, elf in elfs.items():
+        table = tables.setdefault(hart, {})
+        output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
+        for line in output.splitlines():
+            fields = line.split()
+            if len(fields) == 3:
+                table[fields[2]] = int(fields[0], 16)
     resolved = []
     for plusarg in case.plusargs:
         key, _, value = plusarg.partition("=")
         kind, _, symbol = value.partition(":")
-        if kind in ("sym", "addr") and symbol:
-            if symbol not in table:
-                raise ValueError(f"{case.elf} has no symbol {symbol}")
-            plusarg = f"{key}={table[symbol] >> 6 if kind == 'sym' else table[symbol]:x}"
+        if kind in ("sym", "addr", "addr1") and symbol:
+            hart = "1" if kind == "addr1" else ""
+            if hart not in tables:
+                raise ValueError(f"{case.name} names addr1:{symbol} without a program of hart 1")
+            if symbol not in tables[hart]:
+                raise ValueError(f"{elfs[hart]} has no symbol {symbol}")
+            address = tables[hart][symbol]
+            plusarg = f"{key}={address >> 6 if kind == 'sym' else address:x}"
         resolved.append(plusarg)
     case.plusargs = resolved
 

@@ -76,12 +76,14 @@ module jc_apb_checker #(
     else first_cycle <= released == 2;
 
   // Flops that start from random state and see no reset edge take their reset values at the
-  // first clock edge, so the reset values are checked from the second edge of the simulation
+  // first clock edge, so the reset values are checked from the second edge of the simulation.
+  // The outputs take their reset values at the first edge after rst_ni falls, so the values
+  // sampled at that edge are still the old ones.
   logic started = 1'b0;
   always @(posedge clk_i) started <= 1'b1;
 
   a_reset_values :
-  assert property (@(posedge clk_i) started && in_reset |-> !apb_pready_o && !apb_pslverr_o &&
+  assert property (@(posedge clk_i) started && in_reset && !$fell(rst_ni) |-> !apb_pready_o && !apb_pslverr_o &&
       apb_prdata_o == 0)
   else begin
     jc_sva_pkg::failures++;

@@ -88,6 +88,12 @@ module jc_axi_mem
   logic [PADDR_W-1:0] b_hold_hi = PADDR_W'(plus_hex("axi_b_hold_hi", 0));
   longint unsigned b_hold = plus_dec("axi_b_hold", 0);
 
+  // Lines whose first read alone ends with SLVERR
+  logic [PADDR_W-1:0] once_lo = PADDR_W'(plus_hex("axi_slverr_once_lo", 0));
+  logic [PADDR_W-1:0] once_hi = PADDR_W'(plus_hex("axi_slverr_once_hi", 0));
+  bit once_failed[longint unsigned];
+  longint unsigned stat_once_errors = 0;
+
   // State
   jc_rng rng = new(plus_seed(), 64'h41);
   longint unsigned cycle;
@@ -332,6 +338,16 @@ module jc_axi_mem
       contract($sformatf("read of line %h while its write-back waits for B", t.addr));
     t.due  = cycle + read_latency(t) + rng.below(int'(jitter) + 1);
     t.resp = burst_resp(t, 1'b0);
+
+    // Fail the first read of a line in the one-shot window, and no later one
+    if (t.resp == AXI_RESP_OKAY && t.addr >= once_lo && t.addr < once_hi && !once_failed.exists(line)) begin
+      once_failed[line] = 1'b1;
+      t.resp = AXI_RESP_SLVERR;
+      stat_once_errors++;
+      $display("jc_axi_mem: cycle %0d: first read of line %h fails once with SLVERR", cycle, t.addr);
+    end else if (t.addr >= once_lo && t.addr < once_hi) begin
+      $display("jc_axi_mem: cycle %0d: read of line %h after its one-shot failure", cycle, t.addr);
+    end
 
     // The L2 takes a line back from the second agent before it answers a read of it
     if (!is_io(t.addr) && agent_word.exists(line)) begin

@@ -361,8 +361,10 @@ module tb
   longint unsigned err_irq_events;
   int errors;
 
-  // Counts events on the error interrupt, which is low in reset
+  // Counts events on the error interrupt, which is low in reset from the first edge that samples
+  // rst_ni low
   logic err_irq_before = 1'b0;
+  logic rst_n_last_edge = 1'b1;
   int released = 0;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) released <= 0;
@@ -373,8 +375,9 @@ module tb
     cycle++;
     err_history[cycle%ERR_HISTORY] = u_mem.stat_err_since_reset;
     err_irq_before <= rst_n && err_irq === 1'b1;
+    rst_n_last_edge <= rst_n;
     if (!rst_n || released < 3) begin
-      if (cycle > 1 && err_irq !== 1'b0) begin
+      if (cycle > 1 && err_irq !== 1'b0 && !(rst_n_last_edge && !rst_n)) begin
         $error("tb: err_irq %b in reset at cycle %0d", err_irq, cycle);
         errors++;
       end
@@ -566,6 +569,7 @@ module tb
   longint unsigned err_clears;
   bit wb_poison_line[longint unsigned];
   logic [15:0] seen_event[8];
+  bit [3:0] seen_walk_poison = '0;
   bit tag_loss_line[longint unsigned];
 
   function automatic string err_event_name(int code);
@@ -660,6 +664,8 @@ module tb
       // line is checked at the end of the run
       if (e.array <= APB_ARRAY_L1D_DATA) err_read_due.push_back(e);
       if (e.code == APB_ERR_EVT_WB_POISON) wb_poison_line[longint'(line_of(e.addr))] = 1'b1;
+      if (e.code == APB_ERR_EVT_POISON_TRAP && u_trace.walk_poison_line.exists(longint'(line_of(e.addr))))
+        seen_walk_poison[u_trace.walk_poison_line[longint'(line_of(e.addr))]] = 1'b1;
       if (e.code == APB_ERR_EVT_TAG_LOSS) tag_loss_line[longint'(line_of(e.addr))] = 1'b1;
       apb_write_checked(APB_ERR_LOG_OFS, APB_ERR_LOG_W1C_MASK);
     end
@@ -861,8 +867,9 @@ module tb
     end
     foreach (err_events[k])
     if (err_events[k].code == APB_ERR_EVT_POISON_TRAP && !u_trace.poison_line.exists(
+            longint'(line_of(err_events[k].addr))) && !u_trace.walk_poison_line.exists(
             longint'(line_of(err_events[k].addr)))) begin
-      $error("tb: POISON_TRAP names line %h, where no load took cause 24", err_events[k].addr);
+      $error("tb: POISON_TRAP names line %h, where no load or walk took cause 24", err_events[k].addr);
       errors++;
     end
     // A load of a hart in runahead raises nothing, so there is no POISON_TRAP without a trap
@@ -893,6 +900,16 @@ module tb
 
   cp_ecc_double_clean :
   cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_REFETCHED]);
+
+  // POISON_TRAP logged with the PTE line of a fetch, load and store walk that took cause 24
+  cp_walk_poison_fetch :
+  cover property (@(posedge clk) seen_walk_poison[1]);
+
+  cp_walk_poison_load :
+  cover property (@(posedge clk) seen_walk_poison[2]);
+
+  cp_walk_poison_store :
+  cover property (@(posedge clk) seen_walk_poison[3]);
 
   cp_ecc_poison_trap :
   cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_POISON_TRAP]);
@@ -1284,6 +1301,7 @@ module tb
       failed++;
     end
     failed += u_core.u_mem_cover_checker.check();
+    failed += u_core.u_fault_monitor.check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
@@ -1304,6 +1322,11 @@ module tb
     end
     if (reset_traffic && resets < 2) begin
       $error("tb: the reset in traffic did not happen");
+      failed++;
+    end
+    if (hold_resets < reset_hold) begin
+      $error("tb: %0d of the %0d resets between edges with PREADY and err_irq high happened", hold_resets,
+             reset_hold);
       failed++;
     end
     if (idle_resets < reset_idle) begin
@@ -1388,6 +1411,117 @@ module tb
     end
   endtask
 
+  // Resets that fall between two edges while PREADY of an APB read and err_irq_o are high
+  // (+reset_hold=N). PREADY, PSLVERR, PRDATA and err_irq_o must keep their values until the
+  // next rising edge and show their reset values after it. The read stays open through the
+  // reset and must then complete against the reset values, and the first AXI read after reset
+  // must find ARREADY high.
+  localparam int HOLD_OFFSETS = 3;
+  localparam int HOLD_LAST_SAMPLE = 2 * HALF_PERIOD - 1;
+  localparam int HOLD_OFFSET_STEP = 3;
+  longint unsigned reset_hold;
+  longint unsigned hold_resets = 0;
+  longint unsigned hold_first_ar = 0;
+  bit hold_seen = 1'b0;
+
+  cp_reset_hold_apb_irq :
+  cover property (@(posedge clk) hold_seen);
+
+  task automatic hold_compare(string when, logic [APB_DATA_W+2:0] held);
+    logic [APB_DATA_W+2:0] sampled;
+    sampled = {apb_pready, apb_pslverr, err_irq, apb_prdata};
+    if (sampled !== held) begin
+      $error("tb: reset %0d: %s, PREADY PSLVERR err_irq PRDATA %b %b %b %h, before the fall %b %b %b %h", resets,
+             when, sampled[APB_DATA_W+2], sampled[APB_DATA_W+1], sampled[APB_DATA_W], sampled[APB_DATA_W-1:0],
+             held[APB_DATA_W+2], held[APB_DATA_W+1], held[APB_DATA_W], held[APB_DATA_W-1:0]);
+      errors++;
+    end
+  endtask
+
+  task automatic reset_hold_one(int offset);
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W+2:0] held;
+    bit slverr;
+    bit done;
+    bit read_over;
+    longint unsigned read_cycle;
+
+    // Read ERR_STATUS once err_irq is high, and wait for the cycle in which PREADY ends it
+    while (!(rst_n && released >= 3 && err_irq === 1'b1)) @(posedge clk);
+    read_over = 1'b0;
+    read_cycle = 0;
+    fork
+      begin
+        u_apb.read(APB_ERR_STATUS_OFS, value, slverr, done);
+        read_cycle = u_trace.cycle;
+        read_over  = 1'b1;
+      end
+    join_none
+    forever begin
+      @(posedge clk);
+      #1;
+      if (apb_psel && apb_penable && !apb_pwrite && apb_paddr == APB_ERR_STATUS_OFS && apb_pready === 1'b1) break;
+    end
+
+    // Fall at the offset after the edge, then sample just after it and just before the next edge
+    held = {apb_pready, apb_pslverr, err_irq, apb_prdata};
+    #(offset - 1);
+    rst_n = 1'b0;
+    resets++;
+    hold_seen = err_irq === 1'b1;
+    $display("tb: reset %0d falls %0d after the edge at cycle %0d, PREADY %b err_irq %b PRDATA %h", resets, offset,
+             cycle, apb_pready, err_irq, apb_prdata);
+    fork
+      after_reset();
+    join_none
+    #1;
+    hold_compare("just after the fall", held);
+    if (offset + 1 < HOLD_LAST_SAMPLE) #(HOLD_LAST_SAMPLE - offset - 1);
+    hold_compare("just held the next edge", held);
+    @(posedge clk);
+    #1;
+    if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0 || apb_prdata !== '0 || err_irq !== 1'b0) begin
+      $error("tb: reset %0d: after the edge PREADY %b PSLVERR %b PRDATA %h err_irq %b, expected reset values",
+             resets, apb_pready, apb_pslverr, apb_prdata, err_irq);
+      errors++;
+    end
+
+    // The rest of the reset, as apply_reset does it
+    repeat (int'(reset_cycles) - 1) @(posedge clk);
+    load_programs();
+    #(HALF_PERIOD / 2 + 1);
+    rst_n = 1'b1;
+    $display("tb: reset %0d released at cycle %0d", resets, cycle);
+
+    // The read open through reset ends against the reset values within the APB bound
+    hold_first_ar = 0;
+    while (!read_over) @(posedge clk);
+    if (!done || slverr || value != APB_ERR_STATUS_RST || read_cycle > APB_MAX_WAIT + 1) begin
+      $error("tb: reset %0d: ERR_STATUS read open through reset returned %h in cycle %0d after reset (done %0d slverr %0d)",
+             resets, value, read_cycle, done, slverr);
+      errors++;
+    end
+    while (hold_first_ar == 0) @(posedge clk);
+    hold_resets++;
+    $display("tb: reset %0d: APB read ended in cycle %0d after reset, first AXI read accepted in cycle %0d",
+             resets, read_cycle, hold_first_ar);
+  endtask
+
+  // The first AXI read after reset is accepted in the first cycle that offers it
+  always @(posedge clk)
+    if (rst_n && released >= 3 && axi_arvalid === 1'b1 && hold_first_ar == 0 && reset_hold != 0) begin
+      hold_first_ar = u_trace.cycle;
+      if (axi_arready !== 1'b1) begin
+        $error("tb: first AXI read after reset %0d offered in cycle %0d with ARREADY low", resets, u_trace.cycle);
+        errors++;
+      end
+    end
+
+  task automatic reset_hold_loop(longint unsigned times);
+    for (int i = 0; i < int'(times); i++)
+      reset_hold_one(2 + HOLD_OFFSET_STEP * int'((longint'(i) + seed) % HOLD_OFFSETS));
+  endtask
+
   // No AXI, back-invalidate or APB transfer open or offered
   localparam int IDLE_BEFORE_RESET = 16;
   function automatic bit ports_idle();
@@ -1419,6 +1553,10 @@ module tb
     if (ra_disable_times != 0)
       fork
         ra_disable_mid(ra_disable_times);
+      join_none
+    if (reset_hold != 0)
+      fork
+        reset_hold_loop(reset_hold);
       join_none
     forever begin
       @(posedge clk);
@@ -1508,6 +1646,7 @@ module tb
     reset_at = plus_dec("reset_at", 0);
     reset_idle = plus_dec("reset_idle", 0);
     reset_idle_gap = plus_dec("reset_idle_gap", 2_000);
+    reset_hold = plus_dec("reset_hold", 0);
     idle_resets = 0;
     inj_word = APB_DATA_W'(plus_hex("inj_word", 0));
     inj_at = plus_dec("inj_at", 0);
@@ -1557,7 +1696,7 @@ module tb
     end
 
     // Error regions make access faults that only the bus decides
-    if (u_mem.slverr_hi > u_mem.slverr_lo || u_mem.decerr_hi > u_mem.decerr_lo)
+    if (u_mem.slverr_hi > u_mem.slverr_lo || u_mem.decerr_hi > u_mem.decerr_lo || u_mem.once_hi > u_mem.once_lo)
       jc_ref_accept_bus_faults(1);
     if (u_mem.slverr_hi > u_mem.slverr_lo)
       jc_ref_read_error_window(longint'(u_mem.slverr_lo), longint'(u_mem.slverr_hi));

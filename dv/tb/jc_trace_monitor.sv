@@ -55,6 +55,9 @@ module jc_trace_monitor
 
   // Lines of the loads that took cause 24, which the model accepts with +poison_ok
   bit poison_line[longint unsigned];
+
+  // PTE lines of the walks of accesses that took cause 24, by line, with the walk's access type
+  int walk_poison_line[longint unsigned];
   longint unsigned poison_traps;
 
   // Stored bytes per hart, for the final memory check
@@ -94,6 +97,7 @@ module jc_trace_monitor
       stored[h].delete();
     end
     poison_line.delete();
+    walk_poison_line.delete();
     poison_traps = 0;
   endfunction
 
@@ -392,7 +396,11 @@ module jc_trace_monitor
     note_slot_kind(jc_ref_last_info());
     if (trc_trap_i[s] && !trc_intr_i[s] && trc_cause_i[6*s+:6] == CAUSE_POISON) begin
       longint paddr;
+      longint pte;
+      int walk_kind;
       if (jc_ref_last_load(paddr) == 1) poison_line[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
+      walk_kind = jc_ref_last_walk_poison(pte);
+      if (walk_kind != 0) walk_poison_line[longint'(line_of(PADDR_W'(pte)))] = walk_kind;
       poison_traps++;
       $display("jc_trace_monitor: cause 24 at pc %h tval %h, physical address %h, cycle %0d",
                trc_pc_i[64*s+:64], trc_tval_i[64*s+:64], paddr, cycle);
