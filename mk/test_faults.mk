@@ -1,0 +1,126 @@
+# Directed top-level tests of runahead bus errors, translated bursts, poisoned PTEs and reset
+# between clock edges, on st1 and smt2
+
+# The monitor of their cover points is bound inside jc_core in every top-level model
+TB_EXTRA += dv/tb/jc_fault_monitor.sv
+
+FAULTS_DIR := dv/tests/cases
+FAULTS_BUILD = $(BUILD)/faults
+FAULTS_JOBS ?= 3
+FAULTS_TIMEOUT ?= 900
+FAULTS_HART1_BOOT := 0x81000000
+FAULTS_DEPS = $(CASES_DEPS) $(FAULTS_DIR)/priv_test.h $(FAULTS_DIR)/jc_mailbox.h
+
+.SECONDEXPANSION:
+
+# Programs, linked for hart 0 and hart 1. A variant names its source in FAULTS_SRC_name and its
+# defines in FAULTS_CFLAGS_name.
+FAULTS_SRC_ra_bus_err_once := ra_bus_err
+FAULTS_CFLAGS_ra_bus_err_once := -DRA_ONCE
+FAULTS_SRC_walk_poison_load := walk_poison
+FAULTS_CFLAGS_walk_poison_load := -DWALK_LOAD
+FAULTS_SRC_walk_poison_store := walk_poison
+FAULTS_CFLAGS_walk_poison_store := -DWALK_STORE
+FAULTS_SRC_walk_poison_fetch := walk_poison
+FAULTS_CFLAGS_walk_poison_fetch := -DWALK_FETCH
+FAULTS_SRC_walk_single := walk_poison
+FAULTS_CFLAGS_walk_single := -DWALK_SINGLE
+FAULTS_SRC_walk_idle := walk_poison
+FAULTS_CFLAGS_walk_idle := -DWALK_IDLE
+faults_src = $(FAULTS_DIR)/$(or $(FAULTS_SRC_$(1)),$(1)).S
+
+$(FAULTS_BUILD)/h0/%.elf: $$(call faults_src,$$*) $$(FAULTS_DEPS)
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) $(FAULTS_CFLAGS_$*) -DJC_HART=0 \
+	  -Wl,--defsym=jc_boot_address=0x80000000 -o $@ $(CASES_START) $<
+
+$(FAULTS_BUILD)/h1/%.elf: $$(call faults_src,$$*) $$(FAULTS_DEPS)
+	@mkdir -p $(@D)
+	$(RISCV_PREFIX)gcc $(CASES_ARCH) $(CASES_CFLAGS) $(FAULTS_CFLAGS_$*) -DJC_HART=1 \
+	  -Wl,--defsym=jc_boot_address=$(FAULTS_HART1_BOOT) -o $@ $(CASES_START) $<
+
+faults_h0 = $(FAULTS_BUILD)/h0/$(1).elf
+faults_h1 = $(FAULTS_BUILD)/h1/$(1).elf
+
+# Every run: the miss and hit latencies of the interface's examples, and a stall limit that
+# ends a hung run early
+FAULTS_PLUSARGS := +memlat=300 +axi_l2_lat=14 +max_cycles=400000 +stall_cycles=20000
+
+# Runahead and a load whose line read fails: with RA_CTRL of 1 and every read of two lines
+# failing after 300 cycles, and at the reset values with only the first read of each line
+# failing. Each runs with runahead on and off, the commit logs are compared, and at most one
+# period may end at each blocking load.
+FAULTS_ERR_LINES := lo=80400000,+axi_%_hi=80400100
+faults_window = +axi_$(1)_$(subst %,$(1),$(FAULTS_ERR_LINES))
+FAULTS_BLOCK := +ra_block_pc_lo=addr:ra_block_loads,+ra_block_pc_hi=addr:ra_block_loads_end
+FAULTS_BLOCK1 := +ra_block1_pc_lo=addr1:ra_block_loads,+ra_block1_pc_hi=addr1:ra_block_loads_end
+FAULTS_PERSIST := +ra_ctrl=1,$(call faults_window,slverr),$(call faults_window,lat),+axi_lat=300,$(FAULTS_BLOCK)
+FAULTS_ONCE := $(call faults_window,slverr_once),$(FAULTS_BLOCK)
+FAULTS_RA_CHECKS := @onoff,@cover=cp_ra_exit_bus_err
+
+# Translated bursts of both harts with random back-invalidates at 5 per 1,000 cycles
+FAULTS_BURST := +bi_rate=5
+
+# Poisoned and corrected PTEs, armed by the program through the mailbox
+FAULTS_MAILBOX := +inj_mailbox=0200e000,+err_clear
+FAULTS_POISON := $(FAULTS_MAILBOX),+poison_ok
+
+# Three resets between edges with an APB read ending and err_irq_o high, raised by an I/O store
+# into a write error window
+FAULTS_HOLD := +reset_hold=3,+axi_ready_in_reset,+axi_wr_slverr_lo=02010000,+axi_wr_slverr_hi=02011000,+err_irq_ok
+
+FAULTS_ST1_CASES = \
+  ra_bus_err_persist,$(call faults_h0,ra_bus_err),1,$(FAULTS_PERSIST),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
+  ra_bus_err_once,$(call faults_h0,ra_bus_err_once),2,$(FAULTS_ONCE),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
+  sv39_burst,$(call faults_h0,sv39_burst),3,$(FAULTS_BURST),@cover=cp_two_walks \
+  walk_poison_load,$(call faults_h0,walk_poison_load),4,$(FAULTS_POISON),@cover=cp_walk_poison_load \
+  walk_poison_store,$(call faults_h0,walk_poison_store),5,$(FAULTS_POISON),@cover=cp_walk_poison_store \
+  walk_poison_fetch,$(call faults_h0,walk_poison_fetch),6,$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
+  walk_single,$(call faults_h0,walk_single),7,$(FAULTS_MAILBOX),@cover=cp_ecc_single \
+  reset_hold,$(call faults_h0,reset_hold),8,$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
+
+# On smt2 both harts run each program, except that hart 1 stays off data memory beside the
+# poisoned PTE, so that the armed flip lands in hart 0's table
+FAULTS_SMT2_CASES = \
+  ra_bus_err_persist_smt2,$(call faults_h0,ra_bus_err),11,+elf1=$(call faults_h1,ra_bus_err),$(FAULTS_PERSIST),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
+  ra_bus_err_once_smt2,$(call faults_h0,ra_bus_err_once),12,+elf1=$(call faults_h1,ra_bus_err_once),$(FAULTS_ONCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
+  sv39_burst_smt2,$(call faults_h0,sv39_burst),13,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_walks_two_harts \
+  sv39_burst_smt2_seed14,$(call faults_h0,sv39_burst),14,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_bi_walks_two_harts \
+  walk_poison_load_smt2,$(call faults_h0,walk_poison_load),15,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_load \
+  walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
+  reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
+
+# Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_persist*:
+# the hart enters runahead again after each failed fill of its blocking load and never takes
+# the access fault. ra_bus_err_once*: the load reads its line again after the exit and commits
+# without the fault. walk_poison_*: the walk that reads the poisoned PTE ends with cause 1, 5
+# or 7 instead of 24. reset_hold*: PREADY, PRDATA and err_irq_o clear at the fall of rst_ni.
+FAULTS_KNOWN ?= ra_bus_err_persist ra_bus_err_once ra_bus_err_persist_smt2 ra_bus_err_once_smt2 \
+  walk_poison_load walk_poison_store walk_poison_fetch walk_poison_load_smt2 walk_poison_fetch_smt2 \
+  reset_hold reset_hold_smt2
+
+faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
+
+.PHONY: test-faults faults-runs faults-smt2-runs
+
+faults-runs: core-model $$(call faults_elfs,$$(FAULTS_ST1_CASES))
+	@rm -rf $(FAULTS_BUILD)/st1
+	@$(PYTHON) dv/scripts/ra_test.py --name test-faults --bin $(CORE_BIN) --work $(FAULTS_BUILD)/st1 --jobs $(FAULTS_JOBS) \
+	  --timeout $(FAULTS_TIMEOUT) --nm $(RISCV_PREFIX)nm $(addprefix --plusarg=,$(FAULTS_PLUSARGS)) \
+	  $(addprefix --known=,$(FAULTS_KNOWN)) $(FAULTS_ST1_CASES); echo $$? > $(FAULTS_BUILD)/st1.status
+
+faults-smt2-runs: core-model-smt2 $$(call faults_elfs,$$(FAULTS_SMT2_CASES))
+	@rm -rf $(FAULTS_BUILD)/smt2
+	@$(PYTHON) dv/scripts/ra_test.py --name test-faults-smt2 --bin $(SMT2_BIN) --work $(FAULTS_BUILD)/smt2 --jobs $(FAULTS_JOBS) \
+	  --timeout $(FAULTS_TIMEOUT) --nm $(RISCV_PREFIX)nm $(addprefix --plusarg=,$(FAULTS_PLUSARGS)) \
+	  $(addprefix --known=,$(FAULTS_KNOWN)) $(FAULTS_SMT2_CASES); echo $$? > $(FAULTS_BUILD)/smt2.status
+
+test-faults: faults-runs faults-smt2-runs
+	@test "$$(cat $(FAULTS_BUILD)/st1.status)" = 0 && test "$$(cat $(FAULTS_BUILD)/smt2.status)" = 0
+
+TESTS += test-faults
+COVERAGE_RUNS += faults-runs faults-smt2-runs
+COVERAGE_DATA += $(FAULTS_BUILD)/st1 $(FAULTS_BUILD)/smt2
+
+# Cover points that only runs listed in FAULTS_KNOWN reach
+COVER_KNOWN += cp_ra_exit_bus_err cp_walk_poison_fetch cp_walk_poison_load cp_walk_poison_store cp_reset_hold_apb_irq
