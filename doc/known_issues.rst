@@ -46,6 +46,23 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
+* make test-faults: ra_bus_err_persist and ra_bus_err_persist_smt2 (seeds 1 and 11). With
+  RA_CTRL of 1 and every read of the blocking load's line failing, the hart enters runahead
+  again after each failed fill, reads the line every 326 cycles and never takes the load
+  access fault, until the stall check stops the run at cycle 21,659. With runahead disabled
+  the same programs take cause 5 and pass.
+* make test-faults: ra_bus_err_once and ra_bus_err_once_smt2 (seeds 2 and 12). At the reset
+  values, with only the first read of the line failing, the load enters one period, reads
+  its line again after the exit and commits that data with no fault, so the program fails.
+  With runahead disabled it takes cause 5.
+* make test-faults: walk_poison_load, walk_poison_store, walk_poison_fetch,
+  walk_poison_load_smt2 and walk_poison_fetch_smt2 (seeds 4, 5, 6, 15 and 16). A walk that
+  reads a leaf PTE with a double-bit error in a dirty L1D line ends with cause 5, 7 or 1 of
+  the access type instead of cause 24.
+* make test-faults: reset_hold and reset_hold_smt2 (seeds 8 and 17). When rst_ni falls between
+  two edges while PREADY ends an APB read and err_irq_o is high, PREADY, PRDATA and err_irq_o
+  are already 0 one time unit later, at each of the offsets 2, 5 and 8 units after the edge,
+  instead of holding their values until the next rising edge.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -356,6 +373,19 @@ Mutants
 Weaknesses found
 ================
 
+* With runahead disabled, a load that follows a FENCE RW,RW and whose line fails on its first
+  read only reads the line again and commits the second read's data with no fault (ra_bus_err
+  built with a fence before each load, st1, seed 2, reads at cycles 1,650 and 1,970). Without
+  the fence it takes cause 5. The interface (Bus errors) does not say whether a load held back
+  by a fence is one of the loads waiting on the failed fill.
+* sv39_burst (make test-faults), written for a hang of smt2 in which parked translation
+  waiters of stores lose every replay pick to stores of lower SQ index, passes on the current
+  design. Its committed form passes on st1 at seeds 1 and 3 and on smt2 at seeds 1, 13 and 14.
+  Earlier forms (loops and unrolled code, with and without older stores whose addresses wait
+  for a multiply chain or a missing load, hart 1 started 700 or 2,500 loop iterations later,
+  back-invalidates at 20 per 1,000 cycles) passed on smt2 at seeds 1 to 11, 13, 14 and 21
+  and on st1 at seeds 1 to 3. It has not reproduced the hang, so no test of make test fails
+  on that fault.
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
   sleep_o rises, so an entry freed one or two cycles late would pass it, although the
   interface promises that nothing is held from the WFI's trace slot on (design review row 33).
@@ -574,6 +604,9 @@ Weaknesses found
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
   * No run takes a bus error on the fill of an LR, SC or AMO.
+  * cp_ra_exit_bus_err, cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store and
+    cp_reset_hold_apb_irq: the runs of make test-faults that reach them fail on the faults
+    listed under `Failing tests`_, and a failing run keeps no coverage data.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an

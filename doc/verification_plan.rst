@@ -252,13 +252,19 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-smt-isolation
      - smt2
      - The isolation runs below.
+   * - make test-faults
+     - st1 and smt2
+     - The fault cases below: loads whose line read fails while runahead is enabled,
+       translated bursts with random back-invalidates, walks that read a poisoned or a
+       corrected PTE, and resets between clock edges while an APB read ends with err_irq_o
+       high, 15 cases in 19 runs.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
        fault per checker that must be caught.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
-FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN and MEM_SMT2_KNOWN). A listed run is
+FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN and FAULTS_KNOWN). A listed run is
 still run and reported, but does not fail the target. Every entry names its fault in a
 comment and in the known issues.
 
@@ -558,6 +564,66 @@ Memory system and MMU programs
 PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
 lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
 misaligned gigapage, and Svade loads, LR, stores and SC in S mode are run by priv_sv39 there.
+
+Fault cases
+-----------
+
+make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle miss and a
+14-cycle L2 hit, with a stall limit of 20,000 cycles without a commit. A case named with
+``_smt2`` runs on smt2 with a program on each hart, and the others run on st1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ra_bus_err_persist, ra_bus_err_persist_smt2
+     - RA_CTRL of 1 (runahead on, filters off). Two loads in M mode, each of its own line,
+       and every read of both lines ends with SLVERR 300 cycles after its address
+       handshake.
+     - Each load takes cause 5 with its address in tval. The run is repeated with
+       RA_CTRL.EN clear and the commit logs must be identical. At most one period ends at
+       each blocking load (+ra_block_periods_max), and cp_ra_exit_bus_err.
+   * - ra_bus_err_once, ra_bus_err_once_smt2
+     - Every APB register at its reset value. The same loads, and only the first read of
+       each line fails (+axi_slverr_once_lo). A third load reads the first line again.
+     - As ra_bus_err_persist, and the third load returns the line's data with no trap.
+   * - sv39_burst, sv39_burst_smt2, sv39_burst_smt2_seed14
+     - Each hart in S mode under Sv39 (ASID 3 and 4) with 256 pages of 4 KiB. Three rounds
+       of 40 independent loads, 40 stores and 60 accesses alternating 8-byte stores and
+       4-byte loads, each to another page and line, then a fence. The addresses of the first
+       8 stores of a round wait for a divide, so younger stores are translated first. Random
+       back-invalidates at 5 per 1,000 cycles.
+     - Every program finishes (no stall of 20,000 cycles), every store of the last round
+       reads back, and the trace matches the model. cp_two_walks on st1, cp_walks_two_harts
+       and cp_bi_walks_two_harts on smt2.
+   * - walk_poison_load, walk_poison_store, walk_poison_fetch, and the load and fetch on
+       smt2
+     - The leaf PTE of a page is word 0 of a dirty line. The program arms ERR_INJ through
+       the mailbox with a double flip in L1D data (bits 9 and 50), and a store of the same
+       PTE value takes the flip. Then a load or a store from M mode with MPRV and MPP of S,
+       or a fetch in S mode, through that PTE. On smt2 hart 1 touches no data memory.
+     - Cause 24 with the virtual address in tval (and in the epc for the fetch), which the
+       reference model accepts only at an access whose walk read a PTE at that address, and
+       POISON_TRAP logged with the PTE's line. cp_walk_poison_load, cp_walk_poison_store and
+       cp_walk_poison_fetch.
+   * - walk_single
+     - As walk_poison_load with a single flip (bit 9).
+     - No trap, the load returns the page's data, CORRECTED logged with the PTE's line
+       (cp_ecc_single).
+   * - reset_hold, reset_hold_smt2
+     - An I/O store into a write error window raises err_irq_o. While it is high, an APB
+       read of ERR_STATUS reaches its access phase, and in a cycle in which PREADY is high
+       rst_ni falls 2, 5 or 8 time units (of a 10-unit clock period) after the rising edge.
+       Three such resets a run, at the three offsets in an order set by the seed, with the
+       program loaded again after each.
+     - PREADY, PSLVERR, PRDATA and err_irq_o sampled 1 unit after the fall and 1 unit before
+       the next rising edge equal their values before the fall, and 1 unit after that edge
+       show their reset values. The read stays open through reset and completes with
+       ERR_STATUS's reset value within 9 cycles after reset, and the first AXI read after
+       reset finds ARREADY high in the cycle it is offered. cp_reset_hold_apb_irq.
 
 Corner cases
 ------------
@@ -1128,6 +1194,17 @@ Cover points
        detached LQ entry.
    * - cp_ra_pf_bus_err, cp_ra_probe_prefetch
      - A prefetch fill with an error response, and a prefetch of a line the test names.
+   * - cp_ra_exit_bus_err
+     - A hart leaves runahead within 16 cycles of the last beat of a data line read that
+       ended with an error response (ports and the runahead exit, jc_fault_monitor.sv).
+   * - cp_bi_walks_two_harts
+     - A back-invalidate request accepted while both data walkers have a PTE read
+       outstanding, for different harts.
+   * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
+     - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
+       24 (reference model and ERR_LOG).
+   * - cp_reset_hold_apb_irq
+     - rst_ni falls between two edges while PREADY of an APB read and err_irq_o are high.
    * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io
      - During a period: a store drain, a pseudo-retired store of the hart, a locked access
        of the other hart or an atomic of the hart, an I/O access of the other hart.
