@@ -264,9 +264,9 @@ run, and a run passes only on the testbench's PASS line.
        fault per checker that must be caught.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
-FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN and FAULTS_KNOWN). A listed run is
-still run and reported, but does not fail the target. Every entry names its fault in a
-comment and in the known issues.
+FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN and FAULTS_KNOWN). A
+listed run is still run and reported, but does not fail the target. Every entry names its
+fault in a comment and in the known issues.
 
 Two-hart programs
 -----------------
@@ -606,7 +606,7 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
        PTE value takes the flip. Then a load or a store from M mode with MPRV and MPP of S,
        or a fetch in S mode, through that PTE. On smt2 hart 1 touches no data memory.
      - Cause 24 with the virtual address in tval (and in the epc for the fetch), which the
-       reference model accepts only at an access whose walk read a PTE at that address, and
+       reference model accepts only at an access whose walk read a PTE for that address, and
        POISON_TRAP logged with the PTE's line. cp_walk_poison_load, cp_walk_poison_store and
        cp_walk_poison_fetch.
    * - walk_single

@@ -1477,7 +1477,7 @@ module tb
     #1;
     hold_compare("just after the fall", held);
     if (offset + 1 < HOLD_LAST_SAMPLE) #(HOLD_LAST_SAMPLE - offset - 1);
-    hold_compare("just held the next edge", held);
+    hold_compare("just before the next edge", held);
     @(posedge clk);
     #1;
     if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0 || apb_prdata !== '0 || err_irq !== 1'b0) begin
