@@ -150,6 +150,12 @@ void jc_ref_mem_write64(long long paddr, long long data) {
   model().memory.write(static_cast<uint64_t>(paddr) & ~7ull, static_cast<uint64_t>(data), 8);
 }
 
+void jc_ref_accept_agent(int enable) { model().memory_order.accept_agent(enable != 0); }
+
+void jc_ref_agent_write64(long long paddr, long long data) {
+  model().agent_write(static_cast<uint64_t>(paddr) & ~7ull, static_cast<uint64_t>(data));
+}
+
 int jc_ref_last_load(long long* addr) {
   if (addr != nullptr) *addr = static_cast<long long>(model().last_load_addr);
   return model().last_load_valid ? 1 : 0;

@@ -23,6 +23,8 @@ const char* jc_ref_last_error(void);
 void jc_ref_accept_bus_faults(int enable);
 void jc_ref_accept_poison(int enable);
 void jc_ref_mem_write64(long long paddr, long long data);
+void jc_ref_accept_agent(int enable);
+void jc_ref_agent_write64(long long paddr, long long data);
 int jc_ref_last_load(long long* addr);
 int jc_ref_last_store(long long* paddr);
 int jc_ref_last_info(void);

@@ -58,6 +58,14 @@ package jc_dpi_pkg;
     input longint paddr,
     input longint data
   );
+
+  // Writes of an agent outside the core, which the RVWMO checker judges in shared regions, also
+  // for a single hart once it accepts them
+  import "DPI-C" function void jc_ref_accept_agent(input int enable);
+  import "DPI-C" function void jc_ref_agent_write64(
+    input longint paddr,
+    input longint data
+  );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
 

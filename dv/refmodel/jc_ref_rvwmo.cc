@@ -9,6 +9,7 @@ namespace jc {
 namespace {
 
 constexpr uint8_t kInitialHart = 0xff;
+constexpr uint8_t kAgent = 0xfe;
 constexpr unsigned kWindow = 64;
 constexpr unsigned kPendingFences = 8;
 constexpr uint64_t kSearchBudget = 4000000;
@@ -23,6 +24,7 @@ std::string hex(uint64_t value) {
 
 void MemoryOrderChecker::configure(unsigned num_harts) {
   num_harts_ = num_harts;
+  agent_ = false;
   out_.clear();
   edge_set_.clear();
   stamp_.clear();
@@ -156,6 +158,8 @@ std::string MemoryOrderChecker::describe_write(uint32_t id) const {
   char text[96];
   if (write.hart == kInitialHart) {
     std::snprintf(text, sizeof(text), "the initial value 0x%02x", write.value);
+  } else if (write.hart == kAgent) {
+    std::snprintf(text, sizeof(text), "the agent's write of 0x%02x", write.value);
   } else {
     std::snprintf(text, sizeof(text), "the store of 0x%02x by hart %u", write.value, write.hart);
   }
@@ -374,6 +378,35 @@ void MemoryOrderChecker::store(uint64_t paddr, uint64_t value, unsigned size, ui
   if (op_.sc) order.lr_source.clear();
 }
 
+// An agent's write follows its earlier writes and the initial value in coherence. Its order
+// against the harts' stores is left open, as only the loads that read it can settle it.
+void MemoryOrderChecker::agent_store(uint64_t paddr, uint64_t value, unsigned size, uint64_t old_value) {
+  for (unsigned i = 0; i < size; i++) {
+    const uint64_t addr = paddr + i;
+    Location& place = location(addr);
+    if (place.writes.empty()) {
+      const uint32_t initial = static_cast<uint32_t>(writes_.size());
+      writes_.push_back(Write{new_node(), new_node(), kInitialHart, static_cast<uint8_t>(old_value >> (8 * i)),
+                              initial, 0, kNone, initial});
+      add_edge(writes_[initial].node, writes_[initial].after, nullptr);
+      place.writes.push_back(initial);
+      place.frontier.assign(num_harts_, initial);
+      place.visible.assign(num_harts_, initial);
+    }
+    const uint32_t id = static_cast<uint32_t>(writes_.size());
+    writes_.push_back(Write{new_node(), new_node(), kAgent, static_cast<uint8_t>(value >> (8 * i)), id, 0, kNone, id});
+    add_edge(writes_[id].node, writes_[id].after, nullptr);
+    uint32_t before = place.writes.front();
+    for (uint32_t earlier : place.writes) {
+      if (writes_[earlier].hart == kAgent) before = earlier;
+    }
+    if (!co_edge(before, id, nullptr)) {
+      fail("RVWMO checker: the agent's write at byte " + hex(addr) + " cannot follow its earlier write");
+    }
+    place.writes.push_back(id);
+  }
+}
+
 bool MemoryOrderChecker::end(bool trapped) {
   if (!error_.empty()) return false;
   if (trapped) return true;
@@ -449,7 +482,7 @@ bool MemoryOrderChecker::final_byte(uint64_t paddr, uint8_t value) {
   // The last store of each hart comes before the final one, unless it is that one
   std::vector<uint32_t> last(num_harts_, kNone);
   for (uint32_t id : place.writes) {
-    if (writes_[id].hart != kInitialHart) last[writes_[id].hart] = id;
+    if (writes_[id].hart < num_harts_) last[writes_[id].hart] = id;
   }
   for (uint32_t id : last) {
     if (id == kNone || id == chosen) continue;

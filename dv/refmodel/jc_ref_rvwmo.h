@@ -14,7 +14,7 @@ class MemoryOrderChecker {
  public:
   void configure(unsigned num_harts);
   void add_region(uint64_t lo, uint64_t hi);
-  bool enabled() const { return num_harts_ > 1; }
+  bool enabled() const { return num_harts_ > 1 || agent_; }
   bool shared(uint64_t paddr, unsigned size) const;
 
   // One trace slot: begin before the model steps, load and store while it steps, end after it
@@ -23,6 +23,11 @@ class MemoryOrderChecker {
   void store(uint64_t paddr, uint64_t value, unsigned size, uint64_t old_value);
   bool end(bool trapped);
   bool atomic_store() const { return op_.amo || op_.sc; }
+
+  // Writes of an agent outside the core, such as the L2's second agent, in the order it makes
+  // them. With them accepted the checker also judges the shared loads of a single hart.
+  void accept_agent(bool enable) { agent_ = enable; }
+  void agent_store(uint64_t paddr, uint64_t value, unsigned size, uint64_t old_value);
 
   // Set the final value of a byte, which is the last store in coherence order
   bool final_byte(uint64_t paddr, uint8_t value);
@@ -112,6 +117,7 @@ class MemoryOrderChecker {
   bool fail(const std::string& text);
 
   unsigned num_harts_ = 0;
+  bool agent_ = false;
   std::vector<std::pair<uint64_t, uint64_t>> regions_;
   std::vector<std::vector<uint32_t>> out_;
   std::unordered_set<uint64_t> edge_set_;

@@ -59,7 +59,7 @@ void System::configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfi
 uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const {
   other_writer = false;
   const uint64_t value = memory.read(addr, size);
-  if (harts_.size() < 2) return value;
+  if (harts_.size() < 2 && !memory_order.enabled()) return value;
 
   // Loads of shared data take the trace's value once the memory-order checker allows it
   System& self = const_cast<System&>(*this);
@@ -81,7 +81,7 @@ uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_w
 }
 
 void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) {
-  const bool shared = in_check_ && harts_.size() > 1 && memory_order.enabled() && memory_order.shared(addr, size);
+  const bool shared = in_check_ && memory_order.enabled() && memory_order.shared(addr, size);
   if (shared) memory_order.store(addr, value, size, memory.read(addr, size));
   memory.write(addr, value, size);
   if (harts_.size() < 2) return;
@@ -100,6 +100,11 @@ void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) 
       other->clear_reservation();
     }
   }
+}
+
+void System::agent_write(uint64_t addr, uint64_t value) {
+  if (memory_order.enabled() && memory_order.shared(addr, 8)) memory_order.agent_store(addr, value, 8, memory.read(addr, 8));
+  memory.write(addr, value, 8);
 }
 
 std::string compare_slots(const Slot& expected, const Slot& seen) {

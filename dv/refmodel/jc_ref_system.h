@@ -33,6 +33,9 @@ class System {
   uint64_t load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const;
   void store(unsigned hart, uint64_t addr, uint64_t value, unsigned size);
 
+  // A write of an agent outside the core, which the memory-order checker learns of in shared regions
+  void agent_write(uint64_t addr, uint64_t value);
+
   // Step hart by one trace slot and compare, returning 0 on a match
   int check(unsigned hart, const Slot& seen, std::string& error);
 

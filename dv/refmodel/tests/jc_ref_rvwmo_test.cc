@@ -67,6 +67,16 @@ class Trace {
     return ok;
   }
 
+  // A write of the agent outside the core
+  bool agent(uint64_t addr, uint64_t value) {
+    if (!ok) return false;
+    checker.accept_agent(true);
+    checker.agent_store(addr, value, 8, memory(addr));
+    written[addr] = value;
+    ok = checker.error().empty();
+    return ok;
+  }
+
   bool fence(unsigned hart, uint32_t insn) {
     if (!ok) return false;
     checker.begin(hart, insn, false, false, 0);
@@ -130,6 +140,11 @@ int main() {
          return t.store(0, kX, 1) && t.fence(0, kFenceWW) && t.store(0, kY, 1) && t.load(1, kY, 1) &&
                 t.fence(1, kFenceRR) && t.load(1, kX, 0, kFld);
        }},
+
+      {"Agent writes: newer version then older one", false,
+       [](Trace& t) { return t.agent(kX, 1) && t.agent(kX, 2) && t.load(0, kX, 2) && t.load(0, kX, 1); }},
+      {"Agent writes: a version that was never written", false,
+       [](Trace& t) { return t.agent(kX, 1) && t.agent(kX, 2) && t.load(0, kX, 3); }},
 
       // Message passing and store buffering with fences
       {"MP with fences: flag seen, data old", false,
@@ -196,6 +211,11 @@ int main() {
        [](Trace& t) {
          return t.atomic(0, kAmoAdd, kX, 0, 1) && t.atomic(1, kAmoAdd, kX, 1, 2) && t.atomic(1, kAmoAdd, kX, 2, 3) &&
                 t.atomic(0, kAmoAdd, kX, 3, 4) && t.load(1, kX, 4) && t.final_value(kX, 4);
+       }},
+      {"Agent writes: old version, then each newer one", true,
+       [](Trace& t) {
+         return t.load(0, kX, 0) && t.agent(kX, 1) && t.agent(kX, 2) && t.load(0, kX, 0) && t.load(0, kX, 2) &&
+                t.load(1, kX, 1) && t.load(1, kX, 2);
        }},
       {"LR/SC after the other hart's AMO", true,
        [](Trace& t) {
