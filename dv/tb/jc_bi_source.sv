@@ -81,6 +81,22 @@ module jc_bi_source
   logic [PADDR_W-1:0] agent_addr[longint unsigned];
   logic [63:0] agent_data[longint unsigned];
 
+  // Lines taken back after each fill and written with a new version at the response, and lines
+  // taken back in the cycle after each of their first reads (+bi_fill_line<h>, +bi_read_line<h>)
+  localparam int TAKE_LINES = 2;
+  longint unsigned fill_delay_min = plus_dec("bi_fill_delay_min", 1);
+  longint unsigned fill_delay_max = plus_dec("bi_fill_delay_max", 12);
+  longint unsigned read_take_count = plus_dec("bi_read_count", 40);
+  bit fill_take[longint unsigned];
+  longint unsigned version[longint unsigned];
+  longint unsigned fill_due[$];
+  longint unsigned fill_due_line[$];
+  bit read_take[longint unsigned];
+  longint unsigned read_count[longint unsigned];
+  longint unsigned urgent[$];
+  longint unsigned stat_fill_takes = 0;
+  longint unsigned stat_read_takes = 0;
+
   // Statistics and errors, read by tests
   longint unsigned stat_requests = 0;
   longint unsigned stat_responses = 0;
@@ -88,6 +104,21 @@ module jc_bi_source
   longint unsigned stat_errors = 0;
 
   initial begin
+    for (int h = 0; h < TAKE_LINES; h++) begin
+      longint unsigned addr;
+      if ($value$plusargs($sformatf("bi_fill_line%0d=%%h", h), addr)) begin
+        fill_take[longint'(line_of(PADDR_W'(addr)))] = 1'b1;
+        version[longint'(line_of(PADDR_W'(addr)))] = 0;
+        $display("jc_bi_source: line %h is taken back %0d to %0d cycles after each fill and written anew",
+                 addr, fill_delay_min, fill_delay_max);
+      end
+      if ($value$plusargs($sformatf("bi_read_line%0d=%%h", h), addr)) begin
+        read_take[longint'(line_of(PADDR_W'(addr)))] = 1'b1;
+        read_count[longint'(line_of(PADDR_W'(addr)))] = 0;
+        $display("jc_bi_source: line %h is taken back after each of its first %0d reads", addr, read_take_count);
+      end
+    end
+    if (fill_delay_max < fill_delay_min) fill_delay_max = fill_delay_min;
     if (max_open < 1) max_open = 1;
     if (window_n < 1) window_n = 1;
     $display("jc_bi_source: rate %0d per mille, up to %0d open, window %0d lines", rate_pm,
@@ -123,6 +154,52 @@ module jc_bi_source
     window.push_back(line);
     in_window[line] = 1'b1;
     if (longint'(window.size()) > longint'(window_n)) in_window.delete(window.pop_front());
+  endfunction
+
+  // Word w of version v of a line taken back after its fills: the version above, and below it
+  // four bytes that each change with the version
+  function automatic logic [63:0] version_word(longint unsigned v, int w);
+    logic [63:0] word;
+    word[63:32] = 32'(v);
+    for (int k = 0; k < 4; k++) word[8*k+:8] = 8'(v + 64'(16 * w + k));
+    return word;
+  endfunction
+
+  // Writes the next version into every word of the line, in memory and in the reference model
+  function automatic void write_version(longint unsigned line);
+    longint unsigned base;
+    version[line]++;
+    base = line << LINE_OFF_W;
+    for (int w = 0; w < LINE_BYTES / 8; w++) begin
+      jc_mem_write64(longint'(base + 8 * w), longint'(version_word(version[line], w)), 8'hFF);
+      jc_ref_agent_write64(longint'(base + 8 * w), longint'(version_word(version[line], w)));
+    end
+    $display("jc_bi_source: cycle %0d: line %h holds version %0d after the response", cycle, base, version[line]);
+  endfunction
+
+  // Schedules the take-back of a line after its fill, and of a line after its read
+  function automatic void fill_ended(longint unsigned line);
+    if (!fill_take.exists(line)) return;
+    fill_due.push_back(cycle + 64'(rng.range(int'(fill_delay_min), int'(fill_delay_max))));
+    fill_due_line.push_back(line);
+  endfunction
+
+  function automatic void read_accepted(longint unsigned line);
+    if (!read_take.exists(line)) return;
+    read_count[line]++;
+    if (read_count[line] > read_take_count) return;
+    urgent.push_back(line);
+    stat_read_takes++;
+    $display("jc_bi_source: cycle %0d: read %0d of line %h accepted, back-invalidate in the next cycle", cycle,
+             read_count[line], line << LINE_OFF_W);
+  endfunction
+
+  function automatic void release_due();
+    while (fill_due.size() != 0 && fill_due[0] <= cycle) begin
+      void'(fill_due.pop_front());
+      force_line(fill_due_line.pop_front());
+      stat_fill_takes++;
+    end
   endfunction
 
   // Checks a new response against the open requests and the line's traffic before this edge
@@ -165,6 +242,7 @@ module jc_bi_source
       agent_addr.delete(line);
       agent_data.delete(line);
     end
+    if (fill_take.exists(line)) write_version(line);
   endfunction
 
   // No read of a line is issued between the acceptance of its back-invalidate and the response
@@ -201,11 +279,15 @@ module jc_bi_source
       if (line != NO_LINE) begin
         rd_count(line, 1);
         note_read(line);
+        read_accepted(line);
       end
     end
     if (axi_rvalid_i && axi_rready_i && axi_rlast_i && rd_lines[axi_rid_i].size() != 0) begin
       line = rd_lines[axi_rid_i].pop_front();
-      if (line != NO_LINE) rd_count(line, -1);
+      if (line != NO_LINE) begin
+        rd_count(line, -1);
+        fill_ended(line);
+      end
     end
     if (axi_awvalid_i && axi_awready_i) begin
       line = is_io(axi_awaddr_i) ? NO_LINE : longint'(line_of(axi_awaddr_i));
@@ -266,6 +348,9 @@ module jc_bi_source
     wb_open.delete();
     forced.delete();
     read_since_mark.delete();
+    fill_due.delete();
+    fill_due_line.delete();
+    urgent.delete();
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -304,10 +389,14 @@ module jc_bi_source
       if (cycle - bi_open[line] == timeout)
         fail($sformatf("no response for line %h after %0d cycles", line, timeout));
 
-      // Hold a request until it is taken
+      // Hold a request until it is taken. A take-back after a read goes out in the next cycle.
+      release_due();
       if (bi_req_valid_o && !bi_req_ready_i) begin
         req_valid_n = 1'b1;
         req_line_n  = longint'(bi_req_addr_o);
+      end else if (urgent.size() != 0 && !bi_open.exists(urgent[0])) begin
+        req_valid_n = 1'b1;
+        req_line_n  = urgent.pop_front();
       end else if (first_after_reset) begin
         req_valid_n = 1'b1;
         req_line_n = window.size() != 0 ? window[rng.below(window.size())] :

@@ -414,6 +414,67 @@ module tb
                  u_trace.cycle, u_mem.fixlat_open);
       end
 
+  // Reads that the access to a line taken back after each read needed, counted when the
+  // program's I/O store to its mark address (+bi_read_mark<h>) reaches the bus
+  localparam int TAKE_HARTS = 2;
+  logic [PADDR_W-1:0] take_line_addr[TAKE_HARTS];
+  logic [PADDR_W-1:0] take_mark[TAKE_HARTS];
+  bit take_set[TAKE_HARTS];
+  bit take_marked[TAKE_HARTS];
+  longint unsigned take_reads[TAKE_HARTS];
+  longint unsigned take_bound;
+  bit take_at_wb;
+  initial begin
+    take_bound = plus_dec("bi_read_bound", 3);
+    take_at_wb = $test$plusargs("bi_read_at_wb");
+    for (int h = 0; h < TAKE_HARTS; h++) begin
+      take_line_addr[h] = PADDR_W'(plus_hex($sformatf("bi_read_line%0d", h), 0));
+      take_mark[h] = PADDR_W'(plus_hex($sformatf("bi_read_mark%0d", h), 0));
+      take_set[h] = take_line_addr[h] != 0;
+      take_marked[h] = 1'b0;
+      take_reads[h] = 0;
+    end
+  end
+
+  function automatic string take_point();
+    if (take_at_wb) return "first write-back";
+    return "mark";
+  endfunction
+
+  // A committed store counts as done at the first write-back of its line, which only an
+  // install with its bytes merged can make in these programs, because the core may send the
+  // mark while the store waits in an MSHR
+  always @(posedge clk)
+    if (rst_n && axi_awvalid && axi_awready)
+      for (int h = 0; h < TAKE_HARTS; h++)
+      if (take_set[h] && !take_marked[h] && (take_at_wb ? !is_io(PADDR_W'(axi_awaddr)) &&
+          line_of(PADDR_W'(axi_awaddr)) == line_of(take_line_addr[h]) : PADDR_W'(axi_awaddr) == take_mark[h])) begin
+        longint unsigned line;
+        line = longint'(line_of(take_line_addr[h]));
+        take_marked[h] = 1'b1;
+        take_reads[h] = u_bi.read_count.exists(line) ? u_bi.read_count[line] : 0;
+        $display("tb: %s of line %h at cycle %0d: the access read the line %0d times (bound %0d)", take_point(),
+                 take_line_addr[h], u_trace.cycle, take_reads[h], take_bound);
+      end
+
+  // Every access reached its mark within the bound
+  function automatic int take_check();
+    int missed;
+    missed = 0;
+    for (int h = 0; h < TAKE_HARTS; h++) begin
+      if (!take_set[h]) continue;
+      if (!take_marked[h]) begin
+        $error("tb: the access to line %h never reached its %s", take_line_addr[h], take_point());
+        missed++;
+      end else if (take_reads[h] > take_bound) begin
+        $error("tb: the access to line %h read it %0d times before its %s, bound %0d", take_line_addr[h],
+               take_reads[h], take_point(), take_bound);
+        missed++;
+      end
+    end
+    return missed;
+  endfunction
+
   // Single-bit error injection, one flip armed at a time
   longint unsigned ra_disable_times;
   longint unsigned ra_disable_gap;
@@ -1208,7 +1269,7 @@ module tb
     longint unsigned cycles;
     while (!core_counters_read) @(posedge clk);
     for (int h = 0; h < NUM_HARTS; h++) while (!hart_counters[h].read) @(posedge clk);
-    if (NUM_HARTS > 1) $display("tb: %s", jc_ref_memory_order_summary());
+    if (NUM_HARTS > 1 || u_bi.fill_take.num() != 0) $display("tb: %s", jc_ref_memory_order_summary());
     for (int h = 0; h < NUM_HARTS; h++) print_counts(h);
     for (int h = 0; h < NUM_HARTS; h++) begin
       hart_counters_t c;
@@ -1284,6 +1345,7 @@ module tb
       failed++;
     end
     failed += u_core.u_mem_cover_checker.check();
+    failed += take_check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
@@ -1550,6 +1612,7 @@ module tb
 
     jc_ref_init(NUM_HARTS, hart_id_base);
     if (poison_ok) jc_ref_accept_poison(1);
+    if ($test$plusargs("bi_fill_line0") || $test$plusargs("bi_fill_line1")) jc_ref_accept_agent(1);
     cmd_count = 0;
     if (inj_mailbox != 0) begin
       u_mem.mbox_lo = PADDR_W'(inj_mailbox);
