@@ -46,6 +46,23 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
+* make test-bi-progress, load order: fill_d1_12, fill_d8_11 and fill_d1_96 on st1 and
+  fill_d1_12 on smt2 (BIP_KNOWN, BIP_SMT2_KNOWN). Two loads of one word see a newer version
+  and then an older one, against the architecture document (Memory ordering, rule 3), rule
+  P8 of the memory models document and RVWMO. When a back-invalidate meets a line whose fill
+  has ended and that is not installed yet, the loads that the fill has already served are not
+  marked, and no line event follows because the line was never installed. The RVWMO checker
+  refuses the younger load at cycle 1,010 of fill_d1_12 on st1, 872 of fill_d8_11, 3,333 of
+  fill_d1_96 and 398 on smt2 (hart 1).
+* make test-bi-progress, forward progress: store, amo, lrsc, fetch and walk on st1 and on
+  smt2. A committed store, an AMO, an LR/SC loop, a call into a cold line and an S-mode load
+  whose level-0 PTE lies in the line each read the line 41 times while the L2 takes it back
+  after each of its first 40 reads, against the bound of 3 reads. A fill that a
+  back-invalidate met serves only loads, so the store, the locked accesses, the walk and the
+  fetch request the line again after every response. The store's mark, an I/O store after
+  FENCE iorw, iorw, reached the bus after 2 reads of the line, while the reads for the store
+  went on to the 41st, so the run takes the store as done at the first write-back of its
+  line instead.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -574,6 +591,12 @@ Weaknesses found
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
   * No run takes a bus error on the fill of an LR, SC or AMO.
+  * cp_bi_fill_served, cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait and
+    cp_bi_walk_wait: only the runs of make test-bi-progress aim at them, and those runs fail
+    on the faults above, so their coverage is not kept. Runs outside make test hit all
+    five: the five accesses with the L2 taking the line back after only its first 2 reads
+    (each done within 3 reads, all passing on st1 and smt2) hit the four waiter points, and
+    three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an

@@ -162,17 +162,23 @@ of its bytes. FP loads are judged in the same way: FLD and C.FLD read 8 bytes, a
 4 bytes whose value in the register must be NaN-boxed. The search for a cycle stops after four million visits and then fails the
 run, so an undecided load is never accepted.
 
+The L2 model's writes into a line it took back are agent writes. Each one follows the
+agent's earlier writes of the byte in coherence, and its order against the harts' stores is
+left to the loads that read it. Once the testbench accepts agent writes (+bi_fill_line), the
+checker also judges the shared loads of st1.
+
 The checker cannot see when a plain store reaches the L1D, so the model ends the other
 hart's reservation only on an AMO or SC of that hart. An SC that succeeds although a plain
 store of the other hart was written between its LR and itself is found only when
 coherence edges already place that store there. Syntactic dependencies (address, data
 and control) are not part of the preserved program order it builds, which makes it weaker
-and never stricter. make test-rvwmo replays 25 hand-made traces through it: 17 forbidden
+and never stricter. make test-rvwmo replays 28 hand-made traces through it: 19 forbidden
 ones (CoRR, CoWR, CoRW, CoWW, a value never written, a wrong sign extension, an FLW value
 that is not NaN-boxed, MP, SB, LB and 2+2W with fences, MP with fences and an FLD, MP with
 release and acquire, two AMOs reading one value, an SC after the other hart's AMO, an AMO
-older than its hart's view) that it must refuse, and 8 allowed ones, two of them with FLW and
-FLD, that it must accept.
+older than its hart's view, a newer agent write read before an older one, a value the agent
+never wrote) that it must refuse, and 9 allowed ones, two of them with FLW and FLD and one
+with agent writes, that it must accept.
 
 Top-level test lists
 ====================
@@ -234,6 +240,12 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-mem-smt2
      - smt2
      - mmu_thrash on both harts. Its coverage joins make coverage.
+   * - make test-bi-progress
+     - st1 and smt2
+     - Back-invalidates that meet a filled line or a waiting access: the load-order loop at
+       three ranges of the back-invalidate delay on st1 and one on smt2, and the five accesses
+       to a line taken back after each read on both models (see `Back-invalidates that meet a
+       fill or a waiting access`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -258,7 +270,8 @@ run, and a run passes only on the testbench's PASS line.
        fault per checker that must be caught.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
-FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN and MEM_SMT2_KNOWN). A listed run is
+FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, BIP_KNOWN and
+BIP_SMT2_KNOWN). A listed run is
 still run and reported, but does not fail the target. Every entry names its fault in a
 comment and in the known issues.
 
@@ -558,6 +571,45 @@ Memory system and MMU programs
 PMP on fetch, load, store and walk reads (TOR, NA4, NAPOT, a locked entry in M mode and the
 lowest matching entry) is run by priv_pmp in make test-core. 2 MiB and 1 GiB pages, a
 misaligned gigapage, and Svade loads, LR, stores and SC in S mode are run by priv_sv39 there.
+
+Back-invalidates that meet a fill or a waiting access
+-----------------------------------------------------
+
+make test-bi-progress runs these programs (bi_fill_order.S and bi_progress.S in
+dv/tests/cases) on st1 and on smt2, where each hart runs its own copy on a line of its own.
+The L2 model takes the line back on its own (+bi_fill_line, +bi_read_line, see the testbench
+document), with random back-invalidates off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - fill_d1_12, fill_d8_11, fill_d1_96
+     - 1,500 iterations of a loop over one line: an older load of a word whose address waits
+       for two divides, and a younger load of the same word with an early address, for two
+       words. The L2 answers in 10 to 30 cycles and takes the line back a random 1 to 12, 8
+       to 11 or 1 to 96 cycles after each fill ends. At each response it writes a new version
+       into every word of the line, in memory and through the reference model's agent writes.
+       fill_d1_12 also runs on smt2.
+     - The RVWMO checker judges every load of the line against the versions (CoRR), also on
+       st1, and the program fails when a load returns an older version than the last load of
+       its word. cp_bi_fill_served.
+   * - store, amo, lrsc, fetch, walk
+     - One access to a cold line: a committed sd, amoadd.d, an lr.d/sc.d retry loop, a call of
+       a function at the start of the line, and an S-mode load under Sv39 whose level-0 PTE
+       lies in the line. The L2 back-invalidates the line in the cycle after it accepts each
+       of its first 40 reads, and answers each read at its usual latency. A FENCE and an I/O
+       store to the hart's mark address follow the access.
+     - The testbench counts the reads of the line up to the mark's AW, for the store up to
+       the first write-back of the line, and fails the run above 3 reads (+bi_read_bound, set
+       by BIP_BOUND) or without that point. The reference model
+       checks the AMO's old value, the SC's success, the function's return value and the
+       loaded value, the program checks them and the new values by loads, and the final
+       memory check the stored value. cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait,
+       cp_bi_l1i_miss and cp_bi_walk_wait.
 
 Corner cases
 ------------
@@ -1181,6 +1233,16 @@ Cover points
        not installed. Taken as a fill response to a waiting load with jc_dc's not-installed
        flag, and as a request accepted for the line of an LR that jc_dc accepted while a
        read of that line is open at the ports.
+   * - cp_bi_fill_served
+     - A back-invalidate meets a filled line that is not installed and has served a load.
+       Taken as a request accepted for a line within 16 cycles after the last beat of its data
+       fill, with no read of it open, after a fill response to a load and before the next last
+       beat. jc_dc serves the waiters before it installs, so this approximates the state.
+   * - cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait, cp_bi_walk_wait
+     - A back-invalidate meets the miss of a committed store, an AMO, an LR or SC, or a page
+       walk. Taken as a request accepted while a data read of its line is open at the ports,
+       with a store drain, an AMO or an LR or SC of the line offered to jc_dc in the last 128
+       cycles, or with a PTE read of a walker open in jc_dc. The fetch is cp_bi_l1i_miss.
    * - cp_wb_after_wb
      - A write-back held because its line has an earlier write-back waiting for B. Taken at
        the ports, as a write-back of a line within 64 cycles after the held B of its last one.
