@@ -57,7 +57,7 @@ the target reports them and does not fail on them.
 * make test-bi-progress, forward progress: store, amo, lrsc, fetch and walk on st1 and on
   smt2. A committed store, an AMO, an LR/SC loop, a call into a cold line and an S-mode load
   whose level-0 PTE lies in the line each read the line 41 times while the L2 takes it back
-  after each of its first 40 reads, against the bound of 3 reads. A fill that a
+  after each of its first 40 reads, against the bound of 2 reads. A fill that a
   back-invalidate met serves only loads, so the store, the locked accesses, the walk and the
   fetch request the line again after every response. The store's mark, an I/O store after
   FENCE iorw, iorw, reached the bus after 2 reads of the line, while the reads for the store
@@ -594,8 +594,8 @@ Weaknesses found
   * cp_bi_fill_served, cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait and
     cp_bi_walk_wait: only the runs of make test-bi-progress aim at them, and those runs fail
     on the faults above, so their coverage is not kept. Runs outside make test hit all
-    five: the five accesses with the L2 taking the line back after only its first 2 reads
-    (each done within 3 reads, all passing on st1 and smt2) hit the four waiter points, and
+    five: the five accesses with the L2 taking the line back after only its first read
+    (each done within 2 reads, all passing on st1 and smt2) hit the four waiter points, and
     three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not

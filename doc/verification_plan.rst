@@ -604,7 +604,7 @@ document), with random back-invalidates off.
        of its first 40 reads, and answers each read at its usual latency. A FENCE and an I/O
        store to the hart's mark address follow the access.
      - The testbench counts the reads of the line up to the mark's AW, for the store up to
-       the first write-back of the line, and fails the run above 3 reads (+bi_read_bound, set
+       the first write-back of the line, and fails the run above 2 reads (+bi_read_bound, set
        by BIP_BOUND) or without that point. The reference model
        checks the AMO's old value, the SC's success, the function's return value and the
        loaded value, the program checks them and the new values by loads, and the final

@@ -33,9 +33,9 @@ BIP_FILL_CASES = $(call bip_fill_case,1,1,12) $(call bip_fill_case,2,8,11) $(cal
 BIP_FILL_SMT2_CASES = $(call bip_fill_case,1,1,12),+elf1=$(call bip_fill_elf,1),+bi_fill_line1=$(BIP_TAKEN_hart1)
 
 # Forward progress: the L2 takes the line back in the cycle after it accepts each of the first
-# 40 reads of it, and each access must complete within BIP_BOUND reads of its line. The store
-# is done at the first write-back of its line, the others at their mark.
-BIP_BOUND ?= 3
+# 40 reads of it, and each access must complete within two reads of its line (BIP_BOUND). The
+# store is done at the first write-back of its line, the others at their mark.
+BIP_BOUND ?= 2
 BIP_READ_ARGS := +memlat=100,+bi_rate=0,+bi_read_count=40,+bi_read_bound=$(BIP_BOUND)
 bip_line = $(if $(filter walk,$(1)),$(shell printf '%x' $$((0x$(BIP_TAKEN_hart$(2)) + 0x2000))),$(BIP_TAKEN_hart$(2)))
 bip_read_hart = +bi_read_line$(2)=$(call bip_line,$(1),$(2)),+bi_read_mark$(2)=$(BIP_MARK_hart$(2))

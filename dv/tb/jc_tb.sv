@@ -425,7 +425,7 @@ module tb
   longint unsigned take_bound;
   bit take_at_wb;
   initial begin
-    take_bound = plus_dec("bi_read_bound", 3);
+    take_bound = plus_dec("bi_read_bound", 2);
     take_at_wb = $test$plusargs("bi_read_at_wb");
     for (int h = 0; h < TAKE_HARTS; h++) begin
       take_line_addr[h] = PADDR_W'(plus_hex($sformatf("bi_read_line%0d", h), 0));
