@@ -274,8 +274,13 @@ bool MemoryOrderChecker::load(uint64_t paddr, unsigned size, uint64_t model_valu
     // Try the stores of this value, newest first, until the choice is known to be unique
     uint32_t chosen = kNone;
     unsigned passing = 0;
+    const uint32_t frontier = place.frontier[op_.hart];
     for (auto it = place.writes.rbegin(); it != place.writes.rend() && passing < 2; ++it) {
       if (writes_[*it].value != value) continue;
+
+      // An agent write older than the agent write the hart has seen comes before it in
+      // coherence, so it cannot be the source. Skip it without the search.
+      if (writes_[*it].hart == kAgent && writes_[frontier].hart == kAgent && *it < frontier) continue;
       if (try_source(place, *it, false)) {
         if (passing == 0) chosen = *it;
         passing++;
