@@ -597,6 +597,12 @@ Weaknesses found
     five: the five accesses with the L2 taking the line back after only its first read
     (each done within 2 reads, all passing on st1 and smt2) hit the four waiter points, and
     three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
+* The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
+  I/O store after a FENCE that follows them, not at their commit, so a read of the line
+  between the two would count against the access. The RVWMO checker leaves the L2 agent's
+  writes unordered against the harts' stores, which makes it weaker and never stricter. The
+  time of the load-order runs on a tree that passes them, 1,500 iterations each, is not
+  measured yet.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
