@@ -63,6 +63,23 @@ the target reports them and does not fail on them.
   two edges while PREADY ends an APB read and err_irq_o is high, PREADY, PRDATA and err_irq_o
   are already 0 one time unit later, at each of the offsets 2, 5 and 8 units after the edge,
   instead of holding their values until the next rising edge.
+* make test-bi-progress, load order: fill_d1_12, fill_d8_11 and fill_d1_96 on st1 and
+  fill_d1_12 on smt2 (BIP_KNOWN, BIP_SMT2_KNOWN). Two loads of one word see a newer version
+  and then an older one, against the architecture document (Memory ordering, rule 3), rule
+  P8 of the memory models document and RVWMO. When a back-invalidate meets a line whose fill
+  has ended and that is not installed yet, the loads that the fill has already served are not
+  marked, and no line event follows because the line was never installed. The RVWMO checker
+  refuses the younger load at cycle 1,010 of fill_d1_12 on st1, 872 of fill_d8_11, 3,333 of
+  fill_d1_96 and 398 on smt2 (hart 1).
+* make test-bi-progress, forward progress: store, amo, lrsc, fetch and walk on st1 and on
+  smt2. A committed store, an AMO, an LR/SC loop, a call into a cold line and an S-mode load
+  whose level-0 PTE lies in the line each read the line 41 times while the L2 takes it back
+  after each of its first 40 reads, against the bound of 2 reads. A fill that a
+  back-invalidate met serves only loads, so the store, the locked accesses, the walk and the
+  fetch request the line again after every response. The store's mark, an I/O store after
+  FENCE iorw, iorw, reached the bus after 2 reads of the line, while the reads for the store
+  went on to the 41st, so the run takes the store as done at the first write-back of its
+  line instead.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -607,6 +624,18 @@ Weaknesses found
   * cp_ra_exit_bus_err, cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store and
     cp_reset_hold_apb_irq: the runs of make test-faults that reach them fail on the faults
     listed under `Failing tests`_, and a failing run keeps no coverage data.
+  * cp_bi_fill_served, cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait and
+    cp_bi_walk_wait: only the runs of make test-bi-progress aim at them, and those runs fail
+    on the faults above, so their coverage is not kept. Runs outside make test hit all
+    five: the five accesses with the L2 taking the line back after only its first read
+    (each done within 2 reads, all passing on st1 and smt2) hit the four waiter points, and
+    three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
+* The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
+  I/O store after a FENCE that follows them, not at their commit, so a read of the line
+  between the two would count against the access. The RVWMO checker leaves the L2 agent's
+  writes unordered against the harts' stores, which makes it weaker and never stricter. The
+  time of the load-order runs on a tree that passes them, 1,500 iterations each, is not
+  measured yet.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
