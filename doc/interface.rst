@@ -1646,7 +1646,10 @@ While a hart is in runahead:
 The hart leaves runahead when the blocking line's fill arrives (installed or not, with
 or without an error response), when an enabled interrupt is pending for it, or when
 RA_CTRL.EN is cleared. It then restarts from the blocking load with its architectural
-state as it was at entry. On an interrupt, the trap is taken with the blocking load's PC
+state as it was at entry. Unless a trap is taken first, the restarted load is the same
+blocking load and gets no second entry decision, and if the blocking line's fill ended with
+an error response, it takes the load access fault of that fill without a second read of
+the line. On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not
 disturbed. Runahead changes only timing. For a program whose harts share no written data
 and that takes no asynchronous interrupt, the commit trace and the final memory contents

@@ -713,6 +713,7 @@ module jc_core #(
   wire [NUM_HARTS*PREG_W-1:0] ra_dst_preg;
   wire [NUM_HARTS-1:0] ra_exit_req;
   wire [NUM_HARTS*PC_W-1:0] ra_exit_pc;
+  wire [NUM_HARTS-1:0] ra_blk_err;
   wire [NUM_HARTS-1:0] ra_fetch_stop;
   wire [NUM_HARTS-1:0] ra_hart_yield;
   wire [NUM_HARTS-1:0] ra_evt_ra_entered;
@@ -2096,6 +2097,9 @@ module jc_core #(
       .mshr_alloc_pf_i(dc_mshr_alloc_pf),
       .fill_valid_i(dc_fill_valid),
       .fill_mshr_i(dc_fill_mshr),
+      .dc_fill_valid_i(biu_dc_fill_valid),
+      .dc_fill_last_i(biu_dc_fill_last),
+      .dc_fill_err_i(biu_dc_fill_err),
       .mshr_busy_i(dc_mshr_busy),
       .pf_busy_i(dc_pf_busy),
       .pf_issued_i(dc_evt_pf_issued),
@@ -2108,6 +2112,7 @@ module jc_core #(
       .ra_dst_preg_o(ra_dst_preg),
       .ra_exit_req_o(ra_exit_req),
       .ra_exit_pc_o(ra_exit_pc),
+      .ra_blk_err_o(ra_blk_err),
       .fetch_stop_o(ra_fetch_stop),
       .hart_yield_o(ra_hart_yield),
       .evt_ra_entered_o(ra_evt_ra_entered),

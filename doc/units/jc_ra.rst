@@ -49,11 +49,14 @@ the 32 LQ entries has a mark with a waiting bit, the hart, the MSHR and a decide
   outstanding or allocated in the same cycle and that does not fill in the same cycle, and
   clears it otherwise. It also records the hart and the MSHR.
 * A fill of the entry's MSHR clears the waiting bit.
-* An entry decision on the entry sets the decided bit.
+* An entry decision on the entry sets the decided bit, and so does the refetch of a
+  blocking load that keeps its decision (see Keeping the decision across the exit).
 
 A dispatch goes ahead of a result, and a result goes ahead of a fill of the entry's old
 MSHR. The decided bit therefore belongs to one dynamic load and is never cleared by a
-fill or a replay, so the decision is taken once per blocking load. LR, SC, AMOs and I/O
+fill or a replay. The exit flush refetches the blocking load into a new LQ entry, so the
+hart carries its decision across the exit, and the decision is taken once per blocking
+load. LR, SC, AMOs and I/O
 loads never produce a miss result from the load pipes, so they never wait in this sense
 and never start a period.
 
@@ -101,6 +104,18 @@ Only the first filter that blocks is counted, and a later filter is not evaluate
 decision with EN clear is still taken, so the same load gets no second decision when EN is
 set again. RA_ENTRY, RA_SHORT and the enables are read in the decision cycle, so a value
 that you write takes effect from the next decision.
+
+Keeping the decision across the exit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The exit flush of hart h arms a carry. In the first later cycle in which
+``ra_head_valid_i[h]`` is high, the carry ends: if ``ra_head_pc_i`` equals the exit PC,
+the head is the blocking load refetched, jc_ra sets the decided bit of its LQ entry in
+that cycle and takes no decision for it. A head with another PC takes its decision as
+usual. Any other flush of the hart also ends the carry, so a load that runs again after a
+trap handler (an interrupt that ended the period, for example) is a new blocking load with
+a decision of its own. jc_rob shows no head while a flush of the hart is pending, so the
+first head after the exit is the oldest instruction that was fetched again.
 
 Overlap filter
 ~~~~~~~~~~~~~~
@@ -185,6 +200,28 @@ If you clear RA_CTRL.EN during a period, the exit request follows in the next cy
 interface specification bounds the exit at 16 cycles, so jc_rob must put the exit flush on
 the kill bus within 15 cycles of the request.
 
+Bus error of the blocking fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+jc_dc detaches the blocking load from its MSHR at the entry, so the fill that ends the
+period serves no instruction. Its error must still reach the load, because with runahead
+off the load would have taken a load access fault from that fill and never read the line
+again. jc_ra therefore follows the blocking MSHR from the entry cycle up to its next
+``fill_valid_i``, also past the exit when an interrupt or EN cleared ended the period
+first. jc_dc reports a fill one cycle after its last beat, so jc_ra registers the last
+beat's error (``dc_fill_valid_i``, ``dc_fill_last_i`` and ``dc_fill_err_i`` from jc_biu)
+beside it. ``ra_blk_err_o`` of the hart rises in the cycle after a followed fill with an
+error and stays high until the next entry. A fill without an error leaves it low.
+
+jc_lsu gives the first LQ entry that the hart takes after the exit flush, the refetched
+blocking load, a load access fault (cause 5, tval its address) in TG while
+``ra_blk_err_o`` of the hart, registered once in jc_lsu, is high. The load does not reach
+jc_dc, so there is no second read. Any other flush of the hart before that dispatch
+cancels this. A refetched load that passed TG before the error arrived joins the MSHR if it
+is still outstanding and takes the error from the fill. Fills never carry poison, so a
+poisoned line reaches the refetched load only through its own L1D access, as without
+runahead.
+
 Fetch stop and yield
 --------------------
 
@@ -242,6 +279,10 @@ Where requests meet
      - The fill governs the marks.
    * - A prefetch allocation reported after the exit cause, up to the exit flush
      - No mark is set.
+   * - The decision and the refetched blocking load at the head after the exit
+     - No decision, the decided bit of the new entry is set.
+   * - An entry and a fill of the last period's blocking MSHR
+     - The entry, and the new blocking MSHR is followed.
 
 Interfaces
 ----------
@@ -259,6 +300,8 @@ asserts those that its ports show.
   ``ld_res_miss_i`` is high for a load result that waits on the named MSHR. Its locked
   read-modify-write path accepts nothing from a hart in runahead.
 * jc_ren's dispatch lanes name every LQ entry that a new load takes.
+* jc_lsu faults the first load that the hart dispatches after the exit flush while
+  ``ra_blk_err_o`` is high, and jc_rob fetches the blocking load first after the exit.
 * jc_bp copies its committed history and return stack at ``ra_enter_o``, including every
   branch that reached its commit port before that cycle. jc_rob's commit lanes come two
   cycles after a commit is chosen and its head ports one cycle after the head moves, so
@@ -291,6 +334,11 @@ asserts those that its ports show.
        ``fill_mshr_o``, ``mshr_busy_o``, ``pf_busy_o``. jc_dc's allocation bits come one
        cycle after the allocation, so the ages that jc_ra keeps are one cycle short of the
        MSHR's true age.
+   * - dc_fill_valid_i, dc_fill_last_i, dc_fill_err_i
+     - jc_biu ``dc_fill_valid_o``, ``dc_fill_last_o`` and ``dc_fill_err_o``, the L1D fill
+       beats that jc_dc takes.
+   * - ra_blk_err_o
+     - jc_lsu ``ra_blk_err_i``.
    * - pf_issued_i, pf_dropped_i
      - jc_dc ``evt_pf_issued_o`` and ``evt_pf_dropped_o``. jc_biu takes its prefetch
        increments from jc_ra, not from jc_dc.
@@ -439,6 +487,23 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - H*2
      - Runahead loads dropped and prefetch fills failed in this cycle.
 
+.. list-table:: From jc_biu
+   :header-rows: 1
+   :widths: 26 6 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning and timing
+   * - dc_fill_valid_i, dc_fill_last_i
+     - in
+     - 1, 1
+     - An L1D fill beat, and its last beat.
+   * - dc_fill_err_i
+     - in
+     - 1
+     - The fill ended with SLVERR or DECERR, valid with the last beat.
+
 .. list-table:: Outputs
    :header-rows: 1
    :widths: 26 6 10 58
@@ -478,6 +543,11 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - out
      - H*41
      - PC of the blocking load, valid while ``ra_active_o`` is high. jc_rob refetches from it.
+   * - ra_blk_err_o
+     - out
+     - H
+     - To jc_lsu ``ra_blk_err_i``, the blocking fill of the hart's last period ended with an
+       error, from the cycle after its report to the next entry.
    * - fetch_stop_o
      - out
      - H
@@ -506,7 +576,8 @@ the hart's overlap mark of the same MSHR, and in parallel reads the useless tabl
 64-to-1 multiplexer from the PC bits. The mark update at the exit cause selects the
 blocking MSHR's age through a 16-to-1 multiplexer and compares every age with half of it,
 from registers to the mark flops. The filter priority then feeds the output flops. The
-waited count is a registered count and a 16-bit compare with RA_ENTRY. ``ra_exit_o`` is a
+waited count is a registered count and a 16-bit compare with RA_ENTRY. The kept decision
+compares the head's PC with the registered exit PC beside the mark lookup. ``ra_exit_o`` is a
 decode of the kill bus. The synthesis timing of the unit has not been run yet.
 
 Verification
@@ -535,9 +606,15 @@ MSHR's age or one below it in the decision cycle, a prefetch timed to be half th
 MSHR's age or one below it at the exit and then joined by the next head load, an interrupt
 raised in the decision cycle, and a miss result in the cycle of its own fill. After the
 random part, a directed sequence on each hart has jc_dc allocate the blocking MSHR again in
-the cycle of its fill while a prefetch is timed at half the blocking age. The run fails if
+the cycle of its fill while a prefetch is timed at half the blocking age. The directed
+filter sequence also has a load join a prefetch timed a few cycles before half the blocking
+age, so that the overlap filter blocks it ahead of a low useless entry. The run fails if
 any of 34 scenarios never occurred. A 35th, the blocking fill together with an interrupt or
-EN cleared, is counted but not required.
+EN cleared, is counted but not required. The harness drives the L1D fill beats with random
+errors from a second random generator, so the rest of the stimulus does not change with
+them, and the model checks ``ra_blk_err_o`` in every cycle and keeps the decision of each
+refetched blocking load. The run also fails if no refetched load kept its decision or no
+blocking fill had an error on a hart.
 
 The checkers ``jc_ra_checker`` (bound into the harness) and ``jc_ra_hart_checker`` (bound
 into each hart's controller) assert the period rules and the guarantees. The guarantees
@@ -574,41 +651,47 @@ guarantee each, and each run must end with its assertion.
      - Verilator
      - Simulator
    * - Checks passed, both instances
-     - 1,698,989
-     - 1,698,989
+     - 1,882,250
+     - 1,882,250
    * - Checks failed
      - 0
      - 0
    * - Entry decisions, smt2 and st1
-     - 360 and 171
-     - 360 and 171
+     - 318 and 152
+     - 318 and 152
    * - Periods entered, smt2 and st1
-     - 144 and 96
-     - 144 and 96
+     - 145 and 64
+     - 145 and 64
    * - Decisions blocked by short, overlap and useless, smt2
-     - 79, 7 and 101
-     - 79, 7 and 101
+     - 61, 3 and 76
+     - 61, 3 and 76
    * - Eighth blocked decisions that ran, smt2 and st1
-     - 4 and 3
-     - 4 and 3
+     - 5 and 3
+     - 5 and 3
    * - Blocking fills in the decision cycle and in the entry cycle, smt2
-     - 17 and 9
-     - 17 and 9
+     - 15 and 6
+     - 15 and 6
    * - Exits on the fill, an interrupt and EN cleared, smt2
-     - 97, 25 and 22
-     - 97, 25 and 22
-   * - Blocking fills with their MSHR allocated again and marks held, smt2 and st1
-     - 8 and 4
-     - 8 and 4
+     - 102, 29 and 13
+     - 102, 29 and 13
+   * - Blocking fills with their MSHR allocated again, smt2 and st1
+     - 2 and 2
+     - 2 and 2
+   * - Refetched blocking loads that kept their decision, smt2 (both harts) and st1
+     - 60 and 30
+     - 60 and 30
+   * - Followed blocking fills with an error, smt2 (both harts) and st1
+     - 11 and 8
+     - 11 and 8
    * - Blocking fills with an interrupt or EN cleared, smt2 and st1
      - 0 and 0
      - 0 and 0
    * - Periods without a free MSHR, counter kept, smt2 and st1
-     - 8 and 9
-     - 8 and 9
+     - 17 and 2
+     - 17 and 2
    * - Cycles with both harts in runahead and 16 MSHRs in use
-     - 419
-     - 419
+     - 680
+     - 680
    * - Planted violations caught
      - 6 of 6
      - not run
@@ -630,6 +713,15 @@ Known issues
        period that ends on the second fill, and only at a threshold of a few cycles.
    * - The planted violations run on Verilator only.
      - One model is enough to show that each assertion can fail.
+   * - A load refetched after an exit on EN cleared reads its line again when its L1D
+       lookup comes within about four cycles after the last beat of a failed blocking fill.
+     - The MSHR is done by then, but ``ra_blk_err_o`` and its register in jc_lsu have not
+       risen yet. With a one-shot error the load then commits data. Found by reasoning, not
+       by a run.
+   * - ``make test-jc_ra`` passes at seed 1 only. Seeds 2 and 3 were run by hand and each
+       misses one required scenario in st1 (a period without room, the overlap filter
+       ahead of useless), as seed 2 did before the refetch rules.
+     - The random part reaches some scenarios only a few times a run.
    * - The unit test never drives the blocking fill in the same cycle as an interrupt or
        EN cleared, so the rule that the fill governs the marks is not exercised.
      - The harness holds the blocking fill of a period that is to end on an interrupt or

@@ -33,6 +33,9 @@ module jc_ra (
     mshr_alloc_pf_i,
     fill_valid_i,
     fill_mshr_i,
+    dc_fill_valid_i,
+    dc_fill_last_i,
+    dc_fill_err_i,
     mshr_busy_i,
     pf_busy_i,
     pf_issued_i,
@@ -45,6 +48,7 @@ module jc_ra (
     ra_dst_preg_o,
     ra_exit_req_o,
     ra_exit_pc_o,
+    ra_blk_err_o,
     fetch_stop_o,
     hart_yield_o,
     evt_ra_entered_o,
@@ -109,6 +113,11 @@ module jc_ra (
   input wire fill_valid_i;
   input wire [MSHR_IDX_W-1:0] fill_mshr_i;
   input wire [RA_CAP_W-1:0] mshr_busy_i;
+
+  // L1D fill beats from jc_biu, for the error of the last beat
+  input wire dc_fill_valid_i;
+  input wire dc_fill_last_i;
+  input wire dc_fill_err_i;
   input wire [RA_CAP_W-1:0] pf_busy_i;
   input wire [H*RA_PF_EVT_W-1:0] pf_issued_i;
   input wire [H*RA_PF_EVT_W-1:0] pf_dropped_i;
@@ -122,6 +131,7 @@ module jc_ra (
   output wire [H*PREG_W-1:0] ra_dst_preg_o;
   output wire [H-1:0] ra_exit_req_o;
   output wire [H*PC_W-1:0] ra_exit_pc_o;
+  output wire [H-1:0] ra_blk_err_o;
   output wire [H-1:0] fetch_stop_o;
   output wire [H-1:0] hart_yield_o;
 
@@ -180,6 +190,16 @@ module jc_ra (
       .rd_dec_o    (mark_dec)
   );
 
+  // Error of the fill that ends in this cycle, registered as jc_dc registers the fill
+  reg fill_err_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_err_q <= 1'b0;
+    end else begin
+      fill_err_q <= dc_fill_valid_i && dc_fill_last_i && dc_fill_err_i;
+    end
+  end
+
   // Room for a prefetch, and the cap that stops fetch
   wire pf_room = (mshr_busy_i < RA_MSHR_ALL) && (pf_busy_i < smt_pf_cap_i);
   wire pf_capped = (pf_busy_i >= smt_pf_cap_i);
@@ -237,6 +257,7 @@ module jc_ra (
           .mshr_alloc_pf_i(mshr_alloc_pf_i[g*MSHR_N+:MSHR_N]),
           .fill_valid_i   (fill_valid_i),
           .fill_mshr_i    (fill_mshr_i),
+          .fill_err_i     (fill_err_q),
           .pf_issued_i    (pf_issued_i[g*RA_PF_EVT_W+:RA_PF_EVT_W]),
           .pf_room_i      (pf_room),
           .pf_capped_i    (pf_capped),
@@ -248,6 +269,7 @@ module jc_ra (
           .exit_o         (ra_exit_o[g]),
           .exit_req_o     (ra_exit_req_o[g]),
           .exit_pc_o      (ra_exit_pc_o[g*PC_W+:PC_W]),
+          .blk_err_o      (ra_blk_err_o[g]),
           .dst_valid_o    (ra_dst_valid_o[g]),
           .dst_fp_o       (ra_dst_fp_o[g]),
           .dst_preg_o     (ra_dst_preg_o[g*PREG_W+:PREG_W]),

@@ -27,6 +27,7 @@ module jc_ra_hart (
     mshr_alloc_pf_i,
     fill_valid_i,
     fill_mshr_i,
+    fill_err_i,
     pf_issued_i,
     pf_room_i,
     pf_capped_i,
@@ -38,6 +39,7 @@ module jc_ra_hart (
     exit_o,
     exit_req_o,
     exit_pc_o,
+    blk_err_o,
     dst_valid_o,
     dst_fp_o,
     dst_preg_o,
@@ -93,6 +95,7 @@ module jc_ra_hart (
   // L1D
   input wire fill_valid_i;
   input wire [MSHR_IDX_W-1:0] fill_mshr_i;
+  input wire fill_err_i;
   input wire [RA_PF_EVT_W-1:0] pf_issued_i;
   input wire pf_room_i;
   input wire pf_capped_i;
@@ -108,6 +111,7 @@ module jc_ra_hart (
   output wire exit_o;
   output wire exit_req_o;
   output reg [PC_W-1:0] exit_pc_o;
+  output reg blk_err_o;
   output reg dst_valid_o;
   output reg dst_fp_o;
   output reg [PREG_W-1:0] dst_preg_o;
@@ -154,8 +158,12 @@ module jc_ra_hart (
     end
   end
 
-  wire decide = head_wait && !mark_dec_i && (waited >= threshold_i);
-  assign dec_set_o = decide;
+  // The first head load after an exit is the blocking load refetched, which keeps its decision
+  reg keep_q;
+  wire kept = keep_q && head_valid_i && (head_pc_i == exit_pc_o);
+
+  wire decide = head_wait && !mark_dec_i && !kept && (waited >= threshold_i);
+  assign dec_set_o = decide || kept;
   assign dec_lq_o  = head_lq_i;
 
   // Compare every MSHR's age with the limit beside the mark lookup, then select
@@ -236,6 +244,32 @@ module jc_ra_hart (
 
   assign active_o   = !idle;
   assign exit_req_o = (state_q == RA_ST_EXIT);
+
+  // Follow the blocking fill past the exit, because an interrupt or EN cleared can end the
+  // period first; its bus error goes to the refetched load
+  reg trk_q;
+  wire trk_fill = trk_q && blk_fill;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_q <= 1'b0;
+      blk_err_o <= 1'b0;
+      keep_q <= 1'b0;
+    end else begin
+      if (enter) begin
+        trk_q <= 1'b1;
+        blk_err_o <= 1'b0;
+      end else if (trk_fill) begin
+        trk_q <= 1'b0;
+        blk_err_o <= fill_err_i;
+      end
+      if (flush_exit_i) begin
+        keep_q <= 1'b1;
+      end else if (flush_i || head_valid_i) begin
+        keep_q <= 1'b0;
+      end
+    end
+  end
 
   // Period statistics
   reg pf_seen_q;

@@ -87,12 +87,14 @@ module jc_ra_harness #(
   logic [H*MSHR_N-1:0] mshr_alloc_pf_i;
   logic fill_valid_i;
   logic [MSHR_IDX_W-1:0] fill_mshr_i;
+  logic dc_fill_valid_i, dc_fill_last_i, dc_fill_err_i;
   logic [CAP_W-1:0] mshr_busy_i, pf_busy_i;
   logic [H*EVT_W-1:0] pf_issued_i, pf_dropped_i;
   wire [H-1:0] ra_enter_o, ra_active_o, ra_exit_o, ra_dst_valid_o, ra_dst_fp_o;
   wire [H*PREG_W-1:0] ra_dst_preg_o;
   wire [H-1:0] ra_exit_req_o;
   wire [H*PC_W-1:0] ra_exit_pc_o;
+  wire [H-1:0] ra_blk_err_o;
   wire [H-1:0] fetch_stop_o, hart_yield_o;
   wire [H-1:0] evt_ra_entered_o, evt_ra_flt_short_o, evt_ra_flt_overlap_o, evt_ra_flt_useless_o;
   wire [H*EVT_W-1:0] evt_pf_issued_o, evt_pf_dropped_o;
@@ -141,6 +143,9 @@ module jc_ra_harness #(
       .mshr_alloc_pf_i     (mshr_alloc_pf_i),
       .fill_valid_i        (fill_valid_i),
       .fill_mshr_i         (fill_mshr_i),
+      .dc_fill_valid_i     (dc_fill_valid_i),
+      .dc_fill_last_i      (dc_fill_last_i),
+      .dc_fill_err_i       (dc_fill_err_i),
       .mshr_busy_i         (mshr_busy_i),
       .pf_busy_i           (pf_busy_i),
       .pf_issued_i         (pf_issued_i),
@@ -153,6 +158,7 @@ module jc_ra_harness #(
       .ra_dst_preg_o       (ra_dst_preg_o),
       .ra_exit_req_o       (ra_exit_req_o),
       .ra_exit_pc_o        (ra_exit_pc_o),
+      .ra_blk_err_o        (ra_blk_err_o),
       .fetch_stop_o        (fetch_stop_o),
       .hart_yield_o        (hart_yield_o),
       .evt_ra_entered_o    (evt_ra_entered_o),
@@ -177,6 +183,16 @@ module jc_ra_harness #(
   function automatic int rnd(int n);
     if (n <= 1) return 0;
     return int'(rnd32() % 32'(n));
+  endfunction
+
+  // A second generator for the fill beats leaves the sequence of the first unchanged
+  longint unsigned fstate;
+
+  function automatic bit fchance(int permille);
+    fstate = fstate ^ (fstate << 13);
+    fstate = fstate ^ (fstate >> 7);
+    fstate = fstate ^ (fstate << 17);
+    return (fstate[42:11] % 1000) < 32'(permille);
   endfunction
 
   // Probability in tenths of a percent
@@ -255,6 +271,7 @@ module jc_ra_harness #(
   bit cfg_fill_all;
   int cfg_irq_rate;
   int cfg_edge_rate;
+  int cfg_edge_pc = -1;
   int cfg_realloc_rate;
   int realloc_mshr;
   int cfg_irq_decision;
@@ -341,6 +358,10 @@ module jc_ra_harness #(
   bit mk_wait[LQ_N];
   int mk_hart[LQ_N], mk_mshr[LQ_N];
   bit mk_dec[LQ_N];
+  // Blocking fill followed past the exit, its error, and the decision kept for the refetch
+  bit bf_trk[H], x_berr[H], keep[H], kept_now[H];
+  bit fe_now;
+  int n_kept[H], n_berr[H];
   bit rn_on[H];
   int rn_len[H];
   int ms_mode[H];
@@ -421,7 +442,7 @@ module jc_ra_harness #(
     eighth = 0;
     e = head_e(h);
     waited = rn_on[h] ? rn_len[h] : 0;
-    if (!head_waits(h) || mk_dec[e] || waited < thr(h)) return OC_NONE;
+    if (!head_waits(h) || mk_dec[e] || kept_now[h] || waited < thr(h)) return OC_NONE;
     if (!ra_en_i[h]) return OC_QUIET;
     if (see_fill && fill_valid_i && int'(fill_mshr_i) == mk_mshr[e]) return OC_QUIET;
     age = sat(int'(cyc - md_alloc[mk_mshr[e]]));
@@ -471,7 +492,11 @@ module jc_ra_harness #(
       x_pfi[h] = 0;
       x_pfd[h] = 0;
       x_pc[h] = 0;
+      bf_trk[h] = 0;
+      x_berr[h] = 0;
+      keep[h] = 0;
     end
+    fe_now = 0;
     ypos = 0;
   endtask
 
@@ -500,6 +525,7 @@ module jc_ra_harness #(
       if (ms_mode[h] != 0) begin
         expect_eq("ra_exit_pc_o", h, ra_exit_pc_o[h*PC_W+:PC_W], x_pc[h]);
       end
+      expect_eq("ra_blk_err_o", h, ra_blk_err_o[h], x_berr[h]);
       expect_eq("fetch_stop_o", h, fetch_stop_o[h], x_stop[h]);
       expect_eq("hart_yield_o", h, hart_yield_o[h], x_yield[h]);
       expect_eq("evt_ra_entered_o", h, evt_ra_entered_o[h], x_ent[h]);
@@ -514,6 +540,12 @@ module jc_ra_harness #(
     if (H == 2 && ms_mode[0] != 0 && ms_mode[H-1] != 0) begin
       seen[CV_BOTH_ACTIVE]++;
       if (mshr_busy_i == 16) seen[CV_BOTH_FULL]++;
+    end
+
+    // The first head load after an exit flush keeps the decision if it is the blocking load
+    for (int h = 0; h < H; h++) begin
+      kept_now[h] = keep[h] && ra_head_valid_i[h] && head_pc(h) == x_pc[h];
+      if (kept_now[h]) n_kept[h]++;
     end
 
     // Entry decisions
@@ -578,6 +610,18 @@ module jc_ra_harness #(
       waited = rn_on[h] ? rn_len[h] : 0;
       rn_on[h] = counting;
       rn_len[h] = sat(waited + 1);
+
+      // Blocking fill and its error, followed from the entry up to the fill
+      if (oc[h] == OC_ENTER) begin
+        bf_trk[h] = 1;
+        x_berr[h] = 0;
+      end else if (bf_trk[h] && fill_valid_i && int'(fill_mshr_i) == pr_blk[h]) begin
+        bf_trk[h] = 0;
+        x_berr[h] = fe_now;
+        if (fe_now) n_berr[h]++;
+      end
+      if (flush_of(h) && flush_ra_exit_i) keep[h] = 1;
+      else if (flush_of(h) || ra_head_valid_i[h]) keep[h] = 0;
 
       // Period
       mode_next = ms_mode[h];
@@ -660,6 +704,7 @@ module jc_ra_harness #(
       x_yield[h] = (mode_next != 0) && (ypos_next != 0);
     end
     ypos = ypos_next;
+    fe_now = dc_fill_valid_i && dc_fill_last_i && dc_fill_err_i;
 
     // Marks of the load queue entries
     for (int idx = 0; idx < LQ_N; idx++) begin
@@ -687,7 +732,7 @@ module jc_ra_harness #(
           mk_wait[idx] = 0;
         end
         for (int h = 0; h < H; h++) begin
-          if (oc[h] != OC_NONE && head_e(h) == idx) mk_dec[idx] = 1;
+          if ((oc[h] != OC_NONE || kept_now[h]) && head_e(h) == idx) mk_dec[idx] = 1;
         end
       end
     end
@@ -747,7 +792,13 @@ module jc_ra_harness #(
         return edge_pf[h];
       return -1;
     end
+    // Prefer a prefetch that the last exit kept marked, so that the overlap filter is reached
     start = rnd(MSHR_N);
+    for (int i = 0; i < MSHR_N; i++) begin
+      int m;
+      m = (start + i) % MSHR_N;
+      if (ms_state[m] == MS_OUT && !ms_exact[m] && ms_fill_at[m] > cyc + 30 && ov_mark[h][m]) return m;
+    end
     for (int i = 0; i < MSHR_N; i++) begin
       int m;
       m = (start + i) % MSHR_N;
@@ -929,6 +980,10 @@ module jc_ra_harness #(
     mshr_alloc_pf_i = '0;
     fill_valid_i = 1'b0;
     fill_mshr_i = MSHR_IDX_W'(rnd32());
+    // Beats of L1D fills: the error of a last beat belongs to the fill reported one cycle later
+    dc_fill_valid_i = fchance(700);
+    dc_fill_last_i = fchance(700);
+    dc_fill_err_i = fchance(200);
     flush_valid_i = 1'b0;
     flush_hart_i = HART_W'(rnd32());
     flush_ra_exit_i = 1'b0;
@@ -991,6 +1046,8 @@ module jc_ra_harness #(
         if (ep_exit[h] == XM_DISABLE) ep_en_off_at[h] = cyc + ep_k[h];
         edge_ovl[h] = chance(cfg_edge_rate) && ep_exit[h] == XM_FILL;
         edge_k[h] = rnd(2);
+        // A directed join takes a prefetch a few cycles older than half, which stays marked
+        if (cfg_edge_pc >= 0) edge_k[h] = -4;
         edge_pf[h] = -1;
       end
       if (ra_exit_req_o[h] && ph[h] == PH_RA) begin
@@ -1008,7 +1065,9 @@ module jc_ra_harness #(
           if (edge_ovl[h]) begin
             // The next load joins the prefetch timed at half the blocking age
             edge_ovl[h] = 0;
-            if (edge_pf[h] >= 0) push_spec(h, EK_MISS, rnd(12), FM_LAT, 100 + rnd(200), 4, XM_FILL, 0, rnd(3));
+            if (edge_pf[h] >= 0)
+              push_spec(h, EK_MISS, (cfg_edge_pc >= 0) ? cfg_edge_pc : rnd(12), FM_LAT, 100 + rnd(200), 4,
+                        XM_FILL, 0, rnd(3));
             if (irq_line[h] == 0) start_episode(h);
           end else begin
             if (irq_line[h] == 0) start_episode(h);
@@ -1720,6 +1779,18 @@ module jc_ra_harness #(
     end
     push_spec(h, EK_MISS, 9, FM_LAT, 250, 0, XM_FILL, 0, 0);
     wait_idle(h, 20000);
+    // The same with a timed prefetch that stays marked, joined by a load of entry 8
+    cfg_edge_rate = 1000;
+    cfg_edge_pc = 8;
+    repeat (2) begin
+      push_spec(h, EK_MISS, 9, FM_LAT, 250, 0, XM_FILL, 0, 0);
+      wait_idle(h, 20000);
+      // Let the joining load run before the next period
+      wait_cycles(3);
+      wait_idle(h, 20000);
+    end
+    cfg_edge_rate = 0;
+    cfg_edge_pc = -1;
     // Loads decided with the age at the short limit, and loads that join a prefetch timed at
     // half the blocking age at the exit
     cfg_edge_rate = 1000;
@@ -1786,6 +1857,7 @@ module jc_ra_harness #(
     if (!$value$plusargs("plant=%d", plant)) plant = 0;
     debug  = $test$plusargs("debug");
     rstate = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 1_000_003 ^ longint'(SEED) << 20;
+    fstate = rstate ^ 64'h5851_F42D_4C95_7F2D;
     for (int i = 0; i < CV_N; i++) begin
       seen[i] = 0;
       seen_need[i] = 1;
@@ -1875,6 +1947,15 @@ module jc_ra_harness #(
       if (seen[i] < seen_need[i]) begin
         errors++;
         $display("tb_jc_ra %s: scenario never reached: %s", NAME, seen_name[i]);
+      end
+    end
+    for (int h = 0; h < H; h++) begin
+      $display("tb_jc_ra %s: hart %0d: refetched loads that kept the decision: %0d", NAME, h,
+               n_kept[h]);
+      $display("tb_jc_ra %s: hart %0d: blocking fills with an error: %0d", NAME, h, n_berr[h]);
+      if (n_kept[h] == 0 || n_berr[h] == 0) begin
+        errors++;
+        $display("tb_jc_ra %s: hart %0d: refetch or blocking error never reached", NAME, h);
       end
     end
     running  = 0;
