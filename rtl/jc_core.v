@@ -1515,6 +1515,7 @@ module jc_core #(
       .ra_active_i(ra_active),
       .ra_enter_i(ra_enter),
       .ra_exit_i(ra_exit),
+      .ra_blk_err_i(ra_blk_err),
       .ds_valid_i(ren_ds_valid),
       .ds_hart_i(ren_ds_hart),
       .ds_rob_row_i(ren_ds_rob_row),

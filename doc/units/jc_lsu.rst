@@ -187,6 +187,13 @@ TG therefore applies the pseudo-retired stores of its own cycle and of the cycle
 it read, in program order and with the array's replacement rule, and a younger load always finds an
 older store of its period either in the SQ or in the word, unless another store replaced it.
 
+The first LQ entry that a hart takes after its ``ra_exit_i`` holds the blocking load, fetched again.
+The entry is marked at dispatch, and any other flush of the hart before that dispatch cancels the
+mark. ``ra_blk_err_i`` is registered once. While the registered bit of the entry's hart is high,
+the marked load completes in TG with a load access fault (cause 5, tval its address) after
+translation, and it is not sent to jc_dc, because the fill that ended the period failed and the
+load must not read the line again. A translation fault or replay goes ahead of this fault.
+
 Ports
 -----
 
@@ -216,6 +223,10 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - in
      - H each
      - runahead level, entry and exit pulses
+   * - ra_blk_err_i
+     - in
+     - H
+     - the blocking fill of the hart's last period ended with an error, jc_ra ``ra_blk_err_o``
    * - ds_valid_i, ds_hart_i, ds_rob_row_i
      - in
      - 4, 1, 5
@@ -494,7 +505,8 @@ over it: a store whose address was known at the load's TG must be seen while it 
 or when it had pseudo-retired before that TG and no later store could have replaced or changed its
 runahead cache word. Any other store may be missed, and memory may stand as it did at the load's
 read. The run counts the runahead loads that kept their wakeup and those owed a store that left
-the SQ one or two cycles before their TG. ``dv/sva/jc_lsu_checker.sv``
+the SQ one or two cycles before their TG. The testbench holds ``ra_blk_err_i`` low, so the fault of a
+refetched blocking load is checked only by the top-level tests. ``dv/sva/jc_lsu_checker.sv``
 is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
 path and I/O reads only under a granted hold and never in runahead).
 

@@ -13,6 +13,7 @@ module jc_lsu #(
     ra_active_i,
     ra_enter_i,
     ra_exit_i,
+    ra_blk_err_i,
     ds_valid_i,
     ds_hart_i,
     ds_rob_row_i,
@@ -193,6 +194,7 @@ module jc_lsu #(
   input wire [NH-1:0] ra_active_i;
   input wire [NH-1:0] ra_enter_i;
   input wire [NH-1:0] ra_exit_i;
+  input wire [NH-1:0] ra_blk_err_i;
 
   // Dispatch from jc_ren
   input wire [L-1:0] ds_valid_i;
@@ -552,6 +554,7 @@ module jc_lsu #(
   wire [LQ_N-1:0] lq_cinv;
   wire [LQ_N-1:0] lq_mark;
   wire [LQ_N-1:0] lq_wpend;
+  wire [LQ_N-1:0] lq_blk_err;
   wire [LQ_N-1:0] lq_rp_cand;
   wire [LQ_N-1:0] lq_io_cand;
   wire [NH-1:0] mk_valid;
@@ -666,6 +669,8 @@ module jc_lsu #(
       .flush_hart_i    (flush_hart_i),
       .ra_active_i     (ra_active_i),
       .ra_enter_i      (ra_enter_i),
+      .ra_exit_i       (ra_exit_i),
+      .ra_blk_err_i    (ra_blk_err_i),
       .head_valid_i    (head_valid_i),
       .head_id_i       (head_id_i),
       .al_valid_i      (lq_al),
@@ -758,6 +763,7 @@ module jc_lsu #(
       .cinv_o          (lq_cinv),
       .mark_o          (lq_mark),
       .wpend_o         (lq_wpend),
+      .blk_err_o       (lq_blk_err),
       .rp_cand_o       (lq_rp_cand),
       .io_cand_o       (lq_io_cand),
       .mk_valid_o      (mk_valid),
@@ -1010,6 +1016,7 @@ module jc_lsu #(
           .lq_prd_i         (lq_prd),
           .lq_rdfp_i        (lq_rdfp),
           .lq_box_i         (lq_box & lq_we),
+          .lq_blk_err_i     (lq_blk_err),
           .sq_v_i           (sq_v),
           .sq_av_i          (sq_av),
           .sq_dv_i          (sq_dv),

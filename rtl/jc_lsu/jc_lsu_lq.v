@@ -12,6 +12,8 @@ module jc_lsu_lq #(
     flush_hart_i,
     ra_active_i,
     ra_enter_i,
+    ra_exit_i,
+    ra_blk_err_i,
     head_valid_i,
     head_id_i,
     al_valid_i,
@@ -104,6 +106,7 @@ module jc_lsu_lq #(
     cinv_o,
     mark_o,
     wpend_o,
+    blk_err_o,
     rp_cand_o,
     io_cand_o,
     mk_valid_o,
@@ -137,6 +140,8 @@ module jc_lsu_lq #(
   // Runahead and ROB heads
   input wire [NH-1:0] ra_active_i;
   input wire [NH-1:0] ra_enter_i;
+  input wire [NH-1:0] ra_exit_i;
+  input wire [NH-1:0] ra_blk_err_i;
   input wire [NH-1:0] head_valid_i;
   input wire [NH*ROB_ID_W-1:0] head_id_i;
 
@@ -255,6 +260,7 @@ module jc_lsu_lq #(
   output wire [N-1:0] cinv_o;
   output wire [N-1:0] mark_o;
   output wire [N-1:0] wpend_o;
+  output wire [N-1:0] blk_err_o;
   output wire [N-1:0] rp_cand_o;
   output wire [N-1:0] io_cand_o;
 
@@ -285,6 +291,7 @@ module jc_lsu_lq #(
   reg [N-1:0] lq_wpend_q;
   reg [N-1:0] lq_ssdv_q;
   reg [N*BR_MASK_W-1:0] lq_mask_q;
+  reg [N-1:0] lq_blk_q;
 
   // Payload
   reg [N*HART_W-1:0] lq_hart_q;
@@ -441,6 +448,50 @@ module jc_lsu_lq #(
           ((ra_enter_i_all[dh] && (lq_st_q[e*LS_W+:LS_W] == LS_MISS)) ||
            ((ra_enter_i_all[dh] || ra_active_i_all[dh]) &&
             ((lq_st_q[e*LS_W+:LS_W] == LS_IOW) || res_miss)));
+    end
+  end
+
+  // The first entry a hart takes after a runahead exit holds the blocking load refetched. It
+  // takes the error of the blocking fill in TG, so that it does not read the line again.
+  reg [NH-1:0] refetch_q;
+  reg [NH-1:0] blk_err_q;
+  wire [MAX_HARTS-1:0] refetch_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, refetch_q};
+  wire [MAX_HARTS-1:0] blk_err_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, blk_err_q};
+  reg [N-1:0] blk_take;
+  reg blk_first;
+  always @* begin
+    blk_take  = {N{1'b0}};
+    blk_first = 1'b1;
+    for (k = 0; k < L; k = k + 1) begin
+      if (al_valid_i[k] && blk_first) begin
+        blk_first = 1'b0;
+        blk_take  = al_onehot[k*N+:N] & {N{refetch_all[al_hart_i]}};
+      end
+    end
+  end
+
+  integer h;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_q <= {NH{1'b0}};
+      blk_err_q <= {NH{1'b0}};
+    end else begin
+      blk_err_q <= ra_blk_err_i;
+      for (h = 0; h < NH; h = h + 1) begin
+        if (ra_exit_i[h]) begin
+          refetch_q[h] <= 1'b1;
+        end else if ((flush_valid_i && (flush_hart_i == h[HART_W-1:0])) ||
+                     ((al_valid_i != {L{1'b0}}) && (al_hart_i == h[HART_W-1:0]))) begin
+          refetch_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [N-1:0] blk_err;
+  always @* begin
+    for (e = 0; e < N; e = e + 1) begin
+      blk_err[e] = lq_blk_q[e] && blk_err_all[lq_hart_q[e*HART_W+:HART_W]];
     end
   end
 
@@ -657,6 +708,7 @@ module jc_lsu_lq #(
       lq_wpend_q <= {N{1'b0}};
       lq_ssdv_q <= {N{1'b0}};
       lq_mask_q <= {N * BR_MASK_W{1'b0}};
+      lq_blk_q <= {N{1'b0}};
     end else begin
       lq_v_q <= v_nx;
       lq_st_q <= st_nx;
@@ -668,6 +720,7 @@ module jc_lsu_lq #(
       lq_wpend_q <= wpend_nx;
       lq_ssdv_q <= ssdv_nx;
       lq_mask_q <= mask_nx;
+      lq_blk_q <= (lq_blk_q & ~al_any) | blk_take;
     end
   end
 
@@ -793,5 +846,6 @@ module jc_lsu_lq #(
   assign cinv_o = lq_cinv_q;
   assign mark_o = lq_mark_q;
   assign wpend_o = lq_wpend_q;
+  assign blk_err_o = blk_err;
 
 endmodule

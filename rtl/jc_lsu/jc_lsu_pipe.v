@@ -39,6 +39,7 @@ module jc_lsu_pipe #(
     lq_prd_i,
     lq_rdfp_i,
     lq_box_i,
+    lq_blk_err_i,
     sq_v_i,
     sq_av_i,
     sq_dv_i,
@@ -193,6 +194,7 @@ module jc_lsu_pipe #(
   input wire [LQ_N*PREG_W-1:0] lq_prd_i;
   input wire [LQ_N-1:0] lq_rdfp_i;
   input wire [LQ_N-1:0] lq_box_i;
+  input wire [LQ_N-1:0] lq_blk_err_i;
 
   // SQ state
   input wire [QN-1:0] sq_v_i;
@@ -399,6 +401,7 @@ module jc_lsu_pipe #(
   // Size, sign and kind of the entry
   wire [SIZE_W-1:0] ex_size = ex_load ? lq_size_i[ex_lq*SIZE_W+:SIZE_W] : sq_size_i_pad[ex_sq*SIZE_W+:SIZE_W];
   wire ex_uns = lq_uns_i[ex_lq];
+  wire ex_blk_err = ex_load && lq_blk_err_i[ex_lq];
   wire [SK_W-1:0] ex_skind = sq_kind_i_pad[ex_sq*SK_W+:SK_W];
   wire ex_ra = ra_active_i_all[ex_hart];
   reg [BYTES_W-1:0] ex_size_bytes;
@@ -477,6 +480,7 @@ module jc_lsu_pipe #(
   reg tg_misal_q;
   reg tg_barrier_q;
   reg tg_sswait_q;
+  reg tg_blk_err_q;
   reg [SQ_IDX_W-1:0] tg_ssd_q;
   reg tg_rac_v_q;
   reg [HART_W-1:0] tg_rac_hart_q;
@@ -512,6 +516,7 @@ module jc_lsu_pipe #(
       tg_misal_q <= ex_misal;
       tg_barrier_q <= ex_barrier;
       tg_sswait_q <= ex_sswait;
+      tg_blk_err_q <= ex_blk_err;
       tg_ssd_q <= ex_ssd;
       tg_rac_v_q <= rac_valid_i;
       tg_rac_hart_q <= rac_hart_i;
@@ -669,6 +674,9 @@ module jc_lsu_pipe #(
       tgw_wk_o  = WK_TLB;
     end else if (dtlb_status_i == DST_REPLAY) begin
       tgw_out_o = TO_RPL;
+    end else if (tg_blk_err_q) begin
+      tgw_out_o   = TO_EXC;
+      tgw_cause_o = CAUSE_LOAD_ACCESS;
     end else if (tg_io) begin
       tgw_out_o = tg_ra ? TO_INV : TO_IOW;
     end else if (tg_barrier_q) begin
@@ -707,7 +715,8 @@ module jc_lsu_pipe #(
   end
 
   // Loads reach jc_dc once translation passed; later TG findings stall them in DA
-  wire tg_to_dc = tg_alive && tg_load && !tg_inv_q && tg_ok && !tg_io && !tg_barrier_q && !tg_sswait_q;
+  wire tg_to_dc = tg_alive && tg_load && !tg_inv_q && tg_ok && !tg_blk_err_q && !tg_io && !tg_barrier_q &&
+      !tg_sswait_q;
 
   assign dc_tg_valid_o = tg_to_dc;
   assign dc_tg_hart_o = tg_hart_q;

@@ -30,6 +30,8 @@ module tb_jc_lsu #(
   logic flush_valid_i;
   logic [0:0] flush_hart_i;
   logic [NH-1:0] ra_active_i, ra_enter_i, ra_exit_i;
+  // No period here ends on a failed blocking fill; the top-level tests drive that case
+  wire [NH-1:0] ra_blk_err_i = '0;
   logic [3:0] ds_valid_i;
   logic [0:0] ds_hart_i;
   logic [4:0] ds_rob_row_i;
