@@ -73,7 +73,16 @@ replay, page crossing, an older store address of the same hart in TG of the othe
 younger than the load's youngest matching store), the data of the
 youngest older overlapping store (full cover), that store leaving the SQ (partial cover), the address
 of the store its store set predicts, the walk answer (DTLB miss) or the commit of an older atomic.
-The unit picks up to two ready entries a cycle, raises ``slot_req_o`` of the pipe in the next cycle
+Ready entries are picked in turn. The LQ and the SQ each keep a pointer. P4 takes the first
+ready LQ entry at or after the LQ pointer, counting up and wrapping, and P5 takes the first ready
+SQ entry at or after the SQ pointer or, with none, the last ready LQ entry in the same order, which
+differs from P4's whenever two are ready. Each pointer then moves to the entry after its queue's
+pick by P4 or by a store. A pick is made in every cycle in which its queue has a ready entry, so
+an entry that stays ready is picked within 32 cycles (a load) or 24 cycles (a store address),
+whatever the other entries do. This matters because a parked translation waiter of jc_mmu keeps
+its slot until its own access replays, and with a fixed priority the entries that find no free
+waiter and replay at once could take every pick. The unit picks up to two ready entries a cycle,
+raises ``slot_req_o`` of the pipe in the next cycle
 and injects the entry into EX two cycles after that. jc_iq must not grant an operation to a pipe in
 a cycle in which its ``slot_req_o`` bit is high. The picks are made from flops, and a pick whose
 entry is killed in the pick cycle is dropped, because the entry could be allocated again before

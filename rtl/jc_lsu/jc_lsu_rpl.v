@@ -83,38 +83,77 @@ module jc_lsu_rpl #(
 
   integer e;
 
-  // Pick the lowest LQ candidate for pipe 0, and for pipe 1 a store address or the highest other load
+  // Rotating picks. Pipe 0 takes the first LQ candidate at or after the LQ pointer and pipe 1
+  // the last one before it, or the first store address at or after the SQ pointer. Each pointer
+  // moves past its pick, so an entry that stays ready is picked within one turn of its queue.
+  reg [LQ_IDX_W-1:0] lq_ptr_q;
+  reg [SQ_IDX_W-1:0] sq_ptr_q;
+
   reg a_found;
   reg b_found;
   reg s_found;
   reg [LQ_IDX_W-1:0] a_idx;
   reg [LQ_IDX_W-1:0] b_idx;
   reg [SQ_IDX_W-1:0] s_idx;
+  reg a_up_found;
+  reg b_low_found;
+  reg s_up_found;
+  reg [LQ_IDX_W-1:0] a_up_idx;
+  reg [LQ_IDX_W-1:0] a_any_idx;
+  reg [LQ_IDX_W-1:0] b_low_idx;
+  reg [LQ_IDX_W-1:0] b_any_idx;
+  reg [SQ_IDX_W-1:0] s_up_idx;
+  reg [SQ_IDX_W-1:0] s_any_idx;
   always @* begin
+    // Search the part at or after each pointer and the whole queue side by side
     a_found = 1'b0;
-    a_idx   = {LQ_IDX_W{1'b0}};
+    a_up_found = 1'b0;
+    a_up_idx = {LQ_IDX_W{1'b0}};
+    a_any_idx = {LQ_IDX_W{1'b0}};
     for (e = LQ_N - 1; e >= 0; e = e - 1) begin
       if (lq_rp_cand_i[e]) begin
-        a_found = 1'b1;
-        a_idx   = e[LQ_IDX_W-1:0];
+        a_found   = 1'b1;
+        a_any_idx = e[LQ_IDX_W-1:0];
+        if (e[LQ_IDX_W-1:0] >= lq_ptr_q) begin
+          a_up_found = 1'b1;
+          a_up_idx   = e[LQ_IDX_W-1:0];
+        end
       end
     end
-    b_found = 1'b0;
-    b_idx   = {LQ_IDX_W{1'b0}};
+    a_idx = a_up_found ? a_up_idx : a_any_idx;
+
+    b_low_found = 1'b0;
+    b_low_idx = {LQ_IDX_W{1'b0}};
+    b_any_idx = {LQ_IDX_W{1'b0}};
     for (e = 0; e < LQ_N; e = e + 1) begin
-      if (lq_rp_cand_i[e] && (e[LQ_IDX_W-1:0] != a_idx)) begin
-        b_found = 1'b1;
-        b_idx   = e[LQ_IDX_W-1:0];
+      if (lq_rp_cand_i[e]) begin
+        b_any_idx = e[LQ_IDX_W-1:0];
+        if (e[LQ_IDX_W-1:0] < lq_ptr_q) begin
+          b_low_found = 1'b1;
+          b_low_idx   = e[LQ_IDX_W-1:0];
+        end
       end
     end
+    b_idx   = b_low_found ? b_low_idx : b_any_idx;
+    // The first and the last candidate differ whenever there are two
+    b_found = a_found && (b_idx != a_idx);
+
     s_found = 1'b0;
-    s_idx   = {SQ_IDX_W{1'b0}};
+    s_up_found = 1'b0;
+    s_up_idx = {SQ_IDX_W{1'b0}};
+    s_any_idx = {SQ_IDX_W{1'b0}};
     for (e = SQ_N - 1; e >= 0; e = e - 1) begin
       if (sq_rp_cand_i[e]) begin
-        s_found = 1'b1;
-        s_idx   = e[SQ_IDX_W-1:0];
+        s_found   = 1'b1;
+        s_any_idx = e[SQ_IDX_W-1:0];
+        if (e[SQ_IDX_W-1:0] >= sq_ptr_q) begin
+          s_up_found = 1'b1;
+          s_up_idx   = e[SQ_IDX_W-1:0];
+        end
       end
     end
+    s_idx = s_up_found ? s_up_idx : s_any_idx;
+
     lq_rp_take_o = {LQ_N{1'b0}};
     sq_rp_take_o = {SQ_N{1'b0}};
     if (a_found) begin
@@ -124,6 +163,22 @@ module jc_lsu_rpl #(
       sq_rp_take_o[s_idx] = 1'b1;
     end else if (b_found) begin
       lq_rp_take_o[b_idx] = 1'b1;
+    end
+  end
+
+  // Move each pointer past its pick
+  localparam [SQ_IDX_W-1:0] SQ_LAST = SQ_N - 1;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_ptr_q <= {LQ_IDX_W{1'b0}};
+      sq_ptr_q <= {SQ_IDX_W{1'b0}};
+    end else begin
+      if (a_found) begin
+        lq_ptr_q <= a_idx + {{(LQ_IDX_W - 1) {1'b0}}, 1'b1};
+      end
+      if (s_found) begin
+        sq_ptr_q <= (s_idx == SQ_LAST) ? {SQ_IDX_W{1'b0}} : (s_idx + {{(SQ_IDX_W - 1) {1'b0}}, 1'b1});
+      end
     end
   end
 
