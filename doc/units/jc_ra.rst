@@ -718,6 +718,13 @@ Known issues
      - The MSHR is done by then, but ``ra_blk_err_o`` and its register in jc_lsu have not
        risen yet. With a one-shot error the load then commits data. Found by reasoning, not
        by a run.
+   * - A load younger than the blocking load that waited on a demand miss at the entry reads
+       its line again after the exit when that fill failed during the period. With a
+       one-shot error it then commits data, where with runahead off it would take a load
+       access fault.
+     - The error is kept for the blocking load only. jc_dc detaches every waiting load of the
+       hart at the entry, and nothing records which refetched load belongs to which failed
+       fill. Found by reasoning, not by a run.
    * - ``make test-jc_ra`` passes at seed 1 only. Seeds 2 and 3 were run by hand and each
        misses one required scenario in st1 (a period without room, the overlap filter
        ahead of useless), as seed 2 did before the refetch rules.
