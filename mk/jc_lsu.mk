@@ -8,7 +8,7 @@ TESTS += test-jc_lsu
 LSU_BUILD := $(BUILD)/lsu
 LSU_LIST := rtl/jc_lsu/jc_lsu.f
 LSU_RTL := $(wildcard rtl/jc_lsu/*.v rtl/jc_lsu/*.vh rtl/include/*.vh)
-LSU_TB := dv/sva/jc_lsu_checker.sv dv/units/jc_lsu/jc_lsu_bind.sv dv/units/jc_lsu/jc_lsu_proof_bind.sv \
+LSU_TB := dv/sva/jc_lsu_checker.sv dv/sva/jc_lsu_rpl_checker.sv dv/units/jc_lsu/jc_lsu_bind.sv dv/units/jc_lsu/jc_lsu_proof_bind.sv \
   dv/units/jc_lsu/tb_jc_lsu.sv
 LSU_SIM_CYCLES ?= 4000
 LSU_VLT_CYCLES ?= 4000

@@ -515,7 +515,11 @@ or when it had pseudo-retired before that TG and no later store could have repla
 runahead cache word. Any other store may be missed, and memory may stand as it did at the load's
 read. The run counts the runahead loads that kept their wakeup and those owed a store that left
 the SQ one or two cycles before their TG. The testbench holds ``ra_blk_err_i`` low, so the fault of a
-refetched blocking load is checked only by the top-level tests. ``dv/sva/jc_lsu_checker.sv``
+refetched blocking load is checked only by the top-level tests. ``dv/sva/jc_lsu_rpl_checker.sv`` is bound into the
+replay picks and asserts that no entry stays ready and unpicked for 32 cycles (LQ) or 24 (SQ).
+It fired on a copy that never picked SQ entry 3. The unit traffic starved no entry with the
+former lowest-index pick either (seeds 1 to 6 with two harts, run by hand), so the bench does not
+reproduce the smt2 hang that the rotating pick removes. ``dv/sva/jc_lsu_checker.sv``
 is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
 path and I/O reads only under a granted hold and never in runahead).
 

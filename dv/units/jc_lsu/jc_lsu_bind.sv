@@ -35,3 +35,14 @@ bind jc_lsu jc_lsu_checker #(
     .hold_ack_i       (hold_ack_i),
     .lsu_hold_req_o   (lsu_hold_req_o)
 );
+
+// Bind of the replay pick bound checker
+
+bind jc_lsu_rpl jc_lsu_rpl_checker u_jc_lsu_rpl_checker (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lq_rp_cand_i(lq_rp_cand_i),
+    .sq_rp_cand_i(sq_rp_cand_i),
+    .lq_rp_take_o(lq_rp_take_o),
+    .sq_rp_take_o(sq_rp_take_o)
+);
