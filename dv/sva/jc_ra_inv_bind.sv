@@ -22,6 +22,7 @@ bind jc_core jc_ra_inv_checker #(
     .pf_cap_i(biu_smt_pf_cap),
     .head_valid_i(rob_ra_head_valid),
     .head_lq_i(rob_ra_head_lq),
+    .head_pc_i(rob_ra_head_pc),
     .irq_pending_i(rob_irq_pending),
     .flush_valid_i(rob_flush_valid),
     .flush_hart_i(rob_flush_hart),

@@ -32,6 +32,7 @@ module jc_ra_inv_checker #(
     // jc_rob
     input logic [NUM_HARTS-1:0] head_valid_i,
     input logic [NUM_HARTS*5-1:0] head_lq_i,
+    input logic [NUM_HARTS*41-1:0] head_pc_i,
     input logic [NUM_HARTS-1:0] irq_pending_i,
     input logic flush_valid_i,
     input logic flush_hart_i,
@@ -193,7 +194,10 @@ module jc_ra_inv_checker #(
   logic [15:0] fill_vec;
   assign fill_vec = fill_valid_i ? (16'd1 << fill_mshr_i) : 16'd0;
 
-  // Decision of each hart in this cycle
+  // Decision of each hart in this cycle. The first head after an exit flush keeps the decision
+  // when it is the blocking load fetched again.
+  logic [NUM_HARTS-1:0] keep;
+  logic [NUM_HARTS-1:0] kept;
   logic [NUM_HARTS-1:0] head_wait;
   logic [NUM_HARTS-1:0] decide;
   logic [NUM_HARTS-1:0] decide_fill;
@@ -204,7 +208,8 @@ module jc_ra_inv_checker #(
       lq = head_lq_i[h*5+:5];
       head_wait[h] = head_valid_i[h] && mk_wait[lq] && mk_hart[lq] == h[0] && !ra_active_i[h] &&
           !irq_pending_i[h] && !(flush_valid_i && flush_hart_i == h[0]);
-      decide[h] = head_wait[h] && waited[h] >= ra_threshold_i[h*16+:16] && !mk_decided[lq];
+      kept[h] = keep[h] && head_valid_i[h] && head_pc_i[h*41+:41] == ra_exit_pc_i[h*41+:41];
+      decide[h] = head_wait[h] && waited[h] >= ra_threshold_i[h*16+:16] && !mk_decided[lq] && !kept[h];
       decide_fill[h] = decide[h] && fill_valid_i && fill_mshr_i == mk_mshr[lq];
     end
   end
@@ -214,6 +219,7 @@ module jc_ra_inv_checker #(
       mk_wait <= '0;
       mk_hart <= '0;
       mk_decided <= '0;
+      keep <= '0;
       mshr_out <= '0;
       mshr_pf <= '0;
       mshr_ra_line <= '0;
@@ -244,7 +250,9 @@ module jc_ra_inv_checker #(
         end
       end
       for (int h = 0; h < NUM_HARTS; h++) begin
-        if (decide[h]) mk_decided[head_lq_i[h*5+:5]] <= 1'b1;
+        if (decide[h] || kept[h]) mk_decided[head_lq_i[h*5+:5]] <= 1'b1;
+        if (flush_valid_i && flush_hart_i == h[0] && flush_ra_exit_i) keep[h] <= 1'b1;
+        else if ((flush_valid_i && flush_hart_i == h[0]) || head_valid_i[h]) keep[h] <= 1'b0;
         waited[h] <= head_wait[h] ? (waited[h] == 16'hFFFF ? waited[h] : waited[h] + 16'd1) : 16'd0;
       end
 
