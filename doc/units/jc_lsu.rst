@@ -73,7 +73,16 @@ replay, page crossing, an older store address of the same hart in TG of the othe
 younger than the load's youngest matching store), the data of the
 youngest older overlapping store (full cover), that store leaving the SQ (partial cover), the address
 of the store its store set predicts, the walk answer (DTLB miss) or the commit of an older atomic.
-The unit picks up to two ready entries a cycle, raises ``slot_req_o`` of the pipe in the next cycle
+Ready entries are picked in turn. The LQ and the SQ each keep a pointer. P4 takes the first
+ready LQ entry at or after the LQ pointer, counting up and wrapping, and P5 takes the first ready
+SQ entry at or after the SQ pointer or, with none, the last ready LQ entry in the same order, which
+differs from P4's whenever two are ready. Each pointer then moves to the entry after its queue's
+pick by P4 or by a store. A pick is made in every cycle in which its queue has a ready entry, so
+an entry that stays ready is picked within 32 cycles (a load) or 24 cycles (a store address),
+whatever the other entries do. This matters because a parked translation waiter of jc_mmu keeps
+its slot until its own access replays, and with a fixed priority the entries that find no free
+waiter and replay at once could take every pick. The unit picks up to two ready entries a cycle,
+raises ``slot_req_o`` of the pipe in the next cycle
 and injects the entry into EX two cycles after that. jc_iq must not grant an operation to a pipe in
 a cycle in which its ``slot_req_o`` bit is high. The picks are made from flops, and a pick whose
 entry is killed in the pick cycle is dropped, because the entry could be allocated again before
@@ -187,6 +196,13 @@ TG therefore applies the pseudo-retired stores of its own cycle and of the cycle
 it read, in program order and with the array's replacement rule, and a younger load always finds an
 older store of its period either in the SQ or in the word, unless another store replaced it.
 
+The first LQ entry that a hart takes after its ``ra_exit_i`` holds the blocking load, fetched again.
+The entry is marked at dispatch, and any other flush of the hart before that dispatch cancels the
+mark. ``ra_blk_err_i`` is registered once. While the registered bit of the entry's hart is high,
+the marked load completes in TG with a load access fault (cause 5, tval its address) after
+translation, and it is not sent to jc_dc, because the fill that ended the period failed and the
+load must not read the line again. A translation fault or replay goes ahead of this fault.
+
 Ports
 -----
 
@@ -216,6 +232,10 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - in
      - H each
      - runahead level, entry and exit pulses
+   * - ra_blk_err_i
+     - in
+     - H
+     - the blocking fill of the hart's last period ended with an error, jc_ra ``ra_blk_err_o``
    * - ds_valid_i, ds_hart_i, ds_rob_row_i
      - in
      - 4, 1, 5
@@ -494,7 +514,12 @@ over it: a store whose address was known at the load's TG must be seen while it 
 or when it had pseudo-retired before that TG and no later store could have replaced or changed its
 runahead cache word. Any other store may be missed, and memory may stand as it did at the load's
 read. The run counts the runahead loads that kept their wakeup and those owed a store that left
-the SQ one or two cycles before their TG. ``dv/sva/jc_lsu_checker.sv``
+the SQ one or two cycles before their TG. The testbench holds ``ra_blk_err_i`` low, so the fault of a
+refetched blocking load is checked only by the top-level tests. ``dv/sva/jc_lsu_rpl_checker.sv`` is bound into the
+replay picks and asserts that no entry stays ready and unpicked for 32 cycles (LQ) or 24 (SQ).
+It fired on a copy that never picked SQ entry 3. The unit traffic starved no entry with the
+former lowest-index pick either (seeds 1 to 6 with two harts, run by hand), so the bench does not
+reproduce the smt2 hang that the rotating pick removes. ``dv/sva/jc_lsu_checker.sv``
 is bound into the unit (offers, allocation, drain order and held payload, handshakes, the locked
 path and I/O reads only under a granted hold and never in runahead).
 
