@@ -78,6 +78,7 @@ module jc_dc #(
     ptw_rsp_data_o,
     ptw_rsp_err_o,
     ptw_rsp_miss_o,
+    ptw_rsp_poison_o,
     clean_req_i,
     clean_done_o,
     fill_valid_o,
@@ -229,6 +230,7 @@ module jc_dc #(
   output wire [XLEN-1:0] ptw_rsp_data_o;
   output wire ptw_rsp_err_o;
   output wire ptw_rsp_miss_o;
+  output wire ptw_rsp_poison_o;
 
   // FENCE.I clean
   input wire clean_req_i;
@@ -1058,6 +1060,7 @@ module jc_dc #(
       .ptw_rsp_data_o  (ptw_rsp_data_o),
       .ptw_rsp_err_o   (ptw_rsp_err_o),
       .ptw_rsp_miss_o  (ptw_rsp_miss_o),
+      .ptw_rsp_poison_o(ptw_rsp_poison_o),
       .wk_valid_o      (wk_valid),
       .wk_id_o         (wk_id),
       .wk_hart_o       (wk_hart),

@@ -15,6 +15,7 @@ module jc_dc_walk (
     ptw_rsp_data_o,
     ptw_rsp_err_o,
     ptw_rsp_miss_o,
+    ptw_rsp_poison_o,
     wk_valid_o,
     wk_id_o,
     wk_hart_o,
@@ -58,6 +59,7 @@ module jc_dc_walk (
   output reg [XLEN-1:0] ptw_rsp_data_o;
   output reg ptw_rsp_err_o;
   output reg ptw_rsp_miss_o;
+  output reg ptw_rsp_poison_o;
 
   // Main pipe
   output wire wk_valid_o;
@@ -91,6 +93,7 @@ module jc_dc_walk (
   reg [WALKERS-1:0] rsp_q;
   reg [WALKERS-1:0] rsp_err_q;
   reg [WALKERS-1:0] rsp_miss_q;
+  reg [WALKERS-1:0] rsp_poison_q;
   reg [XLEN-1:0] rsp_data_q[0:WALKERS-1];
 
   // One response a cycle
@@ -135,6 +138,7 @@ module jc_dc_walk (
           rsp_q[idx] <= 1'b0;
           rsp_err_q[idx] <= 1'b0;
           rsp_miss_q[idx] <= 1'b0;
+          rsp_poison_q[idx] <= 1'b0;
           rsp_data_q[idx] <= {XLEN{1'b0}};
         end else begin
           if (ptw_req_valid_i && ptw_req_ready_o && (ptw_req_id_i == ID)) begin
@@ -154,9 +158,10 @@ module jc_dc_walk (
                 state_q[idx] <= ST_IDLE;
                 rsp_q[idx] <= 1'b1;
                 rsp_data_q[idx] <= (rpt_outcome_i == DC_OC_DATA) ? rpt_data_i : {XLEN{1'b0}};
-                // A poisoned PTE is never consumed: the walk ends with an access fault
-                rsp_err_q[idx] <= (rpt_outcome_i == DC_OC_POISON);
+                // A poisoned PTE is never consumed, and jc_mmu ends the walk with cause 24
+                rsp_err_q[idx] <= 1'b0;
                 rsp_miss_q[idx] <= (rpt_outcome_i == DC_OC_MISS);
+                rsp_poison_q[idx] <= (rpt_outcome_i == DC_OC_POISON);
               end
               DC_OC_WAIT: begin
                 state_q[idx] <= ST_WAIT;
@@ -177,6 +182,7 @@ module jc_dc_walk (
               rsp_data_q[idx] <= {XLEN{1'b0}};
               rsp_err_q[idx] <= 1'b1;
               rsp_miss_q[idx] <= 1'b0;
+              rsp_poison_q[idx] <= 1'b0;
             end else begin
               state_q[idx] <= ST_PEND;
             end
@@ -196,12 +202,14 @@ module jc_dc_walk (
       ptw_rsp_data_o <= {XLEN{1'b0}};
       ptw_rsp_err_o <= 1'b0;
       ptw_rsp_miss_o <= 1'b0;
+      ptw_rsp_poison_o <= 1'b0;
     end else begin
       ptw_rsp_valid_o <= |rsp_q;
       ptw_rsp_id_o <= rsp_pick;
       ptw_rsp_data_o <= rsp_data_q[rsp_pick];
       ptw_rsp_err_o <= rsp_err_q[rsp_pick];
       ptw_rsp_miss_o <= rsp_miss_q[rsp_pick];
+      ptw_rsp_poison_o <= rsp_poison_q[rsp_pick];
     end
   end
 
