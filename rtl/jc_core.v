@@ -563,6 +563,7 @@ module jc_core #(
   wire [XLEN-1:0] dc_ptw_rsp_data;
   wire dc_ptw_rsp_err;
   wire dc_ptw_rsp_miss;
+  wire dc_ptw_rsp_poison;
   wire dc_clean_done;
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
@@ -1748,6 +1749,7 @@ module jc_core #(
       .ptw_rsp_data_o(dc_ptw_rsp_data),
       .ptw_rsp_err_o(dc_ptw_rsp_err),
       .ptw_rsp_miss_o(dc_ptw_rsp_miss),
+      .ptw_rsp_poison_o(dc_ptw_rsp_poison),
       .clean_req_i(rob_dc_clean_req),
       .clean_done_o(dc_clean_done),
       .fill_valid_o(dc_fill_valid),
@@ -1874,6 +1876,7 @@ module jc_core #(
       .ptw_rsp_data_i(dc_ptw_rsp_data),
       .ptw_rsp_err_i(dc_ptw_rsp_err),
       .ptw_rsp_miss_i(dc_ptw_rsp_miss),
+      .ptw_rsp_poison_i(dc_ptw_rsp_poison),
       .err_evt_valid_o(mmu_err_evt_valid),
       .err_evt_code_o(mmu_err_evt_code),
       .err_evt_array_o(mmu_err_evt_array),

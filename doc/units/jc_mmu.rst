@@ -75,6 +75,8 @@ Process", with these outcomes:
    * - PTE address in the I/O region, above bit 39 (table PPN wider than 28 bits), denied
        by PMP (read, privilege S), or the PTE read ends with a bus error
      - Access fault of the access type
+   * - The PTE read finds an uncorrectable error in a dirty L1D line (``ptw_rsp_poison_i``)
+     - Cause 24 for every access type
    * - V clear, W set with R clear, or any of bits 63:54 set
      - Page fault
    * - Non-leaf PTE at level 0, or a non-leaf PTE with D, A or U set
@@ -90,6 +92,13 @@ and stores with mstatus.SUM set. A clear, or D clear on a store, raises a page f
 whose PPN sets a bit above 39 is kept with a flag and raises an access fault once the
 permission check has passed, so a page fault takes precedence, as the specification's order
 of steps requires. Causes are 12, 13 and 15 for page faults and 1, 5 and 7 for access faults.
+
+A poisoned PTE is never used. The walk ends at once, fills nothing and answers every
+requester that waits on it with cause 24, the cause a load takes when it consumes a poisoned
+word, whether the requester is a load, a store, an AMO or a fetch. jc_lsu and jc_fe pass the
+cause on unchanged, so the access traps with cause 24 at commit, tval holds its virtual
+address (for a fetch, the address of the instruction part whose walk failed), and the trap
+logs POISON_TRAP as a poisoned load does.
 
 PMA and PMP
 -----------
@@ -152,7 +161,7 @@ waiting.
      - The translation is in the DTLB and stays there until the replay (or the walk was
        stale). Replay the access.
    * - 1 FAULT
-     - The walk ended in a fault. ``dans_cause_o`` holds 5, 7, 13 or 15.
+     - The walk ended in a fault. ``dans_cause_o`` holds 5, 7, 13, 15 or 24.
    * - 2 INV
      - The hart is in runahead and the walk needed a line that is not in the L1D. The access
        completes INV.
@@ -504,7 +513,7 @@ bits.
    * - itw_rsp_fault_o, itw_rsp_cause_o
      - out
      - 1, 6
-     - The walk faulted, with cause 1 or 12. Without a fault, look the ITLB up again.
+     - The walk faulted, with cause 1, 12 or 24. Without a fault, look the ITLB up again.
    * - itlb_fill_valid_o, itlb_fill_entry_o
      - out
      - 1, 82
@@ -549,6 +558,10 @@ bits.
      - in
      - 64, 1, 1
      - The PTE, a bus error, or the line would miss (only for a no-miss read).
+   * - ptw_rsp_poison_i
+     - in
+     - 1
+     - The PTE word has an uncorrectable error in a dirty line. The data is not used.
 
 .. list-table:: Errors, to and from jc_biu
    :header-rows: 1
@@ -677,7 +690,9 @@ with and without SUM (S-mode fetches from U pages always fault), MXR on execute-
 MPRV with MPP of S, U and M, aligned and misaligned 2 MiB and 1 GiB pages, leaves and table
 pointers above bit 39 of the physical address (a page fault still comes first), a satp root
 above it, PTE reads that PMP denies (access faults for loads, stores and fetches), a leaf
-page that PMP lets S mode read only, and addresses that are not canonical.
+page that PMP lets S mode read only, addresses that are not canonical, and poisoned PTEs
+(a leaf and a root pointer, cause 24 for loads, stores and fetches, and a translation once
+the word is written whole).
 
 Four further directed sequences check the forward-progress and error rules. In the DTLB
 thrash, the harts (one in st1) keep 16 loads in flight over 48 fresh 4 KiB pages, more than

@@ -113,7 +113,7 @@ module jc_mmu_checker #(
   `JC_MMU_ASSERT(a_ans_kind, dans_valid_o |-> dans_kind_o != 2'd3, "answer of an unknown kind")
   `JC_MMU_ASSERT(
       a_ans_cause,
-      dans_valid_o && dans_kind_o == 2'd1 |-> dans_cause_o inside {6'd5, 6'd7, 6'd13, 6'd15},
+      dans_valid_o && dans_kind_o == 2'd1 |-> dans_cause_o inside {6'd5, 6'd7, 6'd13, 6'd15, 6'd24},
       "data walk fault with a wrong cause")
   `JC_MMU_ASSERT(a_ans_inv, dans_valid_o && dans_kind_o == 2'd2 |-> ra_active_i[dans_hart_o],
                  "INV answer outside runahead")
@@ -137,7 +137,7 @@ module jc_mmu_checker #(
       itw_rsp_valid_o |-> itw_wait_q[itw_rsp_hart_o] && !itw_cancel_i[itw_rsp_hart_o] && !(flush_valid_i && flush_hart_i == itw_rsp_hart_o),
       "fetch walk answer to a hart that does not wait")
   `JC_MMU_ASSERT(a_itw_cause,
-                 itw_rsp_valid_o && itw_rsp_fault_o |-> itw_rsp_cause_o inside {6'd1, 6'd12},
+                 itw_rsp_valid_o && itw_rsp_fault_o |-> itw_rsp_cause_o inside {6'd1, 6'd12, 6'd24},
                  "fetch walk fault with a wrong cause")
   `JC_MMU_ASSERT(a_itw_one, itw_req_valid_i && itw_req_ready_o |-> !itw_wait_q[itw_req_hart_i],
                  "second fetch walk request of a hart taken")

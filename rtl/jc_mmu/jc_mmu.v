@@ -77,6 +77,7 @@ module jc_mmu #(
     ptw_rsp_data_i,
     ptw_rsp_err_i,
     ptw_rsp_miss_i,
+    ptw_rsp_poison_i,
     err_evt_valid_o,
     err_evt_code_o,
     err_evt_array_o,
@@ -194,6 +195,7 @@ module jc_mmu #(
   input wire [PTE_W-1:0] ptw_rsp_data_i;
   input wire ptw_rsp_err_i;
   input wire ptw_rsp_miss_i;
+  input wire ptw_rsp_poison_i;
 
   // Error event to jc_biu
   output reg err_evt_valid_o;
@@ -633,6 +635,7 @@ module jc_mmu #(
       .ptw_rsp_data_i  (ptw_rsp_data_i),
       .ptw_rsp_err_i   (ptw_rsp_err_i),
       .ptw_rsp_miss_i  (ptw_rsp_miss_i),
+      .ptw_rsp_poison_i(ptw_rsp_poison_i),
       .fill_req_o      (wk_fill_req),
       .fill_entry_o    (wk_fill_entry),
       .fill_itlb_o     (wk_fill_itlb),

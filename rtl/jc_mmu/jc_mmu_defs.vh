@@ -92,6 +92,7 @@ localparam FK_W = 2;
 localparam [FK_W-1:0] FK_NONE = 2'd0;
 localparam [FK_W-1:0] FK_PAGE = 2'd1;
 localparam [FK_W-1:0] FK_ACCESS = 2'd2;
+localparam [FK_W-1:0] FK_POISON = 2'd3;
 
 // Answers to data requesters
 localparam ANS_W = 2;

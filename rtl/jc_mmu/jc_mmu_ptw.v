@@ -47,6 +47,7 @@ module jc_mmu_ptw #(
     ptw_rsp_data_i,
     ptw_rsp_err_i,
     ptw_rsp_miss_i,
+    ptw_rsp_poison_i,
     fill_req_o,
     fill_entry_o,
     fill_itlb_o,
@@ -116,6 +117,7 @@ module jc_mmu_ptw #(
   input wire [PTE_W-1:0] ptw_rsp_data_i;
   input wire ptw_rsp_err_i;
   input wire ptw_rsp_miss_i;
+  input wire ptw_rsp_poison_i;
 
   // Leaf fills
   output wire [WALKERS-1:0] fill_req_o;
@@ -175,6 +177,7 @@ module jc_mmu_ptw #(
           .rsp_data_i    (ptw_rsp_data_i),
           .rsp_err_i     (ptw_rsp_err_i),
           .rsp_miss_i    (ptw_rsp_miss_i),
+          .rsp_poison_i  (ptw_rsp_poison_i),
           .wc_ins_valid_o(wc_ins_valid[g]),
           .wc_ins_g_o    (wc_ins_g[g]),
           .wc_ins_mid_o  (wc_ins_mid[g]),

@@ -155,7 +155,8 @@ module jc_mmu_wait #(
     input store;
     input [FK_W-1:0] fk;
     begin
-      if (fetch) cause_of = (fk == FK_PAGE) ? CAUSE_INSN_PAGE : CAUSE_INSN_ACCESS;
+      if (fk == FK_POISON) cause_of = CAUSE_LOAD_ECC;
+      else if (fetch) cause_of = (fk == FK_PAGE) ? CAUSE_INSN_PAGE : CAUSE_INSN_ACCESS;
       else if (store) cause_of = (fk == FK_PAGE) ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
       else cause_of = (fk == FK_PAGE) ? CAUSE_LOAD_PAGE : CAUSE_LOAD_ACCESS;
     end

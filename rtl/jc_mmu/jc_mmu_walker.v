@@ -31,6 +31,7 @@ module jc_mmu_walker (
     rsp_data_i,
     rsp_err_i,
     rsp_miss_i,
+    rsp_poison_i,
     wc_ins_valid_o,
     wc_ins_g_o,
     wc_ins_mid_o,
@@ -101,6 +102,7 @@ module jc_mmu_walker (
   input wire [PTE_W-1:0] rsp_data_i;
   input wire rsp_err_i;
   input wire rsp_miss_i;
+  input wire rsp_poison_i;
 
   // Walk cache insert
   output wire wc_ins_valid_o;
@@ -167,7 +169,7 @@ module jc_mmu_walker (
   wire pte_misaligned = (level_q == LEVEL_1G && pte_ppn[2*VPN_PART_W-1:0] != {2 * VPN_PART_W{1'b0}}) ||
       (level_q == LEVEL_2M && pte_ppn[VPN_PART_W-1:0] != {VPN_PART_W{1'b0}});
   wire pte_next_bad = (level_q == LEVEL_4K) || pte_d || pte_a || pte_u;
-  wire pte_take = (state_q == ST_RSP) && rsp_valid_i && !rsp_err_i && !rsp_miss_i;
+  wire pte_take = (state_q == ST_RSP) && rsp_valid_i && !rsp_err_i && !rsp_miss_i && !rsp_poison_i;
   wire pte_fault = pte_bad || (pte_leaf ? pte_misaligned : pte_next_bad);
 
   // Cache a valid pointer to the next table
@@ -236,6 +238,9 @@ module jc_mmu_walker (
             if (rsp_err_i) begin
               state_q <= ST_DONE;
               fk_q <= FK_ACCESS;
+            end else if (rsp_poison_i) begin
+              state_q <= ST_DONE;
+              fk_q <= FK_POISON;
             end else if (rsp_miss_i) begin
               state_q  <= ST_REQ;
               missed_q <= 1'b1;

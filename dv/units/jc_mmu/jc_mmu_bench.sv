@@ -98,6 +98,7 @@ module jc_mmu_bench #(
   logic [63:0] ptw_rsp_data;
   logic ptw_rsp_err;
   logic ptw_rsp_miss;
+  logic ptw_rsp_poison;
   logic err_valid;
   logic [3:0] err_code;
   logic [2:0] err_array;
@@ -200,6 +201,7 @@ module jc_mmu_bench #(
       .ptw_rsp_data_i     (ptw_rsp_data),
       .ptw_rsp_err_i      (ptw_rsp_err),
       .ptw_rsp_miss_i     (ptw_rsp_miss),
+      .ptw_rsp_poison_i   (ptw_rsp_poison),
       .err_evt_valid_o    (err_valid),
       .err_evt_code_o     (err_code),
       .err_evt_array_o    (err_array),
@@ -368,6 +370,7 @@ module jc_mmu_bench #(
     bit [63:0] data;
     bit err;
     bit miss;
+    bit poison;
     bit nomiss;
     bit [39:0] addr;
     int hart;
@@ -760,6 +763,7 @@ module jc_mmu_bench #(
     ptw_rsp_data = 64'd0;
     ptw_rsp_err = 1'b0;
     ptw_rsp_miss = 1'b0;
+    ptw_rsp_poison = 1'b0;
     for (int w = 0; w < 2; w++) begin
       if (ptw_out[w].busy && ptw_out[w].due <= cyc && !ptw_rsp_valid) begin
         ptw_rsp_valid = 1'b1;
@@ -767,6 +771,7 @@ module jc_mmu_bench #(
         ptw_rsp_data = ptw_out[w].data;
         ptw_rsp_err = ptw_out[w].err;
         ptw_rsp_miss = ptw_out[w].miss;
+        ptw_rsp_poison = ptw_out[w].poison;
         ptw_out[w].busy = 1'b0;
         if (ptw_out[w].miss) ptw_miss_answers++;
       end
@@ -1027,6 +1032,7 @@ module jc_mmu_bench #(
     ptw_out[w].data = mem.rd(ptw_req_paddr);
     ptw_out[w].err = mem.is_err(ptw_req_paddr);
     ptw_out[w].miss = 1'b0;
+    ptw_out[w].poison = mem.is_poison(ptw_req_paddr) && !ptw_out[w].err;
     if (mem.is_cold(ptw_req_paddr)) begin
       if (ptw_req_nomiss) begin
         ptw_out[w].miss = 1'b1;
@@ -2111,6 +2117,26 @@ module jc_mmu_bench #(
       expect_data(h, va, 1'b0, 0, "load from a page that PMP lets S read");
       expect_data(h, va, 1'b1, 7, "store to a page that PMP lets S only read");
       pmp_open(h);
+    end
+
+    // A poisoned PTE ends the walk with cause 24 for every access type and fills nothing
+    begin
+      longint unsigned path[$];
+      ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+      pt.walk_path(h, pt.roots[h][a], va, path);
+      mem.poison_word[path[2]>>3] = 1'b1;
+      expect_data(h, va, 1'b0, 24, "load whose leaf PTE is poisoned");
+      expect_data(h, va, 1'b1, 24, "store whose leaf PTE is poisoned");
+      expect_fetch(h, va, 24, "fetch whose leaf PTE is poisoned");
+      mem.poison_word.delete(path[2] >> 3);
+      expect_data(h, va, 1'b0, 0, "load once the leaf PTE is written whole");
+      ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
+      pt.walk_path(h, pt.roots[h][a], va, path);
+      mem.poison_word[path[0]>>3] = 1'b1;
+      expect_fetch(h, va, 24, "fetch whose root PTE is poisoned");
+      expect_data(h, va, 1'b1, 24, "store whose root PTE is poisoned");
+      mem.poison_word.delete(path[0] >> 3);
+      expect_data(h, va, 1'b1, 0, "store once the root PTE is written whole");
     end
 
     // The root in satp above bit 39, and addresses that are not canonical

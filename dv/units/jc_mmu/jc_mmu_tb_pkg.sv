@@ -17,6 +17,7 @@ package jc_mmu_tb_pkg;
   localparam int X_OK = 0;
   localparam int X_PAGE = 1;
   localparam int X_ACCESS = 2;
+  localparam int X_POISON = 3;
 
   typedef struct {
     int kind;
@@ -37,6 +38,7 @@ package jc_mmu_tb_pkg;
   } ctx_t;
 
   function automatic int fault_cause(int acc, int kind);
+    if (kind == X_POISON) return 24;
     case (acc)
       ACC_FETCH: return (kind == X_PAGE) ? 12 : 1;
       ACC_LOAD:  return (kind == X_PAGE) ? 13 : 5;
@@ -69,11 +71,13 @@ package jc_mmu_tb_pkg;
     endfunction
   endclass
 
-  // Physical memory: 8-byte words, pages that answer with a bus error, lines held by the L1D
+  // Physical memory: 8-byte words, pages that answer with a bus error, lines held by the L1D,
+  // and words that the L1D holds with an uncorrectable error in a dirty line
   class mem_model;
     bit [63:0] words[longint unsigned];
     bit err_page[longint unsigned];
     bit cold_line[longint unsigned];
+    bit poison_word[longint unsigned];
 
     function bit [63:0] rd(longint unsigned pa);
       if (words.exists(pa >> 3)) return words[pa>>3];
@@ -90,6 +94,10 @@ package jc_mmu_tb_pkg;
 
     function bit is_cold(longint unsigned pa);
       return cold_line.exists(pa >> 6);
+    endfunction
+
+    function bit is_poison(longint unsigned pa);
+      return poison_word.exists(pa >> 3) && !is_cold(pa);
     endfunction
   endclass
 
@@ -218,6 +226,10 @@ package jc_mmu_tb_pkg;
               pte_addr
           )) begin
         r.kind = X_ACCESS;
+        return r;
+      end
+      if (mem.is_poison(pte_addr)) begin
+        r.kind = X_POISON;
         return r;
       end
       pte = mem.rd(pte_addr);
