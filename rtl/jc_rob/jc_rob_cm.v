@@ -425,7 +425,9 @@ module jc_rob_cm #(
   wire [INSN_W-1:0] fl_insn = fl_pay[PL_INSN_LSB+:INSN_W];
   wire [PC_W-1:0] fl_len = fl_pay[PL_RVC_BIT] ? LEN_RVC : LEN_FULL;
   wire [PC_W-1:0] trap_pc = c1_trap_empty_q ? trap_next_pc : fl_pc;
-  wire fetch_fault = (c1_trap_cause_q == CAUSE_INSN_ACCESS) || (c1_trap_cause_q == CAUSE_INSN_PAGE);
+  // A fetch whose walk read a poisoned PTE takes cause 24 with its value from the PC
+  wire fetch_fault = (c1_trap_cause_q == CAUSE_INSN_ACCESS) || (c1_trap_cause_q == CAUSE_INSN_PAGE) ||
+      ((c1_trap_cause_q == CAUSE_LOAD_ECC) && (c1_trap_tsrc_q == TSRC_PC));
   wire show_insn = !(c1_trap_intr_q || fetch_fault);
 
   // Trap vector of the mode that takes the trap, vectored only for interrupts
