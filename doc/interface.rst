@@ -632,7 +632,9 @@ Exception and interrupt codes
    * - 24
      - Uncorrectable data error (custom)
      - A load, LR or AMO that consumes an L1D word with an uncorrectable error in a dirty
-       line. tval holds the virtual address of the access.
+       line, and a load, store, AMO or fetch whose page-table walk reads such a word as a
+       PTE. tval holds the virtual address of the access, as for an access fault of its
+       type.
 
 Interrupt codes are 1 (supervisor software), 3 (machine software), 5 (supervisor timer),
 7 (machine timer), 9 (supervisor external) and 11 (machine external). The code values and
