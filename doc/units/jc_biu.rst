@@ -103,9 +103,10 @@ Registers
 ---------
 
 The block answers an APB transfer one cycle after it sees ``apb_psel_i``: a transfer that
-starts normally completes in its first access cycle, with no wait state. PREADY is low in
-reset, and a transfer that is open through reset completes in the first cycle after reset
-against the reset values. Read data and PSLVERR are captured from the register values
+starts normally completes in its first access cycle, with no wait state. A transfer that
+sees PREADY high at the first edge in reset completes there (see `Reset`_). Any other
+transfer that is open through reset completes in the first cycle after reset against the
+reset values. Read data and PSLVERR are captured from the register values
 of the cycle in which the transfer is seen, and a write takes effect at the edge that
 completes the transfer. An address that matches no register exactly, misaligned addresses
 and the block of hart 1 in st1 included, ends with PSLVERR and returns zero.
@@ -133,12 +134,25 @@ structure is driven as the structure size, RA_YIELD 0 is driven as 1 and PF_CAP 
 Reset
 -----
 
-``rst_ni`` is the core's synchronized reset. Every flop of jc_biu resets, and every output
-listed below holds zero in reset except the control fields, which hold the reset values
-of their registers. In reset no request, back-invalidate or APB transfer is accepted and no
-response is given: the request readies, ``bi_req_ready_o``, ``apb_pready_o``,
-``axi_rready_o`` and ``axi_bready_o`` are low. A reset ends every transfer in flight, and
-jc_biu expects its requesters and the L2 to be reset with it.
+``rst_ni`` is the core's synchronized reset, which falls as soon as the core's reset input
+falls. Every flop of jc_biu resets, and every output listed below holds zero in reset except
+the control fields, which hold the reset values of their registers. In reset no request,
+back-invalidate or APB transfer is accepted and no response is given: the request readies,
+``bi_req_ready_o``, ``apb_pready_o``, ``axi_rready_o`` and ``axi_bready_o`` are low. A reset
+ends every transfer in flight, and jc_biu expects its requesters and the L2 to be reset with
+it.
+
+The flops behind ``apb_pready_o``, ``apb_pslverr_o``, ``apb_prdata_o`` (in jc_biu_apb) and
+``err_irq_o`` (in jc_biu_err) take ``rst_ni`` at the rising edge of ``clk_i``, as a
+synchronous reset, and every other flop takes it asynchronously. After ``rst_ni`` falls these
+four outputs keep their values until the next rising edge and are zero from that edge on, so
+an APB master that stays out of reset never sees them change between its edges. If
+``apb_pready_o`` was high, the master completes its transfer at that edge. A read returns
+the value captured before the reset, and a write is lost, because the registers are already
+in reset at that edge. Because ``rst_ni`` falls asynchronously, it can fall inside the setup
+window of these flops at that edge. Each flop then settles within the following cycle,
+either to zero or to the value it would have taken without the reset, and in the second
+case it takes zero one edge later. The master samples only the settled value.
 
 Where requests meet
 -------------------
@@ -624,7 +638,10 @@ back-invalidate response, reads in flight, ERR_STATUS, ERR_LOG and BUS_ERR again
 failures seen on the port, every register's reset value, read-write and write-one-to-clear
 behaviour, the injection register, counter snapshot, staging and increments, PSLVERR on
 unmapped addresses, and resets in mid-traffic with an APB transfer open through reset and
-a back-invalidate and an APB transfer in the first cycle after reset.
+a back-invalidate and an APB transfer in the first cycle after reset. At each reset, PREADY,
+PSLVERR, PRDATA and ``err_irq_o`` must keep their values until the next edge and be zero
+from it on, and the run must reach a reset asserted while PREADY is high and one while
+``err_irq_o`` is high.
 
 Four directed cases end the run.
 

@@ -388,19 +388,25 @@ module jc_biu_apb #(
   wire start = apb_psel_i && !pready_q;
   wire read_ok = start && !apb_pwrite_i;
 
-  always @(posedge clk_i or negedge rst_ni) begin
+  // The port flops take reset at a clock edge, so that a master that stays out of reset never
+  // sees PREADY, PSLVERR or PRDATA change between its edges
+  always @(posedge clk_i) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= {APB_DATA_W{1'b0}};
-      snap_q    <= {APB_DATA_W{1'b0}};
     end else begin
       pready_q  <= start;
       pslverr_q <= start && !mapped;
       prdata_q  <= read_ok ? (block_hi ? snap_q : block_rdata) : {APB_DATA_W{1'b0}};
-      if (read_ok && block_lo) begin
-        snap_q <= block_cnt_hi;
-      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= {APB_DATA_W{1'b0}};
+    end else if (read_ok && block_lo) begin
+      snap_q <= block_cnt_hi;
     end
   end
 

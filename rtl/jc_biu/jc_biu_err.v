@@ -125,7 +125,6 @@ module jc_biu_err #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q       <= APB_ERR_STATUS_RST;
-      irq_q          <= 1'b0;
       log_valid_q    <= 1'b0;
       log_overflow_q <= 1'b0;
       log_event_q    <= APB_ERR_EVT_NONE;
@@ -134,7 +133,6 @@ module jc_biu_err #(
       log_addr_q     <= {PADDR_W{1'b0}};
     end else begin
       status_q       <= status_d;
-      irq_q          <= |(status_d & APB_ERR_STATUS_IRQ_MASK);
       log_valid_q    <= capture || (log_valid_q && !clear_valid);
       log_overflow_q <= lost || (log_overflow_q && !clear_overflow);
       if (capture) begin
@@ -143,6 +141,15 @@ module jc_biu_err #(
         log_hart_q  <= first_hart;
         log_addr_q  <= first_addr;
       end
+    end
+  end
+
+  // The interrupt flop takes reset at a clock edge, as the APB port flops do
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(status_d & APB_ERR_STATUS_IRQ_MASK);
     end
   end
 

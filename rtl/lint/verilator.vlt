@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/*"
 // The synchronizer's flops take the raw reset asynchronously and drive the synchronized
 // reset of every unit, which is the intended structure of the wrapper
 lint_off -rule SYNCASYNCNET -file "*rtl/common/jc_rst_sync.v"
+// The APB port flops and the error interrupt flop of jc_biu take the synchronized reset at a
+// clock edge, so that those outputs never change between edges, and every other flop takes it
+// asynchronously. In the lint of jc_core the net is the synchronizer's output, waived above.
+lint_off -rule SYNCASYNCNET -file "*rtl/jc_biu/jc_biu.v" -match "*'rst_ni'*"

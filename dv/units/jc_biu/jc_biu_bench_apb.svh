@@ -76,7 +76,7 @@ function automatic int eff(int v, int size);
   return (v == 0 || v > size) ? size : v;
 endfunction
 
-task automatic check_controls();
+task automatic check_controls(bit irq_held = 0);
   automatic int y = m_smt[3:0];
   automatic int pf = m_smt[12:8];
   check(smt_ra_yield == 4'((y == 0) ? 1 : y), "RA_YIELD output");
@@ -85,7 +85,7 @@ task automatic check_controls();
       inj_arm == m_inj[0] && inj_double == m_inj[1] && inj_target == m_inj[6:4]
           && inj_bit0 == m_inj[15:8] && inj_bit1 == m_inj[23:16],
       "injection outputs");
-  check(err_irq == (|m_status[8:4]), "err_irq_o follows ERR_STATUS");
+  if (!irq_held) check(err_irq == (|m_status[8:4]), "err_irq_o follows ERR_STATUS");
   for (int h = 0; h < NUM_HARTS; h++) begin
     check(
         ra_en[h] == m_ra_ctrl[h][0] && ra_short_en[h] == m_ra_ctrl[h][1]
@@ -796,7 +796,7 @@ endtask
 // -------------------------------------------------------------------------------------------
 // Reset
 
-task automatic check_reset_outputs(string when);
+task automatic check_reset_outputs(string when, bit ports_held = 0);
   check(!awvalid && !wvalid && !arvalid && !bready && !rready, $sformatf(
         "%s: AXI handshake outputs", when));
   check(
@@ -809,7 +809,8 @@ task automatic check_reset_outputs(string when);
       $sformatf("%s: AXI read outputs", when));
   check(!bi_req_ready && !bi_rsp_valid && bi_rsp_addr == 0, $sformatf(
         "%s: back-invalidate outputs", when));
-  check(!pready && !pslverr && prdata == 0 && !err_irq, $sformatf("%s: APB outputs", when));
+  if (!ports_held) check(!pready && !pslverr && prdata == 0 && !err_irq, $sformatf(
+        "%s: APB outputs", when));
   check(!dc_rd_ready && !fe_rd_ready && !iord_ready && !wb_ready && !iowr_ready, $sformatf(
         "%s: request ready outputs", when));
   check(
@@ -817,16 +818,33 @@ task automatic check_reset_outputs(string when);
           && !bi_inv_valid,
       $sformatf("%s: response outputs", when));
   model_reset();
-  check_controls();
+  check_controls(ports_held);
 endtask
 
-// Assert reset in the middle of a cycle and release it after an edge, as the synchronizer does
-// Assert reset in the middle of a cycle; release it at a random point and wait for the synchronizer
+// Resets asserted while PREADY or err_irq_o was high
+int resets_ready_high = 0;
+int resets_irq_high = 0;
+
+// Assert reset in the middle of a cycle; release it at a random point and wait for the synchronizer.
+// PREADY, PSLVERR, PRDATA and err_irq_o keep their values until the next edge and are reset there.
 task automatic reset_pulse(int hold, bit first_bi, logic [33:0] bi_line);
+  logic held_pready;
+  logic held_pslverr;
+  logic [31:0] held_prdata;
+  logic held_irq;
   #3;
+  held_pready = pready;
+  held_pslverr = pslverr;
+  held_prdata = prdata;
+  held_irq = err_irq;
+  if (held_pready) resets_ready_high++;
+  if (held_irq) resets_irq_high++;
   rst_n = 0;
   #1;
-  check_reset_outputs("reset asserted");
+  check_reset_outputs("reset asserted", 1);
+  check(pready === held_pready && pslverr === held_pslverr && prdata === held_prdata &&
+            err_irq === held_irq,
+        "reset asserted: APB outputs and err_irq_o keep their values until the edge");
   repeat (hold) begin
     @(posedge clk);
     #1;
@@ -868,7 +886,11 @@ task automatic mid_traffic_reset(int variant);
     apb_access_start = 0;
     wait (apb_access_start);
   end else begin
-    @(posedge clk);
+    // Reset with err_irq_o high
+    evt_set(0, 4'd4, 3'd7, 1'b0, 40'h80_0000_0040);
+    evt_now = 1;
+    repeat (3) @(posedge clk);
+    check(err_irq === 1'b1, "err_irq_o high before the reset");
   end
   traffic_en = 0;
   bi_en = 0;
@@ -1164,6 +1186,10 @@ initial begin
   wb_pct = 20;
 
   for (int v = 0; v < 3; v++) mid_traffic_reset(v);
+  $display("%s: %0d resets asserted with PREADY high, %0d with err_irq_o high", NAME,
+           resets_ready_high, resets_irq_high);
+  check(resets_ready_high > 0 && resets_irq_high > 0,
+        "a reset asserted with PREADY high and one with err_irq_o high");
 
   test_fill_ready_held();
   test_fill_ready_held_lines();
