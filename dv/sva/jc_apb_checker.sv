@@ -62,7 +62,8 @@ module jc_apb_checker #(
     $error("jc_apb_checker: PENABLE still high after the transfer");
   end
 
-  // No transfer completes in reset and until the third edge that samples rst_ni high
+  // No transfer completes after the first edge in reset and until the third edge that samples
+  // rst_ni high
   int released;
   always @(posedge clk_i or negedge rst_ni)
     if (!rst_ni) released <= 0;
@@ -80,9 +81,14 @@ module jc_apb_checker #(
   logic started = 1'b0;
   always @(posedge clk_i) started <= 1'b1;
 
+  // The outputs take their reset values at the first edge in reset, so they are checked from
+  // the edge after it
+  logic in_reset_q = 1'b0;
+  always @(posedge clk_i) in_reset_q <= in_reset;
+
   a_reset_values :
-  assert property (@(posedge clk_i) started && in_reset |-> !apb_pready_o && !apb_pslverr_o &&
-      apb_prdata_o == 0)
+  assert property (@(posedge clk_i) started && in_reset && in_reset_q |-> !apb_pready_o &&
+      !apb_pslverr_o && apb_prdata_o == 0)
   else begin
     jc_sva_pkg::failures++;
     $error("jc_apb_checker: output not at its reset value in reset");

@@ -361,9 +361,10 @@ module tb
   longint unsigned err_irq_events;
   int errors;
 
-  // Counts events on the error interrupt, which is low in reset
+  // Counts events on the error interrupt, which is low in reset from the first edge in reset
   logic err_irq_before = 1'b0;
   int released = 0;
+  bit in_reset_before = 1'b0;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) released <= 0;
     else if (released < 3) released <= released + 1;
@@ -373,8 +374,9 @@ module tb
     cycle++;
     err_history[cycle%ERR_HISTORY] = u_mem.stat_err_since_reset;
     err_irq_before <= rst_n && err_irq === 1'b1;
+    in_reset_before <= !rst_n || released < 3;
     if (!rst_n || released < 3) begin
-      if (cycle > 1 && err_irq !== 1'b0) begin
+      if (cycle > 1 && in_reset_before && err_irq !== 1'b0) begin
         $error("tb: err_irq %b in reset at cycle %0d", err_irq, cycle);
         errors++;
       end
