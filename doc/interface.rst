@@ -491,8 +491,12 @@ Reset
 
 The core has one clock and one reset domain, so a reset of its clock domain is a reset of
 the whole core. rst_ni is asserted asynchronously. As soon as it goes low every flop of
-the core takes its reset value and every output shows the value in the Reset column.
-Hold rst_ni low for at least one full cycle of clk_i.
+the core takes its reset value and every output shows the value in the Reset column,
+except apb_pready_o, apb_pslverr_o, apb_prdata_o and err_irq_o. These four come from flops
+whose reset takes effect at a clock edge. After rst_ni falls they keep their values until
+the next rising edge of clk_i and take their reset values at that edge, so a master that
+stays out of reset never sees them change between its clock edges. clk_i must keep running
+while rst_ni is low. Hold rst_ni low for at least one full cycle of clk_i.
 
 The release passes a two-stage synchronizer. Count the rising edges of clk_i that sample
 rst_ni high, starting at one. The core's flops can first change at the third such edge,
@@ -505,8 +509,9 @@ While the core is in reset:
   (BREADY and RREADY are low),
 * bi_req_ready_o and bi_rsp_valid_o are low, so no back-invalidate is accepted or
   answered,
-* apb_pready_o is low, so no APB transfer completes,
-* trc_valid_o and err_irq_o are low,
+* apb_pready_o is low from the first rising edge of clk_i in reset, so no APB transfer
+  completes after that edge,
+* trc_valid_o is low, and err_irq_o is low from the first rising edge of clk_i in reset,
 * every control register, every APB register included, takes its reset value.
 
 No port accepts a transfer while the logic behind it is in reset. A reset ends everything
@@ -519,8 +524,14 @@ they only steer speculation.
 
 The L2 side of the AXI and back-invalidate ports must be reset by the same rst_ni. No
 response to a request issued before a reset may arrive after it, and no back-invalidate
-request stays pending across it. An APB master may keep a transfer open through reset,
-which then completes after reset against the reset values.
+request stays pending across it.
+
+An APB master may stay out of reset and keep a transfer open through reset. If
+apb_pready_o is high when rst_ni falls, the transfer completes at the next rising edge of
+clk_i with the apb_prdata_o and apb_pslverr_o shown. A read then returns the value that
+its register held before the reset. A write has no effect, because its register is
+already in reset at that edge. Any other open transfer completes after reset against the
+reset values.
 
 In the first cycle after reset the core may already drive bi_req_ready_o, apb_pready_o,
 axi_rready_o and axi_bready_o high, so a back-invalidate request or an APB transfer can
