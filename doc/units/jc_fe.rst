@@ -136,6 +136,19 @@ line (both harts can miss on one line). A line is marked not to be installed
 when a back-invalidate of it or a FENCE.I arrives while its miss is outstanding,
 including the cycle of the last beat.
 
+A fill that is not installed for that reason still serves the fetch that
+started the miss, once. The miss keeps the fetch block that missed (the beat
+with the block's index), and after the last beat the hart holds that block with
+its line and index. Its next F2 lookup of that block that misses in every way
+takes the kept block as a hit, with the usual PMP check, and the block is
+dropped when F3 delivers it. A block that F3 fetches again is found again, so
+the block is dropped only once it has been delivered. A flush or mispredict of
+the hart after the miss started detaches the fetch from the miss: the fill is
+then dropped as before and nothing is kept, and a kill also drops a kept block.
+A new miss of the hart replaces it. A fill with an error keeps nothing. So a
+fetch needs one read of its line whatever the L2 does with the line after
+answering it, as long as no flush of its hart intervenes.
+
 A fill that ends with an error is not installed. The hart remembers the line,
 and its next fetch that misses on that line delivers an instruction access fault
 instead of a new request. A flush or a mispredict of the hart forgets the line.
@@ -145,7 +158,8 @@ Back-invalidates and FENCE.I
 
 In the cycle of ``bi_inv_valid_i`` every valid way that holds the line is
 invalidated, and an outstanding miss of either hart for the line is marked not
-to be installed. ``bi_fe_done_valid_o`` follows in the next cycle with the same
+to be installed. Its fill then serves only the fetch that started the miss (see
+`Misses`_). ``bi_fe_done_valid_o`` follows in the next cycle with the same
 slot, as ``jc_biu`` expects.
 
 FENCE.I uses a request and completion pair with ``jc_rob``. ``jc_rob`` raises
@@ -154,8 +168,10 @@ FENCE.I uses a request and completion pair with ``jc_rob``. ``jc_rob`` raises
 cleared and every outstanding miss is marked not to be installed.
 ``fencei_done_o`` is high for one cycle in the next cycle. ``jc_rob`` then
 flushes the hart with the address after the FENCE.I, in the cycle of the request
-or later, never earlier. The other hart keeps fetching and may still hold
-instructions fetched before the FENCE.I, which the ISA allows.
+or later, never earlier. The flush detaches the hart's miss, so no block of a
+fill read before the FENCE.I reaches the instructions after it. The other hart
+keeps fetching and may still hold instructions fetched before the FENCE.I, and
+its own miss may still serve it, which the ISA allows.
 
 Translation and checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -243,7 +259,11 @@ Where requests meet
    * - FENCE.I and the last beat of any fill
      - The line is not installed.
    * - FENCE.I or back-invalidate during a miss of the line
-     - The fill completes and is not installed. The hart fetches again and misses.
+     - The fill completes and is not installed. The fetch that missed takes its
+       block from the fill once, unless its hart was flushed or redirected by a
+       mispredict since the miss started.
+   * - Kept block and an F2 hit on its line in a way
+     - The way is used and the block stays kept.
    * - Fill beat and an F1 read
      - No F1 request is made in the cycle before a fill write.
    * - Both harts miss on one line
@@ -445,8 +465,16 @@ and of lines being filled, changes code followed by FENCE.I or by
 back-invalidates of the changed lines and a flush, arms L1I tag and data
 injections, drives runahead, the prefetch-cap stop and WFI stops that begin with a
 flush and last up to 124 cycles, and resets in
-mid-traffic. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
-``jc_bp_checker`` are bound.
+mid-traffic. An indirect jump that picks a faulting target goes to I/O or above
+bit 39 at random. At four fifths of the run a back-invalidate storm starts with
+a FENCE.I and a flush of every hart, and for 6,000 cycles every L1I read is
+back-invalidated in the cycle it is taken, so that no fill is installed. Every
+hart must deliver an instruction at least every 2,000 cycles in the storm and
+more than 200 in all, which fails on a front end that does not serve the fetch
+from its fill. The checkers ``jc_fe_checker``, ``jc_fe_decode_checker`` and
+``jc_bp_checker`` are bound. ``jc_fe_checker`` also checks that a block is kept
+only from a fill marked not to be installed whose hart had no kill since its
+miss started, that it is delivered at most once, and that a kill drops it.
 
 A directed environment, again with one hart and with two, runs fetch under Sv39
 in S mode (dv/units/jc_fe/jc_fe_itw_env.sv). Its model of ``jc_mmu`` keeps one
@@ -475,44 +503,47 @@ case runs on every hart after a reset.
      - 80,000
      - 60,000
    * - Instructions checked on the true path
-     - 28,891
-     - 33,239
+     - 27,591
+     - 26,578
    * - Compressed instructions
-     - 13,837
-     - 18,503
+     - 13,303
+     - 14,628
    * - 32-bit instructions across blocks, across lines
-     - 2,664, 754
-     - 2,424, 506
+     - 2,650, 755
+     - 1,878, 405
    * - Calls, returns, returns deeper than 16, deepest call
-     - 1,708, 1,303, 664, 51
-     - 1,312, 898, 445, 37
+     - 1,647, 1,341, 842, 42
+     - 1,121, 715, 208, 44
    * - Indirect jumps, mispredicts resolved, flushes
-     - 784, 1,996, 548
-     - 979, 3,503, 500
+     - 690, 1,760, 430
+     - 834, 2,977, 467
    * - L1I misses, failed fills, back-invalidates
-     - 1,448, 220, 973
-     - 1,658, 486, 760
+     - 1,413, 102, 1,037
+     - 1,974, 419, 1,041
    * - Bus error faults on the first half, on the second half
-     - 88, 56
-     - 146, 140
+     - 14, 43
+     - 128, 122
    * - PMP faults on the first half, on the second half
-     - 127, 0
-     - 0, 16
+     - 145, 0
+     - 0, 18
    * - I/O fetch faults, faults above bit 39
-     - 3, 81
-     - 19, 23
+     - 28, 34
+     - 20, 21
    * - Code changes published by FENCE.I, by back-invalidates
-     - 17, 15
-     - 10, 13
+     - 18, 10
+     - 12, 9
+   * - Back-invalidate storm: reads, instructions checked
+     - 214, 382
+     - 396, 601
    * - Tag and data injections, parity events
-     - 25 and 25, 25 and 15
-     - 19 and 19, 18 and 7
+     - 23 and 23, 20 and 12
+     - 16 and 16, 16 and 4
    * - Kill sequence under Sv39: cycles, walks answered, walks cancelled,
        kills before the take
      - 2,133, 14, 14, 2
      - 4,428, 42, 27, 4
    * - Checks passed, all four environments and the two fault-kind checks
-     - 596,983
+     - 558,440
      -
    * - Checks failed, assertion failures
      - 0, 0

@@ -37,6 +37,9 @@ module jc_fe_checker #(
     f2_hart_q,
     f2_live,
     f2_hit,
+    f2_srv_hit,
+    srv_valid,
+    srv_take,
     way_hit,
     l1i_rd_en,
     l1i_wr_en,
@@ -103,6 +106,9 @@ module jc_fe_checker #(
   input logic [HART_W-1:0] f2_hart_q;
   input logic f2_live;
   input logic f2_hit;
+  input logic f2_srv_hit;
+  input logic [NUM_HARTS-1:0] srv_valid;
+  input logic [NUM_HARTS-1:0] srv_take;
   input logic [3:0] way_hit;
   input logic l1i_rd_en;
   input logic l1i_wr_en;
@@ -204,10 +210,55 @@ module jc_fe_checker #(
   c_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_v_q && drop_q[fill_hart_q]);
 
-  // At most one way hits
+  // At most one way hits, and none where a kept block stands in
   a_one_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_hit |-> $onehot(way_hit))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_hit && !f2_srv_hit |-> $onehot(way_hit))
   else $error("jc_fe_checker: several L1I ways hit, %b", way_hit);
+
+  a_srv_no_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_srv_hit |-> f2_hit && way_hit == '0)
+  else $error("jc_fe_checker: kept block used while a way hits, %b", way_hit);
+
+  // A kept block comes only from a dropped fill of a miss with no kill of its hart since it
+  // started, and is delivered at most once
+  logic [NUM_HARTS-1:0] killed_q;
+  logic [NUM_HARTS-1:0] taken_q;
+  logic [NUM_HARTS-1:0] srv_prev_q;
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_srv
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        killed_q[h] <= 1'b0;
+        taken_q[h] <= 1'b0;
+        srv_prev_q[h] <= 1'b0;
+      end else begin
+        srv_prev_q[h] <= srv_valid[h];
+        if (miss_start && f2_hart_q == HART_W'(h)) begin
+          killed_q[h] <= 1'b0;
+          taken_q[h] <= 1'b0;
+        end else begin
+          if (kill[h]) killed_q[h] <= 1'b1;
+          if (srv_take[h]) taken_q[h] <= 1'b1;
+        end
+      end
+    end
+
+    a_srv_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        srv_valid[h] && !srv_prev_q[h] |-> $past(drop_q[h] || drop_now[h]) && !killed_q[h])
+    else $error("jc_fe_checker: block kept for hart %0d from a fill that was not dropped", h);
+
+    a_srv_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) srv_take[h] |-> !taken_q[h] && srv_valid[h])
+    else $error("jc_fe_checker: kept block of hart %0d delivered twice", h);
+
+    a_srv_kill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) kill[h] |=> !srv_valid[h])
+    else $error("jc_fe_checker: block kept for hart %0d over a kill", h);
+
+    c_srv_take :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) srv_take[h]);
+  end
 
   // Decode groups fill from slot 0
   a_group :

@@ -249,6 +249,7 @@ module jc_fe #(
   reg [PC_W-1:0] f2_pc_q;
   reg [L1I_SET_W-1:0] f2_set_q;
   reg f3_valid_q;
+  reg f3_srv_q;
   reg [HART_W-1:0] f3_hart_q;
   reg [PC_W-1:0] f3_pc_q;
   reg [BLOCK_BITS-1:0] f3_data_q;
@@ -388,6 +389,12 @@ module jc_fe #(
   wire f2_hit;
   wire f2_miss;
   wire [BLOCK_BITS-1:0] f2_data;
+  wire f2_srv_hit;
+  wire [NUM_HARTS-1:0] srv_valid;
+  wire [NUM_HARTS*L1I_BEAT_W-1:0] srv_block;
+  wire [NUM_HARTS*BLOCK_BITS-1:0] srv_data;
+  wire [NUM_HARTS-1:0] srv_take;
+  wire [NUM_HARTS*LINE_ADDR_W-1:0] miss_line;
   wire [HW_N-1:0] f2_hwfault;
   wire [CAUSE_W-1:0] f2_cause;
   wire f2_evt_valid;
@@ -420,6 +427,10 @@ module jc_fe #(
       .err_line_i  (err_line),
       .pend_fault_i(pend_fault_q),
       .pend_cause_i(pend_cause),
+      .srv_valid_i (srv_valid),
+      .srv_line_i  (miss_line),
+      .srv_block_i (srv_block),
+      .srv_data_i  (srv_data),
       .paddr_o     (f2_paddr),
       .tlb_wait_o  (f2_tlb_wait),
       .fault_o     (f2_fault),
@@ -430,6 +441,7 @@ module jc_fe #(
       .pinv_ways_o (pinv_ways),
       .hit_o       (f2_hit),
       .miss_o      (f2_miss),
+      .srv_hit_o   (f2_srv_hit),
       .data_o      (f2_data),
       .hwfault_o   (f2_hwfault),
       .cause_o     (f2_cause),
@@ -445,6 +457,7 @@ module jc_fe #(
   wire f3_drop;
   wire [PC_W-1:0] f3_drop_pc;
   wire f3_stop;
+  wire f3_deliver;
 
   // Blocks still wanted in F2 and F1
   reg f2_kill;
@@ -472,7 +485,6 @@ module jc_fe #(
       !((f2_replay || f2_taken) && f2_hart_q == f1_hart);
 
   // Miss start and victim
-  wire [NUM_HARTS*LINE_ADDR_W-1:0] miss_line;
   wire [NUM_HARTS*L1I_WAY_W-1:0] miss_way;
   reg [L1I_WAYS-1:0] excl;
 
@@ -500,6 +512,7 @@ module jc_fe #(
       .start_hart_i     (f2_hart_q),
       .start_line_i     (f2_paddr[PADDR_W-1:LINE_OFF_W]),
       .start_way_i      (vic_way),
+      .start_block_i    (f2_paddr[LINE_OFF_W-1:BLOCK_OFF_W]),
       .busy_o           (miss_busy),
       .line_o           (miss_line),
       .way_o            (miss_way),
@@ -521,6 +534,10 @@ module jc_fe #(
       .err_use_i        (err_use),
       .err_valid_o      (err_valid),
       .err_line_o       (err_line),
+      .srv_take_i       (srv_take),
+      .srv_valid_o      (srv_valid),
+      .srv_block_o      (srv_block),
+      .srv_data_o       (srv_data),
       .wr_en_o          (wr_en),
       .wr_first_o       (wr_first),
       .wr_way_o         (wr_way),
@@ -549,6 +566,7 @@ module jc_fe #(
       assign stop_set[g] = f3_stop && f3_hart_q == g;
       assign hold[g] = stop_set[g] || (f2_replay && f2_hart_q == g);
       assign err_use[g] = f2_live && f2_err_use && f2_hart_q == g;
+      assign srv_take[g] = f3_valid_q && f3_srv_q && f3_deliver && f3_hart_q == g;
       assign itw_cancel_o[g] = itw_sent_q[g] && (kill[g] || itw_dead_q[g]);
     end
   endgenerate
@@ -634,6 +652,7 @@ module jc_fe #(
       .drop_o          (f3_drop),
       .drop_pc_o       (f3_drop_pc),
       .stop_o          (f3_stop),
+      .deliver_o       (f3_deliver),
       .de_valid_o      (de_valid),
       .de_hart_o       (de_hart),
       .de_insn_o       (de_insn),
@@ -712,6 +731,7 @@ module jc_fe #(
       f3_pc_q <= {PC_W{1'b0}};
       f3_hwfault_q <= {HW_N{1'b0}};
       f3_cause_q <= {CAUSE_W{1'b0}};
+      f3_srv_q <= 1'b0;
       itlb_wait_q <= {NUM_HARTS{1'b0}};
       itw_pend_q <= {NUM_HARTS{1'b0}};
       itw_sent_q <= {NUM_HARTS{1'b0}};
@@ -748,6 +768,7 @@ module jc_fe #(
         f3_pc_q <= f2_pc_q;
         f3_hwfault_q <= f2_fault ? {HW_N{1'b1}} : f2_hwfault;
         f3_cause_q <= f2_cause;
+        f3_srv_q <= f2_srv_hit;
       end
 
       // ITLB miss request register

@@ -21,6 +21,10 @@ module jc_fe_f2 #(
     err_line_i,
     pend_fault_i,
     pend_cause_i,
+    srv_valid_i,
+    srv_line_i,
+    srv_block_i,
+    srv_data_i,
     paddr_o,
     tlb_wait_o,
     fault_o,
@@ -31,6 +35,7 @@ module jc_fe_f2 #(
     pinv_ways_o,
     hit_o,
     miss_o,
+    srv_hit_o,
     data_o,
     hwfault_o,
     cause_o,
@@ -71,6 +76,12 @@ module jc_fe_f2 #(
   input wire [NUM_HARTS-1:0] pend_fault_i;
   input wire [NUM_HARTS*CAUSE_W-1:0] pend_cause_i;
 
+  // Blocks of fills that were not installed, one per hart
+  input wire [NUM_HARTS-1:0] srv_valid_i;
+  input wire [NUM_HARTS*LINE_ADDR_W-1:0] srv_line_i;
+  input wire [NUM_HARTS*L1I_BEAT_W-1:0] srv_block_i;
+  input wire [NUM_HARTS*BLOCK_BITS-1:0] srv_data_i;
+
   output wire [PADDR_W-1:0] paddr_o;
   output wire tlb_wait_o;
   output wire fault_o;
@@ -81,6 +92,7 @@ module jc_fe_f2 #(
   output reg [L1I_WAYS-1:0] pinv_ways_o;
   output wire hit_o;
   output wire miss_o;
+  output wire srv_hit_o;
   output reg [BLOCK_BITS-1:0] data_o;
   output reg [HW_N-1:0] hwfault_o;
   output reg [CAUSE_W-1:0] cause_o;
@@ -96,17 +108,24 @@ module jc_fe_f2 #(
   reg pend;
   reg err_hit;
   reg [CAUSE_W-1:0] pend_cause;
+  reg srv_match;
+  reg [BLOCK_BITS-1:0] srv_data;
 
   always @(*) begin : b_pend
     integer h;
     pend = 1'b0;
     err_hit = 1'b0;
     pend_cause = {CAUSE_W{1'b0}};
+    srv_match = 1'b0;
+    srv_data = {BLOCK_BITS{1'b0}};
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
       if (f2_hart_i == h[HART_W-1:0]) begin
         pend = pend_fault_i[h];
         err_hit = err_valid_i[h] && err_line_i[h*LINE_ADDR_W+:LINE_ADDR_W] == pline;
         pend_cause = pend_cause_i[h*CAUSE_W+:CAUSE_W];
+        srv_match = srv_valid_i[h] && srv_line_i[h*LINE_ADDR_W+:LINE_ADDR_W] == pline &&
+            srv_block_i[h*L1I_BEAT_W+:L1I_BEAT_W] == paddr_o[LINE_OFF_W-1:BLOCK_OFF_W];
+        srv_data = srv_data_i[h*BLOCK_BITS+:BLOCK_BITS];
       end
     end
   end
@@ -132,7 +151,6 @@ module jc_fe_f2 #(
     for (k = 0; k < L1I_PAR_N; k = k + 1) begin
       data_perr = data_perr || (^row[k*WORD_BITS+:WORD_BITS] != row[BLOCK_BITS+k]);
     end
-    data_o = row[BLOCK_BITS-1:0];
   end
 
   // Outcome in priority order
@@ -149,9 +167,15 @@ module jc_fe_f2 #(
   wire tag_bad = checked && any_tag_perr;
   wire data_bad = checked && !any_tag_perr && any_hit && data_perr;
   assign parity_o = tag_bad || data_bad;
-  assign hit_o = checked && !any_tag_perr && any_hit && !data_perr;
+  assign srv_hit_o = checked && !any_tag_perr && !any_hit && !err_hit && srv_match;
+  assign hit_o = (checked && !any_tag_perr && any_hit && !data_perr) || srv_hit_o;
   assign err_use_o = checked && !any_tag_perr && !any_hit && err_hit;
-  assign miss_o = checked && !any_tag_perr && !any_hit && !err_hit;
+  assign miss_o = checked && !any_tag_perr && !any_hit && !err_hit && !srv_match;
+
+  // A kept block stands in for a way that misses
+  always @(*) begin
+    data_o = srv_hit_o ? srv_data : row[BLOCK_BITS-1:0];
+  end
   assign fault_o = pend_use_o || (f2_valid_i && tlb_hit_i && (tlb_fault || io_fault)) || err_use_o;
 
   always @(*) begin : b_pinv_ways

@@ -27,6 +27,7 @@ module jc_fe_f3 #(
     drop_o,
     drop_pc_o,
     stop_o,
+    deliver_o,
     de_valid_o,
     de_hart_o,
     de_insn_o,
@@ -80,6 +81,7 @@ module jc_fe_f3 #(
   output wire drop_o;
   output wire [PC_W-1:0] drop_pc_o;
   output wire stop_o;
+  output wire deliver_o;
 
   // Decode group in DE, from flops
   output reg [DECODE_W-1:0] de_valid_o;
@@ -320,6 +322,7 @@ module jc_fe_f3 #(
       !f3_hwfault_i[HW_N-1] && !any_fault;
 
   assign stop_o = deliver && any_fault;
+  assign deliver_o = deliver;
   assign drop_o = f3_valid_i && !hart_kill && (!deliver || bp_redirect_i || any_fault);
   assign drop_pc_o = deliver ? bp_npc_i : f3_pc_i;
 

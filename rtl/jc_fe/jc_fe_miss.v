@@ -9,6 +9,7 @@ module jc_fe_miss #(
     start_hart_i,
     start_line_i,
     start_way_i,
+    start_block_i,
     busy_o,
     line_o,
     way_o,
@@ -30,6 +31,10 @@ module jc_fe_miss #(
     err_use_i,
     err_valid_o,
     err_line_o,
+    srv_take_i,
+    srv_valid_o,
+    srv_block_o,
+    srv_data_o,
     wr_en_o,
     wr_first_o,
     wr_way_o,
@@ -52,6 +57,7 @@ module jc_fe_miss #(
   input wire [HART_W-1:0] start_hart_i;
   input wire [LINE_ADDR_W-1:0] start_line_i;
   input wire [L1I_WAY_W-1:0] start_way_i;
+  input wire [L1I_BEAT_W-1:0] start_block_i;
 
   // Miss state per hart
   output wire [NUM_HARTS-1:0] busy_o;
@@ -84,6 +90,12 @@ module jc_fe_miss #(
   output wire [NUM_HARTS-1:0] err_valid_o;
   output wire [NUM_HARTS*LINE_ADDR_W-1:0] err_line_o;
 
+  // Fetch block of a fill that was not installed, kept for the fetch that missed
+  input wire [NUM_HARTS-1:0] srv_take_i;
+  output wire [NUM_HARTS-1:0] srv_valid_o;
+  output wire [NUM_HARTS*L1I_BEAT_W-1:0] srv_block_o;
+  output wire [NUM_HARTS*BLOCK_BITS-1:0] srv_data_o;
+
   // Array writes
   output wire wr_en_o;
   output wire wr_first_o;
@@ -103,6 +115,10 @@ module jc_fe_miss #(
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_HARTS-1];
   reg [LINE_ADDR_W-1:0] err_line_q[0:NUM_HARTS-1];
   reg [L1I_WAY_W-1:0] way_q[0:NUM_HARTS-1];
+  reg [NUM_HARTS-1:0] att_q;
+  reg [NUM_HARTS-1:0] srv_q;
+  reg [L1I_BEAT_W-1:0] blk_q[0:NUM_HARTS-1];
+  reg [BLOCK_BITS-1:0] srv_data_q[0:NUM_HARTS-1];
 
   // Fill beat register
   reg fill_v_q;
@@ -175,6 +191,8 @@ module jc_fe_miss #(
       pend_q <= {NUM_HARTS{1'b0}};
       noins_q <= {NUM_HARTS{1'b0}};
       err_q <= {NUM_HARTS{1'b0}};
+      att_q <= {NUM_HARTS{1'b0}};
+      srv_q <= {NUM_HARTS{1'b0}};
       fe_rd_req_valid_o <= 1'b0;
       fe_rd_req_hart_o <= {HART_W{1'b0}};
       fe_rd_req_line_o <= {LINE_ADDR_W{1'b0}};
@@ -188,6 +206,7 @@ module jc_fe_miss #(
         line_q[h] <= {LINE_ADDR_W{1'b0}};
         err_line_q[h] <= {LINE_ADDR_W{1'b0}};
         way_q[h] <= {L1I_WAY_W{1'b0}};
+        blk_q[h] <= {L1I_BEAT_W{1'b0}};
       end
     end else begin
       // Request register
@@ -218,6 +237,10 @@ module jc_fe_miss #(
         // Drop a failed line on a kill or when the fault has been taken
         if (kill_i[h] || err_use_i[h]) err_q[h] <= 1'b0;
 
+        // Detach the fetch from its miss on a kill, and drop a kept block once it is delivered
+        if (kill_i[h]) att_q[h] <= 1'b0;
+        if (kill_i[h] || srv_take_i[h]) srv_q[h] <= 1'b0;
+
         // Finish on the last beat
         if (fill_v_q && fill_last_q && fill_hart_q == h[HART_W-1:0]) begin
           busy_q[h] <= 1'b0;
@@ -225,6 +248,9 @@ module jc_fe_miss #(
             err_q[h] <= 1'b1;
             err_line_q[h] <= line_q[h];
           end
+
+          // Keep the missed block of a fill that is not installed for the attached fetch
+          if (!fill_err_q && fill_block && att_q[h] && !kill_i[h]) srv_q[h] <= 1'b1;
         end
 
         // Start a miss
@@ -234,14 +260,23 @@ module jc_fe_miss #(
           noins_q[h] <= 1'b0;
           line_q[h]  <= start_line_i;
           way_q[h]   <= start_way_i;
+          blk_q[h]   <= start_block_i;
+          att_q[h]   <= 1'b1;
+          srv_q[h]   <= 1'b0;
         end
       end
     end
   end
 
   // Fill data needs no reset
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) begin : b_fill_data
+    integer h;
     if (fe_fill_valid_i && ready_q) fill_data_q <= fe_fill_data_i;
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (fill_v_q && fill_hart_q == h[HART_W-1:0] && fill_beat_q == blk_q[h]) begin
+        srv_data_q[h] <= fill_data_q;
+      end
+    end
   end
 
   genvar g;
@@ -252,6 +287,9 @@ module jc_fe_miss #(
       assign way_o[g*L1I_WAY_W+:L1I_WAY_W] = way_q[g];
       assign err_valid_o[g] = err_q[g];
       assign err_line_o[g*LINE_ADDR_W+:LINE_ADDR_W] = err_line_q[g];
+      assign srv_valid_o[g] = srv_q[g];
+      assign srv_block_o[g*L1I_BEAT_W+:L1I_BEAT_W] = blk_q[g];
+      assign srv_data_o[g*BLOCK_BITS+:BLOCK_BITS] = srv_data_q[g];
     end
   endgenerate
 

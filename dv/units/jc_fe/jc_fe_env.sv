@@ -625,6 +625,17 @@ module jc_fe_env #(
   int n_bi;
   int n_smc_fencei;
   int n_smc_bi;
+
+  // Back-invalidate storm: the L1I is emptied by a FENCE.I, and every L1I read is then
+  // back-invalidated in the cycle after it is taken, so no fill is installed
+  localparam int STORM_LEN = 6000;
+  localparam int STORM_GAP = 2000;
+  int storm_at;
+  bit storm_on;
+  bit storm_done;
+  longint storm_lines[$];
+  int n_storm_reads;
+  int n_storm_checked[NUM_HARTS];
   int n_smc_new_seen;
   int n_inj[2];
   int n_evt[2];
@@ -684,6 +695,8 @@ module jc_fe_env #(
         t = fn_entry[rnd(NF)];
       end else begin
         t = slot_tgts[s][rnd(slot_ntgt[s])];
+        // Take either fault target, so that both kinds are reached wherever the faulting slots lie
+        if (t == IO_TARGET || t == HIGH_TARGET) t = chance(50) ? IO_TARGET : HIGH_TARGET;
       end
       n_ijumps++;
     end
@@ -720,6 +733,7 @@ module jc_fe_env #(
     pc = exp_pc[h];
     last_check[h] = cyc;
     n_checked[h]++;
+    if (storm_on) n_storm_checked[h]++;
     check(longint'(u[DU_PC_LSB+:PC_W]) == pc, $sformatf(
           "hart %0d PC %h, expected %h", h, u[DU_PC_LSB+:PC_W], pc));
 
@@ -1132,6 +1146,10 @@ module jc_fe_env #(
       check(r.line >= (64'h8000_0000 >> 6), $sformatf("L1I read of I/O line %h", r.line));
       rdq.push_back(r);
       n_misses++;
+      if (storm_on) begin
+        storm_lines.push_back(r.line);
+        n_storm_reads++;
+      end
       if (r.err) n_bus_err_fills++;
     end
     pick = -1;
@@ -1155,7 +1173,7 @@ module jc_fe_env #(
     // Publication of changed code
     case (smc_state)
       0: begin
-        if (cyc >= smc_next_at && bi_pending == 0) begin
+        if (cyc >= smc_next_at && bi_pending == 0 && !storm_on && !(cyc >= storm_at && !storm_done)) begin
           smc_modify();
           smc_kind = rnd(2);
           if (smc_kind == 0) begin
@@ -1188,11 +1206,49 @@ module jc_fe_env #(
         end
       end
     endcase
+    // Storm: start with a FENCE.I and a flush of every hart once no code change is open
+    if (!storm_on && !storm_done && cyc >= storm_at && smc_state == 0 && bi_pending == 0 &&
+        !fencei_req) begin
+      storm_on = 1'b1;
+      storm_at = cyc;
+      fencei_req = 1'b1;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        request_flush(h, 1'b0, 1 + h, 1'b0);
+        last_check[h] = cyc;
+      end
+      $display("%s: back-invalidate storm from cycle %0d", NAME, cyc);
+    end else if (storm_on && cyc >= storm_at + STORM_LEN) begin
+      storm_on = 1'b0;
+      storm_done = 1'b1;
+      storm_lines.delete();
+      $display("%s: back-invalidate storm ended at cycle %0d: %0d reads, %0d instructions checked",
+               NAME, cyc, n_storm_reads, n_storm_checked[0] + (NUM_HARTS > 1 ? n_storm_checked[NUM_HARTS-1] : 0));
+    end
     check(fencei_done == fencei_prev, "FENCE.I completion not exactly one cycle after its request");
     fencei_prev = fencei_req;
 
-    // Back-invalidates: the lines of changed code, or random code lines
-    if (!bi_busy[cyc%4] && (smc_state == 2 ? smc_lines.size() > 0 : chance(1))) begin
+    if (storm_on) begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (cyc - last_check[h] > STORM_GAP) begin
+          fail($sformatf("hart %0d delivered nothing for %0d cycles while every L1I read was back-invalidated",
+                         h, STORM_GAP));
+          last_check[h] = cyc;
+        end
+      end
+    end
+
+    // Back-invalidates: every read of the storm, the lines of changed code, or random code lines
+    if (storm_on) begin
+      if (!bi_busy[cyc%4] && storm_lines.size() > 0) begin
+        bi_valid = 1'b1;
+        bi_slot  = cyc % 4;
+        bi_line  = storm_lines.pop_front();
+        bi_busy[cyc%4] = 1'b1;
+        bi_sent_at[cyc%4] = cyc;
+        bi_pending++;
+        n_bi++;
+      end
+    end else if (!bi_busy[cyc%4] && (smc_state == 2 ? smc_lines.size() > 0 : chance(1))) begin
       bi_valid = 1'b1;
       bi_slot  = cyc % 4;
       if (smc_state == 2) begin
@@ -1295,6 +1351,11 @@ module jc_fe_env #(
     n_smc_fencei = 0;
     n_smc_new_seen = 0;
     n_smc_bi = 0;
+    storm_at = RUN_CYCLES * 4 / 5;
+    storm_on = 1'b0;
+    storm_done = 1'b0;
+    n_storm_reads = 0;
+    for (int h = 0; h < NUM_HARTS; h++) n_storm_checked[h] = 0;
     n_flushes = 0;
     n_yield_cycles = 0;
     n_stop_cycles = 0;
@@ -1379,6 +1440,10 @@ module jc_fe_env #(
     check(n_ijumps > 50 && n_mispredicts > 50, "too few indirect jumps or mispredicts");
     // Faults on both halves are counted over both environments by the testbench top
     check(n_flt_io > 0 && n_flt_high > 0, "no I/O or high-address fetch fault reached");
+    check(storm_done && n_storm_reads > 100, "back-invalidate storm not run");
+    for (int h = 0; h < NUM_HARTS; h++)
+      check(n_storm_checked[h] > 200, $sformatf(
+            "hart %0d checked only %0d instructions in the back-invalidate storm", h, n_storm_checked[h]));
     check(n_misses > 100 && n_bi > 10, "too few misses or back-invalidates");
     check(n_smc_fencei > 0 && n_smc_bi > 0 && n_smc_new_seen > 0,
           "changed code was not published both ways and fetched");
