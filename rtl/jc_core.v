@@ -564,6 +564,9 @@ module jc_core #(
   wire dc_ptw_rsp_err;
   wire dc_ptw_rsp_miss;
   wire dc_ptw_rsp_poison;
+  wire [NUM_HARTS-1:0] mmu_walk_poison_valid;
+  wire [NUM_HARTS*VPN_W-1:0] mmu_walk_poison_vpn;
+  wire [NUM_HARTS*LINE_ADDR_W-1:0] mmu_walk_poison_line;
   wire dc_clean_done;
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
@@ -1877,6 +1880,9 @@ module jc_core #(
       .ptw_rsp_err_i(dc_ptw_rsp_err),
       .ptw_rsp_miss_i(dc_ptw_rsp_miss),
       .ptw_rsp_poison_i(dc_ptw_rsp_poison),
+      .walk_poison_valid_o(mmu_walk_poison_valid),
+      .walk_poison_vpn_o(mmu_walk_poison_vpn),
+      .walk_poison_line_o(mmu_walk_poison_line),
       .err_evt_valid_o(mmu_err_evt_valid),
       .err_evt_code_o(mmu_err_evt_code),
       .err_evt_array_o(mmu_err_evt_array),
@@ -2033,6 +2039,9 @@ module jc_core #(
       .err_evt_array_o(rob_err_evt_array),
       .err_evt_hart_o(rob_err_evt_hart),
       .err_evt_addr_o(rob_err_evt_addr),
+      .walk_poison_valid_i(mmu_walk_poison_valid),
+      .walk_poison_vpn_i(mmu_walk_poison_vpn),
+      .walk_poison_line_i(mmu_walk_poison_line),
       .ra_mode_i(ra_active),
       .ra_exit_req_i(ra_exit_req),
       .ra_exit_pc_i(ra_exit_pc),

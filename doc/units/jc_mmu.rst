@@ -98,7 +98,11 @@ requester that waits on it with cause 24, the cause a load takes when it consume
 word, whether the requester is a load, a store, an AMO or a fetch. jc_lsu and jc_fe pass the
 cause on unchanged, so the access traps with cause 24 at commit, tval holds its virtual
 address (for a fetch, the address of the instruction part whose walk failed), and the trap
-logs POISON_TRAP as a poisoned load does.
+logs POISON_TRAP as a poisoned load does. The address of that record is the physical line
+of the PTE, the access that found the error: jc_mmu keeps, per hart, the page and the PTE
+line of the last walk that read a poisoned PTE on ``walk_poison_*``, and jc_rob takes that
+line for a trap with cause 24 whose tval lies in that page. The record is cleared by an
+SFENCE.VMA of the hart and by a walk of the page that ends without a fault.
 
 PMA and PMP
 -----------
@@ -588,6 +592,23 @@ bits.
      - 1
      - The armed injection was applied at this edge, combinational.
 
+.. list-table:: Poisoned walks, to jc_rob
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - walk_poison_valid_o
+     - out
+     - NUM_HARTS
+     - The hart's last walk that read a poisoned PTE is recorded. Flop.
+   * - walk_poison_vpn_o, walk_poison_line_o
+     - out
+     - 27, 34 per hart
+     - Its virtual page (address bits 38:12) and the physical line of the poisoned PTE.
+
 The L1 TLB module
 -----------------
 
@@ -691,7 +712,8 @@ MPRV with MPP of S, U and M, aligned and misaligned 2 MiB and 1 GiB pages, leave
 pointers above bit 39 of the physical address (a page fault still comes first), a satp root
 above it, PTE reads that PMP denies (access faults for loads, stores and fetches), a leaf
 page that PMP lets S mode read only, addresses that are not canonical, and poisoned PTEs
-(a leaf and a root pointer, cause 24 for loads, stores and fetches, and a translation once
+(a leaf and a root pointer, cause 24 for loads, stores and fetches, the hart's record of the
+poisoned walk with its page and PTE line, and a translation, which clears the record, once
 the word is written whole).
 
 Four further directed sequences check the forward-progress and error rules. In the DTLB

@@ -78,6 +78,9 @@ module jc_mmu #(
     ptw_rsp_err_i,
     ptw_rsp_miss_i,
     ptw_rsp_poison_i,
+    walk_poison_valid_o,
+    walk_poison_vpn_o,
+    walk_poison_line_o,
     err_evt_valid_o,
     err_evt_code_o,
     err_evt_array_o,
@@ -196,6 +199,11 @@ module jc_mmu #(
   input wire ptw_rsp_err_i;
   input wire ptw_rsp_miss_i;
   input wire ptw_rsp_poison_i;
+
+  // Last walk of each hart that read a poisoned PTE, for the trap's error record
+  output wire [NUM_HARTS-1:0] walk_poison_valid_o;
+  output wire [NUM_HARTS*VPN_W-1:0] walk_poison_vpn_o;
+  output wire [NUM_HARTS*LINE_ADDR_W-1:0] walk_poison_line_o;
 
   // Error event to jc_biu
   output reg err_evt_valid_o;
@@ -643,7 +651,10 @@ module jc_mmu #(
       .fill_grant_i    (wk_fill_grant),
       .done_o          (wk_done),
       .done_fk_o       (wk_fk),
-      .done_stale_o    (wk_done_stale)
+      .done_stale_o    (wk_done_stale),
+      .poison_valid_o  (walk_poison_valid_o),
+      .poison_vpn_o    (walk_poison_vpn_o),
+      .poison_line_o   (walk_poison_line_o)
   );
 
   // Fills: an L2 hit first, then one walker, alternating

@@ -99,6 +99,9 @@ module jc_mmu_bench #(
   logic ptw_rsp_err;
   logic ptw_rsp_miss;
   logic ptw_rsp_poison;
+  logic [NUM_HARTS-1:0] wp_valid;
+  logic [NUM_HARTS*27-1:0] wp_vpn;
+  logic [NUM_HARTS*34-1:0] wp_line;
   logic err_valid;
   logic [3:0] err_code;
   logic [2:0] err_array;
@@ -202,6 +205,9 @@ module jc_mmu_bench #(
       .ptw_rsp_err_i      (ptw_rsp_err),
       .ptw_rsp_miss_i     (ptw_rsp_miss),
       .ptw_rsp_poison_i   (ptw_rsp_poison),
+      .walk_poison_valid_o(wp_valid),
+      .walk_poison_vpn_o  (wp_vpn),
+      .walk_poison_line_o (wp_line),
       .err_evt_valid_o    (err_valid),
       .err_evt_code_o     (err_code),
       .err_evt_array_o    (err_array),
@@ -2128,8 +2134,12 @@ module jc_mmu_bench #(
       expect_data(h, va, 1'b0, 24, "load whose leaf PTE is poisoned");
       expect_data(h, va, 1'b1, 24, "store whose leaf PTE is poisoned");
       expect_fetch(h, va, 24, "fetch whose leaf PTE is poisoned");
+      pass(wp_valid[h] && wp_vpn[h*27+:27] == va[38:12] && wp_line[h*34+:34] == path[2] >> 6,
+           $sformatf("hart %0d: poisoned walk record %0b %h %h, expected page %h line %h", h,
+                     wp_valid[h], wp_vpn[h*27+:27], wp_line[h*34+:34], va[38:12], path[2] >> 6));
       mem.poison_word.delete(path[2] >> 3);
       expect_data(h, va, 1'b0, 0, "load once the leaf PTE is written whole");
+      pass(!wp_valid[h], $sformatf("hart %0d: poisoned walk record kept after its page translated", h));
       ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
       pt.walk_path(h, pt.roots[h][a], va, path);
       mem.poison_word[path[0]>>3] = 1'b1;
