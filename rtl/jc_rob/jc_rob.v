@@ -142,6 +142,9 @@ module jc_rob #(
     err_evt_array_o,
     err_evt_hart_o,
     err_evt_addr_o,
+    walk_poison_valid_i,
+    walk_poison_vpn_i,
+    walk_poison_line_i,
     ra_mode_i,
     ra_exit_req_i,
     ra_exit_pc_i,
@@ -350,6 +353,11 @@ module jc_rob #(
   output wire [APB_ARRAY_W-1:0] err_evt_array_o;
   output wire [HART_W-1:0] err_evt_hart_o;
   output wire [PADDR_W-1:0] err_evt_addr_o;
+
+  // Last walk of each hart that read a poisoned PTE, from jc_mmu
+  input wire [NH-1:0] walk_poison_valid_i;
+  input wire [NH*VPN_W-1:0] walk_poison_vpn_i;
+  input wire [NH*LINE_ADDR_W-1:0] walk_poison_line_i;
 
   // Runahead
   input wire [NH-1:0] ra_mode_i;
@@ -1383,6 +1391,22 @@ module jc_rob #(
   reg [HART_W-1:0] evt_hart_q;
   reg [PADDR_W-1:0] evt_addr_q;
 
+  // A trap whose page is the hart's last poisoned walk names the PTE's line
+  reg walk_poison_hit;
+  reg [LINE_ADDR_W-1:0] walk_poison_line;
+  integer wp;
+  always @(*) begin
+    walk_poison_hit = 1'b0;
+    walk_poison_line = {LINE_ADDR_W{1'b0}};
+    for (wp = 0; wp < NH; wp = wp + 1) begin
+      if (trap_hart == wp[HART_W-1:0]) begin
+        walk_poison_hit = walk_poison_valid_i[wp] &&
+            (walk_poison_vpn_i[wp*VPN_W+:VPN_W] == trap_tval[PAGE_OFF_W+:VPN_W]);
+        walk_poison_line = walk_poison_line_i[wp*LINE_ADDR_W+:LINE_ADDR_W];
+      end
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
@@ -1391,7 +1415,7 @@ module jc_rob #(
     end else begin
       evt_valid_q <= trap && !trap_intr && (trap_cause == CAUSE_LOAD_ECC);
       evt_hart_q  <= trap_hart;
-      evt_addr_q  <= trap_tval[PADDR_W-1:0];
+      evt_addr_q  <= walk_poison_hit ? {walk_poison_line, {LINE_OFF_W{1'b0}}} : trap_tval[PADDR_W-1:0];
     end
   end
 
