@@ -572,6 +572,12 @@ Limitations
   miss and the loading of the request register are not exercised by
   ``make test-jc_fe``.
 * PMP is checked on hits only, and a line is filled before the check.
+* A back-invalidate marks every outstanding miss of its line, also one whose
+  read has not yet been issued on AR and would read the line after the
+  back-invalidate's response. Such a fill serves its fetch once and is not
+  installed, where the line could have been installed. This costs another
+  read for the next block of the line and never returns older data than the
+  rule allows.
 
 Decode and instruction queues
 -----------------------------
