@@ -642,9 +642,11 @@ module jc_dc_mpipe (
   assign rd_banks_o = mp1_v ? mp1_rd : NO_BANKS;
   assign rd_row_o = {mp1_set, mp1_way};
 
-  // A miss drain behind a drain hit could be overtaken by that drain's retry
-  wire mp2_drain_hit = mp2_v && (mp2_op == DC_OP_DRAIN) && mp2_hit && !mp2_retry && !mp2_cancel;
-  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_hit;
+  // Defer a miss drain behind a drain that may retry in this cycle: a hit, whose word check comes
+  // too late, or a retry or a failed merge. Merged bytes would show to loads before the older store.
+  wire mp2_drain_unsure = mp2_v && (mp2_op == DC_OP_DRAIN) && !mp2_cancel &&
+      (mp2_hit || mp2_retry || (mp2_m_outcome != DC_MO_OK));
+  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_unsure;
 
   assign m_valid_o = mp1_v && mp1_miss_mshr && !mp1_retry && !mp1_cancel && !mp1_defer;
   assign m_kind_o  = (mp1_op == DC_OP_DRAIN) ? DC_MK_STORE : DC_MK_TOUCH;
