@@ -423,6 +423,8 @@ module jc_dc #(
   wire bq_valid;
   wire [DC_BI_IDX_W-1:0] bq_slot;
   wire [LINE_ADDR_W-1:0] bq_line;
+  wire bq_served;
+  wire bi_served;
   wire lm_valid;
   wire lm_write;
   wire lm_flag;
@@ -657,6 +659,7 @@ module jc_dc #(
       .bi_line_i        (bi_inv_line_i),
       .bi_pend_i        (bi_pend),
       .bi_pend_lines_i  (bi_pend_lines),
+      .bi_served_o      (bi_served),
       .has_waiter_i     (has_waiter),
       .inst_req_valid_o (inst_valid),
       .inst_req_idx_o   (inst_idx),
@@ -780,6 +783,7 @@ module jc_dc #(
       .bi_valid_i      (bq_valid),
       .bi_slot_i       (bq_slot),
       .bi_line_i       (bq_line),
+      .bi_served_i     (bq_served),
       .lk_valid_i      (lm_valid),
       .lk_write_i      (lm_write),
       .lk_rewrite_i    (lm_flag),
@@ -933,9 +937,11 @@ module jc_dc #(
       .bi_inv_valid_i    (bi_inv_valid_i),
       .bi_inv_slot_i     (bi_inv_slot_i),
       .bi_inv_line_i     (bi_inv_line_i),
+      .bi_inv_served_i   (bi_served),
       .bq_valid_o        (bq_valid),
       .bq_slot_o         (bq_slot),
       .bq_line_o         (bq_line),
+      .bq_served_o       (bq_served),
       .grant_i           (grant[DC_OP_BI]),
       .rpt_valid_i       (rpt_valid && (rpt_op == DC_OP_BI)),
       .rpt_slot_i        (rpt_ref[DC_BI_IDX_W-1:0]),

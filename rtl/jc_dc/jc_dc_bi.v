@@ -6,9 +6,11 @@ module jc_dc_bi (
     bi_inv_valid_i,
     bi_inv_slot_i,
     bi_inv_line_i,
+    bi_inv_served_i,
     bq_valid_o,
     bq_slot_o,
     bq_line_o,
+    bq_served_o,
     grant_i,
     rpt_valid_i,
     rpt_slot_i,
@@ -37,11 +39,13 @@ module jc_dc_bi (
   input wire bi_inv_valid_i;
   input wire [DC_BI_IDX_W-1:0] bi_inv_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_inv_line_i;
+  input wire bi_inv_served_i;
 
   // Main pipe
   output wire bq_valid_o;
   output reg [DC_BI_IDX_W-1:0] bq_slot_o;
   output wire [LINE_ADDR_W-1:0] bq_line_o;
+  output wire bq_served_o;
   input wire grant_i;
   input wire rpt_valid_i;
   input wire [DC_BI_IDX_W-1:0] rpt_slot_i;
@@ -61,6 +65,7 @@ module jc_dc_bi (
 
   reg [ST_W-1:0] state_q[0:DC_BI_N-1];
   reg [LINE_ADDR_W-1:0] line_q[0:DC_BI_N-1];
+  reg [DC_BI_N-1:0] served_q;
 
   reg [DC_BI_N-1:0] pend;
   reg [DC_BI_N-1:0] finished;
@@ -95,6 +100,7 @@ module jc_dc_bi (
 
   assign bq_valid_o = |pend;
   assign bq_line_o  = line_q[bq_slot_o];
+  assign bq_served_o = served_q[bq_slot_o];
 
   genvar idx;
   generate
@@ -106,12 +112,14 @@ module jc_dc_bi (
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          state_q[idx] <= ST_IDLE;
-          line_q[idx]  <= {LINE_ADDR_W{1'b0}};
+          state_q[idx]  <= ST_IDLE;
+          line_q[idx]   <= {LINE_ADDR_W{1'b0}};
+          served_q[idx] <= 1'b0;
         end else begin
           if (bi_inv_valid_i && (bi_inv_slot_i == SLOT)) begin
-            state_q[idx] <= ST_PEND;
-            line_q[idx]  <= bi_inv_line_i;
+            state_q[idx]  <= ST_PEND;
+            line_q[idx]   <= bi_inv_line_i;
+            served_q[idx] <= bi_inv_served_i;
           end
           if (grant_i && (bq_slot_o == SLOT)) begin
             state_q[idx] <= ST_FLIGHT;

@@ -292,6 +292,9 @@ module jc_dc_mp0 (
             line_we_o = 1'b1;
             line_way_o = hit_way_o;
             rc_line_valid_o = 1'b1;
+          end else if (mp0_flag_i) begin
+            // The fill met at arrival may have served loads, so the line leaves as if evicted
+            d_evict_o = 1'b1;
           end
         end
         DC_OP_LOCKRD: begin

@@ -16,6 +16,7 @@ module jc_dc_mpipe (
     bi_valid_i,
     bi_slot_i,
     bi_line_i,
+    bi_served_i,
     lk_valid_i,
     lk_write_i,
     lk_rewrite_i,
@@ -160,6 +161,7 @@ module jc_dc_mpipe (
   input wire bi_valid_i;
   input wire [DC_BI_IDX_W-1:0] bi_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_line_i;
+  input wire bi_served_i;
   input wire lk_valid_i;
   input wire lk_write_i;
   input wire lk_rewrite_i;
@@ -499,7 +501,7 @@ module jc_dc_mpipe (
       g_line = bi_line_i;
       g_set  = bi_line_i[L1D_SET_W-1:0];
       g_ref  = {{(REF_W - DC_BI_IDX_W) {1'b0}}, bi_slot_i};
-      g_flag = 1'b0;
+      g_flag = bi_served_i;
       g_wr   = NO_BANKS;
     end else if (grant_o[DC_OP_LOCKRD] || grant_o[DC_OP_LOCKWR]) begin
       g_op   = lk_write_i ? DC_OP_LOCKWR : DC_OP_LOCKRD;

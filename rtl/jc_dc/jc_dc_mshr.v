@@ -23,6 +23,7 @@ module jc_dc_mshr #(
     bi_line_i,
     bi_pend_i,
     bi_pend_lines_i,
+    bi_served_o,
     has_waiter_i,
     inst_req_valid_o,
     inst_req_idx_o,
@@ -104,6 +105,7 @@ module jc_dc_mshr #(
   input wire [LINE_ADDR_W-1:0] bi_line_i;
   input wire [DC_BI_N-1:0] bi_pend_i;
   input wire [DC_BI_N*LINE_ADDR_W-1:0] bi_pend_lines_i;
+  output wire bi_served_o;
 
   // Waiters per MSHR
   input wire [MSHR_N-1:0] has_waiter_i;
@@ -185,6 +187,7 @@ module jc_dc_mshr #(
   wire [MSHR_N-1:0] active;
   wire [MSHR_N-1:0] has_store;
   wire [MSHR_N-1:0] bi_hit;
+  wire [MSHR_N-1:0] bi_served;
   wire [MSHR_N-1:0] ending;
   wire [MSHR_N-1:0] rd_ok;
 
@@ -197,7 +200,8 @@ module jc_dc_mshr #(
           (st == DC_MS_INST);
       assign has_store[entry] = |smask_q[entry];
       assign bi_hit[entry] = bi_valid_i && (line_q[entry] == bi_line_i) &&
-          ((st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED));
+          ((st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED) || (st == DC_MS_INST));
+      assign bi_served[entry] = bi_hit[entry] && ((st == DC_MS_FILLED) || (st == DC_MS_INST));
       assign ending[entry] = (st == DC_MS_INST) ||
           (fill_end && (fill_idx == entry) && (st == DC_MS_OUT)) || (bi_hit[entry] && (st == DC_MS_FILLED));
       assign rd_ok[entry] = (st == DC_MS_REQ) && (blk_q[entry] == {WBB_N{1'b0}});
@@ -220,6 +224,9 @@ module jc_dc_mshr #(
       end
     end
   endfunction
+
+  // The line buffer may have served loads although the line is not in the tags
+  assign bi_served_o = |bi_served;
 
   wire [CNT_W-1:0] pf_count = popcount(pf_q & ~free);
   assign busy_count_o = popcount(~free);
@@ -496,6 +503,7 @@ module jc_dc_mshr #(
       reg to_done;
       reg to_done_err;
       reg stored;
+      reg inst_drop;
 
       always @(*) begin
         for (req = 0; req < REQ_N; req = req + 1) begin
@@ -505,19 +513,21 @@ module jc_dc_mshr #(
         fill_last = fill_end && (fill_idx == IDX) && (state_q[entry] == DC_MS_OUT);
         noinst = noinst_q[entry] || bi_hit[entry];
         stored = has_store[entry] || (st_merge && (st_idx == IDX));
+        // A retried install whose line a back-invalidate named meanwhile is not tried again
+        inst_drop = inst_end_valid_i && !inst_end_done_i && (inst_end_idx_i == IDX) && noinst;
         to_done = (fill_last && (dc_fill_err_i || (noinst && !stored))) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) ||
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored) ||
             (inst_end_valid_i && inst_end_done_i && (inst_end_idx_i == IDX));
         to_done_err = fill_last && dc_fill_err_i;
         done_now[entry] = to_done;
         done_err_now[entry] = to_done_err;
         // Ended by a back-invalidate, with the line not installed
         done_bi_now[entry] = (fill_last && !dc_fill_err_i && noinst && !stored) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored);
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored);
         // A store's line that a back-invalidate kept from installing is read again; jc_ra
         // sees the new read as a new allocation
         refetch_now[entry] = stored && ((fill_last && !dc_fill_err_i && noinst) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED)));
+            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED)) || inst_drop);
       end
 
       always @(posedge clk_i or negedge rst_ni) begin
@@ -599,6 +609,12 @@ module jc_dc_mshr #(
           end
           if (inst_end_valid_i && (inst_end_idx_i == IDX)) begin
             if (inst_end_done_i) begin
+              state_q[entry] <= DC_MS_DONE;
+              mark_q[entry]  <= 1'b1;
+            end else if (inst_drop && stored) begin
+              state_q[entry]  <= DC_MS_REQ;
+              noinst_q[entry] <= 1'b0;
+            end else if (inst_drop) begin
               state_q[entry] <= DC_MS_DONE;
               mark_q[entry]  <= 1'b1;
             end else begin
