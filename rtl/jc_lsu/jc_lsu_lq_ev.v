@@ -230,7 +230,10 @@ module jc_lsu_lq_ev #(
     end
   end
 
-  // Rule 3: the line left the L1D or took a store of the other hart
+  // Rule 3: the line left the L1D or took a store of the other hart. A load at its hart's ROB
+  // head keeps its value when the line leaves, because no older load of the hart is left to read
+  // newer data, and marking it would let a line that the L2 takes back after every fill hold the
+  // head forever.
   reg [N-1:0] lev_hit;
   always @* begin
     lev_hit = {N{1'b0}};
@@ -238,8 +241,8 @@ module jc_lsu_lq_ev #(
       for (m = 0; m < LEV_N; m = m + 1) begin
         if (lev_valid_i[m] && lq_v_i[e] && !lq_ra_i[e] && lq_exe_i[e] &&
             (lq_pa_i[e*GRAN_W+3+:LINE_ADDR_W] == lev_line_i[m*LINE_ADDR_W+:LINE_ADDR_W]) &&
-            ((lev_kind_i[m] == LEV_EVICT) ||
-             (lev_hart_i[m*HART_W+:HART_W] != lq_hart_i[e*HART_W+:HART_W]))) begin
+            (((lev_kind_i[m] == LEV_EVICT) && !at_head_o[e]) ||
+             ((lev_kind_i[m] != LEV_EVICT) && (lev_hart_i[m*HART_W+:HART_W] != lq_hart_i[e*HART_W+:HART_W])))) begin
           lev_hit[e] = 1'b1;
         end
       end
