@@ -605,6 +605,7 @@ module jc_dc_bench
       .fl_data_i        (fl_data),
       .fl_err_i         (fl_err),
       .fl_poison_i      (fl_poison),
+      .fl_noinst_i      (fl_noinst),
       .fill_valid_i     (fill_valid),
       .fill_mshr_i      (fill_mshr),
       .dr_valid_i       (dr_valid),

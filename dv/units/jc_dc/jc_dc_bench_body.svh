@@ -106,6 +106,7 @@ always @(posedge clk) begin
     if (arvalid && arready) rd_q[arid].push_back(araddr);
     if (rvalid && rready) begin
       rd_beat[rid]++;
+      if (rlast) last_fill_t[longint'(rd_q[rid][0][39:6])] = cyc;
       if (rlast) begin
         void'(rd_q[rid].pop_front());
         rd_beat[rid] = 0;
@@ -199,6 +200,8 @@ ld_req_t dir_ld_q[$];
 st_req_t dir_st_q[$];
 lk_req_t dir_lk_q[$];
 logic [33:0] dir_bi_q[$];
+bit fl_hold = 1'b0;
+longint unsigned last_fill_t[longint];
 
 // Outcome of every load by LQ entry, for the script
 logic [2:0] lq_status[32];
@@ -613,7 +616,7 @@ task automatic drive();
     end
     ld_valid[p] <= go;
   end
-  fl_ready <= !rand_on || chance(80);
+  fl_ready <= !fl_hold && (!rand_on || chance(80));
 
   // Committed stores
   if (!dr_valid || dr_ready) begin
@@ -1260,6 +1263,56 @@ task automatic protocol_cases();
   expect_true(!lk_last_resv, "lr_meets_uninstalled_fill: SC after the LR found a reservation");
   set_latency(4, 40);
   wait_quiet("lr_meets_uninstalled_fill");
+
+  // bi_meets_filled_line: a back-invalidate lands while the fill of its line serves its loads or
+  // installs, swept over the cycles after the last beat, with the fill response held or not. The
+  // scoreboard wants a line event for every load that took the line's data unmarked.
+  for (int off = 0; off < 16; off++) begin
+    ld_req_t r;
+    l = spare(off, 59);
+    set_latency(20, 20);
+    fl_hold = off[0];
+    for (int i = 0; i < 4; i++) begin
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {l, 6'(8 * i)};
+      dir_ld_q.push_back(r);
+    end
+    while (!last_fill_t.exists(longint'(l))) tick(1);
+    tick(off / 2);
+    dir_bi_q.push_back(l);
+    while (dir_bi_q.size() != 0 || bi_out != 0) tick(1);
+    fl_hold = 1'b0;
+    wait_quiet("bi_meets_filled_line");
+    reads = reads_of(l);
+    expect_refetch("bi_meets_filled_line", {l, 6'h00}, reads, 1'b0, 64'h0);
+  end
+  set_latency(4, 40);
+
+  // bi_meets_retried_install: a back-invalidate lands while the install of its line retries on a
+  // tag error in its set. The line is not installed, and its loads get a line event.
+  for (int off = 0; off < 8; off++) begin
+    ld_req_t r;
+    l = spare(off, 60);
+    arm_inj(2, 1'b0, 3, 0);
+    set_latency(40, 40);
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {l, 6'h10};
+    dir_ld_q.push_back(r);
+    tick(4);
+    // Another line of the set installs with a flipped tag bit before the fill arrives
+    set_latency(6, 6);
+    r.addr = {spare(20 + off, 60), 6'h00};
+    dir_ld_q.push_back(r);
+    while (!last_fill_t.exists(longint'(l))) tick(1);
+    tick(off / 2);
+    dir_bi_q.push_back(l);
+    wait_quiet("bi_meets_retried_install");
+    reads = reads_of(l);
+    expect_refetch("bi_meets_retried_install", {l, 6'h10}, reads, 1'b0, 64'h0);
+  end
+  set_latency(4, 40);
 
   // fence_i_waits_wb_handover: FENCE.I waits until jc_biu has taken every write-back, not for B
   for (int i = 0; i < 4; i++) install({spare(i, 51), 6'h00}, 64'(i + 1) * 64'h1111);

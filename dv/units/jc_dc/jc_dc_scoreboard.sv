@@ -44,6 +44,7 @@ module jc_dc_scoreboard #(
     input logic [63:0] fl_data_i,
     input logic fl_err_i,
     input logic fl_poison_i,
+    input logic fl_noinst_i,
     input logic fill_valid_i,
     input logic [3:0] fill_mshr_i,
 
@@ -305,6 +306,13 @@ module jc_dc_scoreboard #(
   int bi_pending[4];
   logic [33:0] bi_line[4];
 
+  // Loads that took a line's data with no mark of their own, by line: the TG cycle of each.
+  // Rule 3 of memory ordering needs a line event of the line from that cycle on and before the
+  // completion of any back-invalidate of the line.
+  longint unsigned unmarked_t0[longint][$];
+  longint unsigned lev0_t[longint];
+  int unsigned n_unmarked_cover = 0;
+
   // Deferred write-back checks, so that a poison event of the same line can come first
   typedef struct {
     logic [33:0] line;
@@ -433,6 +441,33 @@ module jc_dc_scoreboard #(
                    bi_done_t[l]));
   endfunction
 
+  // Record a load that took data of its line unmarked, unless a line event since its TG covers it
+  function automatic void took_data(logic [39:0] addr, longint unsigned t0);
+    longint l = longint'(addr[39:6]);
+    if (lev0_t.exists(l) && lev0_t[l] >= t0) return;
+    unmarked_t0[l].push_back(t0);
+  endfunction
+
+  // A line event of kind 0 marks every load of the line that has passed TG
+  function automatic void line_left(logic [33:0] line);
+    longint l = longint'(line);
+    lev0_t[l] = cyc;
+    if (unmarked_t0.exists(l)) begin
+      n_unmarked_cover += unmarked_t0[l].size();
+      unmarked_t0.delete(l);
+    end
+  endfunction
+
+  // A back-invalidate completes only after every unmarked load of its line was marked
+  function automatic void bi_marks_done(logic [33:0] line);
+    longint l = longint'(line);
+    if (unmarked_t0.exists(l) && unmarked_t0[l].size() != 0) begin
+      fail($sformatf("back-invalidate of line 0x%09h completed, but %0d loads that took its data since cycle %0d got no line event",
+                     line, unmarked_t0[l].size(), unmarked_t0[l][0]));
+      unmarked_t0.delete(l);
+    end else pass();
+  endfunction
+
   // -------------------------------------------------------------------------------------------
   // Stores, locked accesses, walks and cleans
 
@@ -505,6 +540,8 @@ module jc_dc_scoreboard #(
     poison_line.delete();
     poison_ever.delete();
     wb_checks.delete();
+    unmarked_t0.delete();
+    lev0_t.delete();
     dbl_seen = 1'b0;
     lk_busy = 1'b0;
     lk_bi_met = 1'b0;
@@ -720,6 +757,7 @@ module jc_dc_scoreboard #(
     if (bi_done_valid_i) begin
       if (bi_pending[bi_done_slot_i] == 0) fail($sformatf("completion of idle back-invalidate slot %0d", bi_done_slot_i));
       else begin
+        bi_marks_done(bi_line[bi_done_slot_i]);
         bi_done_t[longint'(bi_line[bi_done_slot_i])] = cyc;
         bi_done_arrive[longint'(bi_line[bi_done_slot_i])] = bi_slot_t[bi_done_slot_i];
         n_bi++;
@@ -778,6 +816,7 @@ module jc_dc_scoreboard #(
               n_hit++;
               check_load($sformatf("pipe %0d hit of hart %0d", p, r.hart), r, data, cyc);
               check_hit_source(r);
+              if (!full_fwd) took_data(r.addr, r.t0);
             end
             S_MISS: begin
               int key = int'(r.lq);
@@ -887,6 +926,7 @@ module jc_dc_scoreboard #(
           r.t0 = w.t0;
           n_served++;
           check_load($sformatf("fill response of LQ %0d", fl_lq_idx_i), r, fl_data_i, cyc);
+          if (!fl_noinst_i) took_data(w.addr, w.t0);
         end
         waiters.delete(key);
       end
@@ -1009,6 +1049,7 @@ module jc_dc_scoreboard #(
     // Clearing events of reservations
     if (flush_valid_i && !ra_active_i[flush_hart_i]) disturb_all(flush_hart_i);
     if (lev_valid_i[0]) for (int h = 0; h < NUM_HARTS; h++) disturb(h, lev_line_i[33:0]);
+    if (lev_valid_i[0]) line_left(lev_line_i[33:0]);
     if (lev_valid_i[1]) for (int h = 0; h < NUM_HARTS; h++) if (lev_hart_i[1] != h) disturb(h, lev_line_i[67:34]);
     if ((lev_valid_i[0] && lev_kind_i[0] != 1'b0) || (lev_valid_i[1] && lev_kind_i[1] != 1'b1))
       fail("line event in the wrong slot");
@@ -1130,6 +1171,7 @@ module jc_dc_scoreboard #(
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
     $display("%s scoreboard: %0d reads requested after a demand load joined their MSHR", NAME, n_demand_reads);
     $display("%s scoreboard: %0d loads shown as a hit in LW", NAME, n_lw_hit);
+    $display("%s scoreboard: %0d unmarked loads marked by a later line event", NAME, n_unmarked_cover);
     if (n_lw_hit == 0) fail("no load was shown as a hit in LW");
     $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed",
              NAME, unchecked, differ, checks, errors);
