@@ -111,6 +111,7 @@ module jc_biu #(
     bi_inv_valid_o,
     bi_inv_slot_o,
     bi_inv_line_o,
+    bi_inv_fly_o,
     bi_dc_done_valid_i,
     bi_dc_done_slot_i,
     bi_fe_done_valid_i,
@@ -296,6 +297,7 @@ module jc_biu #(
   output wire bi_inv_valid_o;
   output wire [BIU_BI_SLOT_W-1:0] bi_inv_slot_o;
   output wire [LINE_ADDR_W-1:0] bi_inv_line_o;
+  output wire [MSHR_N-1:0] bi_inv_fly_o;
   input wire bi_dc_done_valid_i;
   input wire [BIU_BI_SLOT_W-1:0] bi_dc_done_slot_i;
   input wire bi_fe_done_valid_i;
@@ -362,6 +364,7 @@ module jc_biu #(
   wire [BIU_SRC_N-1:0] src_done;
   wire [BIU_SRC_N-1:0] src_fly;
   wire [BIU_SRC_N*LINE_ADDR_W-1:0] src_line;
+  wire bi_cap_owed;
   wire [LINE_OFF_W-1:0] io_offset;
   wire [HART_W-1:0] io_hart;
   wire rid_push;
@@ -421,6 +424,10 @@ module jc_biu #(
       .src_done_i       (src_done),
       .src_fly_o        (src_fly),
       .src_line_o       (src_line),
+      .bi_rsp_done_i    (bi_rsp_valid_o && bi_rsp_ready_i),
+      .bi_rsp_line_i    (bi_rsp_addr_o),
+      .bi_cap_line_i    (bi_req_addr_i),
+      .bi_cap_owed_o    (bi_cap_owed),
       .io_offset_o      (io_offset),
       .io_hart_o        (io_hart)
   );
@@ -561,6 +568,8 @@ module jc_biu #(
       .bi_inv_valid_o    (bi_inv_valid_o),
       .bi_inv_slot_o     (bi_inv_slot_o),
       .bi_inv_line_o     (bi_inv_line_o),
+      .bi_inv_fly_o      (bi_inv_fly_o),
+      .cap_owed_i        (bi_cap_owed),
       .bi_dc_done_valid_i(bi_dc_done_valid_i),
       .bi_dc_done_slot_i (bi_dc_done_slot_i),
       .bi_fe_done_valid_i(bi_fe_done_valid_i),

@@ -24,6 +24,8 @@ module jc_biu_bi (
     bi_inv_valid_o,
     bi_inv_slot_o,
     bi_inv_line_o,
+    bi_inv_fly_o,
+    cap_owed_i,
     bi_dc_done_valid_i,
     bi_dc_done_slot_i,
     bi_fe_done_valid_i,
@@ -70,6 +72,8 @@ module jc_biu_bi (
   output wire bi_inv_valid_o;
   output wire [BIU_BI_SLOT_W-1:0] bi_inv_slot_o;
   output wire [LINE_ADDR_W-1:0] bi_inv_line_o;
+  output wire [MSHR_N-1:0] bi_inv_fly_o;
+  input wire cap_owed_i;
   input wire bi_dc_done_valid_i;
   input wire [BIU_BI_SLOT_W-1:0] bi_dc_done_slot_i;
   input wire bi_fe_done_valid_i;
@@ -98,6 +102,7 @@ module jc_biu_bi (
   reg                                    inv_valid_q;
   reg     [           BIU_BI_SLOT_W-1:0] inv_slot_q;
   reg     [             LINE_ADDR_W-1:0] inv_line_q;
+  reg     [                  MSHR_N-1:0] inv_fly_q;
 
   wire                                   accept = bi_req_valid_i && ready_q;
 
@@ -130,7 +135,7 @@ module jc_biu_bi (
       ready_q <= ready_d;
       if (accept) begin
         cap_valid_q <= 1'b0;
-      end else if (!cap_valid_q && bi_req_valid_i) begin
+      end else if (!cap_valid_q && bi_req_valid_i && !cap_owed_i) begin
         cap_valid_q <= 1'b1;
         cap_line_q  <= bi_req_addr_i;
       end
@@ -256,11 +261,13 @@ module jc_biu_bi (
       inv_valid_q <= 1'b0;
       inv_slot_q  <= {BIU_BI_SLOT_W{1'b0}};
       inv_line_q  <= {LINE_ADDR_W{1'b0}};
+      inv_fly_q   <= {MSHR_N{1'b0}};
     end else begin
       inv_valid_q <= accept;
       if (accept) begin
         inv_slot_q <= free_slot;
         inv_line_q <= cap_line_q;
+        inv_fly_q  <= read_match[MSHR_N-1:0];
       end
     end
   end
@@ -271,6 +278,7 @@ module jc_biu_bi (
   assign bi_inv_valid_o = inv_valid_q;
   assign bi_inv_slot_o = inv_slot_q;
   assign bi_inv_line_o = inv_line_q;
+  assign bi_inv_fly_o = inv_fly_q;
   assign bi_busy_o = {cap_valid_q, slot_valid_q};
   assign bi_line_o = {cap_line_q, slot_line_q};
 

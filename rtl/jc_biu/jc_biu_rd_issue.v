@@ -39,6 +39,10 @@ module jc_biu_rd_issue (
     src_done_i,
     src_fly_o,
     src_line_o,
+    bi_rsp_done_i,
+    bi_rsp_line_i,
+    bi_cap_line_i,
+    bi_cap_owed_o,
     io_offset_o,
     io_hart_o
 );
@@ -100,6 +104,12 @@ module jc_biu_rd_issue (
   input wire [BIU_SRC_N-1:0] src_done_i;
   output wire [BIU_SRC_N-1:0] src_fly_o;
   output wire [BIU_SRC_N*LINE_ADDR_W-1:0] src_line_o;
+
+  // Reads held for a back-invalidate leave before the next one of their line is captured
+  input wire bi_rsp_done_i;
+  input wire [LINE_ADDR_W-1:0] bi_rsp_line_i;
+  input wire [LINE_ADDR_W-1:0] bi_cap_line_i;
+  output wire bi_cap_owed_o;
   output wire [LINE_OFF_W-1:0] io_offset_o;
   output wire [HART_W-1:0] io_hart_o;
 
@@ -316,6 +326,34 @@ module jc_biu_rd_issue (
 
   assign rid_push_o = issue;
   assign rid_push_src_o = sel_src_q;
+
+  // Reads of a line still waiting at its back-invalidate's response handshake
+  reg [BIU_SRC_N-1:0] owed_q;
+  reg [BIU_SRC_N-1:0] owed_new;
+  reg bi_cap_owed;
+  integer o;
+
+  always @(*) begin
+    bi_cap_owed = 1'b0;
+    for (o = 0; o < BIU_SRC_N; o = o + 1) begin
+      owed_new[o] = bi_rsp_done_i && (o < BIU_LINE_SRC_N) &&
+          (pend_q[o] || (sel_valid_q && (sel_src_q == o[BIU_SRC_W-1:0]))) &&
+          (line_all[o*LINE_ADDR_W+:LINE_ADDR_W] == bi_rsp_line_i);
+      if (owed_q[o] && (line_all[o*LINE_ADDR_W+:LINE_ADDR_W] == bi_cap_line_i)) begin
+        bi_cap_owed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= {BIU_SRC_N{1'b0}};
+    end else begin
+      owed_q <= (owed_q | owed_new) & ~(issue ? sel_vec : {BIU_SRC_N{1'b0}});
+    end
+  end
+
+  assign bi_cap_owed_o = bi_cap_owed;
 
   assign src_fly_o = fly_q;
   assign src_line_o = line_all;
