@@ -753,6 +753,7 @@ module jc_core #(
   wire biu_bi_inv_valid;
   wire [BI_SLOT_W-1:0] biu_bi_inv_slot;
   wire [LINE_ADDR_W-1:0] biu_bi_inv_line;
+  wire [MSHR_N-1:0] biu_bi_inv_fly;
   wire biu_inj_arm;
   wire biu_inj_double;
   wire [APB_ARRAY_W-1:0] biu_inj_target;
@@ -1781,6 +1782,7 @@ module jc_core #(
       .bi_inv_valid_i(biu_bi_inv_valid),
       .bi_inv_slot_i(biu_bi_inv_slot),
       .bi_inv_line_i(biu_bi_inv_line),
+      .bi_inv_fly_i(biu_bi_inv_fly),
       .bi_dc_done_valid_o(dc_bi_dc_done_valid),
       .bi_dc_done_slot_o(dc_bi_dc_done_slot),
       .err_evt_valid_o(dc_err_evt_valid),
@@ -2230,6 +2232,7 @@ module jc_core #(
       .bi_inv_valid_o(biu_bi_inv_valid),
       .bi_inv_slot_o(biu_bi_inv_slot),
       .bi_inv_line_o(biu_bi_inv_line),
+      .bi_inv_fly_o(biu_bi_inv_fly),
       .bi_dc_done_valid_i(dc_bi_dc_done_valid),
       .bi_dc_done_slot_i(dc_bi_dc_done_slot),
       .bi_fe_done_valid_i(fe_bi_fe_done_valid),

@@ -111,6 +111,7 @@ module jc_dc #(
     bi_inv_valid_i,
     bi_inv_slot_i,
     bi_inv_line_i,
+    bi_inv_fly_i,
     bi_dc_done_valid_o,
     bi_dc_done_slot_o,
     err_evt_valid_o,
@@ -272,6 +273,7 @@ module jc_dc #(
   input wire bi_inv_valid_i;
   input wire [DC_BI_IDX_W-1:0] bi_inv_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_inv_line_i;
+  input wire [MSHR_N-1:0] bi_inv_fly_i;
   output wire bi_dc_done_valid_o;
   output wire [DC_BI_IDX_W-1:0] bi_dc_done_slot_o;
 
@@ -425,6 +427,14 @@ module jc_dc #(
   wire [LINE_ADDR_W-1:0] bq_line;
   wire bq_served;
   wire bi_served;
+  wire [MSHR_N-1:0] bi_except;
+  wire [MAX_HARTS:0] prot_valid;
+  wire [(MAX_HARTS+1)*LINE_ADDR_W-1:0] prot_lines;
+  wire [MSHR_N-1:0] wk_hold;
+  wire [MSHR_IDX_W-1:0] wk_rd_idx;
+  wire [L1D_BANK_W-1:0] wk_rd_word;
+  wire [XLEN-1:0] wk_rd_data;
+  wire mm_lock;
   wire lm_valid;
   wire lm_write;
   wire lm_flag;
@@ -646,6 +656,7 @@ module jc_dc #(
       .req_line_i       ({mreq_line, mm_line}),
       .req_hart_i       ({mreq_hart, mm_hart}),
       .req_ra_i         (mm_ra),
+      .req_lock_i       (mm_lock),
       .st_word_i        (mm_word),
       .st_mask_i        (mm_mask),
       .st_data_i        (mm_data),
@@ -657,10 +668,11 @@ module jc_dc #(
       .wbb_free_i       (wbb_freed),
       .bi_valid_i       (bi_inv_valid_i),
       .bi_line_i        (bi_inv_line_i),
-      .bi_pend_i        (bi_pend),
-      .bi_pend_lines_i  (bi_pend_lines),
+      .bi_fly_i         (bi_inv_fly_i),
       .bi_served_o      (bi_served),
+      .bi_except_o      (bi_except),
       .has_waiter_i     (has_waiter),
+      .wk_hold_i        (wk_hold),
       .inst_req_valid_o (inst_valid),
       .inst_req_idx_o   (inst_idx),
       .inst_req_line_o  (inst_line),
@@ -674,6 +686,9 @@ module jc_dc #(
       .srv_beat_i       (srv_beat),
       .srv_data_o       (srv_data),
       .serveable_o      (serveable),
+      .wk_rd_idx_i      (wk_rd_idx),
+      .wk_rd_word_i     (wk_rd_word),
+      .wk_rd_data_o     (wk_rd_data),
       .mark_o           (mshr_mark),
       .err_o            (mshr_err),
       .dc_rd_req_valid_o(dc_rd_req_valid_o),
@@ -855,6 +870,7 @@ module jc_dc #(
       .m_line_o        (mm_line),
       .m_hart_o        (mm_hart),
       .m_ra_o          (mm_ra),
+      .m_lock_o        (mm_lock),
       .m_word_o        (mm_word),
       .m_mask_o        (mm_mask),
       .m_data_o        (mm_data),
@@ -938,6 +954,10 @@ module jc_dc #(
       .bi_inv_slot_i     (bi_inv_slot_i),
       .bi_inv_line_i     (bi_inv_line_i),
       .bi_inv_served_i   (bi_served),
+      .bi_inv_except_i   (bi_except),
+      .done_vec_i        (done_vec),
+      .prot_valid_i      (prot_valid),
+      .prot_lines_i      (prot_lines),
       .bq_valid_o        (bq_valid),
       .bq_slot_o         (bq_slot),
       .bq_line_o         (bq_line),
@@ -996,8 +1016,8 @@ module jc_dc #(
       .done_vec_i      (done_vec),
       .done_err_vec_i  (done_err_vec),
       .done_bi_vec_i   (done_bi_vec),
-      .bi_valid_i      (bi_inv_valid_i),
-      .bi_line_i       (bi_inv_line_i),
+      .bi_pend_i       (bi_pend),
+      .bi_pend_lines_i (bi_pend_lines),
       .rc_line_valid_i (rc_line_valid),
       .rc_line_i       (rc_line),
       .rc_sw_valid_i   (rc_sw_valid),
@@ -1008,7 +1028,9 @@ module jc_dc #(
       .rc_store_line_i (rc_store_line),
       .rx_valid_o      (rx_valid),
       .rx_set_o        (rx_set),
-      .rx_way_o        (rx_way)
+      .rx_way_o        (rx_way),
+      .prot_valid_o    (prot_valid),
+      .prot_lines_o    (prot_lines)
   );
 
   jc_dc_clean u_clean (
@@ -1079,7 +1101,12 @@ module jc_dc #(
       .rpt_mshr_i      (rpt_mshr),
       .rpt_aborted_i   (rpt_aborted),
       .done_vec_i      (done_vec),
-      .done_err_vec_i  (done_err_vec)
+      .done_err_vec_i  (done_err_vec),
+      .done_bi_vec_i   (done_bi_vec),
+      .wk_hold_o       (wk_hold),
+      .wk_rd_idx_o     (wk_rd_idx),
+      .wk_rd_word_o    (wk_rd_word),
+      .wk_rd_data_i    (wk_rd_data)
   );
 
   jc_dc_err u_err (

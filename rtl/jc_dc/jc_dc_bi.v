@@ -7,6 +7,10 @@ module jc_dc_bi (
     bi_inv_slot_i,
     bi_inv_line_i,
     bi_inv_served_i,
+    bi_inv_except_i,
+    done_vec_i,
+    prot_valid_i,
+    prot_lines_i,
     bq_valid_o,
     bq_slot_o,
     bq_line_o,
@@ -31,6 +35,7 @@ module jc_dc_bi (
   localparam [1:0] ST_PEND = 2'd1;
   localparam [1:0] ST_FLIGHT = 2'd2;
   localparam [1:0] ST_WAITWB = 2'd3;
+  localparam PROT_N = MAX_HARTS + 1;
 
   input wire clk_i;
   input wire rst_ni;
@@ -40,6 +45,14 @@ module jc_dc_bi (
   input wire [DC_BI_IDX_W-1:0] bi_inv_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_inv_line_i;
   input wire bi_inv_served_i;
+
+  // MSHRs that install although the back-invalidate met them, and their completions
+  input wire [MSHR_N-1:0] bi_inv_except_i;
+  input wire [MSHR_N-1:0] done_vec_i;
+
+  // Protected lines: reservations of the harts and the line installed for a locked access
+  input wire [PROT_N-1:0] prot_valid_i;
+  input wire [PROT_N*LINE_ADDR_W-1:0] prot_lines_i;
 
   // Main pipe
   output wire bq_valid_o;
@@ -66,12 +79,32 @@ module jc_dc_bi (
   reg [ST_W-1:0] state_q[0:DC_BI_N-1];
   reg [LINE_ADDR_W-1:0] line_q[0:DC_BI_N-1];
   reg [DC_BI_N-1:0] served_q;
+  reg [MSHR_N-1:0] exc_q[0:DC_BI_N-1];
+  reg [DC_RESV_CNT_W-1:0] budget_q[0:DC_BI_N-1];
 
   reg [DC_BI_N-1:0] pend;
   reg [DC_BI_N-1:0] finished;
   reg [DC_BI_IDX_W-1:0] done_slot;
   integer slot;
   integer entry;
+
+  // A lookup waits for the installs that it excepted, then for a protection of its line while
+  // its budget lasts; the budget restarts at the last of those installs
+  reg [DC_BI_N-1:0] guarded;
+  integer prot;
+  integer gslot;
+
+  always @(*) begin
+    for (gslot = 0; gslot < DC_BI_N; gslot = gslot + 1) begin
+      guarded[gslot] = (exc_q[gslot] != {MSHR_N{1'b0}});
+      for (prot = 0; prot < PROT_N; prot = prot + 1) begin
+        if (prot_valid_i[prot] && (prot_lines_i[prot*LINE_ADDR_W+:LINE_ADDR_W] == line_q[gslot]) &&
+            (budget_q[gslot] != {DC_RESV_CNT_W{1'b0}})) begin
+          guarded[gslot] = 1'b1;
+        end
+      end
+    end
+  end
 
   // The line's write-backs must all be taken before the completion
   always @(*) begin : p_view
@@ -87,7 +120,7 @@ module jc_dc_bi (
           held = 1'b1;
         end
       end
-      pend[slot] = (state_q[slot] == ST_PEND);
+      pend[slot] = (state_q[slot] == ST_PEND) && !guarded[slot];
       finished[slot] = (state_q[slot] == ST_WAITWB) && !held;
       if (pend[slot]) begin
         bq_slot_o = slot[DC_BI_IDX_W-1:0];
@@ -115,11 +148,21 @@ module jc_dc_bi (
           state_q[idx]  <= ST_IDLE;
           line_q[idx]   <= {LINE_ADDR_W{1'b0}};
           served_q[idx] <= 1'b0;
+          exc_q[idx]    <= {MSHR_N{1'b0}};
+          budget_q[idx] <= {DC_RESV_CNT_W{1'b0}};
         end else begin
+          exc_q[idx] <= exc_q[idx] & ~done_vec_i;
+          if ((exc_q[idx] & done_vec_i) != {MSHR_N{1'b0}}) begin
+            budget_q[idx] <= DC_RESV_CYCLES;
+          end else if (budget_q[idx] != {DC_RESV_CNT_W{1'b0}}) begin
+            budget_q[idx] <= budget_q[idx] - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
+          end
           if (bi_inv_valid_i && (bi_inv_slot_i == SLOT)) begin
             state_q[idx]  <= ST_PEND;
             line_q[idx]   <= bi_inv_line_i;
             served_q[idx] <= bi_inv_served_i;
+            exc_q[idx]    <= bi_inv_except_i;
+            budget_q[idx] <= DC_RESV_CYCLES;
           end
           if (grant_i && (bq_slot_o == SLOT)) begin
             state_q[idx] <= ST_FLIGHT;

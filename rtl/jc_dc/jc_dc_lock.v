@@ -42,8 +42,8 @@ module jc_dc_lock #(
     done_vec_i,
     done_err_vec_i,
     done_bi_vec_i,
-    bi_valid_i,
-    bi_line_i,
+    bi_pend_i,
+    bi_pend_lines_i,
     rc_line_valid_i,
     rc_line_i,
     rc_sw_valid_i,
@@ -54,7 +54,9 @@ module jc_dc_lock #(
     rc_store_line_i,
     rx_valid_o,
     rx_set_o,
-    rx_way_o
+    rx_way_o,
+    prot_valid_o,
+    prot_lines_o
 );
 
   `include "jc_params.vh"
@@ -117,9 +119,9 @@ module jc_dc_lock #(
   input wire [MSHR_N-1:0] done_err_vec_i;
   input wire [MSHR_N-1:0] done_bi_vec_i;
 
-  // Reservation clears
-  input wire bi_valid_i;
-  input wire [LINE_ADDR_W-1:0] bi_line_i;
+  // Lines with a back-invalidate in jc_dc, and reservation clears
+  input wire [DC_BI_N-1:0] bi_pend_i;
+  input wire [DC_BI_N*LINE_ADDR_W-1:0] bi_pend_lines_i;
   input wire rc_line_valid_i;
   input wire [LINE_ADDR_W-1:0] rc_line_i;
   input wire rc_sw_valid_i;
@@ -133,6 +135,11 @@ module jc_dc_lock #(
   output wire [MAX_HARTS-1:0] rx_valid_o;
   output wire [MAX_HARTS*L1D_SET_W-1:0] rx_set_o;
   output wire [MAX_HARTS*DC_WAY_W-1:0] rx_way_o;
+
+  // Lines whose back-invalidate lookup waits: each hart's reservation, then the line installed
+  // for the locked access
+  output wire [MAX_HARTS:0] prot_valid_o;
+  output wire [(MAX_HARTS+1)*LINE_ADDR_W-1:0] prot_lines_o;
 
   reg [ST_W-1:0] state_q;
   reg [HART_W-1:0] hart_q;
@@ -325,6 +332,32 @@ module jc_dc_lock #(
     end
   end
 
+  // A back-invalidate of the access's line is in jc_dc
+  reg bi_on_line;
+  integer slot;
+
+  always @(*) begin
+    bi_on_line = 1'b0;
+    for (slot = 0; slot < DC_BI_N; slot = slot + 1) begin
+      if (bi_pend_i[slot] && (bi_pend_lines_i[slot*LINE_ADDR_W+:LINE_ADDR_W] == paddr_q[PADDR_W-1:LINE_OFF_W])) begin
+        bi_on_line = 1'b1;
+      end
+    end
+  end
+
+  // A line installed for the access while a back-invalidate of it waits stays until the access
+  // is done, so that the access runs before the line leaves. The protection ends with an AMO's
+  // or SC's write, with the hart's SC or the loss of its reservation after an LR, with a flush
+  // of the hart, or after 64 cycles.
+  reg ip_valid_q;
+  reg [HART_W-1:0] ip_hart_q;
+  reg [LINE_ADDR_W-1:0] ip_line_q;
+  reg [DC_RESV_CNT_W-1:0] ip_cnt_q;
+  wire ip_start = wait_end && !wait_err && !wait_noinst && bi_on_line;
+  wire ip_access_end = ((state_q == ST_WRF) && rpt_done) || ((state_q == ST_LKW) && lk_wr_valid_i && !lock_valid_o);
+  reg ip_lost;
+  wire [MAX_HARTS-1:0] lost_view;
+
   // Reservations, one line per hart
   wire lr_done = read_end && op_lr && !rpt_poison && !noresv_q;
   wire [HART_W-1:0] sc_hart = (state_q == ST_IDLE) ? req_hart : hart_q;
@@ -337,7 +370,7 @@ module jc_dc_lock #(
       localparam [HART_W-1:0] HART = hart;
       wire [LINE_ADDR_W-1:0] line = resv_addr_q[hart][PADDR_W-1:LINE_OFF_W];
       wire trap = flush_valid_i && (flush_hart_i == HART) && !ra_active_i[hart];
-      wire lost = trap || (bi_valid_i && (bi_line_i == line)) ||
+      wire lost = trap ||
           (rc_line_valid_i && (rc_line_i == line)) ||
           (rc_sw_valid_i && (rc_sw_set_i == resv_set_q[hart]) && (rc_sw_way_i == resv_way_q[hart])) ||
           (rc_store_valid_i && (rc_store_hart_i != HART) && (rc_store_line_i == line));
@@ -353,6 +386,10 @@ module jc_dc_lock #(
           if (resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}}) begin
             resv_cnt_q[hart] <= resv_cnt_q[hart] - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
           end
+          // Any flush, runahead included, ends the protection but not the reservation
+          if ((flush_valid_i && (flush_hart_i == HART)) || ra_active_i[hart]) begin
+            resv_cnt_q[hart] <= {DC_RESV_CNT_W{1'b0}};
+          end
           if (lost || (sc_end && (sc_hart == HART))) begin
             resv_valid_q[hart] <= 1'b0;
             resv_cnt_q[hart]   <= {DC_RESV_CNT_W{1'b0}};
@@ -362,12 +399,17 @@ module jc_dc_lock #(
             resv_addr_q[hart]  <= paddr_q;
             resv_set_q[hart]   <= lock_set_o;
             resv_way_q[hart]   <= lock_way_o;
-            resv_cnt_q[hart]   <= DC_RESV_CYCLES;
+            // An LR while a back-invalidate of the line waits starts no protection
+            resv_cnt_q[hart]   <= bi_on_line ? {DC_RESV_CNT_W{1'b0}} : DC_RESV_CYCLES;
           end
         end
       end
 
-      assign rx_valid_o[hart] = resv_valid_q[hart] && (resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}});
+      assign rx_valid_o[hart] = resv_valid_q[hart] && ((resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}}) ||
+          (ip_valid_q && (ip_hart_q == HART) && (ip_line_q == line)));
+      assign prot_valid_o[hart] = resv_valid_q[hart] && (resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}});
+      assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = line;
+      assign lost_view[hart] = lost;
       assign ra_view[hart] = ra_active_i[hart];
       assign resv_valid_view[hart] = resv_valid_q[hart];
       assign resv_addr_view[hart] = resv_addr_q[hart];
@@ -376,6 +418,9 @@ module jc_dc_lock #(
     end
 
     for (hart = NUM_HARTS; hart < MAX_HARTS; hart = hart + 1) begin : g_none
+      assign prot_valid_o[hart] = 1'b0;
+      assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = {LINE_ADDR_W{1'b0}};
+      assign lost_view[hart] = 1'b0;
       assign ra_view[hart] = 1'b0;
       assign resv_valid_view[hart] = 1'b0;
       assign resv_addr_view[hart] = {PADDR_W{1'b0}};
@@ -389,5 +434,31 @@ module jc_dc_lock #(
           {((MAX_HARTS - NUM_HARTS) * DC_WAY_W) {1'b0}};
     end
   endgenerate
+
+  // Install protection
+  always @(*) begin
+    ip_lost = lost_view[ip_hart_q] || (flush_valid_i && (flush_hart_i == ip_hart_q)) ||
+        (sc_end && (sc_hart == ip_hart_q)) || ip_access_end || (ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1});
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ip_valid_q <= 1'b0;
+      ip_hart_q  <= {HART_W{1'b0}};
+      ip_line_q  <= {LINE_ADDR_W{1'b0}};
+      ip_cnt_q   <= {DC_RESV_CNT_W{1'b0}};
+    end else if (ip_start) begin
+      ip_valid_q <= 1'b1;
+      ip_hart_q  <= hart_q;
+      ip_line_q  <= paddr_q[PADDR_W-1:LINE_OFF_W];
+      ip_cnt_q   <= DC_RESV_CYCLES;
+    end else if (ip_valid_q) begin
+      ip_valid_q <= !ip_lost;
+      ip_cnt_q   <= ip_cnt_q - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  assign prot_valid_o[MAX_HARTS] = ip_valid_q;
+  assign prot_lines_o[MAX_HARTS*LINE_ADDR_W+:LINE_ADDR_W] = ip_line_q;
 
 endmodule

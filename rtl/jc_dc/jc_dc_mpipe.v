@@ -88,6 +88,7 @@ module jc_dc_mpipe (
     m_line_o,
     m_hart_o,
     m_ra_o,
+    m_lock_o,
     m_word_o,
     m_mask_o,
     m_data_o,
@@ -241,6 +242,7 @@ module jc_dc_mpipe (
   output wire [LINE_ADDR_W-1:0] m_line_o;
   output wire [HART_W-1:0] m_hart_o;
   output wire m_ra_o;
+  output wire m_lock_o;
   output wire [L1D_BANK_W-1:0] m_word_o;
   output wire [DC_WORD_BYTES-1:0] m_mask_o;
   output wire [XLEN-1:0] m_data_o;
@@ -655,6 +657,7 @@ module jc_dc_mpipe (
   assign m_line_o  = mp1_line;
   assign m_hart_o  = mp1_hart;
   assign m_ra_o    = (mp1_op == DC_OP_WALK) && mp1_sub[1];
+  assign m_lock_o  = (mp1_op == DC_OP_LOCKRD);
   assign m_word_o  = mp1_bank;
   assign m_mask_o  = mp1_mask;
   assign m_data_o  = mp1_data;

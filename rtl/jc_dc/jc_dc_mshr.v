@@ -10,6 +10,7 @@ module jc_dc_mshr #(
     req_line_i,
     req_hart_i,
     req_ra_i,
+    req_lock_i,
     st_word_i,
     st_mask_i,
     st_data_i,
@@ -21,10 +22,11 @@ module jc_dc_mshr #(
     wbb_free_i,
     bi_valid_i,
     bi_line_i,
-    bi_pend_i,
-    bi_pend_lines_i,
+    bi_fly_i,
     bi_served_o,
+    bi_except_o,
     has_waiter_i,
+    wk_hold_i,
     inst_req_valid_o,
     inst_req_idx_o,
     inst_req_line_o,
@@ -38,6 +40,9 @@ module jc_dc_mshr #(
     srv_beat_i,
     srv_data_o,
     serveable_o,
+    wk_rd_idx_i,
+    wk_rd_word_i,
+    wk_rd_data_o,
     mark_o,
     err_o,
     dc_rd_req_valid_o,
@@ -88,6 +93,7 @@ module jc_dc_mshr #(
   input wire [REQ_N*LINE_ADDR_W-1:0] req_line_i;
   input wire [REQ_N*HART_W-1:0] req_hart_i;
   input wire req_ra_i;
+  input wire req_lock_i;
   input wire [L1D_BANK_W-1:0] st_word_i;
   input wire [DC_WORD_BYTES-1:0] st_mask_i;
   input wire [XLEN-1:0] st_data_i;
@@ -103,12 +109,13 @@ module jc_dc_mshr #(
   // Back-invalidate arrival
   input wire bi_valid_i;
   input wire [LINE_ADDR_W-1:0] bi_line_i;
-  input wire [DC_BI_N-1:0] bi_pend_i;
-  input wire [DC_BI_N*LINE_ADDR_W-1:0] bi_pend_lines_i;
+  input wire [MSHR_N-1:0] bi_fly_i;
   output wire bi_served_o;
+  output wire [MSHR_N-1:0] bi_except_o;
 
-  // Waiters per MSHR
+  // Waiters per MSHR, and MSHRs whose line buffer a walk still reads
   input wire [MSHR_N-1:0] has_waiter_i;
+  input wire [MSHR_N-1:0] wk_hold_i;
 
   // Install
   output wire inst_req_valid_o;
@@ -126,6 +133,9 @@ module jc_dc_mshr #(
   input wire [DC_BEAT_W-1:0] srv_beat_i;
   output wire [DC_BEAT_DATA_W-1:0] srv_data_o;
   output wire [MSHR_N-1:0] serveable_o;
+  input wire [MSHR_IDX_W-1:0] wk_rd_idx_i;
+  input wire [L1D_BANK_W-1:0] wk_rd_word_i;
+  output wire [XLEN-1:0] wk_rd_data_o;
   output wire [MSHR_N-1:0] mark_o;
   output wire [MSHR_N-1:0] err_o;
 
@@ -172,6 +182,7 @@ module jc_dc_mshr #(
   reg [MSHR_N-1:0] pf_q;
   reg [MSHR_N-1:0] ra_walk_q;
   reg [MSHR_N-1:0] noinst_q;
+  reg [MSHR_N-1:0] lk_q;
   reg [MSHR_N-1:0] mark_q;
   reg [MSHR_N-1:0] err_q;
   reg [WBB_N-1:0] blk_q[0:MSHR_N-1];
@@ -187,7 +198,9 @@ module jc_dc_mshr #(
   wire [MSHR_N-1:0] active;
   wire [MSHR_N-1:0] has_store;
   wire [MSHR_N-1:0] bi_hit;
+  wire [MSHR_N-1:0] bi_mark;
   wire [MSHR_N-1:0] bi_served;
+  wire [MSHR_N-1:0] filled;
   wire [MSHR_N-1:0] ending;
   wire [MSHR_N-1:0] rd_ok;
 
@@ -199,11 +212,16 @@ module jc_dc_mshr #(
       assign active[entry] = (st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED) ||
           (st == DC_MS_INST);
       assign has_store[entry] = |smask_q[entry];
+      // A back-invalidate meets only reads on the bus; jc_biu issues a held read after the response
       assign bi_hit[entry] = bi_valid_i && (line_q[entry] == bi_line_i) &&
-          ((st == DC_MS_REQ) || (st == DC_MS_OUT) || (st == DC_MS_FILLED) || (st == DC_MS_INST));
-      assign bi_served[entry] = bi_hit[entry] && ((st == DC_MS_FILLED) || (st == DC_MS_INST));
+          (((st == DC_MS_OUT) && bi_fly_i[entry]) || (st == DC_MS_FILLED) || (st == DC_MS_INST));
+      // An MSHR that holds a committed store or a locked access installs its fill anyway
+      assign bi_mark[entry] = bi_hit[entry] && !has_store[entry] && !lk_q[entry];
+      assign bi_except_o[entry] = bi_hit[entry] && (has_store[entry] || lk_q[entry]);
+      assign bi_served[entry] = bi_mark[entry] && ((st == DC_MS_FILLED) || (st == DC_MS_INST));
+      assign filled[entry] = (st == DC_MS_FILLED) || (st == DC_MS_INST);
       assign ending[entry] = (st == DC_MS_INST) ||
-          (fill_end && (fill_idx == entry) && (st == DC_MS_OUT)) || (bi_hit[entry] && (st == DC_MS_FILLED));
+          (fill_end && (fill_idx == entry) && (st == DC_MS_OUT)) || (bi_mark[entry] && (st == DC_MS_FILLED));
       assign rd_ok[entry] = (st == DC_MS_REQ) && (blk_q[entry] == {WBB_N{1'b0}});
       assign serveable_o[entry] = (st == DC_MS_FILLED) || (st == DC_MS_DONE);
       assign mark_o[entry] = mark_q[entry];
@@ -281,6 +299,7 @@ module jc_dc_mshr #(
     reg followed;
     reg [DC_MO_W-1:0] outcome;
     reg [MSHR_IDX_W-1:0] idx;
+    reg writer;
 
     req_alloc = {REQ_N{1'b0}};
     req_alloc_vec = {(REQ_N * MSHR_N) {1'b0}};
@@ -314,13 +333,23 @@ module jc_dc_mshr #(
         end
       end
 
-      if (!followed) begin
+      // A store or locked access retries in the cycle in which a back-invalidate of its line arrives
+      writer = (kind == DC_MK_STORE) || ((req == 0) && (kind == DC_MK_TOUCH) && req_lock_i);
+
+      if (!followed && writer && bi_valid_i && (bi_line_i == line)) begin
+        outcome = DC_MO_BUSY;
+        idx = encode(match);
+      end else if (!followed) begin
         if (|match) begin
           idx = encode(match);
-          // A miss that ends in this cycle takes no store, locked access or walk; a load still
-          // joins and is served from the line buffer
-          outcome = ((kind != DC_MK_LOAD) && (kind != DC_MK_PF) && (|(match & ending))) ? DC_MO_BUSY :
-              DC_MO_OK;
+          // A load joins only until the last beat, so the waiters to serve are known then. A
+          // miss that ends in this cycle takes no store, locked access or walk, and a store or
+          // locked access never joins a fill that is not to be installed.
+          if ((kind == DC_MK_LOAD) || (kind == DC_MK_PF)) begin
+            outcome = (|(match & filled)) ? DC_MO_BUSY : DC_MO_OK;
+          end else begin
+            outcome = ((|(match & ending)) || (writer && (|(match & noinst_q)))) ? DC_MO_BUSY : DC_MO_OK;
+          end
         end else begin
           case (allocs)
             2'd0: pick = free0;
@@ -366,8 +395,9 @@ module jc_dc_mshr #(
     end
   end
 
-  // Store bytes merged by the main pipe
+  // Store bytes merged by the main pipe, and a locked access that waits on an MSHR
   wire st_merge = req_ok[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_STORE);
+  wire lk_join = req_ok[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_TOUCH) && req_lock_i;
   wire [MSHR_IDX_W-1:0] st_idx = rsp_idx_o[0+:MSHR_IDX_W];
   wire [LINE_BYTES-1:0] st_line_mask = {{(LINE_BYTES - DC_WORD_BYTES) {1'b0}}, st_mask_i} <<
       {st_word_i, 3'b000};
@@ -382,22 +412,6 @@ module jc_dc_mshr #(
       for (index = 0; index < WBB_N; index = index + 1) begin
         req_blk[req*WBB_N+index] = wbb_busy_i[index] && (wbb_lines_i[index*LINE_ADDR_W+:LINE_ADDR_W] ==
             req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W]) && !wbb_free_i[index];
-      end
-    end
-  end
-
-  // Requests for a line whose back-invalidate is pending or arriving
-  reg [REQ_N-1:0] req_bi;
-  integer slot;
-
-  always @(*) begin
-    for (req = 0; req < REQ_N; req = req + 1) begin
-      req_bi[req] = bi_valid_i && (bi_line_i == req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W]);
-      for (slot = 0; slot < DC_BI_N; slot = slot + 1) begin
-        if (bi_pend_i[slot] && (bi_pend_lines_i[slot*LINE_ADDR_W+:LINE_ADDR_W] ==
-                                req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W])) begin
-          req_bi[req] = 1'b1;
-        end
       end
     end
   end
@@ -482,6 +496,13 @@ module jc_dc_mshr #(
     end
   endgenerate
 
+  // PTE word of a walk that waited on a fill that is not installed
+  wire [DC_BEAT_DATA_W-1:0] wk_beat = (wk_rd_word_i[2:1] == 2'd0) ? g_beat[0].data_q[wk_rd_idx_i] :
+                                      (wk_rd_word_i[2:1] == 2'd1) ? g_beat[1].data_q[wk_rd_idx_i] :
+                                      (wk_rd_word_i[2:1] == 2'd2) ? g_beat[2].data_q[wk_rd_idx_i] :
+                                      g_beat[3].data_q[wk_rd_idx_i];
+  assign wk_rd_data_o = wk_rd_word_i[0] ? wk_beat[XLEN+:XLEN] : wk_beat[0+:XLEN];
+
   assign srv_data_o = (srv_beat_i == 2'd0) ? g_beat[0].data_q[srv_idx_i] :
                       (srv_beat_i == 2'd1) ? g_beat[1].data_q[srv_idx_i] :
                       (srv_beat_i == 2'd2) ? g_beat[2].data_q[srv_idx_i] :
@@ -511,23 +532,23 @@ module jc_dc_mshr #(
         end
         alloc = |alloc_by;
         fill_last = fill_end && (fill_idx == IDX) && (state_q[entry] == DC_MS_OUT);
-        noinst = noinst_q[entry] || bi_hit[entry];
+        noinst = noinst_q[entry] || bi_mark[entry];
         stored = has_store[entry] || (st_merge && (st_idx == IDX));
         // A retried install whose line a back-invalidate named meanwhile is not tried again
         inst_drop = inst_end_valid_i && !inst_end_done_i && (inst_end_idx_i == IDX) && noinst;
         to_done = (fill_last && (dc_fill_err_i || (noinst && !stored))) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored) ||
+            (bi_mark[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored) ||
             (inst_end_valid_i && inst_end_done_i && (inst_end_idx_i == IDX));
         to_done_err = fill_last && dc_fill_err_i;
         done_now[entry] = to_done;
         done_err_now[entry] = to_done_err;
         // Ended by a back-invalidate, with the line not installed
         done_bi_now[entry] = (fill_last && !dc_fill_err_i && noinst && !stored) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored);
-        // A store's line that a back-invalidate kept from installing is read again; jc_ra
-        // sees the new read as a new allocation
+            (bi_mark[entry] && (state_q[entry] == DC_MS_FILLED) && !stored) || (inst_drop && !stored);
+        // A store's line that a back-invalidate kept from installing would be read again, which
+        // the marking rule never lets happen; jc_ra would see the read as a new allocation
         refetch_now[entry] = stored && ((fill_last && !dc_fill_err_i && noinst) ||
-            (bi_hit[entry] && (state_q[entry] == DC_MS_FILLED)) || inst_drop);
+            (bi_mark[entry] && (state_q[entry] == DC_MS_FILLED)) || inst_drop);
       end
 
       always @(posedge clk_i or negedge rst_ni) begin
@@ -536,6 +557,7 @@ module jc_dc_mshr #(
           pf_q[entry] <= 1'b0;
           ra_walk_q[entry] <= 1'b0;
           noinst_q[entry] <= 1'b0;
+          lk_q[entry] <= 1'b0;
           mark_q[entry] <= 1'b0;
           err_q[entry] <= 1'b0;
           blk_q[entry] <= {WBB_N{1'b0}};
@@ -547,6 +569,7 @@ module jc_dc_mshr #(
           if (alloc) begin
             state_q[entry] <= DC_MS_REQ;
             noinst_q[entry] <= 1'b0;
+            lk_q[entry] <= 1'b0;
             mark_q[entry] <= 1'b0;
             err_q[entry] <= 1'b0;
             smask_q[entry] <= {LINE_BYTES{1'b0}};
@@ -555,7 +578,6 @@ module jc_dc_mshr #(
                 line_q[entry] <= req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W];
                 hart_q[entry] <= req_hart_i[req*HART_W+:HART_W];
                 blk_q[entry] <= req_blk[req*WBB_N+:WBB_N];
-                noinst_q[entry] <= req_bi[req];
               end
             end
           end
@@ -566,6 +588,9 @@ module jc_dc_mshr #(
           if (st_merge && (st_idx == IDX)) begin
             smask_q[entry] <= (alloc ? {LINE_BYTES{1'b0}} : smask_q[entry]) | st_line_mask;
           end
+          if (lk_join && (st_idx == IDX)) begin
+            lk_q[entry] <= 1'b1;
+          end
 
           // Read issued
           if (rd_take && (dc_rd_req_mshr_o == IDX)) begin
@@ -573,7 +598,7 @@ module jc_dc_mshr #(
           end
 
           // Back-invalidate: the fill in flight is not installed
-          if (bi_hit[entry]) begin
+          if (bi_mark[entry]) begin
             noinst_q[entry] <= 1'b1;
             if (state_q[entry] == DC_MS_FILLED) begin
               if (stored) begin
@@ -622,11 +647,12 @@ module jc_dc_mshr #(
             end
           end
 
-          // Free once every waiter is served
-          if ((state_q[entry] == DC_MS_DONE) && !has_waiter_i[entry]) begin
+          // Free once every waiter is served and every walk has read its word
+          if ((state_q[entry] == DC_MS_DONE) && !has_waiter_i[entry] && !wk_hold_i[entry]) begin
             state_q[entry] <= DC_MS_FREE;
             pf_q[entry] <= 1'b0;
             ra_walk_q[entry] <= 1'b0;
+            lk_q[entry] <= 1'b0;
             smask_q[entry] <= {LINE_BYTES{1'b0}};
           end
         end

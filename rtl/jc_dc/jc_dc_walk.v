@@ -30,17 +30,23 @@ module jc_dc_walk (
     rpt_mshr_i,
     rpt_aborted_i,
     done_vec_i,
-    done_err_vec_i
+    done_err_vec_i,
+    done_bi_vec_i,
+    wk_hold_o,
+    wk_rd_idx_o,
+    wk_rd_word_o,
+    wk_rd_data_i
 );
 
   `include "jc_params.vh"
   `include "jc_dc_defs.vh"
 
-  localparam ST_W = 2;
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_PEND = 2'd1;
-  localparam [1:0] ST_FLIGHT = 2'd2;
-  localparam [1:0] ST_WAIT = 2'd3;
+  localparam ST_W = 3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_PEND = 3'd1;
+  localparam [2:0] ST_FLIGHT = 3'd2;
+  localparam [2:0] ST_WAIT = 3'd3;
+  localparam [2:0] ST_FILL = 3'd4;
 
   input wire clk_i;
   input wire rst_ni;
@@ -78,6 +84,13 @@ module jc_dc_walk (
   // MSHR completions
   input wire [MSHR_N-1:0] done_vec_i;
   input wire [MSHR_N-1:0] done_err_vec_i;
+  input wire [MSHR_N-1:0] done_bi_vec_i;
+
+  // A walk whose fill is not installed takes its PTE from the MSHR's line buffer
+  output reg [MSHR_N-1:0] wk_hold_o;
+  output wire [MSHR_IDX_W-1:0] wk_rd_idx_o;
+  output wire [L1D_BANK_W-1:0] wk_rd_word_o;
+  input wire [XLEN-1:0] wk_rd_data_i;
 
   reg [ST_W-1:0] state_q[0:WALKERS-1];
   reg [PADDR_W-1:3] paddr_q[0:WALKERS-1];
@@ -111,6 +124,21 @@ module jc_dc_walk (
   end
 
   assign wk_valid_o = |pend;
+
+  // One walk a cycle reads its word from a fill that is not installed; the MSHR stays until then
+  wire [0:0] fill_pick = (state_q[0] == ST_FILL) ? 1'b0 : 1'b1;
+  assign wk_rd_idx_o  = mshr_q[fill_pick];
+  assign wk_rd_word_o = paddr_q[fill_pick][LINE_OFF_W-1:3];
+  integer hold;
+
+  always @(*) begin
+    wk_hold_o = {MSHR_N{1'b0}};
+    for (hold = 0; hold < WALKERS; hold = hold + 1) begin
+      if ((state_q[hold] == ST_WAIT) || (state_q[hold] == ST_FILL)) begin
+        wk_hold_o[mshr_q[hold]] = 1'b1;
+      end
+    end
+  end
   assign wk_paddr_o = paddr_q[wk_id_o];
   assign wk_hart_o = hart_q[wk_id_o];
   assign wk_nomiss_o = nomiss_q[wk_id_o];
@@ -177,9 +205,18 @@ module jc_dc_walk (
               rsp_data_q[idx] <= {XLEN{1'b0}};
               rsp_err_q[idx] <= 1'b1;
               rsp_miss_q[idx] <= 1'b0;
+            end else if (done_bi_vec_i[mshr_q[idx]]) begin
+              state_q[idx] <= ST_FILL;
             end else begin
               state_q[idx] <= ST_PEND;
             end
+          end
+          if ((state_q[idx] == ST_FILL) && (fill_pick == ID)) begin
+            state_q[idx] <= ST_IDLE;
+            rsp_q[idx] <= 1'b1;
+            rsp_data_q[idx] <= wk_rd_data_i;
+            rsp_err_q[idx] <= 1'b0;
+            rsp_miss_q[idx] <= 1'b0;
           end
           if (rsp_q[idx] && (rsp_pick == ID)) begin
             rsp_q[idx] <= 1'b0;
