@@ -105,6 +105,7 @@ module jc_dc_bench
   logic bi_inv_valid;
   logic [1:0] bi_inv_slot;
   logic [33:0] bi_inv_line;
+  logic [15:0] bi_inv_fly;
   logic bi_dc_done_valid;
   logic [1:0] bi_dc_done_slot;
   logic bi_fe_done_valid;
@@ -346,6 +347,7 @@ module jc_dc_bench
       .bi_inv_valid_i    (bi_inv_valid),
       .bi_inv_slot_i     (bi_inv_slot),
       .bi_inv_line_i     (bi_inv_line),
+      .bi_inv_fly_i      (bi_inv_fly),
       .bi_dc_done_valid_o(bi_dc_done_valid),
       .bi_dc_done_slot_o (bi_dc_done_slot),
       .err_evt_valid_o   (dc_evt_valid),
@@ -472,6 +474,7 @@ module jc_dc_bench
       .bi_inv_valid_o      (bi_inv_valid),
       .bi_inv_slot_o       (bi_inv_slot),
       .bi_inv_line_o       (bi_inv_line),
+      .bi_inv_fly_o        (bi_inv_fly),
       .bi_dc_done_valid_i  (bi_dc_done_valid),
       .bi_dc_done_slot_i   (bi_dc_done_slot),
       .bi_fe_done_valid_i  (bi_fe_done_valid),
@@ -653,6 +656,9 @@ module jc_dc_bench
       .rd_mshr_i        (dc_rd_mshr),
       .rd_line_i        (dc_rd_line),
       .rd_pf_i          (dc_rd_pf),
+      .ar_valid_i       (arvalid),
+      .ar_ready_i       (arready),
+      .ar_line_i        (araddr[39:6]),
       .fill_beat_valid_i(dc_fill_valid),
       .fill_beat_ready_i(dc_fill_ready),
       .fill_beat_mshr_i (dc_fill_mshr),

@@ -203,6 +203,16 @@ logic [33:0] dir_bi_q[$];
 bit fl_hold = 1'b0;
 longint unsigned last_fill_t[longint];
 
+// An L2 that takes one line back after each read of it that it accepts, or after each response
+logic [33:0] bi_each_line = '1;
+int bi_each_read_n = 0;
+int bi_each_rsp_n = 0;
+longint unsigned bi_each_due = 0;
+logic [39:0] dir_walk_q[$];
+int unsigned n_walk_done = 0;
+logic [63:0] walk_last_data;
+bit walk_last_err;
+
 // Outcome of every load by LQ entry, for the script
 logic [2:0] lq_status[32];
 logic [63:0] lq_data[32];
@@ -430,7 +440,25 @@ task automatic step();
       lk_out = 1'b0;
       n_lk_done++;
     end
-    if (ptw_rsp_valid) walk_out[ptw_rsp_id] = 1'b0;
+    if (ptw_rsp_valid) begin
+      walk_out[ptw_rsp_id] = 1'b0;
+      walk_last_data = ptw_rsp_data;
+      walk_last_err = ptw_rsp_err;
+      n_walk_done++;
+    end
+    if (arvalid && arready && araddr[39:6] == bi_each_line && bi_each_read_n > 0) begin
+      dir_bi_q.push_back(bi_each_line);
+      bi_each_read_n--;
+    end
+    // The next one follows the response in the next cycle
+    if (bi_rsp_valid && bi_rsp_ready && bi_rsp_addr == bi_each_line && bi_each_rsp_n > 0) begin
+      bi_each_due = cyc;
+      bi_each_rsp_n--;
+    end
+    if (bi_each_due != 0 && cyc >= bi_each_due) begin
+      dir_bi_q.push_back(bi_each_line);
+      bi_each_due = 0;
+    end
     if (clean_done) begin
       clean_out = 1'b0;
       n_clean_done++;
@@ -459,6 +487,12 @@ task automatic step();
     drive();
   end
 endtask
+
+// An MSHR that holds a committed store's bytes is never kept from installing, so it never
+// reads its line again
+always @(posedge clk)
+  if (rst_sync_n && (u_dut.u_mshr.refetch_now != '0))
+    fail($sformatf("MSHRs %016b read their line again with stores merged", u_dut.u_mshr.refetch_now));
 
 bit first_cycle_ok = 1'b0;
 
@@ -705,6 +739,14 @@ task automatic drive();
   // Page-table reads
   if (ptw_valid && ptw_ready) begin
     ptw_valid <= 1'b0;
+  end else if (!ptw_valid && !walk_out[0] && dir_walk_q.size() != 0) begin
+    walk_out[0] = 1'b1;
+    ptw_valid <= 1'b1;
+    ptw_id <= 1'b0;
+    ptw_hart <= 1'b0;
+    ptw_paddr <= dir_walk_q.pop_front();
+    ptw_ra <= 1'b0;
+    ptw_nomiss <= 1'b0;
   end else if (!ptw_valid && rand_on && chance(p_walk)) begin
     int w = int'(rng.below(2));
     if (!walk_out[w]) begin
@@ -884,6 +926,121 @@ task automatic do_bi(logic [33:0] l);
   phase = $sformatf("back-invalidate of 0x%09h", l);
   dir_bi_q.push_back(l);
   while (dir_bi_q.size() != 0 || bi_out != 0) tick(1);
+endtask
+
+// Each access to a line that the L2 takes back after every read it accepts completes after at
+// most two reads of the line
+task automatic progress_case(string what, int kind, logic [33:0] l, bit each_rsp, int hold);
+  int reads0 = reads_of(l);
+  int unsigned prior;
+  int n_bis;
+  logic [39:0] a = {l, 6'h18};
+  phase = what;
+  $display("%s: %s on line 0x%09h at cycle %0d", NAME, what, l, cyc);
+  bi_each_line = l;
+  bi_each_read_n = 40;
+  bi_each_rsp_n = each_rsp ? 40 : 0;
+  case (kind)
+    0: begin
+      st_req_t s;
+      s.hart = 0;
+      s.addr = a;
+      s.mask = 8'hFF;
+      s.data = 64'h5707_E000_0000_0000 | 64'(reads0);
+      prior = n_wb_line(l);
+      dir_st_q.push_back(s);
+      for (int n = 0; n < 5000 && n_wb_line(l) == prior; n++) tick(1);
+      expect_true(n_wb_line(l) != prior, $sformatf("%s: the store never left in a write-back", what));
+    end
+    1, 2: begin
+      lk_req_t k;
+      k.hart = 0;
+      k.kind = (kind == 1) ? LK_AMO : LK_LR;
+      k.addr = a;
+      k.size = 2'd3;
+      k.op = AMO_ADD;
+      k.src = 64'd1;
+      k.killed = 1'b0;
+      prior = n_lk_done;
+      dir_lk_q.push_back(k);
+      for (int n = 0; n < 5000 && n_lk_done == prior; n++) tick(1);
+      expect_true(n_lk_done != prior, $sformatf("%s: the locked access did not complete", what));
+      if (kind == 2) begin
+        do_lock(0, LK_SC, a, 2'd3, 0, 64'h5C);
+        expect_true(lk_last_resv, $sformatf("%s: the SC after the LR failed", what));
+      end
+    end
+    3: begin
+      prior = n_walk_done;
+      dir_walk_q.push_back(a);
+      for (int n = 0; n < 5000 && n_walk_done == prior; n++) tick(1);
+      expect_true(n_walk_done != prior, $sformatf("%s: the walk did not complete", what));
+      expect_true(!walk_last_err, $sformatf("%s: the walk ended with an error", what));
+    end
+    default: begin
+      // A load's fill is met first, then a store waits for that MSHR and reads again
+      ld_req_t r;
+      st_req_t s;
+      r.hart = 0;
+      r.addr = a;
+      r.size = 2'd3;
+      dir_ld_q.push_back(r);
+      // The store comes once the back-invalidate has marked the load's MSHR
+      for (int n = 0; n < 200 && bi_out == 0; n++) tick(1);
+      tick(4);
+      s.hart = 0;
+      s.addr = a;
+      s.mask = 8'h0F;
+      s.data = 64'h1D;
+      prior = n_wb_line(l);
+      // Hold the first response, so that the store's own read waits in jc_biu for it
+      bi_rsp_hold_set(1'b1);
+      dir_st_q.push_back(s);
+      tick(80 + hold);
+      bi_rsp_hold_set(1'b0);
+      for (int n = 0; n < 5000 && n_wb_line(l) == prior; n++) tick(1);
+      expect_true(n_wb_line(l) != prior, $sformatf("%s: the store never left in a write-back", what));
+    end
+  endcase
+  // The access completed while the L2 still took the line back after every read or response
+  expect_true(bi_each_read_n > 0 && (!each_rsp || bi_each_rsp_n > 0),
+              $sformatf("%s: complete only after the L2 stopped taking the line back", what));
+  n_bis = 80 - bi_each_read_n - bi_each_rsp_n - (each_rsp ? 0 : 40);
+  $display("%s: %s complete after %0d reads and %0d back-invalidates of the line", NAME, what, reads_of(l) - reads0, n_bis);
+  expect_true(n_bis <= 3, $sformatf("%s: %0d back-invalidates of the line before the access completed", what, n_bis));
+  expect_true(reads_of(l) <= reads0 + 2, $sformatf("%s: %0d reads of the line, at most 2 expected", what,
+                                                    reads_of(l) - reads0));
+  bi_each_read_n = 0;
+  bi_each_rsp_n = 0;
+  wait_quiet(what);
+endtask
+
+function automatic int n_wb_line(logic [33:0] l);
+  return wb_of_line.exists(longint'(l)) ? wb_of_line[longint'(l)] : 0;
+endfunction
+
+task automatic progress_cases();
+  string names[5] = '{"store_meets_bi_each_read", "amo_meets_bi_each_read", "lrsc_meets_bi_each_read",
+                      "walk_meets_bi_each_read", "store_after_marked_load"};
+  set_latency(30, 40);
+  for (int k = 0; k < 5; k++) begin
+    progress_case(names[k], k, spare(k, 62), 1'b0, 0);
+    progress_case({names[k], "_and_response"}, k, spare(k + 5, 62), 1'b1, 0);
+  end
+  // The store's read waits in jc_biu for the held response, which ends in each phase of its
+  // select and check stages
+  for (int h = 1; h < 4; h++) progress_case($sformatf("store_after_marked_load_and_response_%0d", h), 4, spare(h, 63), 1'b1, h);
+  // bi_meets_failed_excepted_fill: a back-invalidate waits for a store's fill that ends in an error
+  begin
+    int prior = ev_count[EV_BUS_ST_FILL];
+    bi_each_line = err_pool[1];
+    bi_each_read_n = 1;
+    do_store(0, {err_pool[1], 6'h08}, 8'hFF, 64'h2);
+    wait_quiet("bi_meets_failed_excepted_fill");
+    expect_true(ev_count[EV_BUS_ST_FILL] > prior, "bi_meets_failed_excepted_fill: no BUS_ST_FILL event");
+    bi_each_read_n = 0;
+  end
+  set_latency(4, 40);
 endtask
 
 task automatic arm_inj(int target, bit dbl, int b0, int b1);
@@ -1237,15 +1394,17 @@ task automatic protocol_cases();
   expect_true(dst == ST_HIT && dv == 64'h5EED_0000_0000_0003,
               $sformatf("bi_meets_miss_during_bi: store not installed, load got %0d 0x%016h", dst, dv));
 
-  // lr_meets_uninstalled_fill: an LR misses and a back-invalidate meets its fill. The LR reads
-  // the line again after the response and sets no reservation, so the SC fails.
+  // lr_meets_back_invalidate: an LR misses and a back-invalidate arrives while its read is on the
+  // bus. The MSHR holds a locked access, so its fill installs, the LR completes after that one
+  // read and reserves the line, and an SC right after it succeeds, because the lookup waits for
+  // the protection of the line.
   l = spare(1, 50);
   a = {l, 6'h20};
   set_latency(30, 30);
   begin
     lk_req_t k;
     int prior = n_lk_done;
-    int reads0 = fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0;
+    int reads0 = reads_of(l);
     k.hart = 0;
     k.kind = LK_LR;
     k.addr = a;
@@ -1254,15 +1413,15 @@ task automatic protocol_cases();
     tick(12);
     dir_bi_q.push_back(l);
     while (n_lk_done == prior) tick(1);
-    expect_true(fill_reads[longint'(l)] >= reads0 + 2,
-                $sformatf("lr_meets_uninstalled_fill: LR done after %0d reads of its line, expected 2",
-                          fill_reads[longint'(l)] - reads0));
+    expect_true(reads_of(l) == reads0 + 1,
+                $sformatf("lr_meets_back_invalidate: LR done after %0d reads of its line, expected 1", reads_of(l) - reads0));
+    expect_true(bi_out != 0, "lr_meets_back_invalidate: the back-invalidate completed before the LR");
   end
-  wait_quiet("lr_meets_uninstalled_fill");
   do_lock(0, LK_SC, a, 2'd3, 0, 64'h4C52);
-  expect_true(!lk_last_resv, "lr_meets_uninstalled_fill: SC after the LR found a reservation");
+  expect_true(lk_last_resv, "lr_meets_back_invalidate: SC right after the LR found no reservation");
+  wait_quiet("lr_meets_back_invalidate");
+  expect_refetch("lr_meets_back_invalidate", a, reads_of(l), 1'b1, 64'h4C52);
   set_latency(4, 40);
-  wait_quiet("lr_meets_uninstalled_fill");
 
   // bi_meets_filled_line: a back-invalidate lands while the fill of its line serves its loads or
   // installs, swept over the cycles after the last beat, with the fill response held or not. The
@@ -1612,6 +1771,8 @@ initial begin
   report("protocol cases");
   bi_line_states();
   report("back-invalidate line states");
+  progress_cases();
+  report("progress under back-invalidates");
 
   // Second random phase: prefetch cap 3, more back-invalidates, kills and cleans, and a reset
   apb_write(12'h010, 32'h0000_0302);

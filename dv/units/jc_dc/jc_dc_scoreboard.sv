@@ -98,6 +98,9 @@ module jc_dc_scoreboard #(
     input logic [3:0] rd_mshr_i,
     input logic [33:0] rd_line_i,
     input logic rd_pf_i,
+    input logic ar_valid_i,
+    input logic ar_ready_i,
+    input logic [33:0] ar_line_i,
     input logic fill_beat_valid_i,
     input logic fill_beat_ready_i,
     input logic [3:0] fill_beat_mshr_i,
@@ -633,11 +636,15 @@ module jc_dc_scoreboard #(
       end
       rd_busy[rd_mshr_i] = 1'b1;
       rd_line[rd_mshr_i] = rd_line_i;
-      rd_issue_t[rd_mshr_i] = cyc;
+      rd_issue_t[rd_mshr_i] = FAR;
       rd_err[rd_mshr_i] = 1'b0;
       rd_next_beat[rd_mshr_i] = 0;
       pass();
     end
+
+    // A line read is issued when jc_biu presents it on AR, which may be long after the request
+    if (ar_valid_i && ar_ready_i)
+      for (int m = 0; m < 16; m++) if (rd_busy[m] && rd_line[m] == ar_line_i && rd_issue_t[m] == FAR) rd_issue_t[m] = cyc;
 
     // jc_ra's fill pulse follows the last beat by one cycle
     if (fill_pulse_due != fill_valid_i || (fill_valid_i && fill_mshr_i != fill_pulse_mshr))
@@ -750,8 +757,8 @@ module jc_dc_scoreboard #(
       bi_slot_t[bi_inv_slot_i] = cyc;
       bi_arrive_t[l] = cyc;
       if (l == trace_line) $display("%s trace %0d: back-invalidate arrives", NAME, cyc);
-      for (int h = 0; h < 2; h++) disturb(h, bi_inv_line_i);
-      // An LR whose miss the back-invalidate meets reserves nothing
+      // The lookup clears the reservations of the line with its line event. An LR that the
+      // back-invalidate meets may keep its reservation until then, within the protection.
       if (lk_busy && lk_kind == LK_LR && lk_addr[39:6] == bi_inv_line_i) lk_bi_met = 1'b1;
     end
     if (bi_done_valid_i) begin
