@@ -7,6 +7,7 @@ module jc_dc_mshr_formal (
     input logic [3*34-1:0] req_line_i,
     input logic [2:0] req_hart_i,
     input logic req_ra_i,
+    input logic req_lock_i,
     input logic [2:0] st_word_i,
     input logic [7:0] st_mask_i,
     input logic [63:0] st_data_i,
@@ -16,9 +17,11 @@ module jc_dc_mshr_formal (
     input logic [7:0] wbb_free_i,
     input logic bi_valid_i,
     input logic [33:0] bi_line_i,
-    input logic [3:0] bi_pend_i,
-    input logic [4*34-1:0] bi_pend_lines_i,
+    input logic [15:0] bi_fly_i,
     input logic [15:0] has_waiter_i,
+    input logic [15:0] wk_hold_i,
+    input logic [3:0] wk_rd_idx_i,
+    input logic [2:0] wk_rd_word_i,
     input logic inst_grant_i,
     input logic inst_end_valid_i,
     input logic [3:0] inst_end_idx_i,
@@ -58,6 +61,9 @@ module jc_dc_mshr_formal (
   logic [511:0] inst_rd_data;
   logic [127:0] srv_data;
   logic [15:0] serveable;
+  logic bi_served;
+  logic [15:0] bi_except;
+  logic [63:0] wk_rd_data;
   logic [15:0] mark;
   logic [15:0] err;
   logic rd_valid;
@@ -92,6 +98,7 @@ module jc_dc_mshr_formal (
       .req_line_i(req_line_i),
       .req_hart_i(req_hart_i),
       .req_ra_i(req_ra_i),
+      .req_lock_i(req_lock_i),
       .st_word_i(st_word_i),
       .st_mask_i(st_mask_i),
       .st_data_i(st_data_i),
@@ -103,9 +110,11 @@ module jc_dc_mshr_formal (
       .wbb_free_i(wbb_free_i),
       .bi_valid_i(bi_valid_i),
       .bi_line_i(bi_line_i),
-      .bi_pend_i(bi_pend_i),
-      .bi_pend_lines_i(bi_pend_lines_i),
+      .bi_fly_i(bi_fly_i),
+      .bi_served_o(bi_served),
+      .bi_except_o(bi_except),
       .has_waiter_i(has_waiter_i),
+      .wk_hold_i(wk_hold_i),
       .inst_req_valid_o(inst_req_valid),
       .inst_req_idx_o(inst_req_idx),
       .inst_req_line_o(inst_req_line),
@@ -119,6 +128,9 @@ module jc_dc_mshr_formal (
       .srv_beat_i(srv_beat_i),
       .srv_data_o(srv_data),
       .serveable_o(serveable),
+      .wk_rd_idx_i(wk_rd_idx_i),
+      .wk_rd_word_i(wk_rd_word_i),
+      .wk_rd_data_o(wk_rd_data),
       .mark_o(mark),
       .err_o(err),
       .dc_rd_req_valid_o(rd_valid),
@@ -257,6 +269,8 @@ module jc_dc_mshr_formal (
         assert (!(st[i] == S_REQ || st[i] == S_OUT) || alloc_vec[i] || rpt_q[i]);
         // An MSHR with a waiter is not freed, so no merged load is lost
         assert (!(st[i] == S_FREE && has_store[i]));
+        // A fill that is not to be installed never holds a committed store's bytes
+        assert (!(u_mshr.noinst_q[i] && has_store[i]));
         assert (!(st[i] == S_FREE && (rpt_q[i] || out_q[i])));
       end
       // A pending read names an MSHR that waits for it, with its line
@@ -276,13 +290,13 @@ module jc_dc_mshr_formal (
     end
   end
 
-  // Reachable: a load merged into a read in flight, a miss that ended, and a line read again
-  // for its merged stores in the cycle of its fill pulse
+  // Reachable: a load merged into a read in flight, a miss that ended, and a back-invalidate
+  // that meets a read on the bus which holds merged stores
   always_comb begin
     if (past_valid) begin
       cover (ok_q[1] && st[ok_idx_q[1]] == S_OUT && !alloc_vec[ok_idx_q[1]]);
       cover (done_vec != '0);
-      cover (fill_valid && alloc_vec[fill_mshr]);
+      cover (bi_except != '0);
     end
   end
 
