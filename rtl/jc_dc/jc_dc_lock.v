@@ -348,7 +348,7 @@ module jc_dc_lock #(
   // A line installed for the access while a back-invalidate of it waits stays until the access
   // is done, so that the access runs before the line leaves. The protection ends with an AMO's
   // or SC's write, with the hart's SC or the loss of its reservation after an LR, with a flush
-  // of the hart, or after 64 cycles.
+  // of the hart or its runahead, or after 64 cycles.
   reg ip_valid_q;
   reg [HART_W-1:0] ip_hart_q;
   reg [LINE_ADDR_W-1:0] ip_line_q;
@@ -437,7 +437,7 @@ module jc_dc_lock #(
 
   // Install protection
   always @(*) begin
-    ip_lost = lost_view[ip_hart_q] || (flush_valid_i && (flush_hart_i == ip_hart_q)) ||
+    ip_lost = lost_view[ip_hart_q] || (flush_valid_i && (flush_hart_i == ip_hart_q)) || ra_view[ip_hart_q] ||
         (sc_end && (sc_hart == ip_hart_q)) || ip_access_end || (ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1});
   end
 
