@@ -248,9 +248,12 @@ both harts at the same moment, when it is written to the L1D.
    ROB head, and the store-set predictor is trained.
 3. When a line leaves the L1D (eviction or back-invalidate) or a store of the other hart
    writes it, the executed and uncommitted loads to that line are marked and replay at
-   the ROB head. A load served by a fill that is not installed, because a back-invalidate
-   met its MSHR, is marked the same way unless it is already at its hart's ROB head. So
-   two loads of one address never see new data and then old.
+   the ROB head, except that a line leaving does not mark the load at its hart's ROB head.
+   A load served by a fill that is not installed, because a back-invalidate met its MSHR,
+   is marked the same way unless it is already at its hart's ROB head, and a
+   back-invalidate that meets a fill after its last beat sends the line event of a line
+   leaving, so the loads that the fill served before are marked too. So two loads of one
+   address never see new data and then old.
 4. FENCE, FENCE.TSO and AMOs, LR and SC with aq or rl wait at the ROB head until the
    hart's committed stores have drained, and no younger memory operation of the hart
    issues before they commit.
@@ -262,10 +265,14 @@ both harts at the same moment, when it is written to the L1D.
    line, which stays valid and clean, the L1I is invalidated, and any L1I fill in flight
    is not installed. The hart then refetches.
 7. LR, SC and AMOs execute at the ROB head after the hart's stores drain, as a locked
-   read-modify-write in jc_dc. The reservation is cleared by SC, a trap, a
-   back-invalidate or eviction of the line, and a store, SC or AMO of the other hart to
-   the line. An LR whose miss ends with a fill that is not installed reads the line
-   again after the back-invalidate and sets no reservation. A reserved line is kept from replacement for 64 cycles after the LR.
+   read-modify-write in jc_dc. The reservation is cleared by SC, a trap, the eviction of
+   the line, the invalidation of the line by a back-invalidate, and a store, SC or AMO of
+   the other hart to the line. A reserved line is kept from replacement and from a
+   back-invalidate's invalidation for 64 cycles after the LR, unless a back-invalidate of
+   the line was pending at the LR, and any flush of the hart ends that time. An LR or AMO
+   whose miss a back-invalidate meets on the bus installs its fill, runs on the line, and
+   keeps the line from the back-invalidate in the same way until the AMO or SC has
+   written, so an LR/SC pair or an AMO completes after at most two reads of its line.
 8. I/O loads execute at the ROB head and never take forwarded data. An I/O load waits
    until every older I/O store of its hart has its B response. I/O stores drain in order.
    Neither is ever performed in runahead.
@@ -304,7 +311,8 @@ buffer through the SECDED corrector.
 
 The 16 MSHRs merge misses to one line, so at most one L1D read of a line is in flight.
 Each MSHR keeps a list of waiting loads and a no-install flag that a back-invalidate
-sets.
+sets when it meets the MSHR's read on the bus and the MSHR holds no committed store and no
+locked access.
 
 Write-back buffer
 -----------------
@@ -334,17 +342,23 @@ Bus and back-invalidate
 jc_biu carries the line reads of the 16 MSHRs, one L1I miss per hart and one I/O read,
 and lets several reads share an ARID, relying on in-order return within an ID. It
 checks each read against the write-back buffer before it issues it, and issues no read of
-a line whose back-invalidate is in progress.
+a line whose back-invalidate is in progress. It issues the reads that it held back for a
+back-invalidate before it takes the next back-invalidate of the same line.
 
 The L2 is inclusive and answers an L1D read only when it holds the line exclusively. The
 L1D writes a line it holds with no upgrade request, and a plain AXI4 read does not tell
 the L2 that a write may follow, so this rule is what gives the L1D its write permission.
 
 jc_biu takes up to four back-invalidates at once and sends each line to both jc_dc and
-jc_fe. jc_dc looks the line up through the third tag port, hands a dirty copy to the
-write-back buffer, invalidates the line and sets the no-install flag of a matching MSHR.
-A back-invalidate of a line held by a locked AMO waits until the AMO has written its
-result. jc_fe invalidates its copy and sets the no-install flag of a matching L1I miss.
+jc_fe. jc_dc sets the no-install flag of every MSHR of the line whose read is on the bus
+and that holds no committed store and no locked access. Such a fill serves the loads and
+the walk that wait on it and is dropped. An MSHR that holds a committed store or a locked
+access installs its fill, and jc_dc looks the line up only after that install and, for at
+most 64 cycles, after the locked access has run. The lookup goes through the third tag
+port, hands a dirty copy to the write-back buffer and invalidates the line. A
+back-invalidate of a line held by a locked AMO waits until the AMO has written its
+result. jc_fe invalidates its copy and sets the no-install flag of a matching L1I miss,
+whose fill then serves only the fetch that started the miss.
 jc_biu then waits for the fills of reads that were already on the bus and for the B
 responses of the line's write-backs, and queues the response with its line address.
 Responses leave in the order in which they complete, and the line address tells the L2

@@ -842,16 +842,40 @@ The core responds when all of these hold:
   been received,
 * every write-back of the line that was already waiting for its B response has received
   it,
-* every MSHR or L1I miss for the line that was outstanding when the request was accepted
-  has received its whole fill.
+* every MSHR or L1I miss for the line whose read was on the bus when the request was
+  accepted has received its whole fill,
+* every such MSHR that holds a committed store, an LR or an AMO has installed its line or
+  ended with an error response, and a protection of the line, described below, has ended
+  or has lasted 64 cycles.
 
-A fill that arrives for such a miss serves the loads that wait on it and is not installed.
-A load served by it is marked and replays at its hart's ROB head unless it was already at
-the head, so it can read newer data. A committed store, LR, SC or AMO does not use such a
-fill. It requests the line again after the response. An LR whose miss ended with such a
-fill sets no reservation, so the following SC fails. A request for a line that neither L1
-holds and that no miss or write-back involves, I/O lines included, is answered without AXI
-traffic.
+The fill of a read that was on the bus at the acceptance is not installed, unless its MSHR
+holds a committed store, an LR or an AMO. Such a fill serves, once, the requests that wait
+on it at its last beat: loads, a page walk, which takes its PTE from the fill, and in the
+L1I the fetch that started the miss, provided that its hart has not been flushed since. A
+load served by it is marked and replays at its hart's ROB head unless it was already at the
+head, so it can read newer data. A committed store, LR or AMO never waits on such a fill. It
+waits until the fill is dropped and then reads the line again, and that read is issued after
+the response and installs. A read that the core has requested but not issued on AR at the
+acceptance is issued after the response handshake, before the core takes another
+back-invalidate of the line, and its fill is installed.
+
+An MSHR that holds a committed store, an LR or an AMO installs its fill although the
+back-invalidate met it. The store is merged into the line, the LR or AMO runs on the line,
+and the line then leaves as a line in the cache does. A line installed for an LR or AMO is
+protected until the AMO or the SC after the LR has written or failed, the hart's
+reservation is cleared by another event, the hart is flushed, or 64 cycles have passed, and
+the core invalidates it only then. An SC that comes within that time succeeds.
+
+So a committed store, an LR/SC pair, an AMO, a page walk or an instruction fetch completes
+after at most two reads of its line, whatever the L2 does with the line afterwards, as long
+as the L2 answers each read. A request for a line that neither L1 holds and that no miss or
+write-back involves, I/O lines included, is answered without AXI traffic.
+
+After the last beat of the last read of the line that was on the bus at the acceptance, the
+response waits at most for the serving of the requests that wait on those fills, one a
+cycle, one install, which may wait for a free write-back buffer entry, a protection of the
+line for at most 64 cycles from the later of the acceptance and that install, and the
+write-back of the line with its B response, behind the write-backs issued before it.
 
 .. list-table::
    :header-rows: 1
@@ -866,10 +890,15 @@ traffic.
    * - A write-back of the line waiting for its B response
      - The response waits for that B response.
    * - An MSHR or L1I miss for the line
-     - The fill serves the waiting requests and is not installed, as described above.
-       The response follows the last beat.
+     - Loads, a page walk and the fetch that started an L1I miss are served by the fill,
+       which is not installed. An MSHR that holds a committed store, an LR or an AMO
+       installs its fill, the access is performed on the line, and the line then leaves
+       as a clean or dirty line does. See above.
    * - A line reserved by LR
-     - The reservation is cleared, so the SC fails.
+     - The invalidation waits until the SC, another event that clears the reservation, a
+       flush of the hart, or the end of the 64 cycles after the LR, and then clears the
+       reservation. An SC within that time succeeds. An LR made while a back-invalidate of
+       the line is pending gives no such wait.
    * - A line held by a locked AMO
      - The invalidation waits until the AMO has written its result to the line. The line
        then leaves with that result in its write-back. The AMO is performed once and
@@ -1684,9 +1713,11 @@ Where requests meet
    * - Two harts, LR/SC
      - Each hart has one reservation on a 64-byte line. A store, SC or AMO of the other
        hart to the line clears it. An SC succeeds only with a valid reservation and the
-       LR's own address. A reserved line is kept from replacement for 64 cycles after
-       the LR. A trap of the hart clears its reservation, and runahead entry and exit
-       do not.
+       LR's own address. A reserved line is kept from replacement and from a
+       back-invalidate for 64 cycles after the LR, unless a back-invalidate of the line
+       was pending at the LR, and any flush of the hart ends that time. A back-invalidate
+       clears the reservation when it invalidates the line. A trap of the hart clears its
+       reservation, and runahead entry and exit do not.
    * - Two harts, AMOs on one line
      - Each AMO is a locked read-modify-write in the L1D and they are performed one after
        the other in either order. An AMO clears the other hart's reservation on the line.

@@ -320,9 +320,8 @@ Rules for the specification
 The models hold these rules. Each one must appear in the specification, and
 the RTL must implement it as written. Rules B1 to B11 concern the bus and the
 L2, and rules P1 to P13 the L1D pipeline. Rules B1, B4, B5, B7, B10, P4, P5,
-P6, P10 and P11 were changed after the models were first checked, and both models were
-then changed to match and checked again (see `Results`_). `Changes after the models`_
-gives each change, its reason and the test that covers it.
+P6, P7, P10, P11 and P12 differ from the form that the models first checked.
+`Changes after the models`_ gives each change, its reason and the test that covers it.
 
 B1. No L1D read of a line is issued while the write-back buffer holds a
 write-back of that line, sent or not. No L1I read of a line is issued while a
@@ -338,17 +337,26 @@ write-back per line.
 B3. The core matches every R burst to its requester through a FIFO per ARID
 in AR order. An L1D fill and an L1I fill may share an ARID.
 
-B4. When the core accepts a back-invalidate, it marks every MSHR and L1I miss
-of the line not to install its fill. An MSHR or L1I miss that is allocated
-for the line while the back-invalidate is pending is marked in the same way
-when it is allocated. The miss itself is not stalled, but its read is held in
-jc_biu until the response handshake, as is every read of the line that is
-requested from the capture of the request to that handshake.
+B4. When the core accepts a back-invalidate, it marks not to install its fill
+every MSHR and L1I miss of the line whose read is on the bus (its AR handshake
+has happened and its fill is neither installed nor dropped) and that holds no
+committed store and no locked access (LR or AMO). An MSHR of the line whose
+read is on the bus and that holds either is excepted: it is not marked and
+installs its fill. A read that is requested but not issued, which includes
+every read of the line requested from the capture of the request to its
+response handshake, is held in jc_biu until that handshake and is never
+marked. jc_biu issues the reads that it held for a back-invalidate before it
+captures the next back-invalidate of the same line. A drain, LR or AMO that
+looks the MSHRs up in the cycle in which the back-invalidate reaches jc_dc
+retries.
 
-B5. A fill that is marked not to install serves the loads that wait on it
-and is then dropped. An LR, SC, AMO, committed store or walk that waits on it
-is not served by it and looks the line up again, so it reads the line again
-after the response.
+B5. A fill that is marked not to install serves, once, the requests that wait
+on it at its last beat and is then dropped: loads, a walk, which takes its
+PTE from the fill's line buffer, and the fetch that started an L1I miss if its
+hart has had no flush since. A committed store, LR or AMO never joins a marked
+MSHR. It retries until that MSHR is freed and then allocates a new one, whose
+read is held under B4 and installs. So a committed store, LR/SC pair or AMO
+needs at most two reads of its line.
 
 B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
 copy is copied into the write-back buffer first, and the lookup waits while
@@ -361,10 +369,13 @@ B7. The core sends the back-invalidate response when its lookup has finished,
 every read of the line that was on the bus when the request was accepted has
 received its last beat, and every write-back of the line has received its B.
 This includes a write-back that an eviction or a clean started before the
-request arrived. jc_dc reports its lookup done once jc_biu has taken every
-write-back of the line, and jc_biu waits for the reads and the B responses.
-MSHRs and L1I misses of the line whose reads are held under B4 do not delay
-the response.
+request arrived. jc_dc starts the lookup once every MSHR that B4 excepted has
+installed its line or ended with an error response, and while the line is
+protected (P12) it waits at most 64 cycles from the later of the
+back-invalidate's arrival in jc_dc and the last of those installs. jc_dc
+reports its lookup done once jc_biu has taken every write-back of the line,
+and jc_biu waits for the reads and the B responses. MSHRs and L1I misses of
+the line whose reads are held under B4 do not delay the response.
 
 B8. The L2 answers reads and write-backs without waiting for a back-invalidate
 response.
@@ -409,17 +420,22 @@ P5. A drain, LR, SC or AMO read is not started when it would read its bank in
 the cycle in which the access ahead writes that bank. It reads the array after
 that write, so it sees the written word without a bypass.
 
-P6. A load that misses in the cycle in which the MSHR of its line delivers
-its fill (its last beat, its install or a back-invalidate that ends it) joins
-that MSHR and is served from its line buffer. An MSHR is freed only in a
-cycle in which no load waits on it, and a load that joins in one cycle is
-counted as waiting from the next, before the MSHR can be freed. A drain,
-locked access or walk that misses in that cycle does not join and retries.
+P6. A load that misses in the cycle in which the MSHR of its line receives its
+last beat joins that MSHR and is served from its line buffer. After that cycle
+the MSHR takes no new load, and a load that misses on its line replays. An
+MSHR is freed only in a cycle in which no load waits on it, and a load that
+joins in one cycle is counted as waiting from the next, before the MSHR can be
+freed. A drain, locked access or walk that misses in a cycle in which the miss
+ends (its last beat, its install, or a back-invalidate that marks it after the
+last beat) does not join and retries.
 
 P7. When a line leaves the L1D (eviction or back-invalidate) or the other
 hart's store or SC writes it, every uncommitted load of the line that has read
-its data is marked. This includes loads in LW and loads whose DA read is in
-that same cycle, not only executed loads.
+its data is marked, except that a line leaving does not mark the load at its
+hart's ROB head. This includes loads in LW and loads whose DA read is in that
+same cycle, not only executed loads. A back-invalidate that marks an MSHR of
+the line after its last beat sends the event of a line leaving at its lookup,
+although the line is not in the L1D, because the fill may have served loads.
 
 P8. A load served by a fill that is not installed is marked unless it is at
 the ROB head. A marked load replays through a hart flush when it reaches the
@@ -434,21 +450,28 @@ fails at once. An SC with one decides in its read cycle and locks the line
 from that read to its write, so nothing can clear the reservation between
 them. An SC whose reservation was cleared before its read fails.
 
-P11. The reservation is cleared by the SC, by the eviction or the
-back-invalidate of the line and by a store or SC write of the other hart to
-the line in its write cycle. An LR served by a fill that is not installed sets
-no reservation.
+P11. The reservation is cleared by the SC, by the eviction of the line, by the
+invalidation of the line in a back-invalidate's lookup (not by its arrival)
+and by a store or SC write of the other hart to the line in its write cycle.
+An LR served by a fill that is not installed sets no reservation, and under B5
+no LR waits on such a fill.
 
-P12. While a reservation is protected (64 cycles after the LR), no fill picks
-the reserved line as its victim.
+P12. A line is protected from the LR that reserves it, if no back-invalidate
+of the line is pending then, and from the install of an MSHR that B4 excepted
+for an LR or AMO, until the first of: the AMO's or SC's write or the SC's
+failure, the clearing of the reservation by another event, a flush of the hart
+or its runahead, and 64 cycles. While a line is protected, no fill picks it as
+its victim and a back-invalidate's lookup of it waits as B7 bounds. An LR made
+while a back-invalidate of the line is pending starts no protection and
+extends none.
 
 P13. A fill whose victim is dirty waits for a free write-back buffer entry.
 
 Changes after the models
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rules below differ from the form that the models first checked. Both
-models now check the form given here. Each change keeps the property that the
+The rules below differ from the form that the models first checked. `Results`_
+says which form each model checks. Each change keeps the property that the
 earlier form protected, and each names the test that covers it. Three
 deliberate test bugs, applied to copies of the changed models, show that the
 checks see the difference: with the earlier B7 (the response waits for every
@@ -466,20 +489,30 @@ the pipeline model.
      - Earlier form and reason for the change
      - Test
    * - B4, B7
-     - The response waited for every MSHR and L1I miss of the line, and misses
-       allocated during the back-invalidate sent their reads at once. The jc_core
-       interface forbids a read of the line between the acceptance and the response
-       handshake, so jc_biu holds such reads, and a response that waited for their
-       MSHRs would wait forever. The response now waits only for the reads that were
-       on the bus at the acceptance.
+     - The response waited for every MSHR and L1I miss of the line, misses allocated
+       during the back-invalidate sent their reads at once, and every MSHR of the line
+       was marked. The jc_core interface forbids a read of the line between the
+       acceptance and the response handshake, so jc_biu holds such reads, and the
+       response waits only for the reads on the bus at the acceptance. A held read is
+       not marked, and an MSHR on the bus that holds a committed store or a locked
+       access is excepted, because an L2 that takes the line back after every read kept
+       such an MSHR reading its line for as long as it did so. The lookup waits for the
+       excepted install and, within 64 cycles, for the line's protection, and jc_biu
+       issues held reads before the next back-invalidate of the line, which then meets
+       them on the bus.
      - ``bi_read_held_until_response`` in ``make test-jc_biu``, and
-       ``bi_meets_miss_during_bi`` in ``make test-jc_dc``
+       ``bi_meets_miss_during_bi``, ``store_meets_bi_each_read``,
+       ``store_after_marked_load_and_response`` and ``bi_meets_failed_excepted_fill``
+       in ``make test-jc_dc``
    * - B5
-     - The fill served an LR that waited on it. The locked path locks the line in the
-       cache, which a fill that is not installed never reaches, so an LR reads the line
-       again after the response. Following P11, that LR sets no reservation, so the
-       following SC fails, and an LR that reserves always reserves a line in the cache.
-     - ``lr_meets_uninstalled_fill`` in ``make test-jc_dc``
+     - A marked fill served only the loads. An LR, committed store, AMO or walk that
+       waited on it read the line again after the response, for as long as the L2 took
+       the line back after each read. A walk now takes its PTE from the fill, the fetch
+       that started an L1I miss takes its block, and stores and locked accesses install
+       their fill under B4 or wait for a new MSHR that installs.
+     - ``lr_meets_back_invalidate``, ``amo_meets_bi_each_read``,
+       ``lrsc_meets_bi_each_read``, ``walk_meets_bi_each_read`` and
+       ``store_after_marked_load`` in ``make test-jc_dc``
    * - B1, B10
      - B1 held every read, by either L1, against every write-back in the buffer, and
        FENCE.I did not wait for jc_biu. jc_biu holds L1I reads only against the
@@ -500,13 +533,32 @@ the pipeline model.
    * - P6
      - The load was replayed. The jc_core interface allows either outcome, and joining
        avoids a replay. The counterexample (a load left waiting on a freed MSHR) cannot
-       happen, because the MSHR is not freed while the load waits.
-     - ``load_miss_in_fill_cycle`` in ``make test-jc_dc``
+       happen, because the MSHR is not freed while the load waits. A load also joined
+       after the last beat, until the install, so loads that kept joining could delay
+       an install that a back-invalidate waits for without bound. It now joins only
+       until the last beat.
+     - ``load_miss_in_fill_cycle`` and ``store_after_marked_load`` in
+       ``make test-jc_dc``
+   * - P7
+     - A line leaving marked the load at the ROB head too, and a back-invalidate that
+       met a fill after its last beat sent no event. The loads that the fill had served
+       kept old data unmarked, and marking the head load at every round could hold the
+       hart.
+     - ``bi_meets_filled_line`` and ``bi_meets_retried_install`` in
+       ``make test-jc_dc``
    * - P10, P11
      - The SC decided in its write cycle and its write cleared the reservation. jc_lsu computes the SC's outcome from the
        response of its read, so the line is locked from the read instead, which keeps
        the reservation as it was at the read.
      - ``sc_meets_store_write`` in ``make test-jc_dc``
+   * - P11, P12
+     - A back-invalidate cleared the reservation on its arrival, and the 64 cycles
+       after an LR kept the line only from replacement. An SC after an LR that a
+       back-invalidate met failed, so an LR/SC loop failed for as long as the L2 took
+       the line back. The lookup now clears the reservation and waits for the line's
+       protection, which a pending back-invalidate keeps a new LR from starting.
+     - ``lr_meets_back_invalidate`` and ``lrsc_meets_bi_each_read`` in
+       ``make test-jc_dc``
 
 Counterexamples and directed tests
 ----------------------------------

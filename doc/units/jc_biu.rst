@@ -79,7 +79,10 @@ Back-invalidates
 ----------------
 
 jc_biu holds up to four back-invalidates in four slots. It first captures a request from
-the port, and from then on holds back reads of that line. It drives ``bi_req_ready_o`` in a
+the port, and from then on holds back reads of that line. It does not capture a request
+while it still holds a read of that line that it held back for the previous back-invalidate
+of the line, so those reads are presented on AR first and the next back-invalidate meets
+them on the bus. It drives ``bi_req_ready_o`` in a
 later cycle when a slot is free and the AR register does not hold an unaccepted read of the
 same line, so no read of the line is issued between the acceptance and the response. A
 request is accepted at the end of its third cycle at the earliest. The L2 must
@@ -87,7 +90,8 @@ therefore accept a read on AR without waiting for a back-invalidate handshake of
 line.
 
 At acceptance the slot records the line reads of that line that are in flight on the bus.
-The following cycle ``bi_inv_valid_o`` sends the slot and line to jc_dc and jc_fe. Each of
+The following cycle ``bi_inv_valid_o`` sends the slot and line to jc_dc and jc_fe, with the
+MSHRs among those reads in ``bi_inv_fly_o``. Each of
 them answers once with its completion for the slot. When jc_dc answers, the slot records
 the write-backs of the line that jc_biu has taken and whose B response has not arrived,
 including one taken in that cycle. The response is sent when both caches have answered,
@@ -189,10 +193,11 @@ jc_dc and jc_fe follow these rules, which the unit checker asserts:
   handshake, so the hart's interrupt hold-off must start there.
 * Write-back entry *n* is requested again only after its completion has been taken.
 * jc_dc answers a back-invalidate once the line is invalid in the L1D, every write-back of
-  the line that it holds has been taken on ``dc_wb_req``, any MSHR of the line will not
-  install its fill, and a locked AMO on the line has written its result. It does not wait
-  for fills or for MSHRs. jc_biu waits for the reads that were on the bus at the acceptance,
-  and holds every other read of the line until the response handshake, so a completion that
+  the line that it holds has been taken on ``dc_wb_req``, and a locked AMO on the line has
+  written its result. It waits for the install of an MSHR whose read was on the bus at the
+  acceptance and that holds a committed store or a locked access, but for no other MSHR
+  and for no fill. jc_biu waits for the reads that were on the bus at the acceptance, and
+  holds every other read of the line until the response handshake, so a completion that
   waited for such an MSHR would never come.
 * jc_fe answers once the line is invalid in the L1I and any L1I miss of the line will not
   install its fill.
@@ -517,6 +522,10 @@ Inputs are sampled at the rising edge of ``clk_i``. Per-hart vectors hold hart *
      - out
      - 34
      - Line address.
+   * - bi_inv_fly_o
+     - out
+     - 16
+     - The MSHRs whose reads of the line had passed AR at the acceptance, with the pulse.
    * - err_evt_valid_i
      - in
      - 4

@@ -107,8 +107,9 @@ again.
      - The bank was taken by the main pipe or by the P4 load, the main pipe changed the tags
        of the load's set in TG, or the set holds a locked line.
    * - MSHR
-     - No MSHR was free, or a load with a partial forward missed. A partial forward
-       allocates the MSHR without waiting on it.
+     - No MSHR was free, the MSHR of the line has received its last beat, or a load with
+       a partial forward missed. A partial forward allocates the MSHR without waiting on
+       it.
    * - ECC
      - A tag of the set or the data word had an error. jc_dc repairs it before the load
        comes back.
@@ -188,12 +189,15 @@ Misses
 ------
 
 A load, drain, locked access or walk that misses looks the line up in all MSHRs in the same
-cycle (DA for loads, MP1 for the main pipe). A load joins the MSHR of its line until the
-MSHR has installed the line or dropped its fill, and is served from the line buffer. A drain
-merges its bytes, and a locked access or walk waits for the end of the miss, only while the
-MSHR waits for its fill or its install. An MSHR whose miss ends in this cycle (last fill beat,
-install under way or back-invalidate) answers BUSY to them, and they retry. When no MSHR
-holds the line, a free one is allocated. Up to three
+cycle (DA for loads, MP1 for the main pipe). A load joins the MSHR of its line up to the
+cycle of its last beat and is served from the line buffer. After that cycle the MSHR answers
+BUSY to loads, which replay, so the waiters that it serves before its install are the ones
+present at the last beat. A drain merges its bytes, and a locked access or walk waits for the
+end of the miss, only while the MSHR waits for its fill or its install. An MSHR whose miss
+ends in this cycle (last fill beat, install under way or a back-invalidate that marks it)
+answers BUSY to them, and they retry. A drain or locked access also retries on an MSHR that
+a back-invalidate marked not to install, and in the cycle in which a back-invalidate of its
+line reaches jc_dc. When no MSHR holds the line, a free one is allocated. Up to three
 allocations happen in one cycle, the main pipe first, then P4, then P5, and requests for one
 line in one cycle share one MSHR. At most one MSHR reads a line at a time.
 
@@ -203,17 +207,15 @@ issued after that response.
 
 A fill beat is written into the line buffer except the bytes that stores have merged. After
 the last beat the MSHR serves its waiting loads from the buffer, one a cycle, on the fill
-response port, and only then requests its install. A load that joins while the MSHR waits
-for its install is served before the install. The install writes all eight banks in one
-cycle. Since the L2 returns the beats in address order starting at byte 0, jc_dc does not
+response port, and only then requests its install. The install writes all eight banks in
+one cycle. Since the L2 returns the beats in address order starting at byte 0, jc_dc does not
 serve the requested word first. It serves waiters after the last beat, which costs at most
 three cycles and keeps one path for every waiter.
 
 A fill response carries ``fl_noinst_o`` when the line was not installed (a back-invalidate
-met the MSHR) or when the load joined in the cycle its install was granted. jc_lsu marks
-such a load unless it is at its hart's ROB head, and a marked load replays at the head. A
-fill that ended with an error response serves its waiters with ``fl_err_o`` (load access
-fault, cause 5).
+marked the MSHR). jc_lsu marks such a load unless it is at its hart's ROB head, and a marked
+load replays at the head. A fill that ended with an error response serves its waiters with
+``fl_err_o`` (load access fault, cause 5).
 
 A runahead load (``ld_ra_i``, or a hart with ``ra_active_i`` or ``ra_enter_i`` set) never
 waits on an MSHR. On a miss it allocates a prefetch MSHR when fewer than ``pf_cap_i``
@@ -226,8 +228,7 @@ of every fill, installed or not, so that jc_ra can watch the blocking line. ``ms
 has one bit per MSHR that was allocated in the cycle before, ``mshr_alloc_pf_o`` tells
 which of them a runahead load of each hart allocated as a prefetch, and ``pf_busy_o``
 counts the prefetch MSHRs. Each read of a line gets one allocation bit before it and one fill pulse
-after it. An MSHR that holds a store and whose line a back-invalidate kept from installing
-reads its line again; jc_dc reports that read as a new allocation. A MISS result can name
+after it. A MISS result can name
 an MSHR whose fill pulse has already come when the load joined an MSHR whose line had
 arrived. The load is then served from the MSHR's buffer within a few cycles, and jc_ra does
 not count it as waiting.
@@ -264,12 +265,12 @@ following cases settle it on one MSHR:
    * - Fill
      - Outcome
    * - Without error
-     - Waiters are served, then the line is installed, dirty when stores were merged.
-   * - Not to install, no store merged
-     - Waiters are served marked, the line is not installed.
-   * - Not to install, stores merged
-     - The MSHR keeps its waiters and requests the line again. Its next fill installs the
-       line with the stores.
+     - Waiters are served, then the line is installed, dirty when stores were merged. This
+       includes an MSHR that a back-invalidate met while it held stores or a locked
+       access.
+   * - Not to install
+     - Loads are served marked, a waiting walk takes its PTE word from the line buffer,
+       and the line is not installed. Such an MSHR never holds stores or a locked access.
    * - Error response
      - Waiters get an access fault, merged stores are discarded. The MSHR reports BUS_ST_FILL
        when it held stores, else BUS_FAULT when it had a demand request, else BUS_PF (and
@@ -289,16 +290,30 @@ line. An entry is freed by its completion on ``dc_wb_done``.
 Back-invalidates
 ----------------
 
-jc_biu pulses ``bi_inv_valid_i`` with a slot and a line. In that cycle every MSHR of the
-line that has not started its install is marked not to install, and an MSHR allocated for
-the line while the back-invalidate is in jc_dc is marked when it is allocated. jc_biu holds
-the line reads of such MSHRs until the response handshake. The back-invalidate then takes one
-pass of the main pipe: it invalidates the line and copies a dirty line into the write-back
-buffer, or finds the line absent. It waits while a locked access holds the line. jc_dc
-pulses ``bi_dc_done_valid_o`` with the slot once the line is invalid and jc_biu has taken
-every write-back of the line. It never waits for an MSHR, because jc_biu may hold that MSHR's
-read until the response. jc_biu waits for the reads that were on the bus at the acceptance and
-for the B responses. The reservations of the line are cleared when the request arrives.
+jc_biu pulses ``bi_inv_valid_i`` with a slot and a line, and names in ``bi_inv_fly_i`` the
+MSHRs whose reads of the line had passed AR at the acceptance. In that cycle jc_dc takes each
+MSHR of the line whose read is on the bus: one named in ``bi_inv_fly_i``, or one that has
+received its last beat and has not finished its install. Such an MSHR that holds no committed
+store and no locked access is marked not to install. One that holds either is excepted and
+installs its fill as usual. jc_biu holds the read of any other MSHR of the line until the
+response handshake, so that MSHR is left as it is and installs its fill. A drain or locked
+access that looks up the MSHRs for the line in that cycle retries. An install that retries
+after its MSHR was marked ends as a fill that is not installed.
+
+The back-invalidate waits in its slot until every MSHR that it excepted has installed its
+line or ended with an error response. It then waits while its line is protected, for at most
+64 cycles from the later of its arrival and the last of those installs. A line is protected
+by the reservation of a hart for 64 cycles after the LR, if no back-invalidate of the line was
+pending at the LR, and from the install of an excepted MSHR that holds an LR or AMO. Either
+protection ends with the SC, the AMO's write, the loss of the reservation, a flush of the
+hart or its runahead, or after 64 cycles. The back-invalidate then takes one pass of the main
+pipe: it invalidates the line, clears the reservations of the line and copies a dirty line
+into the write-back buffer, or finds the line absent. It retries while a locked access holds
+the line. When it marked an MSHR that had received its last beat, it sends a line event of
+the line in this pass even when the line is absent, because the line buffer may have served
+loads. jc_dc pulses ``bi_dc_done_valid_o`` with the slot once the line is invalid and jc_biu
+has taken every write-back of the line. jc_biu waits for the reads that were on the bus at
+the acceptance and for the B responses.
 
 FENCE.I clean
 -------------
@@ -331,16 +346,21 @@ failed fill) ends without a write. A load of the locked line's set replays in TG
 jc_lsu may already have completed the access and let younger loads of the hart issue.
 
 Each hart has one reservation: the LR's address, its line and the way it occupies. An LR
-sets it and keeps the line from replacement for 64 cycles. It is cleared by an SC of the
-hart, a hart flush while the hart is not in runahead (every trap is one), a back-invalidate
-of the line, its eviction or invalidation, and a store, SC or AMO write of the other hart to
-the line. ``lk_rsp_resv_o`` of an SC is high when the hart holds a reservation for the SC's
-own address at the SC's read. The line is locked from that read to the write, so nothing can
-clear the reservation in between. A miss of an LR, SC or AMO allocates an MSHR and the
-access looks the line up again when the miss ends. When a back-invalidate kept that fill
-from being installed, the access reads the line again after the response, and an LR then
-sets no reservation, so the following SC fails. An LR that sets a reservation therefore
-always reserves a line that is in the cache. An access whose fill fails responds with
+sets it and protects the line for 64 cycles, unless a back-invalidate of the line is in
+jc_dc: no fill evicts the line and a back-invalidate waits for it (see Back-invalidates). Any
+flush of the hart, runahead included, ends the protection. The reservation is cleared by an
+SC of the hart, a hart flush while the hart is not in runahead (every trap is one), the
+eviction or invalidation of the line (a back-invalidate's included, at its lookup), and a
+store, SC or AMO write of the other hart to the line. ``lk_rsp_resv_o`` of an SC is high
+when the hart holds a reservation for the SC's own address at the SC's read. The line is
+locked from that read to the write, so nothing can clear the reservation in between. A miss
+of an LR or AMO allocates or joins an MSHR and the access looks the line up again when the
+miss ends. The MSHR then holds a locked access, so a back-invalidate that meets its read
+lets the fill install and protects the line from the install until the AMO or SC has
+written, and the access runs on the line after one read. An LR or AMO never joins an MSHR
+that a back-invalidate marked; it retries until that MSHR is freed and then allocates a new
+one. An LR that sets a reservation therefore always reserves a line that is in the cache.
+An access whose fill fails responds with
 ``lk_rsp_err_o``. A poisoned word sets ``lk_rsp_poison_o``. jc_lsu then writes nothing for
 an AMO and takes cause 24 for an LR or AMO. A write of fewer than eight bytes into a
 poisoned word keeps it poisoned, and a write of all eight removes the poison.
@@ -350,7 +370,9 @@ Walks
 
 The walkers of jc_mmu read one 8-byte PTE a request on ``ptw_req_*``, one request per walker.
 A walk that hits returns the word. A walk that misses allocates or joins an MSHR and reads
-again when the miss ends. A read with ``ptw_req_nomiss_i`` that misses answers with
+again when the miss ends. When a back-invalidate marked that MSHR, the walk takes its word
+from the MSHR's line buffer instead, one walk a cycle, and the MSHR is freed only after
+that. A read with ``ptw_req_nomiss_i`` that misses answers with
 ``ptw_rsp_miss_o`` and allocates nothing. A failed fill, and a poisoned word in a dirty
 line, answer with ``ptw_rsp_err_o``, so the walk ends with an access fault and never
 consumes the poisoned PTE. A read with ``ptw_req_ra_i`` counts as a prefetch of its hart for
@@ -418,10 +440,13 @@ Line events
 
 Slot 0 of ``lev_valid_o`` reports a line that left the cache (kind 0: eviction,
 back-invalidate or invalidation by a repair) in the cycle after MP0 changed its tag or valid
-bit. Slot 1 reports a line that took a store, SC or AMO write of hart ``lev_hart_o`` (kind
-1) in the cycle after the write. Every load that read the line's old data passed TG before
-that cycle, so jc_lsu meets rule 3 of memory ordering by marking every load of the line that
-has passed TG and is not committed, as its unit section describes.
+bit. A back-invalidate that marked an MSHR of its line after the last beat reports the line
+in the same way after its MP0 cycle, even when the line is absent, because the MSHR's line
+buffer may have served loads. Slot 1 reports a line that took a store, SC or AMO write of
+hart ``lev_hart_o`` (kind 1) in the cycle after the write. Every load that read the line's
+old data passed TG before that cycle, so jc_lsu meets rule 3 of memory ordering by marking
+every load of the line that has passed TG and is not committed, except the load at its
+hart's ROB head for kind 0, as its unit section describes.
 
 Counters
 --------
@@ -447,9 +472,9 @@ Where requests meet
    * - A load and a tag write of its set in TG
      - The load replays.
    * - A load and the fill of its line
-     - The load joins the MSHR and is served by the fill until the line is installed, and
-       hits the installed line after. A load that joins while the install runs is served
-       marked. The data are the same.
+     - The load joins the MSHR up to the cycle of the last beat and is served by the fill.
+       After that it replays until the line is installed, and then hits it. The data are
+       the same.
    * - A drain and a fill, eviction or back-invalidate of its set
      - The other access goes first when both ask together. Otherwise it waits until the
        drain has written.
@@ -460,16 +485,21 @@ Where requests meet
    * - A load and a locked line
      - A load of the locked line's set replays until the line is unlocked.
    * - A back-invalidate and an MSHR of the line
-     - The fill is not installed. Stores merged into it are kept and the line is read
-       again after the back-invalidate.
+     - A read on the bus is not installed, unless the MSHR holds stores or a locked
+       access: then it installs, and the lookup waits for the install and the locked
+       access. A held read installs after the response.
+   * - A back-invalidate and a store or locked access that looks up the MSHRs
+     - In the cycle in which the back-invalidate arrives, and while the MSHR is marked,
+       the store or locked access retries.
    * - A back-invalidate and a locked line
      - The back-invalidate waits for the locked write. The line leaves with the result.
    * - A back-invalidate and an unsent write-back of the line
      - The completion waits until jc_biu takes the write-back.
    * - An SC and a store of the other hart to the line
      - The SC fails when the store reached the line after the LR.
-   * - An LR and a reserved line's replacement
-     - A fill does not pick the line for 64 cycles after the LR.
+   * - An LR and a reserved line's replacement or back-invalidate
+     - A fill does not pick the line, and a back-invalidate waits, for 64 cycles after the
+       LR, unless a back-invalidate of the line was in jc_dc at the LR.
 
 Rules of the protocol models
 ----------------------------
@@ -492,18 +522,20 @@ the L2.
      - A later write-back of a line waits for the B of the earlier one, and no line of a set
        with an unsent write-back is evicted, cleaned or written back.
    * - B4
-     - MSHRs of the line are marked when the request arrives and when they are allocated
-       while it is in jc_dc. Misses are not stalled, and jc_biu holds their reads.
+     - MSHRs of the line on the bus, known from ``bi_inv_fly_i`` and the MSHR state, are
+       marked or excepted when the request arrives. Others are not touched, and jc_biu
+       holds their reads. Drains and locked accesses of the line retry in that cycle.
    * - B5
-     - Loads are served by a fill that is not installed. Locked accesses, stores and walks
-       look the line up again, and an LR that does so sets no reservation.
+     - Loads and walks are served by a fill that is not installed. Drains and locked
+       accesses retry on a marked MSHR.
    * - B6
      - The lookup and the invalidation take one MP0 cycle, a dirty copy goes into the buffer
        first, and a lookup that cannot get an entry is not granted.
    * - B7
-     - The completion follows the invalidation and the handover of every write-back of the
-       line to jc_biu, which adds the wait for the reads on the bus and the B responses. It
-       never waits for an MSHR.
+     - The slot waits for the excepted installs and, within its 64-cycle budget, for the
+       line's protection. The completion follows the invalidation and the handover of every
+       write-back of the line to jc_biu, which adds the wait for the reads on the bus and
+       the B responses. It waits for no other MSHR.
    * - B10
      - FENCE.I waits until every dirty line is in the buffer and jc_biu has taken all of
        them.
@@ -525,18 +557,21 @@ the L2.
        in its bank.
    * - P6
      - An MSHR whose miss ends in the cycle answers BUSY to drains, locked accesses and
-       walks. A load joins, and the MSHR is freed only when no load waits on it.
+       walks. A load joins up to the cycle of the last beat, and the MSHR is freed only
+       when no load waits on it and no walk still reads its buffer.
    * - P7
-     - Line events leave one cycle after the change, and jc_lsu marks every uncommitted load
-       of the line that has passed TG.
+     - Line events leave one cycle after the change, also for a back-invalidate that marked
+       a filled MSHR, and jc_lsu marks every uncommitted load of the line that has passed
+       TG, except the ROB head load for a line that left.
    * - P8, P9
      - Fill responses carry ``fl_noinst_o`` and jc_lsu applies the ROB head test. Kills
        remove loads from every stage and wait.
    * - P10, P11
      - An SC fails at acceptance without a reservation, or at its read when the reservation
-       is gone. The line is locked from the read to the write.
+       is gone. The line is locked from the read to the write. A back-invalidate clears
+       the reservation at its lookup.
    * - P12, P13
-     - See the replacement rule and the arbiter.
+     - See the replacement rule, the protection under Back-invalidates, and the arbiter.
 
 Ports
 -----
@@ -661,14 +696,14 @@ valid and ready are both high, and a valid is held with its payload until then.
    * - fl_noinst_o
      - out
      - 1
-     - The fill was not installed, or the load joined the MSHR in the cycle its install was
-       granted. jc_lsu marks the load unless it is at its hart's ROB head.
+     - The fill was not installed. jc_lsu marks the load unless it is at its hart's ROB
+       head.
    * - lev_valid_o, lev_kind_o, lev_hart_o, lev_line_o
      - out
      - 2, 2, 2, 2 x 34
      - Line events, from flops. Slot 0 carries kind 0: a line left the cache (eviction,
        back-invalidate, or invalidation by a repair), one cycle after MP0 changed its tag or
-       valid bit. Slot 1 carries kind 1: a store, SC or AMO of hart ``lev_hart_o`` wrote the
+       valid bit, or a back-invalidate marked a filled MSHR of the line. Slot 1 carries kind 1: a store, SC or AMO of hart ``lev_hart_o`` wrote the
        line, one cycle after the write. Both slots can be valid in one cycle.
 
 .. list-table:: Committed stores, to and from jc_lsu
@@ -812,7 +847,7 @@ valid and ready are both high, and a valid is held with its payload until then.
    * - mshr_alloc_o
      - out
      - 16
-     - MSHRs allocated, or read again for a store, in the cycle before.
+     - MSHRs allocated in the cycle before.
    * - mshr_alloc_pf_o
      - out
      - 16 per hart
@@ -877,6 +912,10 @@ valid and ready are both high, and a valid is held with its payload until then.
      - in
      - 1, 2, 34
      - One-cycle pulse of an accepted back-invalidate, with its slot.
+   * - bi_inv_fly_i
+     - in
+     - 16
+     - With the pulse, the MSHRs whose reads of the line had passed AR at the acceptance.
    * - bi_dc_done_valid_o, bi_dc_done_slot_o
      - out
      - 1, 2
@@ -930,8 +969,7 @@ checkers. The jc_dc checker in the SVA folder holds the assertions on the ports 
 Known issues
 ------------
 
-* The memory protocol models in the project still check the earlier form of the rules that
-  changed after them (section "Rules for the specification", part "Changes after the
-  models").
+* The memory protocol models check the form of the rules that their section "Results"
+  gives, which may be earlier than the form of section "Rules for the specification".
 * A load of a set that holds a locked line replays for the few cycles of the lock, which
   costs time for loads of other lines of that set.
