@@ -354,9 +354,11 @@ B5. A fill that is marked not to install serves, once, the requests that wait
 on it at its last beat and is then dropped: loads, a walk, which takes its
 PTE from the fill's line buffer, and the fetch that started an L1I miss if its
 hart has had no flush since. A committed store, LR or AMO never joins a marked
-MSHR. It retries until that MSHR is freed and then allocates a new one, whose
-read is held under B4 and installs. So a committed store, LR/SC pair or AMO
-needs at most two reads of its line.
+MSHR. It retries until that MSHR is freed, and meanwhile no other request
+allocates an MSHR of the line, so it allocates the next one itself. That
+MSHR's read is held under B4 if the back-invalidate is still pending, and it
+installs. So a committed store, LR/SC pair or AMO needs at most two reads of
+its line.
 
 B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
 copy is copied into the write-back buffer first, and the lookup waits while

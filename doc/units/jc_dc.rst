@@ -197,7 +197,10 @@ end of the miss, only while the MSHR waits for its fill or its install. An MSHR 
 ends in this cycle (last fill beat, install under way or a back-invalidate that marks it)
 answers BUSY to them, and they retry. A drain or locked access also retries on an MSHR that
 a back-invalidate marked not to install, and in the cycle in which a back-invalidate of its
-line reaches jc_dc. When no MSHR holds the line, a free one is allocated. Up to three
+line reaches jc_dc. While a drain or a locked access waits for a marked MSHR in this way, no
+load or walk allocates an MSHR of its line (they replay or retry), until the next drain or
+locked read is performed, so the waiting access allocates the next MSHR of the line itself.
+When no MSHR holds the line, a free one is allocated. Up to three
 allocations happen in one cycle, the main pipe first, then P4, then P5, and requests for one
 line in one cycle share one MSHR. At most one MSHR reads a line at a time.
 

@@ -657,6 +657,8 @@ module jc_dc #(
       .req_hart_i       ({mreq_hart, mm_hart}),
       .req_ra_i         (mm_ra),
       .req_lock_i       (mm_lock),
+      .dr_prog_i        (rpt_valid && (rpt_op == DC_OP_DRAIN) && (rpt_outcome != DC_OC_RETRY)),
+      .lk_prog_i        (rpt_valid && (rpt_op == DC_OP_LOCKRD) && (rpt_outcome != DC_OC_RETRY)),
       .st_word_i        (mm_word),
       .st_mask_i        (mm_mask),
       .st_data_i        (mm_data),

@@ -11,6 +11,8 @@ module jc_dc_mshr #(
     req_hart_i,
     req_ra_i,
     req_lock_i,
+    dr_prog_i,
+    lk_prog_i,
     st_word_i,
     st_mask_i,
     st_data_i,
@@ -94,6 +96,8 @@ module jc_dc_mshr #(
   input wire [REQ_N*HART_W-1:0] req_hart_i;
   input wire req_ra_i;
   input wire req_lock_i;
+  input wire dr_prog_i;
+  input wire lk_prog_i;
   input wire [L1D_BANK_W-1:0] st_word_i;
   input wire [DC_WORD_BYTES-1:0] st_mask_i;
   input wire [XLEN-1:0] st_data_i;
@@ -277,6 +281,14 @@ module jc_dc_mshr #(
   wire [MSHR_N-1:0] free2 = lowest(free & ~free0 & ~free1);
 
   // ---------------------------------------------------------------- requests
+  // Line of a committed store and of a locked access that wait for a marked MSHR to be freed.
+  // No other request allocates an MSHR of that line meanwhile, so the waiting access takes the
+  // next MSHR of the line and no back-invalidate can mark it.
+  reg wt_st_q;
+  reg [LINE_ADDR_W-1:0] wt_st_line_q;
+  reg wt_lk_q;
+  reg [LINE_ADDR_W-1:0] wt_lk_line_q;
+
   reg [REQ_N-1:0] req_alloc;
   reg [REQ_N*MSHR_N-1:0] req_alloc_vec;
   reg [REQ_N-1:0] req_ok;
@@ -300,6 +312,7 @@ module jc_dc_mshr #(
     reg [DC_MO_W-1:0] outcome;
     reg [MSHR_IDX_W-1:0] idx;
     reg writer;
+    reg waited;
 
     req_alloc = {REQ_N{1'b0}};
     req_alloc_vec = {(REQ_N * MSHR_N) {1'b0}};
@@ -336,6 +349,8 @@ module jc_dc_mshr #(
       // A store or locked access retries in the cycle in which a back-invalidate of its line arrives
       writer = (kind == DC_MK_STORE) || ((req == 0) && (kind == DC_MK_TOUCH) && req_lock_i);
 
+      waited = (wt_st_q && (wt_st_line_q == line)) || (wt_lk_q && (wt_lk_line_q == line));
+
       if (!followed && writer && bi_valid_i && (bi_line_i == line)) begin
         outcome = DC_MO_BUSY;
         idx = encode(match);
@@ -350,6 +365,8 @@ module jc_dc_mshr #(
           end else begin
             outcome = ((|(match & ending)) || (writer && (|(match & noinst_q)))) ? DC_MO_BUSY : DC_MO_OK;
           end
+        end else if (waited && !writer) begin
+          outcome = DC_MO_BUSY;
         end else begin
           case (allocs)
             2'd0: pick = free0;
@@ -392,6 +409,44 @@ module jc_dc_mshr #(
       end
       rsp_outcome_o[req*DC_MO_W+:DC_MO_W]   = outcome;
       rsp_idx_o[req*MSHR_IDX_W+:MSHR_IDX_W] = idx;
+    end
+  end
+
+  // A store or locked access that met a marked MSHR waits for the line
+  wire [LINE_ADDR_W-1:0] req0_line = req_line_i[0+:LINE_ADDR_W];
+  wire req0_store = req_valid_i[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_STORE);
+  wire req0_lock = req_valid_i[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_TOUCH) && req_lock_i;
+  reg [MSHR_N-1:0] line_match0;
+
+  always @(*) begin
+    for (index = 0; index < MSHR_N; index = index + 1) begin
+      line_match0[index] = (line_q[index] == req0_line);
+    end
+  end
+
+  wire req0_marked = (rsp_outcome_o[0+:DC_MO_W] == DC_MO_BUSY) && (|(active & noinst_q & line_match0));
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_st_q <= 1'b0;
+      wt_st_line_q <= {LINE_ADDR_W{1'b0}};
+      wt_lk_q <= 1'b0;
+      wt_lk_line_q <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      // Drains are performed in order and one locked access runs at a time, so the next one
+      // performed or answered is the one that waited
+      if (req0_store && req0_marked) begin
+        wt_st_q <= 1'b1;
+        wt_st_line_q <= req0_line;
+      end else if (dr_prog_i) begin
+        wt_st_q <= 1'b0;
+      end
+      if (req0_lock && req0_marked) begin
+        wt_lk_q <= 1'b1;
+        wt_lk_line_q <= req0_line;
+      end else if (lk_prog_i) begin
+        wt_lk_q <= 1'b0;
+      end
     end
   end
 

@@ -993,9 +993,11 @@ task automatic progress_case(string what, int kind, logic [33:0] l, bit each_rsp
       s.mask = 8'h0F;
       s.data = 64'h1D;
       prior = n_wb_line(l);
-      // Hold the first response, so that the store's own read waits in jc_biu for it
+      // Hold the first response, so that the store's own read waits in jc_biu for it. Loads
+      // of the line keep missing meanwhile, as those of a hart that polls it would.
       bi_rsp_hold_set(1'b1);
       dir_st_q.push_back(s);
+      for (int i = 0; i < 40; i++) dir_ld_q.push_back(r);
       tick(80 + hold);
       bi_rsp_hold_set(1'b0);
       for (int n = 0; n < 5000 && n_wb_line(l) == prior; n++) tick(1);
