@@ -428,8 +428,8 @@ module jc_dc #(
   wire bq_served;
   wire bi_served;
   wire [MSHR_N-1:0] bi_except;
-  wire [MAX_HARTS:0] prot_valid;
-  wire [(MAX_HARTS+1)*LINE_ADDR_W-1:0] prot_lines;
+  wire [2*MAX_HARTS-1:0] prot_valid;
+  wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines;
   wire [MSHR_N-1:0] wk_hold;
   wire [MSHR_IDX_W-1:0] wk_rd_idx;
   wire [L1D_BANK_W-1:0] wk_rd_word;

@@ -35,7 +35,7 @@ module jc_dc_bi (
   localparam [1:0] ST_PEND = 2'd1;
   localparam [1:0] ST_FLIGHT = 2'd2;
   localparam [1:0] ST_WAITWB = 2'd3;
-  localparam PROT_N = MAX_HARTS + 1;
+  localparam PROT_N = 2 * MAX_HARTS;
 
   input wire clk_i;
   input wire rst_ni;
@@ -50,7 +50,7 @@ module jc_dc_bi (
   input wire [MSHR_N-1:0] bi_inv_except_i;
   input wire [MSHR_N-1:0] done_vec_i;
 
-  // Protected lines: reservations of the harts and the line installed for a locked access
+  // Protected lines: reservations of the harts and the lines installed for their locked accesses
   input wire [PROT_N-1:0] prot_valid_i;
   input wire [PROT_N*LINE_ADDR_W-1:0] prot_lines_i;
 

@@ -136,10 +136,10 @@ module jc_dc_lock #(
   output wire [MAX_HARTS*L1D_SET_W-1:0] rx_set_o;
   output wire [MAX_HARTS*DC_WAY_W-1:0] rx_way_o;
 
-  // Lines whose back-invalidate lookup waits: each hart's reservation, then the line installed
-  // for the locked access
-  output wire [MAX_HARTS:0] prot_valid_o;
-  output wire [(MAX_HARTS+1)*LINE_ADDR_W-1:0] prot_lines_o;
+  // Lines whose back-invalidate lookup waits: each hart's reservation, then each hart's line
+  // installed for its locked access
+  output wire [2*MAX_HARTS-1:0] prot_valid_o;
+  output wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines_o;
 
   reg [ST_W-1:0] state_q;
   reg [HART_W-1:0] hart_q;
@@ -346,17 +346,10 @@ module jc_dc_lock #(
   end
 
   // A line installed for the access while a back-invalidate of it waits stays until the access
-  // is done, so that the access runs before the line leaves. The protection ends with an AMO's
-  // or SC's write, with the hart's SC or the loss of its reservation after an LR, with a flush
-  // of the hart or its runahead, or after 64 cycles.
-  reg ip_valid_q;
-  reg [HART_W-1:0] ip_hart_q;
-  reg [LINE_ADDR_W-1:0] ip_line_q;
-  reg [DC_RESV_CNT_W-1:0] ip_cnt_q;
+  // is done, so that the access runs before the line leaves. Each hart keeps its own, so that
+  // one hart's access does not end the other's LR/SC pair.
   wire ip_start = wait_end && !wait_err && !wait_noinst && bi_on_line;
   wire ip_access_end = ((state_q == ST_WRF) && rpt_done) || ((state_q == ST_LKW) && lk_wr_valid_i && !lock_valid_o);
-  reg ip_lost;
-  wire [MAX_HARTS-1:0] lost_view;
 
   // Reservations, one line per hart
   wire lr_done = read_end && op_lr && !rpt_poison && !noresv_q;
@@ -405,11 +398,36 @@ module jc_dc_lock #(
         end
       end
 
+      // Install protection, ended by an AMO's or SC's write, the hart's SC or the loss of its
+      // reservation after an LR, a flush of the hart or its runahead, or after 64 cycles
+      reg ip_q;
+      reg [LINE_ADDR_W-1:0] ip_line_q;
+      reg [DC_RESV_CNT_W-1:0] ip_cnt_q;
+      wire ip_lose = lost || (flush_valid_i && (flush_hart_i == HART)) || ra_active_i[hart] ||
+          (sc_end && (sc_hart == HART)) || (ip_access_end && (hart_q == HART)) ||
+          (ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1});
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ip_q      <= 1'b0;
+          ip_line_q <= {LINE_ADDR_W{1'b0}};
+          ip_cnt_q  <= {DC_RESV_CNT_W{1'b0}};
+        end else if (ip_start && (hart_q == HART)) begin
+          ip_q      <= 1'b1;
+          ip_line_q <= paddr_q[PADDR_W-1:LINE_OFF_W];
+          ip_cnt_q  <= DC_RESV_CYCLES;
+        end else if (ip_q) begin
+          ip_q     <= !ip_lose;
+          ip_cnt_q <= ip_cnt_q - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+
       assign rx_valid_o[hart] = resv_valid_q[hart] && ((resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}}) ||
-          (ip_valid_q && (ip_hart_q == HART) && (ip_line_q == line)));
+          (ip_q && (ip_line_q == line)));
       assign prot_valid_o[hart] = resv_valid_q[hart] && (resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}});
       assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = line;
-      assign lost_view[hart] = lost;
+      assign prot_valid_o[MAX_HARTS+hart] = ip_q;
+      assign prot_lines_o[(MAX_HARTS+hart)*LINE_ADDR_W+:LINE_ADDR_W] = ip_line_q;
       assign ra_view[hart] = ra_active_i[hart];
       assign resv_valid_view[hart] = resv_valid_q[hart];
       assign resv_addr_view[hart] = resv_addr_q[hart];
@@ -420,7 +438,8 @@ module jc_dc_lock #(
     for (hart = NUM_HARTS; hart < MAX_HARTS; hart = hart + 1) begin : g_none
       assign prot_valid_o[hart] = 1'b0;
       assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = {LINE_ADDR_W{1'b0}};
-      assign lost_view[hart] = 1'b0;
+      assign prot_valid_o[MAX_HARTS+hart] = 1'b0;
+      assign prot_lines_o[(MAX_HARTS+hart)*LINE_ADDR_W+:LINE_ADDR_W] = {LINE_ADDR_W{1'b0}};
       assign ra_view[hart] = 1'b0;
       assign resv_valid_view[hart] = 1'b0;
       assign resv_addr_view[hart] = {PADDR_W{1'b0}};
@@ -434,31 +453,5 @@ module jc_dc_lock #(
           {((MAX_HARTS - NUM_HARTS) * DC_WAY_W) {1'b0}};
     end
   endgenerate
-
-  // Install protection
-  always @(*) begin
-    ip_lost = lost_view[ip_hart_q] || (flush_valid_i && (flush_hart_i == ip_hart_q)) || ra_view[ip_hart_q] ||
-        (sc_end && (sc_hart == ip_hart_q)) || ip_access_end || (ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1});
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ip_valid_q <= 1'b0;
-      ip_hart_q  <= {HART_W{1'b0}};
-      ip_line_q  <= {LINE_ADDR_W{1'b0}};
-      ip_cnt_q   <= {DC_RESV_CNT_W{1'b0}};
-    end else if (ip_start) begin
-      ip_valid_q <= 1'b1;
-      ip_hart_q  <= hart_q;
-      ip_line_q  <= paddr_q[PADDR_W-1:LINE_OFF_W];
-      ip_cnt_q   <= DC_RESV_CYCLES;
-    end else if (ip_valid_q) begin
-      ip_valid_q <= !ip_lost;
-      ip_cnt_q   <= ip_cnt_q - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  assign prot_valid_o[MAX_HARTS] = ip_valid_q;
-  assign prot_lines_o[MAX_HARTS*LINE_ADDR_W+:LINE_ADDR_W] = ip_line_q;
 
 endmodule
