@@ -16,6 +16,7 @@ module jc_dc_mpipe (
     bi_valid_i,
     bi_slot_i,
     bi_line_i,
+    bi_served_i,
     lk_valid_i,
     lk_write_i,
     lk_rewrite_i,
@@ -87,6 +88,7 @@ module jc_dc_mpipe (
     m_line_o,
     m_hart_o,
     m_ra_o,
+    m_lock_o,
     m_word_o,
     m_mask_o,
     m_data_o,
@@ -160,6 +162,7 @@ module jc_dc_mpipe (
   input wire bi_valid_i;
   input wire [DC_BI_IDX_W-1:0] bi_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_line_i;
+  input wire bi_served_i;
   input wire lk_valid_i;
   input wire lk_write_i;
   input wire lk_rewrite_i;
@@ -239,6 +242,7 @@ module jc_dc_mpipe (
   output wire [LINE_ADDR_W-1:0] m_line_o;
   output wire [HART_W-1:0] m_hart_o;
   output wire m_ra_o;
+  output wire m_lock_o;
   output wire [L1D_BANK_W-1:0] m_word_o;
   output wire [DC_WORD_BYTES-1:0] m_mask_o;
   output wire [XLEN-1:0] m_data_o;
@@ -499,7 +503,7 @@ module jc_dc_mpipe (
       g_line = bi_line_i;
       g_set  = bi_line_i[L1D_SET_W-1:0];
       g_ref  = {{(REF_W - DC_BI_IDX_W) {1'b0}}, bi_slot_i};
-      g_flag = 1'b0;
+      g_flag = bi_served_i;
       g_wr   = NO_BANKS;
     end else if (grant_o[DC_OP_LOCKRD] || grant_o[DC_OP_LOCKWR]) begin
       g_op   = lk_write_i ? DC_OP_LOCKWR : DC_OP_LOCKRD;
@@ -642,15 +646,18 @@ module jc_dc_mpipe (
   assign rd_banks_o = mp1_v ? mp1_rd : NO_BANKS;
   assign rd_row_o = {mp1_set, mp1_way};
 
-  // A miss drain behind a drain hit could be overtaken by that drain's retry
-  wire mp2_drain_hit = mp2_v && (mp2_op == DC_OP_DRAIN) && mp2_hit && !mp2_retry && !mp2_cancel;
-  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_hit;
+  // Defer a miss drain behind a drain that may retry in this cycle: a hit, whose word check comes
+  // too late, or a retry or a failed merge. Merged bytes would show to loads before the older store.
+  wire mp2_drain_unsure = mp2_v && (mp2_op == DC_OP_DRAIN) && !mp2_cancel &&
+      (mp2_hit || mp2_retry || (mp2_m_outcome != DC_MO_OK));
+  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_unsure;
 
   assign m_valid_o = mp1_v && mp1_miss_mshr && !mp1_retry && !mp1_cancel && !mp1_defer;
   assign m_kind_o  = (mp1_op == DC_OP_DRAIN) ? DC_MK_STORE : DC_MK_TOUCH;
   assign m_line_o  = mp1_line;
   assign m_hart_o  = mp1_hart;
   assign m_ra_o    = (mp1_op == DC_OP_WALK) && mp1_sub[1];
+  assign m_lock_o  = (mp1_op == DC_OP_LOCKRD);
   assign m_word_o  = mp1_bank;
   assign m_mask_o  = mp1_mask;
   assign m_data_o  = mp1_data;
