@@ -430,6 +430,7 @@ module jc_dc #(
   wire [MSHR_N-1:0] bi_except;
   wire [2*MAX_HARTS-1:0] prot_valid;
   wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines;
+  wire [2*MAX_HARTS-1:0] prot_pause;
   wire [MSHR_N-1:0] wk_hold;
   wire [MSHR_IDX_W-1:0] wk_rd_idx;
   wire [L1D_BANK_W-1:0] wk_rd_word;
@@ -960,6 +961,7 @@ module jc_dc #(
       .done_vec_i        (done_vec),
       .prot_valid_i      (prot_valid),
       .prot_lines_i      (prot_lines),
+      .prot_pause_i      (prot_pause),
       .bq_valid_o        (bq_valid),
       .bq_slot_o         (bq_slot),
       .bq_line_o         (bq_line),
@@ -1032,7 +1034,8 @@ module jc_dc #(
       .rx_set_o        (rx_set),
       .rx_way_o        (rx_way),
       .prot_valid_o    (prot_valid),
-      .prot_lines_o    (prot_lines)
+      .prot_lines_o    (prot_lines),
+      .prot_pause_o    (prot_pause)
   );
 
   jc_dc_clean u_clean (

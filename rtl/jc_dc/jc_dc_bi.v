@@ -11,6 +11,7 @@ module jc_dc_bi (
     done_vec_i,
     prot_valid_i,
     prot_lines_i,
+    prot_pause_i,
     bq_valid_o,
     bq_slot_o,
     bq_line_o,
@@ -53,6 +54,7 @@ module jc_dc_bi (
   // Protected lines: reservations of the harts and the lines installed for their locked accesses
   input wire [PROT_N-1:0] prot_valid_i;
   input wire [PROT_N*LINE_ADDR_W-1:0] prot_lines_i;
+  input wire [PROT_N-1:0] prot_pause_i;
 
   // Main pipe
   output wire bq_valid_o;
@@ -89,18 +91,22 @@ module jc_dc_bi (
   integer entry;
 
   // A lookup waits for the installs that it excepted, then for a protection of its line while
-  // its budget lasts; the budget restarts at the last of those installs
+  // its budget lasts; the budget restarts at the last of those installs and pauses with the
+  // protection
   reg [DC_BI_N-1:0] guarded;
+  reg [DC_BI_N-1:0] paused;
   integer prot;
   integer gslot;
 
   always @(*) begin
     for (gslot = 0; gslot < DC_BI_N; gslot = gslot + 1) begin
       guarded[gslot] = (exc_q[gslot] != {MSHR_N{1'b0}});
+      paused[gslot] = 1'b0;
       for (prot = 0; prot < PROT_N; prot = prot + 1) begin
         if (prot_valid_i[prot] && (prot_lines_i[prot*LINE_ADDR_W+:LINE_ADDR_W] == line_q[gslot]) &&
             (budget_q[gslot] != {DC_RESV_CNT_W{1'b0}})) begin
           guarded[gslot] = 1'b1;
+          paused[gslot]  = paused[gslot] || prot_pause_i[prot];
         end
       end
     end
@@ -154,7 +160,7 @@ module jc_dc_bi (
           exc_q[idx] <= exc_q[idx] & ~done_vec_i;
           if ((exc_q[idx] & done_vec_i) != {MSHR_N{1'b0}}) begin
             budget_q[idx] <= DC_RESV_CYCLES;
-          end else if (budget_q[idx] != {DC_RESV_CNT_W{1'b0}}) begin
+          end else if ((budget_q[idx] != {DC_RESV_CNT_W{1'b0}}) && !paused[idx]) begin
             budget_q[idx] <= budget_q[idx] - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
           end
           if (bi_inv_valid_i && (bi_inv_slot_i == SLOT)) begin

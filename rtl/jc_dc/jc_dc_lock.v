@@ -56,7 +56,8 @@ module jc_dc_lock #(
     rx_set_o,
     rx_way_o,
     prot_valid_o,
-    prot_lines_o
+    prot_lines_o,
+    prot_pause_o
 );
 
   `include "jc_params.vh"
@@ -140,6 +141,10 @@ module jc_dc_lock #(
   // installed for its locked access
   output wire [2*MAX_HARTS-1:0] prot_valid_o;
   output wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines_o;
+
+  // A protection does not count down while the locked path serves the other hart, because the
+  // hart's SC cannot come before that access ends
+  output wire [2*MAX_HARTS-1:0] prot_pause_o;
 
   reg [ST_W-1:0] state_q;
   reg [HART_W-1:0] hart_q;
@@ -363,6 +368,7 @@ module jc_dc_lock #(
       localparam [HART_W-1:0] HART = hart;
       wire [LINE_ADDR_W-1:0] line = resv_addr_q[hart][PADDR_W-1:LINE_OFF_W];
       wire trap = flush_valid_i && (flush_hart_i == HART) && !ra_active_i[hart];
+      wire blocked = (state_q != ST_IDLE) && (hart_q != HART);
       wire lost = trap ||
           (rc_line_valid_i && (rc_line_i == line)) ||
           (rc_sw_valid_i && (rc_sw_set_i == resv_set_q[hart]) && (rc_sw_way_i == resv_way_q[hart])) ||
@@ -376,7 +382,7 @@ module jc_dc_lock #(
           resv_way_q[hart]   <= {DC_WAY_W{1'b0}};
           resv_cnt_q[hart]   <= {DC_RESV_CNT_W{1'b0}};
         end else begin
-          if (resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}}) begin
+          if ((resv_cnt_q[hart] != {DC_RESV_CNT_W{1'b0}}) && !blocked) begin
             resv_cnt_q[hart] <= resv_cnt_q[hart] - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
           end
           // Any flush, runahead included, ends the protection but not the reservation
@@ -405,7 +411,7 @@ module jc_dc_lock #(
       reg [DC_RESV_CNT_W-1:0] ip_cnt_q;
       wire ip_lose = lost || (flush_valid_i && (flush_hart_i == HART)) || ra_active_i[hart] ||
           (sc_end && (sc_hart == HART)) || (ip_access_end && (hart_q == HART)) ||
-          (ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1});
+          ((ip_cnt_q == {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1}) && !blocked);
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -417,8 +423,10 @@ module jc_dc_lock #(
           ip_line_q <= paddr_q[PADDR_W-1:LINE_OFF_W];
           ip_cnt_q  <= DC_RESV_CYCLES;
         end else if (ip_q) begin
-          ip_q     <= !ip_lose;
-          ip_cnt_q <= ip_cnt_q - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
+          ip_q <= !ip_lose;
+          if (!blocked) begin
+            ip_cnt_q <= ip_cnt_q - {{(DC_RESV_CNT_W - 1) {1'b0}}, 1'b1};
+          end
         end
       end
 
@@ -428,6 +436,8 @@ module jc_dc_lock #(
       assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = line;
       assign prot_valid_o[MAX_HARTS+hart] = ip_q;
       assign prot_lines_o[(MAX_HARTS+hart)*LINE_ADDR_W+:LINE_ADDR_W] = ip_line_q;
+      assign prot_pause_o[hart] = blocked;
+      assign prot_pause_o[MAX_HARTS+hart] = blocked;
       assign ra_view[hart] = ra_active_i[hart];
       assign resv_valid_view[hart] = resv_valid_q[hart];
       assign resv_addr_view[hart] = resv_addr_q[hart];
@@ -440,6 +450,8 @@ module jc_dc_lock #(
       assign prot_lines_o[hart*LINE_ADDR_W+:LINE_ADDR_W] = {LINE_ADDR_W{1'b0}};
       assign prot_valid_o[MAX_HARTS+hart] = 1'b0;
       assign prot_lines_o[(MAX_HARTS+hart)*LINE_ADDR_W+:LINE_ADDR_W] = {LINE_ADDR_W{1'b0}};
+      assign prot_pause_o[hart] = 1'b0;
+      assign prot_pause_o[MAX_HARTS+hart] = 1'b0;
       assign ra_view[hart] = 1'b0;
       assign resv_valid_view[hart] = 1'b0;
       assign resv_addr_view[hart] = {PADDR_W{1'b0}};
