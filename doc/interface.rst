@@ -864,7 +864,9 @@ back-invalidate met it. The store is merged into the line, the LR or AMO runs on
 and the line then leaves as a line in the cache does. A line installed for an LR or AMO is
 protected until the AMO or the SC after the LR has written or failed, the hart's
 reservation is cleared by another event, the hart is flushed, or 64 cycles have passed, and
-the core invalidates it only then. An SC that comes within that time succeeds.
+the core invalidates it only then. The 64 cycles do not count the cycles in which the other
+hart's LR, SC or AMO is in progress, because the SC cannot start before it ends. An SC that
+comes within that time succeeds.
 
 So a committed store, an LR/SC pair, an AMO, a page walk or an instruction fetch completes
 after at most two reads of its line, whatever the L2 does with the line afterwards, as long
@@ -874,7 +876,8 @@ write-back involves, I/O lines included, is answered without AXI traffic.
 After the last beat of the last read of the line that was on the bus at the acceptance, the
 response waits at most for the serving of the requests that wait on those fills, one a
 cycle, one install, which may wait for a free write-back buffer entry, a protection of the
-line for at most 64 cycles from the later of the acceptance and that install, and the
+line for at most 64 cycles from the later of the acceptance and that install, plus the
+duration of one LR, SC or AMO of the other hart (including its own miss), and the
 write-back of the line with its B response, behind the write-backs issued before it.
 
 .. list-table::
@@ -896,8 +899,8 @@ write-back of the line with its B response, behind the write-backs issued before
        as a clean or dirty line does. See above.
    * - A line reserved by LR
      - The invalidation waits until the SC, another event that clears the reservation, a
-       flush of the hart, or the end of the 64 cycles after the LR, and then clears the
-       reservation. An SC within that time succeeds. An LR made while a back-invalidate of
+       flush of the hart, or the end of the 64 cycles after the LR (not counting the cycles
+       of the other hart's LR, SC or AMO), and then clears the reservation. An SC within that time succeeds. An LR made while a back-invalidate of
        the line is pending gives no such wait.
    * - A line held by a locked AMO
      - The invalidation waits until the AMO has written its result to the line. The line

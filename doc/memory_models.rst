@@ -374,7 +374,8 @@ This includes a write-back that an eviction or a clean started before the
 request arrived. jc_dc starts the lookup once every MSHR that B4 excepted has
 installed its line or ended with an error response, and while the line is
 protected (P12) it waits at most 64 cycles from the later of the
-back-invalidate's arrival in jc_dc and the last of those installs. jc_dc
+back-invalidate's arrival in jc_dc and the last of those installs, not
+counting the cycles in which the locked path serves the other hart. jc_dc
 reports its lookup done once jc_biu has taken every write-back of the line,
 and jc_biu waits for the reads and the B responses. MSHRs and L1I misses of
 the line whose reads are held under B4 do not delay the response.
@@ -462,7 +463,9 @@ P12. A line is protected from the LR that reserves it, if no back-invalidate
 of the line is pending then, and from the install of an MSHR that B4 excepted
 for an LR or AMO, until the first of: the AMO's or SC's write or the SC's
 failure, the clearing of the reservation by another event, a flush of the hart
-or its runahead, and 64 cycles. While a line is protected, no fill picks it as
+or its runahead, and 64 cycles, which do not count the cycles in which the
+locked path serves the other hart, because the hart's SC cannot start then.
+While a line is protected, no fill picks it as
 its victim and a back-invalidate's lookup of it waits as B7 bounds. An LR made
 while a back-invalidate of the line is pending starts no protection and
 extends none.
