@@ -311,10 +311,11 @@ pending at the LR, and from the install of an excepted MSHR that holds an LR or 
 protection ends with the SC, the AMO's write, the loss of the reservation, a flush of the
 hart or its runahead, or after 64 cycles. The 64 cycles of a protection, and the
 back-invalidate's budget while it waits for one, do not count while the locked path serves
-the other hart, because the hart's SC cannot be accepted before that access ends. The
-back-invalidate then takes one pass of the main
-pipe: it invalidates the line, clears the reservations of the line and copies a dirty line
-into the write-back buffer, or finds the line absent. It retries while a locked access holds
+the other hart, because the hart's SC cannot be accepted before that access ends.
+
+The back-invalidate then takes one pass of the main pipe: it invalidates the line, clears
+the reservations of the line and copies a dirty line into the write-back buffer, or finds
+the line absent. It retries while a locked access holds
 the line. When it marked an MSHR that had received its last beat, it sends a line event of
 the line in this pass even when the line is absent, because the line buffer may have served
 loads. jc_dc pulses ``bi_dc_done_valid_o`` with the slot once the line is invalid and jc_biu
