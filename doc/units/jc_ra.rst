@@ -578,7 +578,14 @@ blocking MSHR's age through a 16-to-1 multiplexer and compares every age with ha
 from registers to the mark flops. The filter priority then feeds the output flops. The
 waited count is a registered count and a 16-bit compare with RA_ENTRY. The kept decision
 compares the head's PC with the registered exit PC beside the mark lookup. ``ra_exit_o`` is a
-decode of the kill bus. The synthesis timing of the unit has not been run yet.
+decode of the kill bus.
+
+``make synth-units UNITS=jc_ra HARTED_UNITS=jc_ra`` (NUM_HARTS=2, the unit constraints)
+misses the 2,780 ps clock by 50 ps by the layout estimate. The late paths run from
+``flush_hart_i`` and ``flush_ra_exit_i`` to ``ra_exit_o``, the kill bus decode, which the unit
+constraints give 0 ps between an input and an output. The decision path from
+``ra_head_lq_i`` to the useless table has 60 ps to spare. The unit has not been placed and
+routed.
 
 Verification
 ------------
@@ -705,8 +712,10 @@ Known issues
 
    * - Issue
      - Reason
-   * - The synthesis timing of the unit has not been measured.
-     - The flow has not been run on the unit yet.
+   * - The unit misses the clock by 50 ps in synthesis, on the input-to-output path from
+       the kill bus to ``ra_exit_o``.
+     - ``ra_exit_o`` is combinational from the kill bus by design, and the unit constraints
+       leave no time for a path from an input to an output.
    * - A miss result that joins an MSHR which jc_dc reads again for a store, after its
        first fill, counts as waiting, although jc_dc serves the load from its buffer.
      - The new read gives the MSHR a new allocation bit. The worst outcome is one short
