@@ -532,10 +532,14 @@ the runahead value check on 12 of the 24 seeds with two harts. A word access at 
 found by a core-level test, not by this testbench, which then trusted the unit's exception report;
 it now checks every exception against the faults it caused itself.
 
-``make synth UNITS=jc_lsu HARTED_UNITS=jc_lsu`` meets the 2,780 ps clock with 42 ps to spare by
-the layout estimate (NUM_HARTS=2), down from 175 ps before the runahead loads kept their wakeup and
-TG took the runahead cache writes. Its latest path runs from ``p5_sq_idx_i`` to ``dtlb_addr_o``,
-an input-to-output path under the unit constraints. The unit has not been placed and routed.
+``make synth-units UNITS=jc_lsu HARTED_UNITS=jc_lsu`` (NUM_HARTS=2, the unit constraints, which
+give a path from an input to an output 0 ps) misses the 2,780 ps clock by 749 ps by the layout
+estimate. The same run on the RTL before the rotating replay picks and the refetch fault missed by
+765 ps, so the earlier figure of 42 ps to spare no longer holds for the unit as it stood either.
+The latest path runs from ``p5_sq_idx_i`` to ``dtlb_addr_o``, an input-to-output path, and the
+paths from ``cm_sq_idx_i`` into the head engine and from ``ra_active_i`` into the runahead cache
+follow. No path of the estimate's list starts or ends in the replay picks. The unit has not been
+placed and routed.
 
 Known issues
 ------------
@@ -554,4 +558,6 @@ the 4,096-bit limit for flop arrays               SRAM macro of the PDK offers
 ``dtlb_addr_o`` is computed from the issue        the unit constraints leave 1,320 ps for a path
 inputs in EX                                      from an input to an output; jc_mmu registers
                                                   the address at once
+the unit misses the clock by 749 ps in            input-to-output paths and paths from inputs
+synthesis                                         into the head engine and the runahead cache
 ================================================  ================================================
