@@ -59,10 +59,13 @@ the target reports them and does not fail on them.
   whose level-0 PTE lies in the line each read the line 41 times while the L2 takes it back
   after each of its first 40 reads, against the bound of 2 reads. A fill that a
   back-invalidate met serves only loads, so the store, the locked accesses, the walk and the
-  fetch request the line again after every response. The store's mark, an I/O store after
-  FENCE iorw, iorw, reached the bus after 2 reads of the line, while the reads for the store
-  went on to the 41st, so the run takes the store as done at the first write-back of its
-  line instead.
+  fetch request the line again after every response.
+* make test-bi-progress, store_fence on st1 and smt2. The store's mark, an I/O store after
+  FENCE iorw, iorw, reaches the bus after 2 reads of the line, while the reads for the store
+  go on to the 41st, so an agent that reads the line after the mark can get the old value,
+  against FENCE w,o. A store merged into an MSHR counts as drained although the L2 has not
+  granted its line. The store run therefore takes the store as done at the first write-back
+  of its line.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.

@@ -244,8 +244,8 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - Back-invalidates that meet a filled line or a waiting access: the load-order loop at
        three ranges of the back-invalidate delay on st1 and one on smt2, and the five accesses
-       to a line taken back after each read on both models (see `Back-invalidates that meet a
-       fill or a waiting access`_).
+       to a line taken back after each read and the store's FENCE order on both models (see
+       `Back-invalidates that meet a fill or a waiting access`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -607,9 +607,13 @@ document), with random back-invalidates off.
        the first write-back of the line, and fails the run above 2 reads (+bi_read_bound, set
        by BIP_BOUND) or without that point. The reference model
        checks the AMO's old value, the SC's success, the function's return value and the
-       loaded value, the program checks them and the new values by loads, and the final
-       memory check the stored value. cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait,
-       cp_bi_l1i_miss and cp_bi_walk_wait.
+       loaded value, the program checks them and the AMO's and SC's new values by loads, and
+       the final memory check the stored value. cp_bi_store_wait, cp_bi_amo_wait,
+       cp_bi_lrsc_wait, cp_bi_l1i_miss and cp_bi_walk_wait.
+   * - store_fence
+     - The store program, with the count taken at the mark (+bi_read_mark_last).
+     - The FENCE orders the store before the mark's I/O write, so no read of the line may be
+       open at the mark's AW or follow it, and the count at the mark keeps the bound.
 
 Corner cases
 ------------

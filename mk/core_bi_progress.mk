@@ -42,9 +42,14 @@ bip_read_hart = +bi_read_line$(2)=$(call bip_line,$(1),$(2)),+bi_read_mark$(2)=$
 bip_read_case = $(1),$(BIP_BUILD)/hart0/bi_progress_$(1).elf,1,$(BIP_READ_ARGS),$(call bip_read_hart,$(1),0)$(if \
   $(filter store,$(1)),$(comma)+bi_read_at_wb)
 BIP_NAMES := $(foreach k,$(BIP_KINDS),$(word 1,$(subst :, ,$(k))))
-BIP_READ_CASES = $(foreach n,$(BIP_NAMES),$(call bip_read_case,$(n)))
+
+# store_fence runs the store program with the count at the mark, which must follow the last
+# read of the line, because a FENCE orders the store before the I/O write of the mark
+bip_fence_case = store_fence,$(BIP_BUILD)/hart0/bi_progress_store.elf,1,$(BIP_READ_ARGS),$(call \
+  bip_read_hart,store,0),+bi_read_mark_last
+BIP_READ_CASES = $(foreach n,$(BIP_NAMES),$(call bip_read_case,$(n))) $(bip_fence_case)
 BIP_READ_SMT2_CASES = $(foreach n,$(BIP_NAMES),$(call bip_read_case,$(n)),+elf1=$(BIP_BUILD)/hart1/bi_progress_$(n).elf,$(call \
-  bip_read_hart,$(n),1))
+  bip_read_hart,$(n),1)) $(bip_fence_case),+elf1=$(BIP_BUILD)/hart1/bi_progress_store.elf,$(call bip_read_hart,store,1)
 
 BIP_ELFS = $(foreach h,0 1,$(call bip_fill_elf,$(h)) $(foreach n,$(BIP_NAMES),$(BIP_BUILD)/hart$(h)/bi_progress_$(n).elf))
 
@@ -52,9 +57,10 @@ BIP_ELFS = $(foreach h,0 1,$(call bip_fill_elf,$(h)) $(foreach n,$(BIP_NAMES),$(
 # because a back-invalidate that meets a filled line not yet installed leaves the loads that
 # the fill served unmarked, so a younger load keeps the older version. The other runs fail
 # because a committed store, an AMO, an LR/SC loop, a fetch and a walk read their line again
-# after each back-invalidate and complete only after the 41st read.
-BIP_KNOWN ?= fill_d1_12 fill_d8_11 fill_d1_96 store amo lrsc fetch walk
-BIP_SMT2_KNOWN ?= fill_d1_12 store amo lrsc fetch walk
+# after each back-invalidate and complete only after the 41st read. store_fence fails because a
+# store that waits in an MSHR counts as drained, so the mark after the FENCE goes out first.
+BIP_KNOWN ?= fill_d1_12 fill_d8_11 fill_d1_96 store amo lrsc fetch walk store_fence
+BIP_SMT2_KNOWN ?= fill_d1_12 store amo lrsc fetch walk store_fence
 
 # Cover points that only these runs hit, listed while the runs fail
 BIP_COVER_KNOWN := cp_bi_fill_served cp_bi_store_wait cp_bi_amo_wait cp_bi_lrsc_wait cp_bi_walk_wait

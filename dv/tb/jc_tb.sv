@@ -424,9 +424,12 @@ module tb
   longint unsigned take_reads[TAKE_HARTS];
   longint unsigned take_bound;
   bit take_at_wb;
+  bit take_mark_last;
+  bit take_open_at_mark[TAKE_HARTS];
   initial begin
     take_bound = plus_dec("bi_read_bound", 2);
     take_at_wb = $test$plusargs("bi_read_at_wb");
+    take_mark_last = $test$plusargs("bi_read_mark_last");
     for (int h = 0; h < TAKE_HARTS; h++) begin
       take_line_addr[h] = PADDR_W'(plus_hex($sformatf("bi_read_line%0d", h), 0));
       take_mark[h] = PADDR_W'(plus_hex($sformatf("bi_read_mark%0d", h), 0));
@@ -453,6 +456,7 @@ module tb
         line = longint'(line_of(take_line_addr[h]));
         take_marked[h] = 1'b1;
         take_reads[h] = u_bi.read_count.exists(line) ? u_bi.read_count[line] : 0;
+        take_open_at_mark[h] = u_bi.rd_open.exists(line);
         $display("tb: %s of line %h at cycle %0d: the access read the line %0d times (bound %0d)", take_point(),
                  take_line_addr[h], u_trace.cycle, take_reads[h], take_bound);
       end
@@ -470,6 +474,22 @@ module tb
         $error("tb: the access to line %h read it %0d times before its %s, bound %0d", take_line_addr[h],
                take_reads[h], take_point(), take_bound);
         missed++;
+      end
+
+      // A store before a FENCE has its line granted before a later I/O write reaches the bus,
+      // so with nothing else touching the line no read of it is open at the mark or follows it
+      if (take_mark_last && take_marked[h]) begin
+        longint unsigned line;
+        longint unsigned total;
+        line  = longint'(line_of(take_line_addr[h]));
+        total = u_bi.read_count.exists(line) ? u_bi.read_count[line] : 0;
+        $display("tb: line %h read %0d times in all, %0d before the mark, a read open at the mark %0d",
+                 take_line_addr[h], total, take_reads[h], take_open_at_mark[h]);
+        if (take_open_at_mark[h] || total > take_reads[h]) begin
+          $error("tb: the mark after the store to line %h reached the bus before the line was granted (%0d reads after it, a read open at it %0d)",
+                 take_line_addr[h], total - take_reads[h], take_open_at_mark[h]);
+          missed++;
+        end
       end
     end
     return missed;

@@ -44,14 +44,10 @@ main:
   li s1, VALUE_ADD
 
 #if ACCESS == ACCESS_STORE
+  // The final memory check judges the store, and no load reads the line after it
   li s1, VALUE_STORE
   sd s1, 8(s0)
   MARK
-  li TESTNUM, 2
-  ld a0, 8(s0)
-  FAIL_IF_NE(a0, s1)
-  ld a0, 0(s0)
-  CHECK(a0, VALUE_OLD)
 
 #elif ACCESS == ACCESS_AMO
   amoadd.d a0, s1, (s0)
