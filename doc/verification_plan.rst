@@ -593,12 +593,14 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
    * - sv39_burst, sv39_burst_smt2, sv39_burst_smt2_seed14
      - Each hart in S mode under Sv39 (ASID 3 and 4) with 256 pages of 4 KiB. Three rounds
        of 40 independent loads, 40 stores and 60 accesses alternating 8-byte stores and
-       4-byte loads, each to another page and line, then a fence. The addresses of the first
-       8 stores of a round wait for a divide, so younger stores are translated first. Random
-       back-invalidates at 5 per 1,000 cycles.
+       4-byte loads, each to another page and line, then a fence. The level-0 table is
+       written by the assembler and the stores use pages whose PTE lines no load reads, so
+       their first walks miss the L1D. The addresses of the first 8 stores of a round wait
+       for a divide, so younger stores are translated first. Random back-invalidates at 5
+       per 1,000 cycles.
      - Every program finishes (no stall of 20,000 cycles), every store of the last round
-       reads back, and the trace matches the model. cp_two_walks on st1, cp_walks_two_harts
-       and cp_bi_walks_two_harts on smt2.
+       reads back, and the trace matches the model. cp_dtlb_no_waiter (the waiter table
+       full), cp_two_walks on st1, cp_walks_two_harts and cp_bi_walks_two_harts on smt2.
    * - walk_poison_load, walk_poison_store, walk_poison_fetch, and the load and fetch on
        smt2
      - The leaf PTE of a page is word 0 of a dirty line. The program arms ERR_INJ through
@@ -1200,6 +1202,9 @@ Cover points
    * - cp_bi_walks_two_harts
      - A back-invalidate request accepted while both data walkers have a PTE read
        outstanding, for different harts.
+   * - cp_dtlb_no_waiter
+     - A DTLB result REPLAY, which in runs without injected parity errors means that every
+       data slot of jc_mmu's waiter table was taken.
    * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
      - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
        24 (reference model and ERR_LOG).

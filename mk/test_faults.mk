@@ -1,8 +1,10 @@
 # Directed top-level tests of runahead bus errors, translated bursts, poisoned PTEs and reset
 # between clock edges, on st1 and smt2
 
-# The monitor of their cover points is bound inside jc_core in every top-level model
+# The monitor of their cover points is bound inside jc_core in every top-level model. The
+# model's rule is read before this file, so the monitor joins its prerequisites here.
 TB_EXTRA += dv/tb/jc_fault_monitor.sv
+$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv
 
 FAULTS_DIR := dv/tests/cases
 FAULTS_BUILD = $(BUILD)/faults
@@ -58,7 +60,8 @@ FAULTS_PERSIST := +ra_ctrl=1,$(call faults_window,slverr),$(call faults_window,l
 FAULTS_ONCE := $(call faults_window,slverr_once),$(FAULTS_BLOCK)
 FAULTS_RA_CHECKS := @onoff,@cover=cp_ra_exit_bus_err
 
-# Translated bursts of both harts with random back-invalidates at 5 per 1,000 cycles
+# Translated bursts of both harts with random back-invalidates at 5 per 1,000 cycles, which must
+# fill the DTLB waiter table
 FAULTS_BURST := +bi_rate=5
 
 # Poisoned and corrected PTEs, armed by the program through the mailbox
@@ -72,7 +75,7 @@ FAULTS_HOLD := +reset_hold=3,+axi_ready_in_reset,+axi_wr_slverr_lo=02010000,+axi
 FAULTS_ST1_CASES = \
   ra_bus_err_persist,$(call faults_h0,ra_bus_err),1,$(FAULTS_PERSIST),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once,$(call faults_h0,ra_bus_err_once),2,$(FAULTS_ONCE),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
-  sv39_burst,$(call faults_h0,sv39_burst),3,$(FAULTS_BURST),@cover=cp_two_walks \
+  sv39_burst,$(call faults_h0,sv39_burst),3,$(FAULTS_BURST),@cover=cp_two_walks,@cover=cp_dtlb_no_waiter \
   walk_poison_load,$(call faults_h0,walk_poison_load),4,$(FAULTS_POISON),@cover=cp_walk_poison_load \
   walk_poison_store,$(call faults_h0,walk_poison_store),5,$(FAULTS_POISON),@cover=cp_walk_poison_store \
   walk_poison_fetch,$(call faults_h0,walk_poison_fetch),6,$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
@@ -84,8 +87,8 @@ FAULTS_ST1_CASES = \
 FAULTS_SMT2_CASES = \
   ra_bus_err_persist_smt2,$(call faults_h0,ra_bus_err),11,+elf1=$(call faults_h1,ra_bus_err),$(FAULTS_PERSIST),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once_smt2,$(call faults_h0,ra_bus_err_once),12,+elf1=$(call faults_h1,ra_bus_err_once),$(FAULTS_ONCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
-  sv39_burst_smt2,$(call faults_h0,sv39_burst),13,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_walks_two_harts \
-  sv39_burst_smt2_seed14,$(call faults_h0,sv39_burst),14,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_bi_walks_two_harts \
+  sv39_burst_smt2,$(call faults_h0,sv39_burst),13,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_walks_two_harts,@cover=cp_dtlb_no_waiter \
+  sv39_burst_smt2_seed14,$(call faults_h0,sv39_burst),14,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_bi_walks_two_harts,@cover=cp_dtlb_no_waiter \
   walk_poison_load_smt2,$(call faults_h0,walk_poison_load),15,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_load \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq

@@ -3,7 +3,9 @@
 module jc_fault_monitor #(
     parameter int NUM_HARTS = 2,
     parameter int PC_W = 41,
-    parameter int ID_W = 4
+    parameter int ID_W = 4,
+    parameter int PIPES = 2,
+    parameter int STATUS_W = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +31,10 @@ module jc_fault_monitor #(
     input logic bi_req_valid_i,
     input logic bi_req_ready_i,
 
+    // DTLB results, one cycle after each request
+    input logic [PIPES-1:0] dtlb_valid_i,
+    input logic [PIPES*STATUS_W-1:0] dtlb_status_i,
+
     // PTE reads of the data walkers
     input logic ptw_req_valid_i,
     input logic ptw_req_ready_i,
@@ -39,6 +45,7 @@ module jc_fault_monitor #(
 );
 
   localparam int EXIT_CYCLES = 16;
+  localparam logic [STATUS_W-1:0] STATUS_REPLAY = 3;
   localparam logic [3:0] CACHE_LINE = 4'b1111;
   localparam int IDS = 1 << ID_W;
 
@@ -65,6 +72,12 @@ module jc_fault_monitor #(
   longint unsigned err_exits = 0;
   logic [NUM_HARTS-1:0] exit_after_err;
 
+  // DTLB results REPLAY, for want of a free waiter slot in these runs, which inject no parity
+  // error
+  logic [PIPES-1:0] dtlb_valid_q;
+  logic no_waiter;
+  longint unsigned no_waiter_results = 0;
+
   // Walkers with a PTE read outstanding, and the hart of each
   logic [1:0] walk_busy;
   logic [1:0] walk_hart;
@@ -81,7 +94,15 @@ module jc_fault_monitor #(
       walk_busy <= '0;
       walk_hart <= '0;
       bi_walks_two_harts = 1'b0;
+      dtlb_valid_q <= '0;
+      no_waiter = 1'b0;
     end else begin
+      dtlb_valid_q <= dtlb_valid_i;
+      no_waiter = 1'b0;
+      for (int p = 0; p < PIPES; p++)
+      if (dtlb_valid_q[p] && dtlb_status_i[STATUS_W*p+:STATUS_W] == STATUS_REPLAY) no_waiter = 1'b1;
+      if (no_waiter) no_waiter_results++;
+
       if (since_err_fill <= EXIT_CYCLES) since_err_fill++;
       if (axi_arvalid_i && axi_arready_i)
         data_read[axi_arid_i].push_back(axi_arcache_i == CACHE_LINE && !axi_arprot_i[2]);
@@ -122,10 +143,13 @@ module jc_fault_monitor #(
   cp_bi_walks_two_harts :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bi_walks_two_harts);
 
+  cp_dtlb_no_waiter :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) no_waiter);
+
   // Prints the counts, and returns 1 when more periods ended at the blocking loads than allowed
   function automatic int check();
-    $display("jc_fault_monitor: %0d data fills with an error response, %0d runahead exits within %0d cycles of one, %0d periods ended at the blocking loads",
-             err_fills, err_exits, EXIT_CYCLES, block_periods);
+    $display("jc_fault_monitor: %0d data fills with an error response, %0d runahead exits within %0d cycles of one, %0d periods ended at the blocking loads, %0d cycles with a DTLB result REPLAY",
+             err_fills, err_exits, EXIT_CYCLES, block_periods, no_waiter_results);
     if (block_check && block_periods > block_periods_max) begin
       $error("jc_fault_monitor: %0d runahead periods ended at the blocking loads, at most %0d allowed",
              block_periods, block_periods_max);
@@ -156,6 +180,8 @@ bind jc_core jc_fault_monitor #(
     .axi_rlast_i(axi_rlast_i),
     .bi_req_valid_i(bi_req_valid_i),
     .bi_req_ready_i(bi_req_ready_o),
+    .dtlb_valid_i(lsu_dtlb_valid),
+    .dtlb_status_i(mmu_dtlb_status),
     .ptw_req_valid_i(mmu_ptw_req_valid),
     .ptw_req_ready_i(dc_ptw_req_ready),
     .ptw_req_id_i(mmu_ptw_req_id),

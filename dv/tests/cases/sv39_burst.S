@@ -8,17 +8,20 @@
 #define LATE_STORES 8
 #define MIXED 60
 #define VA_POOL 0xC0000000
+#define POOL_PA (0x80800000 + JC_HART * 0x100000)
 #define ASID (3 + JC_HART)
 #define KEY 0x5bd1e9955bd1e995
 #define RW_AD (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
 
 // Offsets into the pool step by an odd number of pages plus some lines, so that each access
-// of a burst goes to another page and line. Each round starts elsewhere.
-#define BURST_MASK 0x7ffc0
+// of a burst goes to another page and line. Each round starts elsewhere. Stores use the upper
+// half of the pool, whose PTE lines the loads never read, so that their walks miss the L1D.
+#define BURST_MASK 0x3ffc0
+#define STORE_HALF 0x80000
 #define STEP_LOAD (37 * 4096 + 5 * 64)
 #define STEP_STORE (53 * 4096 + 7 * 64)
 #define STEP_MIXED (71 * 4096 + 13 * 64)
-#define ROUND_START (37 * 4096 + 3 * 64)
+#define ROUND_START (17 * 4096 + 3 * 64)
 
   .option norvc
   .text
@@ -26,7 +29,8 @@
 main:
   PRIV_SETUP
 
-  // Identity gigapage for the code, and 256 pages of the pool at VA_POOL through one level-0 table
+  // Identity gigapage for the code, and 256 pages of the hart's pool at VA_POOL through one
+  // level-0 table
   la s0, root
   li t2, 0x80000000
   SET_PTE(s0, 2, t2, PTE_RWX_AD | PTE_G)
@@ -34,20 +38,6 @@ main:
   SET_PTE(s0, 3, s2, PTE_V)
   la s3, l0_table
   SET_PTE(s2, 0, s3, PTE_V)
-  la s4, pool
-  li a3, 0
-1:
-  slli t3, a3, 12
-  add t3, t3, s4
-  slli t4, a3, 3
-  add t4, t4, s3
-  srli t0, t3, 12
-  slli t0, t0, 10
-  ori t0, t0, RW_AD
-  sd t0, 0(t4)
-  addi a3, a3, 1
-  li t1, PAGES
-  bne a3, t1, 1b
   srli t0, s0, 12
   li t1, SATP_SV39 | (ASID << 44)
   or t0, t0, t1
@@ -76,7 +66,7 @@ s_start:
   .set off, 0
   .rept STORES
   .set off, (off + STEP_STORE) & BURST_MASK
-  li t5, off
+  li t5, off + STORE_HALF
   add t5, t5, s3
   add t5, t5, s1
   xor a6, t5, s5
@@ -111,7 +101,7 @@ burst:
   .set store, 0
   .rept STORES
   .set off, (off + STEP_STORE) & BURST_MASK
-  li t5, off
+  li t5, off + STORE_HALF
   add t5, t5, s3
   add t5, t5, s1
   .if store < LATE_STORES
@@ -149,10 +139,10 @@ root:
   .space 4096
 l1_table:
   .space 4096
+  // Written by the assembler, so that no store brings its lines into the L1D
 l0_table:
-  .space 4096
-
-  .bss
-  .align 12
-pool:
-  .space 4096 * PAGES
+  .set page, 0
+  .rept PAGES
+  .dword (((POOL_PA + page * 4096) >> 12) << 10) | RW_AD
+  .set page, page + 1
+  .endr
