@@ -380,12 +380,12 @@ Weaknesses found
   by a fence is one of the loads waiting on the failed fill.
 * sv39_burst (make test-faults), written for a hang of smt2 in which parked translation
   waiters of stores lose every replay pick to stores of lower SQ index, passes on the current
-  design. Its committed form passes on st1 at seeds 1 and 3 and on smt2 at seeds 1, 13 and 14.
-  Earlier forms (loops and unrolled code, with and without older stores whose addresses wait
-  for a multiply chain or a missing load, hart 1 started 700 or 2,500 loop iterations later,
-  back-invalidates at 20 per 1,000 cycles) passed on smt2 at seeds 1 to 11, 13, 14 and 21
-  and on st1 at seeds 1 to 3. It has not reproduced the hang, so no test of make test fails
-  on that fault.
+  design. Its committed form fills the DTLB waiter table (3,145 to 4,499 cycles with a DTLB
+  result REPLAY on smt2 at seeds 1 to 9, 13 and 14, and 324 to 442 on st1 at seeds 1 to 3)
+  while older stores wait behind younger ones that were translated first, and every run
+  ends. Earlier forms without the slow PTE lines (the table full for 2 to 6 cycles in the
+  three runs measured) passed on smt2 at seeds 1 to 11, 13, 14 and 21 and on st1 at seeds 1
+  to 3. It has not reproduced the hang, so no test of make test fails on that fault.
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
   sleep_o rises, so an entry freed one or two cycles late would pass it, although the
   interface promises that nothing is held from the WFI's trace slot on (design review row 33).
