@@ -1,4 +1,4 @@
-// Runahead bus error and walk cover points
+// Runahead bus error, translation and walk cover points
 
 module jc_fault_monitor #(
     parameter int NUM_HARTS = 2,
@@ -72,8 +72,7 @@ module jc_fault_monitor #(
   longint unsigned err_exits = 0;
   logic [NUM_HARTS-1:0] exit_after_err;
 
-  // DTLB results REPLAY, for want of a free waiter slot in these runs, which inject no parity
-  // error
+  // DTLB results REPLAY. With no parity error injected, every waiter slot was taken.
   logic [PIPES-1:0] dtlb_valid_q;
   logic no_waiter;
   longint unsigned no_waiter_results = 0;
