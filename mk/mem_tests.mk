@@ -55,6 +55,8 @@ MEM_IO_WINDOW := lo=02010000,+axi_wr_%_hi=02011000
 MEM_WB_WINDOW := lo=$(MEM_HELD),+axi_wr_%_hi=80401000
 mem_wr_window = +axi_wr_$(1)_$(subst %,$(1),$(2))
 MEM_SLOW_LINE := +axi_lat_lo=$(MEM_HELD),+axi_lat_hi=80400040,+axi_lat=400
+# The second line of the held section, whose write-back waits 300 cycles for its B
+MEM_HELD_B := +axi_b_hold_lo=80400040,+axi_b_hold_hi=80400080,+axi_b_hold=300
 MEM_CASES = \
   inj_l1d_tag_single,$(MEM_BUILD)/inj_l1d_tag_single.elf,1,$(MEM_TRAFFIC),$(MEM_ERR) \
   inj_l1d_tag_double_dirty,$(MEM_BUILD)/inj_l1d_tag_double_dirty.elf,1,$(MEM_TRAFFIC),$(MEM_ERR),+err_irq_expect=1 \
@@ -63,7 +65,7 @@ MEM_CASES = \
   wb_after_wb,$(MEM_BUILD)/wb_after_wb.elf,1,$(MEM_TRAFFIC),+axi_b_hold_lo=$(MEM_HELD),+axi_b_hold_hi=80400040,+axi_b_hold=500,+expect_wb_after_wb=1 \
   bi_order,$(MEM_BUILD)/bi_order.elf,1,$(MEM_TRAFFIC),$(MEM_BOX),+axi_b_hold_lo=$(MEM_HELD),+axi_b_hold_hi=80400040,+axi_b_hold=300,+axi_lat_lo=80401000,+axi_lat_hi=80401040,+axi_lat=600 \
   bi_fill_replay,$(MEM_BUILD)/bi_fill_replay.elf,1,$(MEM_BOX),$(MEM_SLOW_LINE),+axi_io_lat=80,+ra_ctrl=0 \
-  bi_fill_replay_lr,$(MEM_BUILD)/bi_fill_replay_lr.elf,1,$(MEM_BOX),$(MEM_SLOW_LINE),+axi_io_lat=80,+ra_ctrl=0 \
+  bi_fill_replay_lr,$(MEM_BUILD)/bi_fill_replay_lr.elf,1,$(MEM_BOX),$(MEM_SLOW_LINE),+axi_io_lat=80,+ra_ctrl=0,$(MEM_HELD_B) \
   l2_exclusive,$(MEM_BUILD)/l2_exclusive.elf,1,$(MEM_TRAFFIC),$(MEM_BOX) \
   bus_err_write.slverr,$(MEM_BUILD)/bus_err_write.elf,1,$(MEM_ERR),$(call mem_wr_window,slverr,$(MEM_IO_WINDOW)),$(call mem_wr_window,decerr,$(MEM_WB_WINDOW)),+err_irq_expect=2 \
   bus_err_write.decerr,$(MEM_BUILD)/bus_err_write.elf,2,$(MEM_ERR),$(call mem_wr_window,decerr,$(MEM_IO_WINDOW)),$(call mem_wr_window,slverr,$(MEM_WB_WINDOW)),+err_irq_expect=2 \
