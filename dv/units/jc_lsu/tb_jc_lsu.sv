@@ -692,6 +692,8 @@ module tb_jc_lsu #(
     longint unsigned a;
     logic [7:0] m;
     int su;
+    int head0;
+    int head1;
   } evl_t;
   evl_t evlog[$];
 
@@ -722,6 +724,12 @@ module tb_jc_lsu #(
 
   function automatic int head_uid(int h);
     return (inflight[h].size() != 0) ? inflight[h][0] : -1;
+  endfunction
+
+  // The entry that head_id_i shows the unit for hart h in this cycle
+  function automatic int shown_head(int h);
+    if (h >= NH || !head_valid_i[h]) return -1;
+    return find_uid(h, head_id_i[h*7+:7]);
   endfunction
 
   // Record that an event may justify a mark of the loads of hart h on a word or line
@@ -1689,8 +1697,8 @@ module tb_jc_lsu #(
     end
     for (int k = 0; k < 2; k++)
       if (lev_valid_i[k])
-        evlog.push_back('{cyc, lev_hart_i[k], lev_kind_i[k], {lev_line_i[k*34+:34], 6'd0}, 8'hFF, 0
-                        });
+        evlog.push_back('{cyc, lev_hart_i[k], lev_kind_i[k], {lev_line_i[k*34+:34], 6'd0}, 8'hFF, 0,
+                          shown_head(0), shown_head(1)});
     if (dut.staw_valid[1] && dut.staw_out[5:3] == 0) begin
       int sh = dut.staw_hart[1];
       int su2 = find_uid(sh, dut.u_sq.sq_rob_q[dut.staw_idx[9:5]*7+:7]);
@@ -1700,7 +1708,7 @@ module tb_jc_lsu #(
         db[su2] = y;
       end
       if (su2 >= 0)
-        evlog.push_back('{cyc, sh, 2, {dut.staw_pa[73:37], 3'd0}, dut.staw_bm[15:8], su2});
+        evlog.push_back('{cyc, sh, 2, {dut.staw_pa[73:37], 3'd0}, dut.staw_bm[15:8], su2, -1, -1});
     end
     while (evlog.size() != 0 && evlog[0].t < cyc - 400) void'(evlog.pop_front());
     // Store address at TG may justify marks of younger loads
@@ -1930,23 +1938,29 @@ module tb_jc_lsu #(
   endtask
 
   // Mark owed: a line event of the load's line at or after its last TG, three or more cycles
-  // before it reported its completion, must have marked it
+  // before it reported its completion, must have marked it. A line that leaves (kind 0) does not
+  // mark the load that its hart's ROB head showed in the event's cycle.
   int n_mark_owed;
+  int n_head_exempt;
 
-  function automatic bit mark_owed(int h, int u);
+  function automatic bit mark_owed(int h, int u, bit count_exempt = 0);
     ins_t x = db[u];
+    bit exempt = 0;
     if (x.tg_t < 0 || x.cmp_t < 0) return 0;
     foreach (evlog[i]) begin
       evl_t e = evlog[i];
       if (e.kind != 0 && !(e.kind == 1 && e.h != h)) continue;
-      if ((e.a >> 6) == (x.t.addr >> 6) && e.t >= x.tg_t && e.t + 3 <= x.cmp_t) return 1;
+      if ((e.a >> 6) != (x.t.addr >> 6) || e.t < x.tg_t || e.t + 3 > x.cmp_t) continue;
+      if (e.kind == 0 && (h == 0 ? e.head0 : e.head1) == u) exempt = 1;
+      else return 1;
     end
+    if (count_exempt && exempt) n_head_exempt++;
     return 0;
   endfunction
 
   function automatic void check_mark_owed(int h, int u);
     ins_t x = db[u];
-    check(!mark_owed(h, u), $sformatf(
+    check(!mark_owed(h, u, 1), $sformatf(
           "load uid %0d hart %0d at %h committed unmarked after a line event between its TG %0d and its completion %0d",
           u, h, x.t.addr, x.tg_t, x.cmp_t));
   endfunction
@@ -2139,7 +2153,7 @@ module tb_jc_lsu #(
           n_fill > 0 && n_noinst > 0 && n_pfault > 0 && n_twait > 0 && n_cancel > 0 && n_ra > 0 && n_mark > 0 &&
           n_sc_ok > 0 && n_late > 0 && n_src_inv > 0 && n_fwd_must > 0 && n_ord_newer > 0 && n_mark_owed > 0 &&
           n_fwd_size[0] > 0 && n_fwd_size[1] > 0 && n_fwd_size[2] > 0 && n_fwd_size[3] > 0 &&
-          n_shared > 0 && n_ra_wake > 0,
+          n_shared > 0 && n_ra_wake > 0 && n_head_exempt > 0,
         "every scenario occurred");
     $display(
         "tb_jc_lsu: loads %0d stores %0d full forwards %0d (B %0d H %0d W %0d D %0d) forward stalls %0d",
@@ -2147,6 +2161,7 @@ module tb_jc_lsu #(
         n_fwd_size[3], n_fwd_wait);
     $display("tb_jc_lsu: full forwards owed by the forwarding rule and checked %0d", n_fwd_must);
     $display("tb_jc_lsu: loads marked for a line event between TG and completion %0d", n_mark_owed);
+    $display("tb_jc_lsu: loads left unmarked at their ROB head by a line that left %0d", n_head_exempt);
     $display("tb_jc_lsu: outside writes after a back-invalidate %0d, load-load order checks %0d (%0d saw a newer version)",
              n_ext_wr, n_ord, n_ord_newer);
     $display(
