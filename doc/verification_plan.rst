@@ -753,10 +753,23 @@ Design review rows 13 to 18
      - Two loads of a line wait on one miss, an older load of the line waits for a chain of
        I/O loads, and the L2 model back-invalidates the line while the read is open and lets
        its second agent write a new value at the response (command 3), before the older load
-       misses. A variant waits with an LR, and the agent writes the other word of the line.
+       misses.
      - Judged by the reference model, which sees the agent's write at the response, until
-       the RVWMO checker exists: every load returns the new value. In the LR variant the SC
-       must fail, which the program checks.
+       the RVWMO checker exists: every load returns the new value.
+   * - bi_fill_replay_lr
+     - The same request meets the miss of an LR, and the agent writes the other word of the
+       line at the response. Then a store makes a second line dirty, the L2 model takes it
+       back and holds the B of its write-back for 300 cycles, and an LR of that line misses
+       while the request is open.
+     - The first LR's MSHR is excepted: the LR reads the old word, the SC succeeds, the
+       response follows a write-back of the line (flag 1 of command 3), the second agent
+       finds the SC's data in word 0 after a later response (command 4), and the loads
+       after it read the SC's data and the agent's word. The second LR's read is held
+       until the response (the L2 model fails a read issued while the request is open),
+       so the LR reads the agent's word, and its SC succeeds. Five wrong expectations in
+       copies of the program (SC failed in either part, word 0 without the SC's data in
+       the program or at the agent, the second LR with the word before the response) each
+       made the run fail.
    * - inj_l1d_tag_single, inj_l1d_tag_double_dirty, inj_l1d_tag_double_clean
      - ERR_INJ is armed for the L1D tag through the mailbox, then a committed store misses
        and installs its line dirty (for the clean case a load installs it), and after a wait a
@@ -992,13 +1005,17 @@ jc_lsu unit test
    * - Marks for line events
      - A load that commits unmarked must not have seen a line event of its line (kind 0,
        or kind 1 of the other hart) between its last TG and three cycles before it
-       reported its completion.
+       reported its completion. A line that leaves (kind 0) does not mark the load that
+       ``head_id_i`` showed as its hart's ROB head in the event's cycle, and the run counts
+       the loads that this exemption let commit unmarked.
 
 Two deliberate test bugs were planted in copies of the testbench and run for 4,000 cycles in
 the simulator. With the outside agent's line events withheld from the unit, the order check
 failed with seeds 2 and 3 at both hart counts and with seed 1 at two harts, and passed with
 seed 1 at one hart. With the events naming another line to the unit, the mark check failed
-with seeds 1 to 3 at both hart counts.
+with seeds 1 to 3 at both hart counts. After the head exemption was added, the same bug
+still failed the mark check with seed 1 at both hart counts (6 and 11 loads), and a copy that
+gave the exemption to the load after the ROB head instead failed it too (9 and 8 loads).
 
 The full-forward check catches mutant M22. Applied to a copy by the mutant runner, it made
 ``make test-jc_lsu`` fail with 14 loads that were not forwarded at two harts. A locked write
