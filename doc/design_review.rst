@@ -215,15 +215,17 @@ test-mem those of the memory rows.
        data and then old.
      - High
      - Every load served by a fill that is not installed is marked for replay unless it
-       is already at its hart's ROB head. An LR whose miss ends with such a fill reads the
-       line again after the response and sets no reservation.
+       is already at its hart's ROB head. A committed store, LR or AMO never waits on such
+       a fill, and an MSHR that holds one installs its fill.
      - bi_fill_replay in make test-mem, judged by the reference model, because the RVWMO
        checker is not written: younger loads join a miss that a back-invalidate meets, the
        second agent writes the line at the response, and the older load misses after it.
        Every load must return the new value. Passes. In the LR variant
-       (bi_fill_replay_lr) the LR waits at the ROB head on that miss, and the SC after it
-       fails. Passes. lr_meets_uninstalled_fill in make test-jc_dc checks that the LR reads
-       its line twice and that the SC finds no reservation.
+       (bi_fill_replay_lr) the LR's MSHR holds a locked access, so it installs its fill, the
+       SC after the LR succeeds, and the line leaves with the SC's data. A second LR that
+       misses while a request for its line is open reads the line after the response, and
+       its SC succeeds. Passes. lr_meets_back_invalidate in make test-jc_dc checks that the
+       LR completes after one read and that the SC finds its reservation.
    * - 17
      - A tag upset strikes a line after a store has made it dirty. The next lookup finds
        a parity error and invalidates the line as if it were clean, so a committed store
