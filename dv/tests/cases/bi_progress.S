@@ -31,10 +31,15 @@
 #define SATP_SV39 0x8000000000000000
 #define MSTATUS_MPP 0x1800
 
+// The mark, read back over I/O, whose zero value the later loads of the line depend on, so
+// that none of them can read the line before the mark reaches the bus
 #define MARK                  \
   fence iorw, iorw;           \
   li t0, MARK_ADDR;           \
-  sd TESTNUM, 0(t0)
+  sd TESTNUM, 0(t0);          \
+  ld t1, 0(t0);               \
+  andi t1, t1, 0;             \
+  add s0, s0, t1
 
   .text
   .globl main
