@@ -602,7 +602,8 @@ Weaknesses found
     three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line
-  between the two would count against the access. The RVWMO checker leaves the L2 agent's
+  between the two would count against the access. The program's later loads of the line
+  depend on the mark read back over I/O, so they cannot add such a read. The RVWMO checker leaves the L2 agent's
   writes unordered against the harts' stores, which makes it weaker and never stricter. The
   time of the load-order runs on a tree that passes them, 1,500 iterations each, is not
   measured yet.
