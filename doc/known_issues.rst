@@ -46,8 +46,9 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-bi-progress, load order: fill_d1_12, fill_d8_11 and fill_d1_96 on st1 and
-  fill_d1_12 on smt2 (BIP_KNOWN, BIP_SMT2_KNOWN). Two loads of one word see a newer version
+* make test-bi-progress, load order: fill_d1_12 and fill_d1_96 on st1 and fill_d1_12 on
+  smt2 (BIP_KNOWN, BIP_SMT2_KNOWN), and fill_d8_11 of make test-bi-progress-full
+  (BIP_FULL_KNOWN). Two loads of one word see a newer version
   and then an older one, against the architecture document (Memory ordering, rule 3), rule
   P8 of the memory models document and RVWMO. When a back-invalidate meets a line whose fill
   has ended and that is not installed yet, the loads that the fill has already served are not

@@ -243,7 +243,7 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-bi-progress
      - st1 and smt2
      - Back-invalidates that meet a filled line or a waiting access: the load-order loop at
-       three ranges of the back-invalidate delay on st1 and one on smt2, and the five accesses
+       two ranges of the back-invalidate delay on st1 and one on smt2, and the five accesses
        to a line taken back after each read and the store's FENCE order on both models (see
        `Back-invalidates that meet a fill or a waiting access`_).
    * - make test-inject
@@ -593,7 +593,8 @@ document), with random back-invalidates off.
        words. The L2 answers in 10 to 30 cycles and takes the line back a random 1 to 12, 8
        to 11 or 1 to 96 cycles after each fill ends. At each response it writes a new version
        into every word of the line, in memory and through the reference model's agent writes.
-       fill_d1_12 also runs on smt2.
+       fill_d1_12 also runs on smt2. fill_d8_11 runs in make test-bi-progress-full, a target
+       of make test-full.
      - The RVWMO checker judges every load of the line against the versions (CoRR), also on
        st1, and the program fails when a load returns an older version than the last load of
        its word. cp_bi_fill_served.

@@ -25,11 +25,13 @@ $(BIP_BUILD)/hart%/bi_progress_$(word 1,$(subst :, ,$(k))).elf: $(BIP_SRC)/bi_pr
 
 # Load order: the L2 answers in 10 to 30 cycles and takes the line back a random 1 to N cycles
 # after each fill, writing a new version into it at the response. The sweep of the delay runs
-# on st1, and its first range on smt2, where each hart loops on a line of its own.
+# on st1, and its first range on smt2, where each hart loops on a line of its own. make
+# test-full adds the range of 8 to 11 cycles, where the loads went back most often.
 BIP_FILL_ARGS := +memlat=10,+axi_l2_lat=10,+axi_jitter=20,+bi_rate=0
 bip_fill_elf = $(BIP_BUILD)/hart$(1)/bi_fill_order.elf
 bip_fill_case = fill_d$(2)_$(3),$(call bip_fill_elf,0),$(1),$(BIP_FILL_ARGS),+bi_fill_line0=$(BIP_TAKEN_hart0),+bi_fill_delay_min=$(2),+bi_fill_delay_max=$(3)
-BIP_FILL_CASES = $(call bip_fill_case,1,1,12) $(call bip_fill_case,2,8,11) $(call bip_fill_case,3,1,96)
+BIP_FILL_CASES = $(call bip_fill_case,1,1,12) $(call bip_fill_case,3,1,96)
+BIP_FILL_FULL_CASES = $(call bip_fill_case,2,8,11)
 BIP_FILL_SMT2_CASES = $(call bip_fill_case,1,1,12),+elf1=$(call bip_fill_elf,1),+bi_fill_line1=$(BIP_TAKEN_hart1)
 
 # Forward progress: the L2 takes the line back in the cycle after it accepts each of the first
@@ -59,7 +61,8 @@ BIP_ELFS = $(foreach h,0 1,$(call bip_fill_elf,$(h)) $(foreach n,$(BIP_NAMES),$(
 # because a committed store, an AMO, an LR/SC loop, a fetch and a walk read their line again
 # after each back-invalidate and complete only after the 41st read. store_fence fails because a
 # store that waits in an MSHR counts as drained, so the mark after the FENCE goes out first.
-BIP_KNOWN ?= fill_d1_12 fill_d8_11 fill_d1_96 store amo lrsc fetch walk store_fence
+BIP_KNOWN ?= fill_d1_12 fill_d1_96 store amo lrsc fetch walk store_fence
+BIP_FULL_KNOWN ?= fill_d8_11
 BIP_SMT2_KNOWN ?= fill_d1_12 store amo lrsc fetch walk store_fence
 
 # Cover points that only these runs hit, listed while the runs fail
@@ -87,3 +90,9 @@ bi-progress-smt2-runs: core-model-smt2 $$(BIP_ELFS)
 
 test-bi-progress: bi-progress-runs bi-progress-smt2-runs
 	@test "$$(cat $(BIP_BUILD)/status.st1)" = 0 && test "$$(cat $(BIP_BUILD)/status.smt2)" = 0
+
+.PHONY: test-bi-progress-full
+FULL_TARGETS += test-bi-progress-full
+test-bi-progress-full: core-model $$(BIP_ELFS)
+	@rm -rf $(BIP_BUILD)/full
+	@$(call bip_run,full,$(CORE_BIN),$(BIP_FULL_KNOWN),$(BIP_FILL_FULL_CASES))
