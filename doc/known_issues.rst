@@ -604,10 +604,10 @@ Weaknesses found
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line
   between the two would count against the access. The program's later loads of the line
-  depend on the mark read back over I/O, so they cannot add such a read. The RVWMO checker leaves the L2 agent's
-  writes unordered against the harts' stores, which makes it weaker and never stricter. The
-  time of the load-order runs on a tree that passes them, 1,500 iterations each, is not
-  measured yet.
+  depend on the mark read back over I/O, so they cannot add such a read. The RVWMO checker
+  leaves the L2 agent's writes unordered against the harts' stores, which makes it weaker
+  and never stricter. Bytes 5 to 7 of a version word stay the same over many versions, so
+  the checker takes them as of ambiguous source. Bytes 0 to 4 name the version.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
