@@ -65,6 +65,9 @@ the target reports them and does not fail on them.
   instead of holding their values until the next rising edge.
 * make test-bi-progress, load order: fill_d1_12, fill_d8_11 and fill_d1_96 on st1 and
   fill_d1_12 on smt2 (BIP_KNOWN, BIP_SMT2_KNOWN). Two loads of one word see a newer version
+* make test-bi-progress, load order: fill_d1_12 and fill_d1_96 on st1 and fill_d1_12 on
+  smt2 (BIP_KNOWN, BIP_SMT2_KNOWN), and fill_d8_11 of make test-bi-progress-full
+  (BIP_FULL_KNOWN). Two loads of one word see a newer version
   and then an older one, against the architecture document (Memory ordering, rule 3), rule
   P8 of the memory models document and RVWMO. When a back-invalidate meets a line whose fill
   has ended and that is not installed yet, the loads that the fill has already served are not
@@ -636,10 +639,10 @@ Weaknesses found
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line
   between the two would count against the access. The program's later loads of the line
-  depend on the mark read back over I/O, so they cannot add such a read. The RVWMO checker leaves the L2 agent's
-  writes unordered against the harts' stores, which makes it weaker and never stricter. The
-  time of the load-order runs on a tree that passes them, 1,500 iterations each, is not
-  measured yet.
+  depend on the mark read back over I/O, so they cannot add such a read. The RVWMO checker
+  leaves the L2 agent's writes unordered against the harts' stores, which makes it weaker
+  and never stricter. Bytes 5 to 7 of a version word stay the same over many versions, so
+  the checker takes them as of ambiguous source. Bytes 0 to 4 name the version.
 * Of the four deliberate faults planted in copies of jc_ra (make planted-ra, see the
   verification plan, Planted runahead faults), P4, an overlap filter that never blocks, is not
   caught by the runs of make test-ra. No run reaches a decision on an MSHR that carries an
