@@ -551,6 +551,7 @@ module jc_core #(
   wire dc_dr_ready;
   wire dc_dr_done_valid;
   wire [SQ_IDX_W-1:0] dc_dr_done_sq_idx;
+  wire [NUM_HARTS-1:0] dc_dr_fill_wait;
   wire dc_lk_req_ready;
   wire dc_lk_rsp_valid;
   wire [XLEN-1:0] dc_lk_rsp_data;
@@ -1673,6 +1674,7 @@ module jc_core #(
       .sq_lk_data_o(lsu_sq_lk_data),
       .lsu_hold_req_o(lsu_hold_req),
       .hold_ack_i(rob_hold_ack),
+      .dr_fill_wait_i(dc_dr_fill_wait),
       .drain_done_o(lsu_drain_done)
   );
 
@@ -1730,6 +1732,7 @@ module jc_core #(
       .dr_data_i(lsu_dr_data),
       .dr_done_valid_o(dc_dr_done_valid),
       .dr_done_sq_idx_o(dc_dr_done_sq_idx),
+      .dr_fill_wait_o(dc_dr_fill_wait),
       .lk_req_valid_i(lsu_lk_req_valid),
       .lk_req_ready_o(dc_lk_req_ready),
       .lk_req_hart_i(lsu_lk_req_hart),

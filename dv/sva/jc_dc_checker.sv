@@ -12,9 +12,12 @@ module jc_dc_checker #(
     input logic fl_valid_o,
     input logic dr_valid_i,
     input logic dr_ready_o,
+    input logic dr_hart_i,
     input logic [4:0] dr_sq_idx_i,
+    input logic [39:3] dr_paddr_i,
     input logic dr_done_valid_o,
     input logic [4:0] dr_done_sq_idx_o,
+    input logic [NUM_HARTS-1:0] dr_fill_wait_o,
     input logic lk_req_valid_i,
     input logic lk_req_ready_o,
     input logic lk_req_hart_i,
@@ -191,6 +194,66 @@ module jc_dc_checker #(
   // Four stores in the queue and one whose completion pulse is still to come
   `JC_DC_ASSERT(a_dr_room, dr_valid_i && dr_ready_o |-> dq_idx_q.size() < 5,
                 "drain queue took a store beyond its four entries")
+
+  // A store completed while a read of its line is in flight sits in that read's MSHR, so its
+  // hart's fences wait until the last beat of that read
+  logic dq_hart_q[$];
+  logic [33:0] dq_line_q[$];
+  logic [15:0] st_wait_q[NUM_HARTS];
+  logic [15:0] st_match;
+  logic [15:0] st_last;
+  logic st_hart;
+  logic [NUM_HARTS-1:0] st_wait_any;
+  int st_wait_seen;
+
+  always_comb begin
+    st_match = '0;
+    st_last = '0;
+    if (dc_fill_valid_i && dc_fill_last_i) st_last[dc_fill_mshr_i] = 1'b1;
+    st_hart = (dq_hart_q.size() != 0) ? dq_hart_q[0] : 1'b0;
+    for (int m = 0; m < 16; m++)
+    if (dq_line_q.size() != 0 && rd_fly_q[m] && rd_line_q[m] == dq_line_q[0]) st_match[m] = 1'b1;
+    for (int h = 0; h < NUM_HARTS; h++) st_wait_any[h] = |st_wait_q[h];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dq_hart_q.delete();
+      dq_line_q.delete();
+      for (int h = 0; h < NUM_HARTS; h++) st_wait_q[h] <= '0;
+      st_wait_seen <= 0;
+    end else begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (dr_done_valid_o && dq_hart_q.size() != 0 && st_hart == h[0]) begin
+          st_wait_q[h] <= (st_wait_q[h] | st_match) & ~st_last;
+        end else begin
+          st_wait_q[h] <= st_wait_q[h] & ~st_last;
+        end
+      end
+      if (dr_done_valid_o && dq_hart_q.size() != 0) begin
+        if (|st_match) begin
+          st_wait_seen <= st_wait_seen + 1;
+        end
+        void'(dq_hart_q.pop_front());
+        void'(dq_line_q.pop_front());
+      end
+      if (dr_valid_i && dr_ready_o) begin
+        dq_hart_q.push_back(dr_hart_i);
+        dq_line_q.push_back(dr_paddr_i[39:6]);
+      end
+    end
+  end
+
+  `JC_DC_ASSERT(a_fill_wait_done,
+                dr_done_valid_o && (|st_match) |-> dr_fill_wait_o[int'(st_hart)],
+                "store completed into a waiting MSHR without its hart's fill wait")
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_fill_wait
+    `JC_DC_ASSERT(a_fill_wait_hold, st_wait_any[h] |-> dr_fill_wait_o[h],
+                  "fill wait dropped before the last beat of a store's line")
+  end
+
+  final $display("jc_dc_checker: %0d stores completed while the read of their line was in flight",
+                 st_wait_seen);
 
   // Line event slots keep their kinds
   `JC_DC_ASSERT(a_lev_kind, lev_kind_o == 2'b10, "line event slot with the wrong kind")

@@ -53,6 +53,7 @@ module jc_dc #(
     dr_data_i,
     dr_done_valid_o,
     dr_done_sq_idx_o,
+    dr_fill_wait_o,
     lk_req_valid_i,
     lk_req_ready_o,
     lk_req_hart_i,
@@ -202,6 +203,7 @@ module jc_dc #(
   input wire [XLEN-1:0] dr_data_i;
   output wire dr_done_valid_o;
   output wire [SQ_IDX_W-1:0] dr_done_sq_idx_o;
+  output wire [NUM_HARTS-1:0] dr_fill_wait_o;
 
   // LR, SC and AMOs
   input wire lk_req_valid_i;
@@ -719,6 +721,7 @@ module jc_dc #(
       .alloc_pf_o       (mshr_alloc_pf_o),
       .store_pend_o     (store_pend),
       .has_store_o      (has_store),
+      .fill_wait_o      (dr_fill_wait_o),
       .pf_issued_o      (evt_pf_issued_o),
       .pf_dropped_o     (evt_pf_dropped_o),
       .fevt_valid_o     (fevt_valid),

@@ -70,6 +70,7 @@ module jc_dc_mshr #(
     alloc_pf_o,
     store_pend_o,
     has_store_o,
+    fill_wait_o,
     pf_issued_o,
     pf_dropped_o,
     fevt_valid_o,
@@ -173,6 +174,7 @@ module jc_dc_mshr #(
   output reg [NUM_HARTS*MSHR_N-1:0] alloc_pf_o;
   output wire [MSHR_N-1:0] store_pend_o;
   output wire [MSHR_N-1:0] has_store_o;
+  output reg [NUM_HARTS-1:0] fill_wait_o;
   output reg [NUM_HARTS*2-1:0] pf_issued_o;
   output reg [NUM_HARTS*2-1:0] pf_dropped_o;
   output reg fevt_valid_o;
@@ -191,6 +193,7 @@ module jc_dc_mshr #(
   reg [MSHR_N-1:0] err_q;
   reg [WBB_N-1:0] blk_q[0:MSHR_N-1];
   reg [LINE_BYTES-1:0] smask_q[0:MSHR_N-1];
+  reg [NUM_HARTS-1:0] st_hart_q[0:MSHR_N-1];
 
   // Fill beat of this cycle
   wire fill_take = dc_fill_valid_i;
@@ -454,6 +457,14 @@ module jc_dc_mshr #(
   wire st_merge = req_ok[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_STORE);
   wire lk_join = req_ok[0] && (req_kind_i[0+:DC_MK_W] == DC_MK_TOUCH) && req_lock_i;
   wire [MSHR_IDX_W-1:0] st_idx = rsp_idx_o[0+:MSHR_IDX_W];
+  reg [NUM_HARTS-1:0] st_hart;
+  integer st_h;
+
+  always @(*) begin
+    for (st_h = 0; st_h < NUM_HARTS; st_h = st_h + 1) begin
+      st_hart[st_h] = (req_hart_i[0+:HART_W] == st_h[HART_W-1:0]);
+    end
+  end
   wire [LINE_BYTES-1:0] st_line_mask = {{(LINE_BYTES - DC_WORD_BYTES) {1'b0}}, st_mask_i} <<
       {st_word_i, 3'b000};
   wire [DC_LINE_DATA_W-1:0] st_line_data = {{(DC_LINE_DATA_W - XLEN) {1'b0}}, st_data_i} <<
@@ -617,6 +628,7 @@ module jc_dc_mshr #(
           err_q[entry] <= 1'b0;
           blk_q[entry] <= {WBB_N{1'b0}};
           smask_q[entry] <= {LINE_BYTES{1'b0}};
+          st_hart_q[entry] <= {NUM_HARTS{1'b0}};
           line_q[entry] <= {LINE_ADDR_W{1'b0}};
           hart_q[entry] <= {HART_W{1'b0}};
         end else begin
@@ -628,6 +640,7 @@ module jc_dc_mshr #(
             mark_q[entry] <= 1'b0;
             err_q[entry] <= 1'b0;
             smask_q[entry] <= {LINE_BYTES{1'b0}};
+            st_hart_q[entry] <= {NUM_HARTS{1'b0}};
             for (req = REQ_N - 1; req >= 0; req = req - 1) begin
               if (alloc_by[req]) begin
                 line_q[entry] <= req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W];
@@ -642,6 +655,7 @@ module jc_dc_mshr #(
           end
           if (st_merge && (st_idx == IDX)) begin
             smask_q[entry] <= (alloc ? {LINE_BYTES{1'b0}} : smask_q[entry]) | st_line_mask;
+            st_hart_q[entry] <= (alloc ? {NUM_HARTS{1'b0}} : st_hart_q[entry]) | st_hart;
           end
           if (lk_join && (st_idx == IDX)) begin
             lk_q[entry] <= 1'b1;
@@ -672,6 +686,7 @@ module jc_dc_mshr #(
               state_q[entry] <= DC_MS_DONE;
               err_q[entry]   <= 1'b1;
               smask_q[entry] <= {LINE_BYTES{1'b0}};
+              st_hart_q[entry] <= {NUM_HARTS{1'b0}};
             end else if (noinst && stored) begin
               state_q[entry]  <= DC_MS_REQ;
               noinst_q[entry] <= 1'b0;
@@ -709,11 +724,35 @@ module jc_dc_mshr #(
             ra_walk_q[entry] <= 1'b0;
             lk_q[entry] <= 1'b0;
             smask_q[entry] <= {LINE_BYTES{1'b0}};
+            st_hart_q[entry] <= {NUM_HARTS{1'b0}};
           end
         end
       end
     end
   endgenerate
+
+  // ---------------------------------------------------------------- store fill wait
+  // A hart's committed stores count as drained for a fence only once no MSHR that holds one
+  // of them still waits for its line. The store leaves the SQ at least two cycles after its
+  // merge, so the registered flag is set before the SQ stops holding the hart back.
+  reg [NUM_HARTS-1:0] fill_wait;
+
+  always @(*) begin
+    fill_wait = {NUM_HARTS{1'b0}};
+    for (index = 0; index < MSHR_N; index = index + 1) begin
+      if ((state_q[index] == DC_MS_REQ) || (state_q[index] == DC_MS_OUT)) begin
+        fill_wait = fill_wait | st_hart_q[index];
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wait_o <= {NUM_HARTS{1'b0}};
+    end else begin
+      fill_wait_o <= fill_wait;
+    end
+  end
 
   // ---------------------------------------------------------------- pulses and events
   // Count prefetches issued and dropped per hart

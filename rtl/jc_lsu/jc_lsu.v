@@ -166,6 +166,7 @@ module jc_lsu #(
     sq_lk_data_o,
     lsu_hold_req_o,
     hold_ack_i,
+    dr_fill_wait_i,
     drain_done_o
 );
 
@@ -371,6 +372,7 @@ module jc_lsu #(
   output wire [CW*XLEN-1:0] sq_lk_data_o;
   output wire [NH-1:0] lsu_hold_req_o;
   input wire [NH-1:0] hold_ack_i;
+  input wire [NH-1:0] dr_fill_wait_i;
   output wire [NH-1:0] drain_done_o;
 
   // ---------------------------------------------------------------- dispatch
@@ -589,6 +591,7 @@ module jc_lsu #(
   wire [NH*SQ_N-1:0] dr_cand;
   wire [NH-1:0] io_free;
   wire [NH-1:0] io_out;
+  wire [NH-1:0] sq_drain_done;
 
   // Picks and clears
   wire [LQ_N-1:0] lq_rp_take;
@@ -863,9 +866,12 @@ module jc_lsu #(
       .at_cand_o       (sq_at_cand),
       .dr_cand_o       (dr_cand),
       .io_free_o       (io_free),
-      .drain_done_o    (drain_done_o),
+      .drain_done_o    (sq_drain_done),
       .kill_o          (sq_kill)
   );
+
+  // Hold a fence while a merged store of the hart still waits for its line in jc_dc
+  assign drain_done_o = sq_drain_done & ~dr_fill_wait_i;
 
   // ---------------------------------------------------------------- replays
   // An entry leaves by a kill or by commit; a pick made in that cycle is dropped

@@ -132,6 +132,7 @@ module tb_jc_lsu #(
   logic [4*64-1:0] sq_lk_addr_o, sq_lk_data_o;
   logic [4*8-1:0] sq_lk_mask_o;
   logic [NH-1:0] lsu_hold_req_o, hold_ack_i, drain_done_o;
+  logic [NH-1:0] dr_fill_wait_i;
 
   jc_lsu #(.NUM_HARTS(NUM_HARTS)) dut (.*);
 
@@ -1276,6 +1277,8 @@ module tb_jc_lsu #(
       end else if (!lsu_hold_req_o[h]) hold_t[h] = -1;
       hold_ack_i[h] = hold_q[h];
     end
+    // Stores of a hart still waiting for their line in jc_dc, now and then
+    for (int h = 0; h < NH; h++) dr_fill_wait_i[h] = run_traffic && ($urandom_range(0, 9) < 2);
   endtask
 
   // Expected exception of an entry from its own fields
@@ -1868,7 +1871,7 @@ module tb_jc_lsu #(
     // Drain done: nothing committed is left
     for (int h = 0; h < NH; h++) begin
       if (drain_done_o[h])
-        check(cst_n[h] == 0 && iob_n[h] == 0, $sformatf("drain done of hart %0d", h));
+        check(cst_n[h] == 0 && iob_n[h] == 0 && !dr_fill_wait_i[h], $sformatf("drain done of hart %0d", h));
       check(lq_used_o[h*6+:6] >= cnt_lq[h] && sq_used_o[h*6+:6] >= cnt_sq[h], $sformatf(
             "use counts of hart %0d: %0d %0d held %0d %0d",
             h,
@@ -2048,6 +2051,7 @@ module tb_jc_lsu #(
     head_valid_i = '0;
     head_id_i = '0;
     hold_ack_i = '0;
+    dr_fill_wait_i = '0;
     ra_active_i = '0;
     dr_ready_i = 0;
     io_wr_req_ready_i = 0;
