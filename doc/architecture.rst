@@ -256,7 +256,12 @@ both harts at the same moment, when it is written to the L1D.
    address never see new data and then old.
 4. FENCE, FENCE.TSO and AMOs, LR and SC with aq or rl wait at the ROB head until the
    hart's committed stores have drained, and no younger memory operation of the hart
-   issues before they commit.
+   issues before they commit. A committed store has drained once it is written to the
+   L1D, or once it is merged into an MSHR whose read has received its last beat (or
+   ended with a bus error). The L2 has then given the line to the core, so an agent that
+   reads the line after a later I/O access of the hart gets the store through a
+   back-invalidate. Loads of the hart still take the store's bytes from the MSHR before
+   that. Rules 5 to 7 wait for the same condition.
 5. SFENCE.VMA and satp writes wait at the ROB head for the hart's stores to drain, so
    walks read the new PTEs. They then invalidate the hart's TLB and walk cache entries
    and advance the hart's translation generation. Every walk carries the generation it

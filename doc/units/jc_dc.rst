@@ -180,6 +180,15 @@ acceptance, in the cycle after its write or merge. A load that enters TG in that
 later sees the store in the cache or in the MSHR, so jc_lsu must keep forwarding a store
 until ``dr_done_valid_o`` reports it.
 
+A store merged into an MSHR is performed for loads, but the L2 has not yet given the line to
+the core. ``dr_fill_wait_o`` of a hart is high while an MSHR that holds bytes of a store of
+that hart waits for its fill, from the allocation or merge until the cycle after the last
+beat. An MSHR whose fill ends with a bus error drops its store bytes and ends the wait, and
+one that a back-invalidate sends to read its line again keeps it. The flag is registered. It
+rises in the cycle of the store's ``dr_done_valid_o`` pulse at the latest, so jc_lsu sees
+it before the store leaves the SQ. jc_lsu holds the hart's ``drain_done_o`` low while it is
+high.
+
 A fill, eviction or back-invalidate of a set is not granted while a drain into that set is
 between its tag lookup and its write, so a fill never evicts a line between the read and the
 write of a drain into it. When both request in one cycle the fill goes first and the drain
@@ -740,6 +749,10 @@ valid and ready are both high, and a valid is held with its payload until then.
      - 1, 5
      - The store is performed: written to its line or merged into its MSHR. One pulse per
        store, in the order of acceptance, the cycle after the write or merge.
+   * - dr_fill_wait_o
+     - out
+     - H
+     - A merged store of the hart waits in an MSHR for its fill. Registered.
 
 .. list-table:: LR, SC and AMOs, to and from jc_lsu
    :header-rows: 1

@@ -153,7 +153,9 @@ harts. I/O stores go to the I/O write channel in the same per-hart order. Each c
 register that holds a store and its payload until it is accepted, and a hart whose staged store is
 not accepted stages no other, so the two channels keep the hart's order. At most eight I/O writes
 of a hart wait for their responses. ``drain_done_o`` of a hart is high while it holds no committed
-store and no I/O write waits for its response. FENCE, SFENCE.VMA, satp writes and FENCE.I use it.
+store, no I/O write waits for its response and ``dr_fill_wait_i`` from jc_dc is low for the hart, that
+is, no MSHR that holds a store of the hart still waits for its fill. FENCE, SFENCE.VMA, satp
+writes, FENCE.I and atomics use it.
 A store counts as committed from the cycle its commit arrives on ``cm_*``. That commit arrives
 in the second cycle in which the next instruction of the hart is at the ROB head, so
 ``drain_done_o`` is valid for the head instruction from its second cycle there. jc_rob's
@@ -460,10 +462,14 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - out/in
      - H, H
      - interrupt hold request and grant
+   * - dr_fill_wait_i
+     - in
+     - H
+     - a store of the hart in jc_dc waits for its line's fill
    * - drain_done_o
      - out
      - H
-     - no committed store left
+     - no committed store left, none waiting for a fill
 
 Where requests meet
 -------------------
