@@ -83,6 +83,16 @@ the target reports them and does not fail on them.
   against FENCE w,o. A store merged into an MSHR counts as drained although the L2 has not
   granted its line. The store run therefore takes the store as done at the first write-back
   of its line.
+* make test-fence-order: w_o_lat, iorw_lat, tso_lat, amoswap_rl_lat and sc_rl_lat on st1 and
+  on smt2 (FO_KNOWN, FO_SMT2_KNOWN). After a store to a cold line and FENCE w,o, FENCE
+  iorw,iorw, FENCE.TSO, amoswap.d.rl or sc.d.rl, the I/O store of the mark reaches AW while
+  the store's line read is still open, so the L2 does not count the line as held by the core
+  and memory holds the old value. An agent that reads the line after the mark gets the old
+  value, against FENCE w,o and the architecture document (Memory ordering, rule 4). A store
+  merged into an MSHR counts as drained before the L2 has granted its line. On st1 the mark
+  comes at cycle 767 (785 after amoswap.d.rl, 801 after sc.d.rl) with the read accepted at
+  cycle 651 and answered from cycle 2,151. The runs with the line taken back after each read
+  pass: there the mark reaches AW after the last beat of the line's first read.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.

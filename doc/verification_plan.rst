@@ -246,6 +246,11 @@ run, and a run passes only on the testbench's PASS line.
        three ranges of the back-invalidate delay on st1 and one on smt2, and the five accesses
        to a line taken back after each read and the store's FENCE order on both models (see
        `Back-invalidates that meet a fill or a waiting access`_).
+   * - make test-fence-order
+     - st1 and smt2
+     - A store to a cold line, an ordering instruction and an I/O store, with the line taken
+       back after each read and with a slow read of it (see `Store order before an I/O
+       write`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -680,6 +685,48 @@ document), with random back-invalidates off.
      - The store program, with the count taken at the mark (+bi_read_mark_last).
      - The FENCE orders the store before the mark's I/O write, so no read of the line may be
        open at the mark's AW or follow it, and the count at the mark keeps the bound.
+
+Store order before an I/O write
+-------------------------------
+
+make test-fence-order runs fence_order.S (dv/tests/cases) on st1 and on smt2, where each hart
+runs its own copy with a line of its own. The program stores a doubleword to a cold line X,
+runs one ordering instruction and then writes a word to the hart's mark address in I/O
+space. The L2 model judges every write to the mark (+fence_check, see the testbench
+document). At the mark's AW handshake it must either count X as held by the core, because a
+data read of X was answered and no back-invalidate has released X since, or hold the stored
+value in memory. Otherwise an agent that reads X after seeing the mark can get the old
+value. The rule comes from the jc_core interface document (Requirements on the L2) and
+RVWMO's FENCE w,o.
+
+FENCE.TSO orders only memory reads and writes, and the aq and rl bits order only accesses of
+the atomic's own domain, so RVWMO alone does not order the store before the mark in the
+tso, amoswap_rl and sc_rl programs. The architecture document (Memory ordering, rule 4) makes
+the core wait for its committed stores to drain at each of them and issue no younger memory
+operation before they commit, and those runs check that rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - w_o_bi, iorw_bi, tso_bi, amoswap_rl_bi, sc_rl_bi
+     - sd to X, then FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl or an lr.d and
+       sc.d.rl loop on another line, then sw to the mark. The L2 back-invalidates X in the
+       cycle after it accepts each of its first 40 reads (+bi_read_line) and answers each
+       read at its usual latency.
+     - The mark check above, and a mark must come. The final memory check judges the
+       stored value. cp_fence_mark_held.
+   * - w_o_lat, iorw_lat, tso_lat, amoswap_rl_lat, sc_rl_lat
+     - The same programs with no back-invalidates, and reads of X answered 1,500 cycles
+       after their AR handshake (+axi_lat), so the store's read is open while the ordering
+       instruction waits.
+     - As above. cp_fence_mark_held.
+
+No program reaches a mark after a back-invalidate has taken X back with the store written to
+memory, so the check's second condition is judged only where it fails.
 
 Corner cases
 ------------
@@ -1327,6 +1374,10 @@ Cover points
        walk. Taken as a request accepted while a data read of its line is open at the ports,
        with a store drain, an AMO or an LR or SC of the line offered to jc_dc in the last 128
        cycles, or with a PTE read of a walker open in jc_dc. The fetch is cp_bi_l1i_miss.
+   * - cp_fence_mark_held
+     - A mark of make test-fence-order passes while the L2 counts the store's line as held
+       by the core and memory does not hold the store yet. Taken at the ports, at the mark's
+       AW handshake.
    * - cp_wb_after_wb
      - A write-back held because its line has an earlier write-back waiting for B. Taken at
        the ports, as a write-back of a line within 64 cycles after the held B of its last one.

@@ -258,6 +258,30 @@ module tb
       .axi_bready_i(axi_bready)
   );
 
+  jc_fence_check u_fence (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axi_arid_i(axi_arid),
+      .axi_araddr_i(axi_araddr),
+      .axi_arprot_i(axi_arprot),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_rid_i(axi_rid),
+      .axi_rresp_i(axi_rresp),
+      .axi_rlast_i(axi_rlast),
+      .axi_rvalid_i(axi_rvalid),
+      .axi_rready_i(axi_rready),
+      .axi_awaddr_i(axi_awaddr),
+      .axi_awvalid_i(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .bi_req_valid_i(bi_req_valid),
+      .bi_req_addr_i(bi_req_addr),
+      .bi_req_ready_i(bi_req_ready),
+      .bi_rsp_valid_i(bi_rsp_valid),
+      .bi_rsp_addr_i(bi_rsp_addr),
+      .bi_rsp_ready_i(bi_rsp_ready)
+  );
+
   jc_irq_source #(
       .NUM_HARTS(NUM_HARTS)
   ) u_irq (
@@ -1384,6 +1408,7 @@ module tb
     failed += u_core.u_mem_cover_checker.check();
     failed += u_core.u_fault_monitor.check();
     failed += take_check();
+    failed += u_fence.finish_check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
