@@ -725,8 +725,9 @@ operation before they commit, and those runs check that rule.
        instruction waits.
      - As above. cp_fence_mark_held.
 
-No program reaches a mark after a back-invalidate has taken X back with the store written to
-memory, so the check's second condition is judged only where it fails.
+cp_fence_mark_held counts only the first condition. A mark that passes on the second, after a
+back-invalidate took X back with the store written to memory, has no cover point. It shows
+in the run's log line (not held, memory holding the store), as in sc_rl_bi on st1.
 
 Corner cases
 ------------
