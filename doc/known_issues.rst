@@ -46,56 +46,6 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-faults: ra_bus_err_persist and ra_bus_err_persist_smt2 (seeds 1 and 11). With
-  RA_CTRL of 1 and every read of the blocking load's line failing, the hart enters runahead
-  again after each failed fill, reads the line every 326 cycles and never takes the load
-  access fault, until the stall check stops the run at cycle 21,659. With runahead disabled
-  the same programs take cause 5 and pass.
-* make test-faults: ra_bus_err_once and ra_bus_err_once_smt2 (seeds 2 and 12). At the reset
-  values, with only the first read of the line failing, the load enters one period, reads
-  its line again after the exit and commits that data with no fault, so the program fails.
-  With runahead disabled it takes cause 5.
-* make test-faults: walk_poison_load, walk_poison_store, walk_poison_fetch,
-  walk_poison_load_smt2 and walk_poison_fetch_smt2 (seeds 4, 5, 6, 15 and 16). A walk that
-  reads a leaf PTE with a double-bit error in a dirty L1D line ends with cause 5, 7 or 1 of
-  the access type instead of cause 24.
-* make test-faults: reset_hold and reset_hold_smt2 (seeds 8 and 17). When rst_ni falls between
-  two edges while PREADY ends an APB read and err_irq_o is high, PREADY, PRDATA and err_irq_o
-  are already 0 one time unit later, at each of the offsets 2, 5 and 8 units after the edge,
-  instead of holding their values until the next rising edge.
-* make test-bi-progress, load order: fill_d1_12, fill_d8_11 and fill_d1_96 on st1 and
-  fill_d1_12 on smt2 (BIP_KNOWN, BIP_SMT2_KNOWN). Two loads of one word see a newer version
-* make test-bi-progress, load order: fill_d1_12 and fill_d1_96 on st1 and fill_d1_12 on
-  smt2 (BIP_KNOWN, BIP_SMT2_KNOWN), and fill_d8_11 of make test-bi-progress-full
-  (BIP_FULL_KNOWN). Two loads of one word see a newer version
-  and then an older one, against the architecture document (Memory ordering, rule 3), rule
-  P8 of the memory models document and RVWMO. When a back-invalidate meets a line whose fill
-  has ended and that is not installed yet, the loads that the fill has already served are not
-  marked, and no line event follows because the line was never installed. The RVWMO checker
-  refuses the younger load at cycle 1,010 of fill_d1_12 on st1, 872 of fill_d8_11, 3,333 of
-  fill_d1_96 and 398 on smt2 (hart 1).
-* make test-bi-progress, forward progress: store, amo, lrsc, fetch and walk on st1 and on
-  smt2. A committed store, an AMO, an LR/SC loop, a call into a cold line and an S-mode load
-  whose level-0 PTE lies in the line each read the line 41 times while the L2 takes it back
-  after each of its first 40 reads, against the bound of 2 reads. A fill that a
-  back-invalidate met serves only loads, so the store, the locked accesses, the walk and the
-  fetch request the line again after every response.
-* make test-bi-progress, store_fence on st1 and smt2. The store's mark, an I/O store after
-  FENCE iorw, iorw, reaches the bus after 2 reads of the line, while the reads for the store
-  go on to the 41st, so an agent that reads the line after the mark can get the old value,
-  against FENCE w,o. A store merged into an MSHR counts as drained although the L2 has not
-  granted its line. The store run therefore takes the store as done at the first write-back
-  of its line.
-* make test-fence-order: w_o_lat, iorw_lat, tso_lat, amoswap_rl_lat and sc_rl_lat on st1 and
-  on smt2 (FO_KNOWN, FO_SMT2_KNOWN). After a store to a cold line and FENCE w,o, FENCE
-  iorw,iorw, FENCE.TSO, amoswap.d.rl or sc.d.rl, the I/O store of the mark reaches AW while
-  the store's line read is still open, so the L2 does not count the line as held by the core
-  and memory holds the old value. An agent that reads the line after the mark gets the old
-  value, against FENCE w,o and the architecture document (Memory ordering, rule 4). A store
-  merged into an MSHR counts as drained before the L2 has granted its line. On st1 the mark
-  comes at cycle 767 (785 after amoswap.d.rl, 801 after sc.d.rl) with the read accepted at
-  cycle 651 and answered from cycle 2,151. The runs with the line taken back after each read
-  pass: there the mark reaches AW after the last beat of the line's first read.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -637,15 +587,6 @@ Weaknesses found
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
   * No run takes a bus error on the fill of an LR, SC or AMO.
-  * cp_ra_exit_bus_err, cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store and
-    cp_reset_hold_apb_irq: the runs of make test-faults that reach them fail on the faults
-    listed under `Failing tests`_, and a failing run keeps no coverage data.
-  * cp_bi_fill_served, cp_bi_store_wait, cp_bi_amo_wait, cp_bi_lrsc_wait and
-    cp_bi_walk_wait: only the runs of make test-bi-progress aim at them, and those runs fail
-    on the faults above, so their coverage is not kept. Runs outside make test hit all
-    five: the five accesses with the L2 taking the line back after only its first read
-    (each done within 2 reads, all passing on st1 and smt2) hit the four waiter points, and
-    three passing runs of the load-order loop cut to 4 iterations hit cp_bi_fill_served.
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line
   between the two would count against the access. The program's later loads of the line

@@ -281,13 +281,10 @@ run, and a run passes only on the testbench's PASS line.
        fault per checker that must be caught.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
-FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN and FAULTS_KNOWN). A
-listed run is still run and reported, but does not fail the target. Every entry names its
-fault in a comment and in the known issues.
-FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, BIP_KNOWN and
-BIP_SMT2_KNOWN). A listed run is
-still run and reported, but does not fail the target. Every entry names its fault in a
-comment and in the known issues.
+FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, FAULTS_KNOWN,
+BIP_KNOWN with BIP_SMT2_KNOWN and FO_KNOWN with FO_SMT2_KNOWN). A listed run is still run and
+reported, but does not fail the target. Every entry names its fault in a comment and in the
+known issues.
 
 Two-hart programs
 -----------------

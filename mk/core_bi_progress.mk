@@ -55,18 +55,10 @@ BIP_READ_SMT2_CASES = $(foreach n,$(BIP_NAMES),$(call bip_read_case,$(n)),+elf1=
 
 BIP_ELFS = $(foreach h,0 1,$(call bip_fill_elf,$(h)) $(foreach n,$(BIP_NAMES),$(BIP_BUILD)/hart$(h)/bi_progress_$(n).elf))
 
-# Runs that fail on faults of the core, each named in the known issues. The fill runs fail
-# because a back-invalidate that meets a filled line not yet installed leaves the loads that
-# the fill served unmarked, so a younger load keeps the older version. The other runs fail
-# because a committed store, an AMO, an LR/SC loop, a fetch and a walk read their line again
-# after each back-invalidate and complete only after the 41st read. store_fence fails because a
-# store that waits in an MSHR counts as drained, so the mark after the FENCE goes out first.
-BIP_KNOWN ?= fill_d1_12 fill_d1_96 store amo lrsc fetch walk store_fence
-BIP_FULL_KNOWN ?= fill_d8_11
-BIP_SMT2_KNOWN ?= fill_d1_12 store amo lrsc fetch walk store_fence
-
-# Cover points that only these runs hit, listed while the runs fail
-BIP_COVER_KNOWN := cp_bi_fill_served cp_bi_store_wait cp_bi_amo_wait cp_bi_lrsc_wait cp_bi_walk_wait
+# Runs that fail on faults of the core, each named in the known issues. None fails now.
+BIP_KNOWN ?=
+BIP_FULL_KNOWN ?=
+BIP_SMT2_KNOWN ?=
 
 TESTS += test-bi-progress
 COVERAGE_RUNS += bi-progress-runs bi-progress-smt2-runs

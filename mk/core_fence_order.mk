@@ -40,11 +40,9 @@ fo_smt2 = $(call fo_case,$(1),$(2)),+elf1=$(call fo_elf,$(1),1),$(if $(filter bi
 FO_CASES = $(foreach n,$(FO_NAMES),$(call fo_case,$(n),bi) $(call fo_case,$(n),lat))
 FO_SMT2_CASES = $(foreach n,$(FO_NAMES),$(call fo_smt2,$(n),bi) $(call fo_smt2,$(n),lat))
 
-# Runs that fail on a fault of the core, named in the known issues. With the slow read, a store
-# merged into an MSHR counts as drained, so each ordering instruction completes and the mark
-# reaches AW before the line's read is answered.
-FO_KNOWN ?= w_o_lat iorw_lat tso_lat amoswap_rl_lat sc_rl_lat
-FO_SMT2_KNOWN ?= w_o_lat iorw_lat tso_lat amoswap_rl_lat sc_rl_lat
+# Runs that fail on a fault of the core, named in the known issues. None fails now.
+FO_KNOWN ?=
+FO_SMT2_KNOWN ?=
 
 TESTS += test-fence-order
 COVERAGE_RUNS += fence-order-runs fence-order-smt2-runs

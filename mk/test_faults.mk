@@ -93,14 +93,8 @@ FAULTS_SMT2_CASES = \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
-# Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_persist*:
-# the hart enters runahead again after each failed fill of its blocking load and never takes
-# the access fault. ra_bus_err_once*: the load reads its line again after the exit and commits
-# without the fault. walk_poison_*: the walk that reads the poisoned PTE ends with cause 1, 5
-# or 7 instead of 24. reset_hold*: PREADY, PRDATA and err_irq_o clear at the fall of rst_ni.
-FAULTS_KNOWN ?= ra_bus_err_persist ra_bus_err_once ra_bus_err_persist_smt2 ra_bus_err_once_smt2 \
-  walk_poison_load walk_poison_store walk_poison_fetch walk_poison_load_smt2 walk_poison_fetch_smt2 \
-  reset_hold reset_hold_smt2
+# Runs that fail on faults of the core, each listed in the known issues. None fails now.
+FAULTS_KNOWN ?=
 
 faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
@@ -125,5 +119,3 @@ TESTS += test-faults
 COVERAGE_RUNS += faults-runs faults-smt2-runs
 COVERAGE_DATA += $(FAULTS_BUILD)/st1 $(FAULTS_BUILD)/smt2
 
-# Cover points that only runs listed in FAULTS_KNOWN reach
-COVER_KNOWN += cp_ra_exit_bus_err cp_walk_poison_fetch cp_walk_poison_load cp_walk_poison_store cp_reset_hold_apb_irq
