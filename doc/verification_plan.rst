@@ -628,6 +628,19 @@ document), with random back-invalidates off.
      - Every program finishes (no stall of 20,000 cycles), every store of the last round
        reads back, and the trace matches the model. cp_dtlb_no_waiter (the waiter table
        full), cp_two_walks on st1, cp_walks_two_harts and cp_bi_walks_two_harts on smt2.
+   * - sv39_store_burst, sv39_store_burst_shift, sv39_store_burst_long, and each on smt2
+     - Each hart in S mode under Sv39 (ASID 3 and 4), 1,024 pages of 4 KiB over two level-0
+       tables written by the assembler. Six or seven rounds of one loop: 11 to 14 stores to
+       lines that no cache holds, which commit at once and drain after their first read, then
+       18 (20 in the long variant) independent stores with no load between them, each to a
+       page that no TLB holds and whose PTE line no earlier walk read, a fence, a read-back
+       of the burst and SFENCE.VMA. The burst takes the SQ entries above the leading stores
+       and its youngest stores take the entries they free. The shift and long variants
+       start the count of leading stores two and one steps later. First reads take 300
+       cycles, later reads 14, and random back-invalidates come at 5 per 1,000 cycles.
+     - Every program finishes (no stall of 20,000 cycles), every store reads back, and the
+       trace matches the model. cp_wait_refused_all_parked (a DTLB miss refused a waiter
+       while eight DTLB entries are pinned).
    * - walk_poison_load, walk_poison_store, walk_poison_fetch, and the load and fetch on
        smt2
      - The leaf PTE of a page is word 0 of a dirty line. The program arms ERR_INJ through
@@ -1276,6 +1289,10 @@ Cover points
    * - cp_dtlb_no_waiter
      - A DTLB result REPLAY, which in runs without injected parity errors means that every
        data slot of jc_mmu's waiter table was taken.
+   * - cp_wait_refused_all_parked
+     - A DTLB miss refused a waiter slot while eight or more DTLB entries are pinned by the
+       waiter table, so every data slot is parked (ports of jc_mmu_wait,
+       jc_wait_monitor.sv).
    * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
      - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
        24 (reference model and ERR_LOG).

@@ -3,8 +3,8 @@
 
 # The monitor of their cover points is bound inside jc_core in every top-level model. The
 # model's rule is read before this file, so the monitor joins its prerequisites here.
-TB_EXTRA += dv/tb/jc_fault_monitor.sv
-$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv
+TB_EXTRA += dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
+$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
 
 FAULTS_DIR := dv/tests/cases
 FAULTS_BUILD = $(BUILD)/faults
@@ -29,6 +29,10 @@ FAULTS_SRC_walk_single := walk_poison
 FAULTS_CFLAGS_walk_single := -DWALK_SINGLE
 FAULTS_SRC_walk_idle := walk_poison
 FAULTS_CFLAGS_walk_idle := -DWALK_IDLE
+FAULTS_SRC_sv39_store_burst_shift := sv39_store_burst
+FAULTS_CFLAGS_sv39_store_burst_shift := -DLEAD_SHIFT=2
+FAULTS_SRC_sv39_store_burst_long := sv39_store_burst
+FAULTS_CFLAGS_sv39_store_burst_long := -DBURST=20 -DLEAD_SHIFT=1
 faults_src = $(FAULTS_DIR)/$(or $(FAULTS_SRC_$(1)),$(1)).S
 
 $(FAULTS_BUILD)/h0/%.elf: $$(call faults_src,$$*) $$(FAULTS_DEPS)
@@ -64,6 +68,11 @@ FAULTS_RA_CHECKS := @onoff,@cover=cp_ra_exit_bus_err
 # fill the DTLB waiter table
 FAULTS_BURST := +bi_rate=5
 
+# Bursts of 18 or 20 stores to cold pages behind 11 to 14 committed stores that have not yet
+# drained, with the back-invalidates above. Every data waiter must be parked while younger
+# stores miss.
+FAULTS_STORE_BURST := $(FAULTS_BURST),@cover=cp_wait_refused_all_parked
+
 # Poisoned and corrected PTEs, armed by the program through the mailbox
 FAULTS_MAILBOX := +inj_mailbox=0200e000,+err_clear
 FAULTS_POISON := $(FAULTS_MAILBOX),+poison_ok
@@ -76,6 +85,9 @@ FAULTS_ST1_CASES = \
   ra_bus_err_persist,$(call faults_h0,ra_bus_err),1,$(FAULTS_PERSIST),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once,$(call faults_h0,ra_bus_err_once),2,$(FAULTS_ONCE),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
   sv39_burst,$(call faults_h0,sv39_burst),3,$(FAULTS_BURST),@cover=cp_two_walks,@cover=cp_dtlb_no_waiter \
+  sv39_store_burst,$(call faults_h0,sv39_store_burst),41,$(FAULTS_STORE_BURST) \
+  sv39_store_burst_shift,$(call faults_h0,sv39_store_burst_shift),32,$(FAULTS_STORE_BURST) \
+  sv39_store_burst_long,$(call faults_h0,sv39_store_burst_long),43,$(FAULTS_STORE_BURST) \
   walk_poison_load,$(call faults_h0,walk_poison_load),4,$(FAULTS_POISON),@cover=cp_walk_poison_load \
   walk_poison_store,$(call faults_h0,walk_poison_store),5,$(FAULTS_POISON),@cover=cp_walk_poison_store \
   walk_poison_fetch,$(call faults_h0,walk_poison_fetch),6,$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
@@ -89,6 +101,9 @@ FAULTS_SMT2_CASES = \
   ra_bus_err_once_smt2,$(call faults_h0,ra_bus_err_once),12,+elf1=$(call faults_h1,ra_bus_err_once),$(FAULTS_ONCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
   sv39_burst_smt2,$(call faults_h0,sv39_burst),13,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_walks_two_harts,@cover=cp_dtlb_no_waiter \
   sv39_burst_smt2_seed14,$(call faults_h0,sv39_burst),14,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_bi_walks_two_harts,@cover=cp_dtlb_no_waiter \
+  sv39_store_burst_smt2,$(call faults_h0,sv39_store_burst),41,+elf1=$(call faults_h1,sv39_store_burst),$(FAULTS_STORE_BURST) \
+  sv39_store_burst_shift_smt2,$(call faults_h0,sv39_store_burst_shift),32,+elf1=$(call faults_h1,sv39_store_burst_shift),$(FAULTS_STORE_BURST) \
+  sv39_store_burst_long_smt2,$(call faults_h0,sv39_store_burst_long),43,+elf1=$(call faults_h1,sv39_store_burst_long),$(FAULTS_STORE_BURST) \
   walk_poison_load_smt2,$(call faults_h0,walk_poison_load),15,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_load \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
