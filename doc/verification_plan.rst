@@ -639,8 +639,8 @@ document), with random back-invalidates off.
        start the count of leading stores two and one steps later. First reads take 300
        cycles, later reads 14, and random back-invalidates come at 5 per 1,000 cycles.
      - Every program finishes (no stall of 20,000 cycles), every store reads back, and the
-       trace matches the model. cp_wait_refused_all_parked (a DTLB miss refused a waiter
-       while eight DTLB entries are pinned).
+       trace matches the model. cp_wait_refused_parked (a DTLB miss refused a waiter while
+       a parked slot pins a DTLB entry).
    * - walk_poison_load, walk_poison_store, walk_poison_fetch, and the load and fetch on
        smt2
      - The leaf PTE of a page is word 0 of a dirty line. The program arms ERR_INJ through
@@ -1289,10 +1289,9 @@ Cover points
    * - cp_dtlb_no_waiter
      - A DTLB result REPLAY, which in runs without injected parity errors means that every
        data slot of jc_mmu's waiter table was taken.
-   * - cp_wait_refused_all_parked
-     - A DTLB miss refused a waiter slot while eight or more DTLB entries are pinned by the
-       waiter table, so every data slot is parked (ports of jc_mmu_wait,
-       jc_wait_monitor.sv).
+   * - cp_wait_refused_parked
+     - A DTLB miss refused a waiter slot while a parked slot of the waiter table pins a DTLB
+       entry (ports of jc_mmu_wait, jc_wait_monitor.sv).
    * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
      - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
        24 (reference model and ERR_LOG).

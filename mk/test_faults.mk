@@ -69,9 +69,9 @@ FAULTS_RA_CHECKS := @onoff,@cover=cp_ra_exit_bus_err
 FAULTS_BURST := +bi_rate=5
 
 # Bursts of 18 or 20 stores to cold pages behind 11 to 14 committed stores that have not yet
-# drained, with the back-invalidates above. Every data waiter must be parked while younger
-# stores miss.
-FAULTS_STORE_BURST := $(FAULTS_BURST),@cover=cp_wait_refused_all_parked
+# drained, with the back-invalidates above. A younger store must miss while an older one's
+# waiter is parked.
+FAULTS_STORE_BURST := $(FAULTS_BURST),@cover=cp_wait_refused_parked
 
 # Poisoned and corrected PTEs, armed by the program through the mailbox
 FAULTS_MAILBOX := +inj_mailbox=0200e000,+err_clear

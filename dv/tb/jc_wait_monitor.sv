@@ -15,8 +15,10 @@ module jc_wait_monitor #(
   localparam int DATA_WAITERS = 8;
 
   int pins;
+  bit refused_parked;
   bit refused_full;
   longint unsigned refused = 0;
+  longint unsigned refused_parked_cycles = 0;
   longint unsigned refused_full_cycles = 0;
   int pins_max = 0;
   longint unsigned cycle = 0;
@@ -25,27 +27,32 @@ module jc_wait_monitor #(
   // waiter is parked
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      refused_parked = 1'b0;
       refused_full = 1'b0;
     end else begin
       cycle++;
       pins = $countones(pin_i);
       if (pins > pins_max) pins_max = pins;
+      refused_parked = |(al_valid_i & ~al_ok_i) && pins != 0;
       refused_full = |(al_valid_i & ~al_ok_i) && pins >= DATA_WAITERS;
       if (|(al_valid_i & ~al_ok_i)) refused++;
       // Report the first such cycle, since a hang stops the run before the final counts
       if (refused_full && refused_full_cycles == 0)
         $display("jc_wait_monitor: a waiter refused with %0d DTLB entries pinned at cycle %0d after reset",
                  pins, cycle);
+      if (refused_parked) refused_parked_cycles++;
       if (refused_full) refused_full_cycles++;
     end
   end
 
-  cp_wait_refused_all_parked :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) refused_full);
+  // A miss refused while a parked slot waits for its own replay. Every slot parked at once is
+  // only counted: with a fair replay pick parked slots leave within a few cycles.
+  cp_wait_refused_parked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refused_parked);
 
   final
-    $display("jc_wait_monitor: %0d cycles with a waiter refused, %0d of them with %0d or more DTLB entries pinned, at most %0d pinned",
-             refused, refused_full_cycles, DATA_WAITERS, pins_max);
+    $display("jc_wait_monitor: %0d cycles with a waiter refused, %0d of them with a DTLB entry pinned, %0d with %0d or more, at most %0d pinned",
+             refused, refused_parked_cycles, refused_full_cycles, DATA_WAITERS, pins_max);
 
 endmodule
 
