@@ -405,7 +405,11 @@ Weaknesses found
   while older stores wait behind younger ones that were translated first, and every run
   ends. Earlier forms without the slow PTE lines (the table full for 2 to 6 cycles in the
   three runs measured) passed on smt2 at seeds 1 to 11, 13, 14 and 21 and on st1 at seeds 1
-  to 3. It has not reproduced the hang, so no test of make test fails on that fault.
+  to 3. It did not reproduce the hang on the design with a lowest-index pick.
+  sv39_store_burst (make test-faults) is the test of that fault: it hung on that design in
+  all three smt2 forms and ends on the current one. Its st1 forms did not hang on that design
+  (the three st1 cases, and the base and long forms at seeds 1 to 3, at most 6 entries pinned),
+  so only smt2 fails before the mend.
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
   sleep_o rises, so an entry freed one or two cycles late would pass it, although the
   interface promises that nothing is held from the WFI's trace slot on (design review row 33).
