@@ -361,18 +361,52 @@ Weaknesses found
   built with a fence before each load, st1, seed 2, reads at cycles 1,650 and 1,970). Without
   the fence it takes cause 5. The interface (Bus errors) does not say whether a load held back
   by a fence is one of the loads waiting on the failed fill.
-* sv39_burst (make test-faults), written for a hang of smt2 in which parked translation
-  waiters of stores lose every replay pick to stores of lower SQ index, passes on the current
-  design. Its committed form fills the DTLB waiter table (3,145 to 4,499 cycles with a DTLB
-  result REPLAY on smt2 at seeds 1 to 9, 13 and 14, and 324 to 442 on st1 at seeds 1 to 3)
-  while older stores wait behind younger ones that were translated first, and every run
-  ends. Earlier forms without the slow PTE lines (the table full for 2 to 6 cycles in the
-  three runs measured) passed on smt2 at seeds 1 to 11, 13, 14 and 21 and on st1 at seeds 1
-  to 3. It did not reproduce the hang on the design with a lowest-index pick.
-  sv39_store_burst (make test-faults) is the test of that fault: it hung on that design in
-  all three smt2 forms and ends on the current one. Its st1 forms did not hang on that design
-  (the three st1 cases, and the base and long forms at seeds 1 to 3, at most 6 entries pinned),
-  so only smt2 fails before the mend.
+* The replay-pick starvation of parked translation waiters is reached only by the smt2 forms
+  of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
+  the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
+  most 6 entries pinned on st1), so no st1 test would catch a return of that fault.
+* The POISON_TRAP record of a cause 24 trap is matched to the hart's last poisoned walk by
+  page only. A poisoned data load in that page before an SFENCE.VMA or a clean walk of the
+  page logs the PTE's line instead of the data line.
+* The POISON_TRAP record of an ordinary poisoned load holds the load's virtual byte address
+  (its tval), where the interface (Core registers, ERR_ADDR) gives the physical line address.
+  Under translation the two differ. Found by reading the RTL, not by a test.
+* The L1I marks every outstanding miss of a back-invalidated line not to install, also one
+  whose read has not yet reached AR, where the rule marks only reads on the bus. That fill
+  still serves its fetch, so only one more read of the line results.
+* rst_ni falls asynchronously. If it falls inside the setup window of the APB output flops or
+  of the error interrupt flop, those outputs take their reset values one edge later. An APB
+  transfer whose PREADY is high when rst_ni falls completes at the next edge: a read returns
+  the value from before the reset and a write is not performed.
+* A load refetched after an exit on RA_CTRL.EN cleared reads its line again if its L1D lookup
+  comes within about four cycles of the last beat of a failed blocking fill, because the
+  error reaches jc_lsu late, and with a one-shot error it then commits the data. Found by
+  reasoning, not by a test.
+* A load younger than the blocking load that waits on its own demand miss at runahead entry
+  loses that fill's error. After the exit it reads the line again and, with a one-shot
+  error, commits data where the same program with runahead disabled takes cause 5. A
+  runahead prefetch that takes a one-shot error likewise leaves the later demand read to
+  succeed. Both found by reasoning, not by a test.
+* The jc_lsu unit bench holds ra_blk_err_i low, so the fault of a refetched blocking load is
+  checked only by the runs of make test-faults.
+* The drain race fixed in jc_dc_mpipe.v this landing (a drain that missed merging into an
+  MSHR in the cycle in which the older drain retried) was found by the random traffic of
+  make test-jc_dc and has no directed case.
+* The jc_dc checker sees the store fill wait only for stores whose line read has reached
+  jc_biu, so a store merged before its read is sent and the wait on a repeated read are not
+  checked there. make test-fence-order checks the outcome at the ports.
+* A mark of make test-fence-order that passes because memory already holds the store has no
+  cover point. The fence check reads memory at the clock edge at which the L2 model writes
+  it, so a write-back landing exactly at the mark's edge could be judged either way.
+* The protocol models count the back-invalidate's protection wait as one window, not in
+  cycles, cannot show a starved held read (the jc_biu order of held reads before the next
+  back-invalidate), do not model the busy answer in the cycle a back-invalidate arrives, and
+  detach the fetches of both harts at FENCE.I. AMOs, walks and the L1I are outside the
+  pipeline model (memory models document, What the models leave out).
+* The L2 model's back-invalidate response time-out was not changed to the response bound
+  that the interface now states.
+* The smt2 runs of sv39_store_burst take about 70 seconds each, the longest of make
+  test-faults.
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
   sleep_o rises, so an entry freed one or two cycles late would pass it, although the
   interface promises that nothing is held from the WFI's trace slot on (design review row 33).

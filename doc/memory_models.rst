@@ -512,8 +512,9 @@ It need not wait for the B responses, because an L1I miss to a line waits for
 the write-back of that line under B1.
 
 B11. SLVERR or DECERR on a fill frees the MSHR or L1I miss without installing
-the line. Every waiting demand load or LR takes an access fault, and an MSHR
-with no demand waiter (a runahead prefetch) drops the error.
+the line. Every waiting demand load or LR takes an access fault, the stores
+merged into the MSHR are dropped with an error interrupt (BUS_ST_FILL), and an
+MSHR with no demand waiter and no store (a runahead prefetch) drops the error.
 
 P1. The fill and back-invalidate tag port serves one request a cycle. A
 back-invalidate holds it for its tag cycle and its invalidate cycle, so no

@@ -593,17 +593,6 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
 .. list-table::
    :header-rows: 1
    :widths: 22 44 34
-Back-invalidates that meet a fill or a waiting access
------------------------------------------------------
-
-make test-bi-progress runs these programs (bi_fill_order.S and bi_progress.S in
-dv/tests/cases) on st1 and on smt2, where each hart runs its own copy on a line of its own.
-The L2 model takes the line back on its own (+bi_fill_line, +bi_read_line, see the testbench
-document), with random back-invalidates off.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 44 38
 
    * - Test
      - Stimulus
@@ -668,6 +657,22 @@ document), with random back-invalidates off.
        show their reset values. The read stays open through reset and completes with
        ERR_STATUS's reset value within 9 cycles after reset, and the first AXI read after
        reset finds ARREADY high in the cycle it is offered. cp_reset_hold_apb_irq.
+
+Back-invalidates that meet a fill or a waiting access
+-----------------------------------------------------
+
+make test-bi-progress runs these programs (bi_fill_order.S and bi_progress.S in
+dv/tests/cases) on st1 and on smt2, where each hart runs its own copy on a line of its own.
+The L2 model takes the line back on its own (+bi_fill_line, +bi_read_line, see the testbench
+document), with random back-invalidates off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
    * - fill_d1_12, fill_d8_11, fill_d1_96
      - 1,500 iterations of a loop over one line: an older load of a word whose address waits
        for two divides, and a younger load of the same word with an early address, for two

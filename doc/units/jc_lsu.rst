@@ -120,8 +120,11 @@ store of the other hart                        never searched; the load sees it 
 store address meets a younger executed load    the load is marked unless it took its data from
 of its hart on an overlapping byte             this store or a younger one still in the SQ;
                                                the store-set predictor is trained
-line leaves the L1D (``lev_kind_i`` 0) or the  every executed uncommitted load of the line is
-other hart's store writes it (1)               marked, both harts for an eviction
+line leaves the L1D (``lev_kind_i`` 0)        every executed uncommitted load of the line is
+                                               marked, of both harts, except the load at its
+                                               hart's ROB head
+other hart's store writes the line (1)         every executed uncommitted load of the line is
+                                               marked
 load served by a fill that is not installed    marked unless it is at its hart's ROB head
 load younger than an uncommitted LR, SC or     waits until the atomic has left the SQ
 AMO of its hart
