@@ -12,7 +12,11 @@ architecture and runahead controller documents. Rows 23 to 29 come from a review
 smt2 hart priority (the taken-block handoff and the RA_YIELD reset), which worked cases
 through the changed architecture, jc_fe and interface documents. Rows 30 to 33 come from a
 review of the fetch stop for WFI, a signal from jc_rob to jc_fe added after the bound two-hart
-checker found a sleeping hart holding a ROB row and queue entries. The specification (the jc_core interface
+checker found a sleeping hart holding a ROB row and queue entries. Rows 34 to 43 come from a
+review of the progress rules for back-invalidates (a committed store, LR/SC, AMO, walk or
+fetch completes although the L2 takes its line back after every read), which worked cases
+through the changed interface, architecture, jc_dc and protocol rule texts. Rows 44 and 45
+come from the protocol models when they were changed to those rules. The specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
 
@@ -398,3 +402,105 @@ test-mem those of the memory rows.
      - Low
      - Not changed. The two-cycle grace of the checker is listed in the known issues.
      - make test-smt-isolation and make test-core-directed run the checker with the grace.
+   * - 34
+     - A committed store waits for a marked load MSHR, then allocates its own MSHR while
+       the back-invalidate is still pending. The old rule marked that MSHR at
+       allocation, so its fill was dropped, its next read was again requested during the
+       next back-invalidate, and the store never reached the cache.
+     - High
+     - Only an MSHR or L1I miss whose read is on the bus at the acceptance is marked. A
+       held read leaves after the response handshake and its fill is installed.
+     - store_after_marked_load in make test-jc_dc and store, amo and lrsc in make test-
+       bi-progress, passing. Planted faults M19 and P20 of make model are caught.
+   * - 35
+     - A hart spins on LR of a line with interrupts off. Each LR started a new 64-cycle
+       protection, so a back-invalidate of the line was never looked up and the agent
+       that held the lock never got the line.
+     - High
+     - A back-invalidate waits for a protection at most once and at most 64 cycles.
+       While a back-invalidate of the line is pending, an LR starts and extends no
+       protection.
+     - make model, with planted fault P22 caught. No top-level test spins on LR.
+   * - 36
+     - An MSHR that holds an AMO or a committed store is excepted from the marking, and
+       its fill ends with DECERR. The lookup waited for an install that never came.
+     - High
+     - The lookup waits until each excepted MSHR has installed its line or ended with an
+       error response.
+     - bi_meets_failed_excepted_fill in make test-jc_dc, passing.
+   * - 37
+     - Serving a marked L1I fill to the waiting fetch handed code older than FENCE.I to
+       the refetch after FENCE.I, because the L1I uses one mark for FENCE.I and back-
+       invalidates.
+     - High
+     - A marked L1I fill serves only the fetch that started the miss, and only if its
+       hart had no flush since. Any flush detaches the fetch, and the fill is dropped.
+     - make model, with planted fault M21 caught. fence_i_selfmod in make test-core-
+       directed and fetch in make test-bi-progress, passing.
+   * - 38
+     - A drain merges into a load-only MSHR in the cycle in which a back-invalidate of
+       its line marks it. If the read-again path were removed, the store would be lost.
+     - Medium
+     - A drain, LR or AMO that looks the MSHRs up in the cycle in which a back-
+       invalidate of its line arrives answers busy and retries. The read-again path
+       stays behind an assertion.
+     - make formal proves on the jc_dc MSHRs that a fill marked not to install never
+       holds a store's bytes. The protocol models do not model that cycle.
+   * - 39
+     - Loads of the other hart that keep joining a filled MSHR postpone its install
+       without bound, and with it the response of a back-invalidate that waits for the
+       install.
+     - Medium
+     - After its last beat an MSHR takes no new waiters. A load that misses then
+       replays.
+     - make model (rule P6). No test keeps loads joining a filled MSHR.
+   * - 40
+     - The stated growth of the response time (64 cycles and one install) was wrong: an
+       LR could add two windows, and the write-back of the now dirty line and its B
+       response come on top.
+     - Medium
+     - The interface states the response time from its parts: the last beats, the
+       waiters served, one install, at most one 64-cycle window and the write-back with
+       its B.
+     - Documents only. The L2 model's response time-out was not changed.
+   * - 41
+     - The reservation was cleared when a back-invalidate arrived, so the protection
+       ended at once and an SC inside the window failed, against the stated outcome.
+     - Medium
+     - A back-invalidate clears reservations at its lookup, never on arrival.
+     - bi_fill_replay_lr in make test-mem (the SC succeeds and its data leaves in the
+       write-back), passing.
+   * - 42
+     - The protocol models could not show the progress property: rumur's liveness check
+       only asks that some path finishes, and the pipeline model had no AMO, walk or
+       L1I.
+     - Medium
+     - The models count the reads of each committed store and locked access (at most
+       two) and the protection waits of each back-invalidate (at most one window), and
+       the message model checks a served fetch against FENCE.I.
+     - make model, passing, with planted faults M18 to M22 and P19 to P23 caught. AMOs,
+       walks and the L1I are still outside the pipeline model.
+   * - 43
+     - The proposal named a section that does not exist, listed SC among the accesses
+       that allocate an MSHR, said that a hart in runahead performs no committed store,
+       and left unit-document passages that contradict it.
+     - Low
+     - Corrected in the rule texts. Stores committed before runahead entry follow the
+       same rules.
+     - Documents only.
+   * - 44
+     - A load of the line allocates its next MSHR between the freeing of the marked MSHR
+       and the retry of the store that waits for it. The next back-invalidate marks that
+       load-only MSHR, and the store waits again without bound.
+     - High
+     - While a committed store or locked access waits for a marked MSHR of a line,
+       loads, walks and prefetches of that line replay instead of allocating.
+     - make model, with planted faults M18 and P19 caught. The jc_dc bench does not
+       reproduce the race on the earlier RTL.
+   * - 45
+     - The progress rule promised two reads for an LR/SC pair, but an SC that comes
+       after the protection window fails and the pair reads the line again.
+     - Low
+     - The rule promises two reads for a committed store, an AMO and each LR, and for an
+       LR/SC pair whose SC comes within the window.
+     - Documents only.
