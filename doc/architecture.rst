@@ -277,7 +277,8 @@ both harts at the same moment, when it is written to the L1D.
    the line was pending at the LR, and any flush of the hart ends that time. An LR or AMO
    whose miss a back-invalidate meets on the bus installs its fill, runs on the line, and
    keeps the line from the back-invalidate in the same way until the AMO or SC has
-   written, so an LR/SC pair or an AMO completes after at most two reads of its line.
+   written, so an LR or an AMO completes after at most two reads of its line, and so does
+   an LR/SC pair whose SC comes within those 64 cycles.
 8. I/O loads execute at the ROB head and never take forwarded data. An I/O load waits
    until every older I/O store of its hart has its B response. I/O stores drain in order.
    Neither is ever performed in runahead.

@@ -494,7 +494,7 @@ test-mem those of the memory rows.
        load-only MSHR, and the store waits again without bound.
      - High
      - While a committed store or locked access waits for a marked MSHR of a line,
-       loads, walks and prefetches of that line replay instead of allocating.
+       loads and walks of that line replay instead of allocating.
      - make model, with planted faults M18 and P19 caught. The jc_dc bench does not
        reproduce the race on the earlier RTL.
    * - 45

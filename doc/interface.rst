@@ -892,9 +892,10 @@ the core invalidates it only then. The 64 cycles do not count the cycles in whic
 hart's LR, SC or AMO is in progress, because the SC cannot start before it ends. An SC that
 comes within that time succeeds.
 
-So a committed store, an LR/SC pair, an AMO, a page walk or an instruction fetch completes
-after at most two reads of its line, whatever the L2 does with the line afterwards, as long
-as the L2 answers each read. A request for a line that neither L1 holds and that no miss or
+So a committed store, an LR, an AMO, a page walk or an instruction fetch completes after at
+most two reads of its line, whatever the L2 does with the line afterwards, as long as the L2
+answers each read. An LR/SC pair completes with those two reads when its SC comes within
+the 64 cycles above. A later SC may fail, and the pair then starts again. A request for a line that neither L1 holds and that no miss or
 write-back involves, I/O lines included, is answered without AXI traffic.
 
 After the last beat of the last read of the line that was on the bus at the acceptance, the

@@ -472,8 +472,9 @@ hart has had no flush since. A committed store, LR or AMO never joins a marked
 MSHR. It retries until that MSHR is freed, and meanwhile no other request
 allocates an MSHR of the line, so it allocates the next one itself. That
 MSHR's read is held under B4 if the back-invalidate is still pending, and it
-installs. So a committed store, LR/SC pair or AMO needs at most two reads of
-its line.
+installs. So a committed store, an LR or an AMO needs at most two reads of
+its line, and an LR/SC pair needs no more when its SC comes within the
+protection window (P12).
 
 B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
 copy is copied into the write-back buffer first, and the lookup waits while
