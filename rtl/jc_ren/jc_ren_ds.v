@@ -302,17 +302,26 @@ module jc_ren_ds #(
     end
   end
 
+  // Lanes and operand readiness of the held group
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q <= {LANES{1'b0}};
+      ready_q <= {OPNDS{1'b0}};
+    end else if (r2_go_i) begin
+      lane_q <= n2_lane_i;
+      ready_q <= n2_ready_i;
+    end
+  end
+
   // Drop resolved branch bits while the group waits
   integer k;
   always @(posedge clk_i) begin
     if (r2_go_i) begin
       hart_q <= r2_hart_i;
-      lane_q <= n2_lane_i;
       uop_q <= n2_uop_i;
       cls_q <= n2_class_i;
       pdst_q <= n2_pdst_i;
       psrc_q <= n2_psrc_i;
-      ready_q <= n2_ready_i;
       inv_q <= n2_inv_i;
       mask_q <= n2_mask_i;
       tag_q <= n2_tag_i;

@@ -1101,16 +1101,14 @@ module jc_rob #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_pend_q <= {NH{1'b0}};
+      ra_id_q <= {(NH * ROB_ID_W) {1'b0}};
     end else begin
       irq_pend_q <= irq_take;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    for (h = 0; h < NH; h = h + 1) begin
-      ra_id_q[h*ROB_ID_W+:ROB_ID_W] <= {
-        head_row[h*ROB_ROW_W+:ROB_ROW_W], first_slot[h*ROB_SLOT_W+:ROB_SLOT_W]
-      };
+      for (h = 0; h < NH; h = h + 1) begin
+        ra_id_q[h*ROB_ID_W+:ROB_ID_W] <= {
+          head_row[h*ROB_ROW_W+:ROB_ROW_W], first_slot[h*ROB_SLOT_W+:ROB_SLOT_W]
+        };
+      end
     end
   end
 
@@ -1120,7 +1118,8 @@ module jc_rob #(
       assign ra_head_pc_o[g*PC_W+:PC_W] = pay[g*PL_ROW_W+ra_slot*PL_W+PL_PC_LSB+:PC_W];
       assign ra_head_lq_o[g*LQ_IDX_W+:LQ_IDX_W] =
           pay[g*PL_ROW_W+ra_slot*PL_W+PL_LQ_IDX_LSB+:LQ_IDX_W];
-      assign ra_head_dst_we_o[g] = pay[g*PL_ROW_W+ra_slot*PL_W+PL_PWE_BIT];
+      // Qualify the write enable, because the row memory holds no reset value
+      assign ra_head_dst_we_o[g] = ra_head_q[g] && pay[g*PL_ROW_W+ra_slot*PL_W+PL_PWE_BIT];
       assign ra_head_dst_fp_o[g] = pay[g*PL_ROW_W+ra_slot*PL_W+PL_RFP_BIT];
       assign ra_head_dst_preg_o[g*PREG_W+:PREG_W] = pay[g*PL_ROW_W+ra_slot*PL_W+PL_PDST_LSB+:PREG_W];
       assign head_valid_o[g] = row_has[g] && !flush_pend_q[g];
