@@ -346,6 +346,7 @@ module jc_ren_ds #(
   end
 
   // Operands, with this cycle's writebacks
+  // Clear the readiness of an empty lane, whose source registers hold no reset value
   reg [OPNDS*PREG_W-1:0] psrc;
   reg [OPNDS-1:0] src_ready;
   reg [OPNDS-1:0] src_inv;
@@ -384,7 +385,7 @@ module jc_ren_ds #(
               (preg != {PREG_W{1'b0}} &&
                int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, preg));
         end
-        src_ready[k*REN_OPND_N+s] = ready_q[k*REN_OPND_N+s] || bit_ready;
+        src_ready[k*REN_OPND_N+s] = lane_q[k] && (ready_q[k*REN_OPND_N+s] || bit_ready);
         src_inv[k*REN_OPND_N+s]   = inv_q[k*REN_OPND_N+s] || (src_en && bit_inv);
       end
     end
