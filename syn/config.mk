@@ -22,6 +22,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Spread register-file macros so that the router can leave their pins
+export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)pnr_macros.tcl
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
