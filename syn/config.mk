@@ -31,6 +31,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
+# Repair hold with 10 ps to spare, because routing moved some fast-corner paths by 1 to 2 ps
+export HOLD_SLACK_MARGIN = 10
+
 # Time the reset from the clock tree on, and write the sign-off figures
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)pnr_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)pnr_report.tcl
