@@ -477,7 +477,8 @@ Commit trace ports
      - out
      - 4*64
      - 0
-     - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i.
+     - Store data aligned to the 8-byte word, byte i in bits 8i+7:8i. Bytes outside
+       trc_st_mask_o carry no meaning.
    * - trc_fflags_o
      - out
      - 4*5
@@ -491,8 +492,12 @@ Reset
 
 The core has one clock and one reset domain, so a reset of its clock domain is a reset of
 the whole core. rst_ni is asserted asynchronously. As soon as it goes low every flop of
-the core takes its reset value and every output shows the value in the Reset column.
-Hold rst_ni low for at least one full cycle of clk_i.
+the core takes its reset value and every output shows the value in the Reset column,
+except apb_pready_o, apb_pslverr_o, apb_prdata_o and err_irq_o. These four come from flops
+whose reset takes effect at a clock edge. After rst_ni falls they keep their values until
+the next rising edge of clk_i and take their reset values at that edge, so a master that
+stays out of reset never sees them change between its clock edges. clk_i must keep running
+while rst_ni is low. Hold rst_ni low for at least one full cycle of clk_i.
 
 The release passes a two-stage synchronizer. Count the rising edges of clk_i that sample
 rst_ni high, starting at one. The core's flops can first change at the third such edge,
@@ -505,8 +510,9 @@ While the core is in reset:
   (BREADY and RREADY are low),
 * bi_req_ready_o and bi_rsp_valid_o are low, so no back-invalidate is accepted or
   answered,
-* apb_pready_o is low, so no APB transfer completes,
-* trc_valid_o and err_irq_o are low,
+* apb_pready_o is low from the first rising edge of clk_i in reset, so no APB transfer
+  completes after that edge,
+* trc_valid_o is low, and err_irq_o is low from the first rising edge of clk_i in reset,
 * every control register, every APB register included, takes its reset value.
 
 No port accepts a transfer while the logic behind it is in reset. A reset ends everything
@@ -519,8 +525,14 @@ they only steer speculation.
 
 The L2 side of the AXI and back-invalidate ports must be reset by the same rst_ni. No
 response to a request issued before a reset may arrive after it, and no back-invalidate
-request stays pending across it. An APB master may keep a transfer open through reset,
-which then completes after reset against the reset values.
+request stays pending across it.
+
+An APB master may stay out of reset and keep a transfer open through reset. If
+apb_pready_o is high when rst_ni falls, the transfer completes at the next rising edge of
+clk_i with the apb_prdata_o and apb_pslverr_o shown. A read then returns the value that
+its register held before the reset. A write has no effect, because its register is
+already in reset at that edge. Any other open transfer completes after reset against the
+reset values.
 
 In the first cycle after reset the core may already drive bi_req_ready_o, apb_pready_o,
 axi_rready_o and axi_bready_o high, so a back-invalidate request or an APB transfer can
@@ -530,8 +542,9 @@ cycle after reset, and its first AXI read follows a few cycles later.
 
 After reset every hart is in M mode at its boot address with bare translation, as the
 RISC-V privileged specification, section "Reset", describes. mstatus.MIE and
-mstatus.MPRV are zero, every PMP entry is off, mcause is zero and misa reports RV64 with
-the extensions I, M, A, F, D, C, S and U.
+mstatus.MPRV are zero, mstatus.FS is Off (so F and D instructions and fcsr accesses raise an
+illegal instruction exception until software sets FS), every PMP entry is off, mcause is
+zero and misa reports RV64 with the extensions I, M, A, F, D, C, S and U.
 
 Programmer's model
 ==================
@@ -548,10 +561,13 @@ mstatus.MPP holds M, S or U and resets to U. A write of the reserved value 2 lea
 unchanged. satp holds the mode Bare or Sv39, a 16-bit ASID and a 44-bit PPN, and a write that
 names another mode changes no field. medeleg can delegate causes 1 to 9, 12, 13 and 15, and
 mideleg the supervisor interrupts. mcounteren and scounteren keep bits 0 to 2, and
-mcountinhibit keeps bits 0 and 2. menvcfg, senvcfg and mconfigptr read as zero, and writes
-to them are ignored. hpmcounter3 to hpmcounter31 and the odd pmpcfg registers are not
-implemented. pmpcfg4 to pmpcfg14 and pmpaddr16 to pmpaddr63 read as zero. WFI raises an
-illegal instruction exception in U mode, and in S mode while mstatus.TW is set.
+mcountinhibit keeps bits 0 and 2. A write to mcountinhibit takes effect from the next
+instruction, so the writing instruction is counted under the old value. menvcfg, senvcfg
+and mconfigptr read as zero, and writes to them are ignored. hpmcounter3 to hpmcounter31
+and the odd pmpcfg registers are not implemented. pmpaddr0 to pmpaddr15 keep bits 37:0
+(physical address bits 39:2), and their higher bits read as zero. pmpcfg4 to pmpcfg14 and
+pmpaddr16 to pmpaddr63 read as zero. WFI raises an illegal instruction exception in U
+mode, and in S mode while mstatus.TW is set.
 
 Memory map
 ----------
@@ -632,7 +648,9 @@ Exception and interrupt codes
    * - 24
      - Uncorrectable data error (custom)
      - A load, LR or AMO that consumes an L1D word with an uncorrectable error in a dirty
-       line. tval holds the virtual address of the access.
+       line, and a load, store, AMO or fetch whose page-table walk reads such a word as a
+       PTE. tval holds the virtual address of the access, as for an access fault of its
+       type.
 
 Interrupt codes are 1 (supervisor software), 3 (machine software), 5 (supervisor timer),
 7 (machine timer), 9 (supervisor external) and 11 (machine external). The code values and
@@ -647,9 +665,11 @@ The interrupt inputs are level sensitive and registered once. mip.MTIP, mip.MSIP
 mip.MEIP follow their inputs. mip.SEIP reads as the OR of irq_seip_i and the bit that
 software writes, as the RISC-V privileged specification, section "Machine Interrupt
 Registers", allows. SSIP and STIP are written by software. A pending and enabled
-interrupt is taken at an instruction boundary within 100 cycles, except while it is held
-off as described below, and a hart in WFI resumes when an interrupt becomes pending and
-enabled in mie, whatever the global enable bits are. From the trace slot of its WFI until
+interrupt is taken at an instruction boundary within 100 cycles, counted from the first
+cycle in which mip (the inputs registered once) and the enable bits make it pending and
+enabled to its trap slot on the commit trace, except while it is held off as described
+below, and a hart in WFI resumes when an interrupt becomes pending and enabled in mie,
+whatever the global enable bits are. From the trace slot of its WFI until
 it resumes, a hart starts no fetch and holds no ROB row, issue queue or LQ entry, and its SQ
 holds only committed stores that still drain. An L1I miss of the hart that began before the
 WFI's flush still completes, and the hart fetches again only after the last beat of that
@@ -842,16 +862,43 @@ The core responds when all of these hold:
   been received,
 * every write-back of the line that was already waiting for its B response has received
   it,
-* every MSHR or L1I miss for the line that was outstanding when the request was accepted
-  has received its whole fill.
+* every MSHR or L1I miss for the line whose read was on the bus when the request was
+  accepted has received its whole fill,
+* every such MSHR that holds a committed store, an LR or an AMO has installed its line or
+  ended with an error response, and a protection of the line, described below, has ended
+  or has lasted 64 cycles.
 
-A fill that arrives for such a miss serves the loads that wait on it and is not installed.
-A load served by it is marked and replays at its hart's ROB head unless it was already at
-the head, so it can read newer data. A committed store, LR, SC or AMO does not use such a
-fill. It requests the line again after the response. An LR whose miss ended with such a
-fill sets no reservation, so the following SC fails. A request for a line that neither L1
-holds and that no miss or write-back involves, I/O lines included, is answered without AXI
-traffic.
+The fill of a read that was on the bus at the acceptance is not installed, unless its MSHR
+holds a committed store, an LR or an AMO. Such a fill serves, once, the requests that wait
+on it at its last beat: loads, a page walk, which takes its PTE from the fill, and in the
+L1I the fetch that started the miss, provided that its hart has not been flushed since. A
+load served by it is marked and replays at its hart's ROB head unless it was already at the
+head, so it can read newer data. A committed store, LR or AMO never waits on such a fill. It
+waits until the fill is dropped and then reads the line again, and that read is issued after
+the response and installs. A read that the core has requested but not issued on AR at the
+acceptance is issued after the response handshake, before the core takes another
+back-invalidate of the line, and its fill is installed.
+
+An MSHR that holds a committed store, an LR or an AMO installs its fill although the
+back-invalidate met it. The store is merged into the line, the LR or AMO runs on the line,
+and the line then leaves as a line in the cache does. A line installed for an LR or AMO is
+protected until the AMO or the SC after the LR has written or failed, the hart's
+reservation is cleared by another event, the hart is flushed, or 64 cycles have passed, and
+the core invalidates it only then. The 64 cycles do not count the cycles in which the other
+hart's LR, SC or AMO is in progress, because the SC cannot start before it ends. An SC that
+comes within that time succeeds.
+
+So a committed store, an LR/SC pair, an AMO, a page walk or an instruction fetch completes
+after at most two reads of its line, whatever the L2 does with the line afterwards, as long
+as the L2 answers each read. A request for a line that neither L1 holds and that no miss or
+write-back involves, I/O lines included, is answered without AXI traffic.
+
+After the last beat of the last read of the line that was on the bus at the acceptance, the
+response waits at most for the serving of the requests that wait on those fills, one a
+cycle, one install, which may wait for a free write-back buffer entry, a protection of the
+line for at most 64 cycles from the later of the acceptance and that install, plus the
+duration of one LR, SC or AMO of the other hart (including its own miss), and the
+write-back of the line with its B response, behind the write-backs issued before it.
 
 .. list-table::
    :header-rows: 1
@@ -866,10 +913,15 @@ traffic.
    * - A write-back of the line waiting for its B response
      - The response waits for that B response.
    * - An MSHR or L1I miss for the line
-     - The fill serves the waiting requests and is not installed, as described above.
-       The response follows the last beat.
+     - Loads, a page walk and the fetch that started an L1I miss are served by the fill,
+       which is not installed. An MSHR that holds a committed store, an LR or an AMO
+       installs its fill, the access is performed on the line, and the line then leaves
+       as a clean or dirty line does. See above.
    * - A line reserved by LR
-     - The reservation is cleared, so the SC fails.
+     - The invalidation waits until the SC, another event that clears the reservation, a
+       flush of the hart, or the end of the 64 cycles after the LR (not counting the cycles
+       of the other hart's LR, SC or AMO), and then clears the reservation. An SC within that time succeeds. An LR made while a back-invalidate of
+       the line is pending gives no such wait.
    * - A line held by a locked AMO
      - The invalidation waits until the AMO has written its result to the line. The line
        then leaves with that result in its write-back. The AMO is performed once and
@@ -1646,7 +1698,10 @@ While a hart is in runahead:
 The hart leaves runahead when the blocking line's fill arrives (installed or not, with
 or without an error response), when an enabled interrupt is pending for it, or when
 RA_CTRL.EN is cleared. It then restarts from the blocking load with its architectural
-state as it was at entry. On an interrupt, the trap is taken with the blocking load's PC
+state as it was at entry. Unless a trap is taken first, the restarted load is the same
+blocking load and gets no second entry decision, and if the blocking line's fill ended with
+an error response, it takes the load access fault of that fill without a second read of
+the line. On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not
 disturbed. Runahead changes only timing. For a program whose harts share no written data
 and that takes no asynchronous interrupt, the commit trace and the final memory contents
@@ -1684,9 +1739,11 @@ Where requests meet
    * - Two harts, LR/SC
      - Each hart has one reservation on a 64-byte line. A store, SC or AMO of the other
        hart to the line clears it. An SC succeeds only with a valid reservation and the
-       LR's own address. A reserved line is kept from replacement for 64 cycles after
-       the LR. A trap of the hart clears its reservation, and runahead entry and exit
-       do not.
+       LR's own address. A reserved line is kept from replacement and from a
+       back-invalidate for 64 cycles after the LR, unless a back-invalidate of the line
+       was pending at the LR, and any flush of the hart ends that time. A back-invalidate
+       clears the reservation when it invalidates the line. A trap of the hart clears its
+       reservation, and runahead entry and exit do not.
    * - Two harts, AMOs on one line
      - Each AMO is a locked read-modify-write in the L1D and they are performed one after
        the other in either order. An AMO clears the other hart's reservation on the line.

@@ -44,10 +44,15 @@ parts.
      - L1D state (invalid, clean, dirty) and data age, L1I valid bit
    * - MSHRs
      - 2
-     - line, demand waiter or prefetch only, not-to-install flag, answer
+     - line, demand waiter or prefetch only, committed store or locked access,
+       not-to-install flag, answer
    * - L1I misses
-     - 1 per hart, 2 in all
-     - line, not-to-install flag, answer
+     - 1 in flight at a time, in the slot of either hart
+     - line, the fetch that started it (until a FENCE.I detaches it),
+       not-to-install flag, answer and its data age
+   * - Store or locked access
+     - 1 waiting at a time
+     - line, whether it has joined an MSHR, reads of its line that it met
    * - ARIDs
      - 2
      - ARID *s* carries MSHR *s* and the L1I miss of hart *s*, with their order
@@ -63,13 +68,36 @@ parts.
 
 A store hits a valid line and makes it dirty. A load or a runahead prefetch
 that misses allocates an MSHR, and a demand load can join a prefetch MSHR. A
+committed store, LR or AMO that misses (a store or locked access below; the
+model treats the three alike) joins the MSHR of its line, or allocates one
+when there is none. When the MSHR of its line is marked not to install, it
+waits until that MSHR is freed, and then allocates the next MSHR of the line
+itself: until it does, no load or prefetch allocates one for the line. The
+MSHR that holds it installs its fill and performs it on the line in the same
+step (the line becomes dirty), or ends it with an error response. A
 clean (the FENCE.I write-back) copies a dirty line into the write-back buffer
 and keeps it valid and clean, and it may happen to any dirty line at any time.
 FENCE.I completes when no line is dirty. Evictions happen at any time. The L2
 acquires and gives up lines, and while it does not own a line another agent
 may write it. It answers a read only while it owns the line. It may return
 SLVERR or DECERR on a read of a line that it could not get, which keeps error
-responses from hiding a deadlock.
+responses from hiding a deadlock, and on the read of an MSHR that a
+back-invalidate excepted, so that the error ends the lookup's wait.
+
+When the core accepts a back-invalidate, it marks not to install the MSHRs and
+the L1I miss of the line whose reads are on the bus, except an MSHR that holds
+a store or locked access. A read that has not gone out on AR (held behind a
+write-back, or requested during the back-invalidate) is never marked. A read
+requested during the back-invalidate is held until the response handshake and
+goes out in the step of the handshake, before the L2 can send another
+back-invalidate of the line. The lookup waits until every MSHR that it
+excepted has installed or ended with an error. A marked MSHR serves its
+waiting loads and is dropped. A marked L1I fill serves the fetch that started
+the miss, once, if no FENCE.I has detached it, and is dropped.
+
+The L2 may send a back-invalidate of a line in any step in which it owns the
+line and has none out for it. The model therefore includes the L2 that takes
+a line back after each read it accepts or answers.
 
 Data is kept as an age per copy instead of a counter. Every copy of a line
 (L1D, write-back buffer entry, fill answer, L2 or memory) is the newest
@@ -96,14 +124,18 @@ The model checks these properties.
        was seen before. After the last B of a line the L2 holds the newest
        value, and a line with no dirty copy and no write-back is newest in the
        L2 or memory. A fetch issued after FENCE.I reads no value older than the
-       one current at FENCE.I.
+       one current at FENCE.I, and so does a fetch served by an L1I fill that
+       is not installed.
    * - Order
      - Reads that share an ARID return in AR order. A fill lands in an invalid
        line. The L2 has one back-invalidate out per line and receives a
        response only for one that is out.
    * - Progress
-     - From every state the core can reach a state with no miss, write-back or
-       back-invalidate in flight (liveness), and rumur finds no deadlock.
+     - A store or locked access meets at most two reads of its line: the
+       marked MSHR that it waited for and the MSHR that serves it. A marked
+       MSHR never holds a store or locked access. From every state the core
+       can reach a state with no miss, write-back, back-invalidate or waiting
+       store in flight (liveness), and rumur finds no deadlock.
 
 Pipeline model
 --------------
@@ -126,13 +158,15 @@ the end of the reservation's protection happen between cycles.
      - tag (invalid, the tracked line, another line), dirty, data
    * - MSHR
      - 1, for the tracked line
-     - held behind a write-back or sent, not-to-install flag
+     - held behind a write-back or a back-invalidate, sent, not-to-install
+       flag, bits of the stores merged into it
    * - Write-back buffer
      - 1 entry
      - busy, data
    * - Back-invalidate
      - 1
-     - pending, tag cycle, invalidate cycle, waiting for the response
+     - pending, tag cycle, invalidate cycle, waiting for the response, the
+       protection windows that its lookup waits for
    * - Load pipes
      - 2 loads issued a cycle
      - TG, DA and LW held in the load queue entry
@@ -144,16 +178,33 @@ the end of the reservation's protection happen between cycles.
      - read cycle, then merge and write of one word (stores, LR and SC)
    * - Reservation
      - 1 per hart
-     - valid, protected from replacement
+     - valid, protected
    * - Harts
      - 2
-     - program and ROB head
+     - program, ROB head, reads of the line that its waiting store or LR met
 
 Each hart runs one of three programs, chosen at reset: two loads of the
 tracked line, one store to it, or an LR and SC that repeats until the SC
 succeeds. Data is a set of bits, one for each hart's store, one for a write by
 another agent (allowed once, at a back-invalidate response) and one that
 marks another line's data. A drain merges its bit into the word it read.
+
+A store that misses merges its bit into the MSHR of the line and is done, and
+it marks the other hart's loads as its write would; the MSHR then installs the
+line dirty. An LR that misses joins the MSHR and is
+served by its install. Neither joins a marked MSHR: it retries until the MSHR
+is freed and then allocates the next one itself, and until then a load that
+misses on the line replays instead of allocating. A back-invalidate marks the
+MSHR only when its read is on the bus and it holds no store and no LR. A read
+requested during a back-invalidate is held and goes out in the step of the
+response. The lookup starts only when no excepted MSHR is left to install and
+no reservation is protected. A reservation is protected from the LR that sets it
+while no back-invalidate is pending, and from the install of an MSHR that
+serves an LR, until the SC or the end of the 64-cycle window. An LR made while
+a back-invalidate is pending starts no protection. The lookup clears the
+reservations when it invalidates the line. A back-invalidate may arrive in
+any cycle in which none is pending, so the model includes the L2 that takes
+the line back after each read.
 
 The model checks these properties.
 
@@ -177,8 +228,13 @@ The model checks these properties.
        at the response. The line is in one way at most, and only the tracked
        line is dirty.
    * - Progress
-     - From every state every hart can finish its program (liveness), and
-       rumur finds no deadlock.
+     - A store or LR meets at most two reads of its line: the marked MSHR that
+       it waited for and the MSHR that serves it (a store's count runs until
+       its bits are installed). A back-invalidate's lookup waits for at most
+       one protection window. A marked MSHR holds no store, no LR waits on a
+       fill that is not installed, and an excepted MSHR installs before the
+       lookup. From every state every hart can finish its program
+       (liveness), and rumur finds no deadlock.
 
 What the models leave out
 -------------------------
@@ -189,12 +245,29 @@ returns its B in one step. A held write-back or read is sent in the step of
 the B that frees it. The L2 grants every read exclusively, including L1I
 reads. A back-invalidate is accepted in the step in which it is sent. An error
 response reaches the core in the step in which the L2 gives it, and only for
-a line that the L2 does not own. Write-backs never fail, so the error
-interrupt is not modelled. A store that misses takes the same MSHR path as a
-load and writes only after the fill, so an error on a committed store's fill
-is not modelled. The first version kept a data counter of three values per
-line and did not finish in five minutes (more than 19 million states when it
-was stopped). The data ages above replaced it.
+a line that the L2 does not own or for the read of an excepted MSHR.
+Write-backs never fail, so the error interrupt is not modelled. A store or
+locked access that misses is performed in the step in which its MSHR
+installs, so it is visible from its install in this model, not from its merge,
+and the protection window does not arise (the pipeline model checks it). Loads
+and walks are alike to the model, and so are stores, LRs and AMOs. The last
+beat, the serving of the waiters and the install are one step, so a waiter
+cannot join after the last beat. Flushes other than FENCE.I, which only detach
+a fetch from its miss, are left out. FENCE.I has no hart in the model and
+detaches the fetches of both harts, which is stricter than the rule: the other
+hart's fetch, which may be served a value older than the FENCE.I because the
+ISA allows it without a FENCE.I of its own, is not checked.
+
+The model was cut down to finish in five minutes. The first version kept a
+data counter of three values per line and did not finish (more than 19
+million states when it was stopped); the data ages above replaced it. With the
+forward-progress rules, a waiting store or locked access per line and two L1I
+misses in flight, a draft of the present model reached 12,162,357 states in
+550 s. One waiting store or locked access in all still gave 6,500,466 states
+and 263 s before the liveness proof, on a machine with a load average near 25.
+One L1I miss in flight at a time brought it to the figure in `Results`_. Two
+L1I misses in flight at once, and two stores or locked accesses waiting at
+once, are therefore not checked.
 
 The pipeline model tracks one line and treats every other line as one clean
 line that is never accessed. Loads and stores of one hart never meet, so
@@ -203,15 +276,29 @@ and loads are left out. I/O, AMOs, traps, ECC and runahead are left out.
 Traps therefore never clear a reservation. The write-back buffer has one
 entry and only the tracked line is dirty, so a back-invalidate never waits for
 the buffer. Bank conflicts between two reads are not modelled. The 64-cycle
-protection of a reserved line ends at any cycle. A fill arrives in any cycle
-after its read was sent.
+protection of a reserved line ends at any cycle, so the model counts the
+windows that a lookup waits for, not cycles, and the 64-cycle bound of the
+wait is not checked. A fill arrives in any cycle after its read was sent.
+The last beat, the serving of the waiters and the install are one cycle: a
+load that misses in that cycle joins and is served in the next, and a load
+that misses after it replays. A back-invalidate therefore never meets an MSHR
+whose last beat has come and whose fill has served loads, and the line event
+for that case is not checked. A line that leaves marks every load that has
+read it, the load at the ROB head included. A back-invalidate arrives between cycles, so a
+drain or LR always sees the mark of a back-invalidate that arrived before its
+cycle, and the busy answer in the cycle of the arrival is not modelled. The
+reads of an LR are counted per LR, because the SC may come after the window
+in the model: an LR and SC pair whose SC fails starts again with a new count.
+Walks, the L1I, flushes and bus errors are left out too.
 
 Results
 -------
 
 ``make model`` measured these figures on one thread of a machine that was
-shared with other jobs (load average above 20 on eight cores), after rules B1,
-B4, B5, B7, B10, P4, P5, P6, P10 and P11 were changed in both models.
+shared with other jobs (load average between 13 and 17 on eight cores), after
+rules B4, B5, B7, P6, P11 and P12 were changed in both models so that a
+committed store, locked access, walk or fetch completes while the L2 takes its
+line back after every read.
 
 .. list-table::
    :header-rows: 1
@@ -222,14 +309,14 @@ B4, B5, B7, B10, P4, P5, P6, P10 and P11 were changed in both models.
      - Check time
      - Result
    * - ``l1_l2_msgs.m``
-     - 1,230,888
-     - 8,553,600
-     - 101 s
+     - 984,224
+     - 6,148,299
+     - 70 s
      - no error, every cover hit, liveness proved
    * - ``l1d_pipe.m``
-     - 254,678
-     - 1,197,047
-     - 38 s
+     - 285,954
+     - 1,342,207
+     - 30 s
      - no error, every cover hit, liveness proved
 
 The covers show that the collisions are reached.
@@ -240,43 +327,57 @@ The covers show that the collisions are reached.
    * - Message model cover
      - Hits
    * - store dirties a line whose write-back waits for B
-     - 216,600
+     - 111,408
    * - second write-back of a line waits for the first B
-     - 36,292
+     - 21,054
    * - miss allocated during a back-invalidate
-     - 563,484
+     - 325,612
    * - read waits for a write-back B
-     - 554,884
+     - 274,528
+   * - store or locked access allocates during a back-invalidate
+     - 112,654
+   * - store or locked access allocates after its marked MSHR was freed
+     - 31,994
    * - fetch read waits for a write-back B
-     - 208,859
+     - 67,104
    * - back-invalidate lookup finds its dirty line gone
-     - 628,084
+     - 536,626
    * - back-invalidate meets an MSHR in flight
-     - 555,586
+     - 279,802
    * - back-invalidate meets an L1I miss in flight
-     - 567,193
+     - 154,374
+   * - back-invalidate excepts an MSHR with a store or locked access
+     - 79,448
    * - read answered while the back-invalidate was out
-     - 60,042
+     - 39,272
    * - read held by a back-invalidate is issued after the response
-     - 157,788
+     - 98,526
    * - FENCE.I drops an L1I fill in flight
-     - 952,120
+     - 458,311
    * - L2 answers a fill while a back-invalidate is out
-     - 94,634
+     - 165,220
    * - error on a demand fill faults the load
-     - 22,450
+     - 43,720
    * - error on a prefetch fill is dropped
-     - 22,450
+     - 7,456
+   * - error on an excepted fill ends the lookup wait
+     - 58,120
    * - error on a fetch fill faults
-     - 34,156
+     - 10,103
    * - ARID shared by an L1I and an L1D read
-     - 126,076
+     - 51,774
    * - uninstalled fill serves a demand load
-     - 64,716
+     - 39,148
+   * - excepted fill installs during a back-invalidate
+     - 58,052
+   * - marked fill is dropped while a store or locked access waits
+     - 25,736
+   * - uninstalled L1I fill serves the fetch that missed
+     - 122,438
    * - back-invalidate response waits for a write-back B
-     - 249,909
+     - 216,206
    * - two write-backs of one line in the buffer
-     - 309,620
+     - 241,649
 
 .. list-table::
    :header-rows: 1
@@ -284,35 +385,49 @@ The covers show that the collisions are reached.
    * - Pipeline model cover
      - Hits
    * - marked load replays at the ROB head
-     - 291,272
+     - 287,902
    * - SC succeeds
-     - 8,736
+     - 11,264
    * - load in DA loses its bank to a write
-     - 80,592
+     - 80,896
    * - load in TG replays after a set change
-     - 262,224
+     - 295,936
    * - load misses in the cycle its fill lands
-     - 24,096
+     - 21,824
+   * - load replays while a store or LR waits to allocate
+     - 1,560
    * - store of the other hart marks loads
-     - 4,392
+     - 4,248
    * - drain read retried after a set change
-     - 51,576
+     - 58,908
    * - SC fails without a reservation
-     - 7,872
+     - 10,178
+   * - LR during a back-invalidate sets no protection
+     - 952
    * - drain misses in the cycle its fill lands
-     - 3,104
-   * - uninstalled fill serves a younger load
-     - 11,040
-   * - LR meets an uninstalled fill and reads again
-     - 3,520
-   * - load joined in the fill cycle is served after it
-     - 47,616
-   * - eviction of the tracked line
-     - 105,480
-   * - back-invalidate meets the MSHR
-     - 8,892
-   * - back-invalidate meets a drain in flight
+     - 3,408
+   * - store or LR waits for a marked MSHR
+     - 1,128
+   * - store or LR allocates after its marked MSHR was freed
      - 2,048
+   * - uninstalled fill serves a younger load
+     - 10,064
+   * - excepted MSHR with an LR installs during a back-invalidate
+     - 2,672
+   * - excepted MSHR with a store installs during a back-invalidate
+     - 1,584
+   * - load joined in the fill cycle is served after it
+     - 88,224
+   * - eviction of the tracked line
+     - 107,608
+   * - back-invalidate meets the MSHR
+     - 13,716
+   * - back-invalidate excepts an MSHR with a store or LR
+     - 1,504
+   * - back-invalidate meets a drain in flight
+     - 1,304
+   * - read held by a back-invalidate is issued after the response
+     - 11,896
 
 Rules for the specification
 ---------------------------
@@ -320,9 +435,8 @@ Rules for the specification
 The models hold these rules. Each one must appear in the specification, and
 the RTL must implement it as written. Rules B1 to B11 concern the bus and the
 L2, and rules P1 to P13 the L1D pipeline. Rules B1, B4, B5, B7, B10, P4, P5,
-P6, P10 and P11 were changed after the models were first checked, and both models were
-then changed to match and checked again (see `Results`_). `Changes after the models`_
-gives each change, its reason and the test that covers it.
+P6, P7, P10, P11 and P12 differ from the form that the models first checked.
+`Changes after the models`_ gives each change, its reason and the test that covers it.
 
 B1. No L1D read of a line is issued while the write-back buffer holds a
 write-back of that line, sent or not. No L1I read of a line is issued while a
@@ -338,17 +452,28 @@ write-back per line.
 B3. The core matches every R burst to its requester through a FIFO per ARID
 in AR order. An L1D fill and an L1I fill may share an ARID.
 
-B4. When the core accepts a back-invalidate, it marks every MSHR and L1I miss
-of the line not to install its fill. An MSHR or L1I miss that is allocated
-for the line while the back-invalidate is pending is marked in the same way
-when it is allocated. The miss itself is not stalled, but its read is held in
-jc_biu until the response handshake, as is every read of the line that is
-requested from the capture of the request to that handshake.
+B4. When the core accepts a back-invalidate, it marks not to install its fill
+every MSHR and L1I miss of the line whose read is on the bus (its AR handshake
+has happened and its fill is neither installed nor dropped) and that holds no
+committed store and no locked access (LR or AMO). An MSHR of the line whose
+read is on the bus and that holds either is excepted: it is not marked and
+installs its fill. A read that is requested but not issued, which includes
+every read of the line requested from the capture of the request to its
+response handshake, is held in jc_biu until that handshake and is never
+marked. jc_biu issues the reads that it held for a back-invalidate before it
+captures the next back-invalidate of the same line. A drain, LR or AMO that
+looks the MSHRs up in the cycle in which the back-invalidate reaches jc_dc
+retries.
 
-B5. A fill that is marked not to install serves the loads that wait on it
-and is then dropped. An LR, SC, AMO, committed store or walk that waits on it
-is not served by it and looks the line up again, so it reads the line again
-after the response.
+B5. A fill that is marked not to install serves, once, the requests that wait
+on it at its last beat and is then dropped: loads, a walk, which takes its
+PTE from the fill's line buffer, and the fetch that started an L1I miss if its
+hart has had no flush since. A committed store, LR or AMO never joins a marked
+MSHR. It retries until that MSHR is freed, and meanwhile no other request
+allocates an MSHR of the line, so it allocates the next one itself. That
+MSHR's read is held under B4 if the back-invalidate is still pending, and it
+installs. So a committed store, LR/SC pair or AMO needs at most two reads of
+its line.
 
 B6. The back-invalidate lookup invalidates the line in both L1s. A dirty L1D
 copy is copied into the write-back buffer first, and the lookup waits while
@@ -361,10 +486,14 @@ B7. The core sends the back-invalidate response when its lookup has finished,
 every read of the line that was on the bus when the request was accepted has
 received its last beat, and every write-back of the line has received its B.
 This includes a write-back that an eviction or a clean started before the
-request arrived. jc_dc reports its lookup done once jc_biu has taken every
-write-back of the line, and jc_biu waits for the reads and the B responses.
-MSHRs and L1I misses of the line whose reads are held under B4 do not delay
-the response.
+request arrived. jc_dc starts the lookup once every MSHR that B4 excepted has
+installed its line or ended with an error response, and while the line is
+protected (P12) it waits at most 64 cycles from the later of the
+back-invalidate's arrival in jc_dc and the last of those installs, not
+counting the cycles in which the locked path serves the other hart. jc_dc
+reports its lookup done once jc_biu has taken every write-back of the line,
+and jc_biu waits for the reads and the B responses. MSHRs and L1I misses of
+the line whose reads are held under B4 do not delay the response.
 
 B8. The L2 answers reads and write-backs without waiting for a back-invalidate
 response.
@@ -409,17 +538,22 @@ P5. A drain, LR, SC or AMO read is not started when it would read its bank in
 the cycle in which the access ahead writes that bank. It reads the array after
 that write, so it sees the written word without a bypass.
 
-P6. A load that misses in the cycle in which the MSHR of its line delivers
-its fill (its last beat, its install or a back-invalidate that ends it) joins
-that MSHR and is served from its line buffer. An MSHR is freed only in a
-cycle in which no load waits on it, and a load that joins in one cycle is
-counted as waiting from the next, before the MSHR can be freed. A drain,
-locked access or walk that misses in that cycle does not join and retries.
+P6. A load that misses in the cycle in which the MSHR of its line receives its
+last beat joins that MSHR and is served from its line buffer. After that cycle
+the MSHR takes no new load, and a load that misses on its line replays. An
+MSHR is freed only in a cycle in which no load waits on it, and a load that
+joins in one cycle is counted as waiting from the next, before the MSHR can be
+freed. A drain, locked access or walk that misses in a cycle in which the miss
+ends (its last beat, its install, or a back-invalidate that marks it after the
+last beat) does not join and retries.
 
 P7. When a line leaves the L1D (eviction or back-invalidate) or the other
 hart's store or SC writes it, every uncommitted load of the line that has read
-its data is marked. This includes loads in LW and loads whose DA read is in
-that same cycle, not only executed loads.
+its data is marked, except that a line leaving does not mark the load at its
+hart's ROB head. This includes loads in LW and loads whose DA read is in that
+same cycle, not only executed loads. A back-invalidate that marks an MSHR of
+the line after its last beat sends the event of a line leaving at its lookup,
+although the line is not in the L1D, because the fill may have served loads.
 
 P8. A load served by a fill that is not installed is marked unless it is at
 the ROB head. A marked load replays through a hart flush when it reaches the
@@ -434,21 +568,30 @@ fails at once. An SC with one decides in its read cycle and locks the line
 from that read to its write, so nothing can clear the reservation between
 them. An SC whose reservation was cleared before its read fails.
 
-P11. The reservation is cleared by the SC, by the eviction or the
-back-invalidate of the line and by a store or SC write of the other hart to
-the line in its write cycle. An LR served by a fill that is not installed sets
-no reservation.
+P11. The reservation is cleared by the SC, by the eviction of the line, by the
+invalidation of the line in a back-invalidate's lookup (not by its arrival)
+and by a store or SC write of the other hart to the line in its write cycle.
+An LR served by a fill that is not installed sets no reservation, and under B5
+no LR waits on such a fill.
 
-P12. While a reservation is protected (64 cycles after the LR), no fill picks
-the reserved line as its victim.
+P12. A line is protected from the LR that reserves it, if no back-invalidate
+of the line is pending then, and from the install of an MSHR that B4 excepted
+for an LR or AMO, until the first of: the AMO's or SC's write or the SC's
+failure, the clearing of the reservation by another event, a flush of the hart
+or its runahead, and 64 cycles, which do not count the cycles in which the
+locked path serves the other hart, because the hart's SC cannot start then.
+While a line is protected, no fill picks it as
+its victim and a back-invalidate's lookup of it waits as B7 bounds. An LR made
+while a back-invalidate of the line is pending starts no protection and
+extends none.
 
 P13. A fill whose victim is dirty waits for a free write-back buffer entry.
 
 Changes after the models
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rules below differ from the form that the models first checked. Both
-models now check the form given here. Each change keeps the property that the
+The rules below differ from the form that the models first checked. `Results`_
+says which form each model checks. Each change keeps the property that the
 earlier form protected, and each names the test that covers it. Three
 deliberate test bugs, applied to copies of the changed models, show that the
 checks see the difference: with the earlier B7 (the response waits for every
@@ -466,20 +609,30 @@ the pipeline model.
      - Earlier form and reason for the change
      - Test
    * - B4, B7
-     - The response waited for every MSHR and L1I miss of the line, and misses
-       allocated during the back-invalidate sent their reads at once. The jc_core
-       interface forbids a read of the line between the acceptance and the response
-       handshake, so jc_biu holds such reads, and a response that waited for their
-       MSHRs would wait forever. The response now waits only for the reads that were
-       on the bus at the acceptance.
+     - The response waited for every MSHR and L1I miss of the line, misses allocated
+       during the back-invalidate sent their reads at once, and every MSHR of the line
+       was marked. The jc_core interface forbids a read of the line between the
+       acceptance and the response handshake, so jc_biu holds such reads, and the
+       response waits only for the reads on the bus at the acceptance. A held read is
+       not marked, and an MSHR on the bus that holds a committed store or a locked
+       access is excepted, because an L2 that takes the line back after every read kept
+       such an MSHR reading its line for as long as it did so. The lookup waits for the
+       excepted install and, within 64 cycles, for the line's protection, and jc_biu
+       issues held reads before the next back-invalidate of the line, which then meets
+       them on the bus.
      - ``bi_read_held_until_response`` in ``make test-jc_biu``, and
-       ``bi_meets_miss_during_bi`` in ``make test-jc_dc``
+       ``bi_meets_miss_during_bi``, ``store_meets_bi_each_read``,
+       ``store_after_marked_load_and_response`` and ``bi_meets_failed_excepted_fill``
+       in ``make test-jc_dc``
    * - B5
-     - The fill served an LR that waited on it. The locked path locks the line in the
-       cache, which a fill that is not installed never reaches, so an LR reads the line
-       again after the response. Following P11, that LR sets no reservation, so the
-       following SC fails, and an LR that reserves always reserves a line in the cache.
-     - ``lr_meets_uninstalled_fill`` in ``make test-jc_dc``
+     - A marked fill served only the loads. An LR, committed store, AMO or walk that
+       waited on it read the line again after the response, for as long as the L2 took
+       the line back after each read. A walk now takes its PTE from the fill, the fetch
+       that started an L1I miss takes its block, and stores and locked accesses install
+       their fill under B4 or wait for a new MSHR that installs.
+     - ``lr_meets_back_invalidate``, ``amo_meets_bi_each_read``,
+       ``lrsc_meets_bi_each_read``, ``walk_meets_bi_each_read`` and
+       ``store_after_marked_load`` in ``make test-jc_dc``
    * - B1, B10
      - B1 held every read, by either L1, against every write-back in the buffer, and
        FENCE.I did not wait for jc_biu. jc_biu holds L1I reads only against the
@@ -500,13 +653,32 @@ the pipeline model.
    * - P6
      - The load was replayed. The jc_core interface allows either outcome, and joining
        avoids a replay. The counterexample (a load left waiting on a freed MSHR) cannot
-       happen, because the MSHR is not freed while the load waits.
-     - ``load_miss_in_fill_cycle`` in ``make test-jc_dc``
+       happen, because the MSHR is not freed while the load waits. A load also joined
+       after the last beat, until the install, so loads that kept joining could delay
+       an install that a back-invalidate waits for without bound. It now joins only
+       until the last beat.
+     - ``load_miss_in_fill_cycle`` and ``store_after_marked_load`` in
+       ``make test-jc_dc``
+   * - P7
+     - A line leaving marked the load at the ROB head too, and a back-invalidate that
+       met a fill after its last beat sent no event. The loads that the fill had served
+       kept old data unmarked, and marking the head load at every round could hold the
+       hart.
+     - ``bi_meets_filled_line`` and ``bi_meets_retried_install`` in
+       ``make test-jc_dc``
    * - P10, P11
      - The SC decided in its write cycle and its write cleared the reservation. jc_lsu computes the SC's outcome from the
        response of its read, so the line is locked from the read instead, which keeps
        the reservation as it was at the read.
      - ``sc_meets_store_write`` in ``make test-jc_dc``
+   * - P11, P12
+     - A back-invalidate cleared the reservation on its arrival, and the 64 cycles
+       after an LR kept the line only from replacement. An SC after an LR that a
+       back-invalidate met failed, so an LR/SC loop failed for as long as the L2 took
+       the line back. The lookup now clears the reservation and waits for the line's
+       protection, which a pending back-invalidate keeps a new LR from starting.
+     - ``lr_meets_back_invalidate`` and ``lrsc_meets_bi_each_read`` in
+       ``make test-jc_dc``
 
 Counterexamples and directed tests
 ----------------------------------
@@ -628,7 +800,14 @@ The faults below are deliberate test bugs. Each one was applied to a copy of a
 model under ``build/murphi/faults/``, never to ``dv/model/``, and the copy was
 checked with its covers turned into trivial assertions, so that a cover that
 the fault makes unreachable does not stop the liveness proof. Steps is the
-length of the counterexample trace.
+length of the counterexample trace, the start state included. Faults M8, M18
+to M22, P13 and P19 to P23 were checked against the present models, with the
+forward-progress rules for back-invalidates; the other rows were checked
+against the models before those rules and have not been checked again. M9 is
+no longer a fault: under B4 a miss allocated during a back-invalidate is held
+and installs its fill. P11 can no longer be planted as written, because no LR
+waits on a fill that is not installed; P20 shows the assertion that now
+guards that path.
 
 .. list-table::
    :header-rows: 1
@@ -723,6 +902,38 @@ length of the counterexample trace.
      - yes
      - liveness (the core can always go quiet)
      - 23
+   * - M18
+     - a load may allocate the next MSHR of the line while a store or locked
+       access waits for a marked MSHR (the rules without the allocation hold
+       of B5)
+     - yes
+     - a committed store or locked access needs at most two reads of its line
+     - 14
+   * - M19
+     - old marking: every MSHR and L1I miss of the line is marked at the
+       acceptance and at allocation during a back-invalidate, except an MSHR
+       on the bus that holds a store or locked access
+     - yes
+     - a marked MSHR holds no store or locked access
+     - 8
+   * - M20
+     - M19, and a marked MSHR that holds a store or locked access reads its
+       line again instead of being caught by that assertion
+     - yes
+     - a committed store or locked access needs at most two reads of its line
+     - 12
+   * - M21
+     - FENCE.I does not detach the fetch from its L1I miss, so a marked fill
+       serves a flushed fetch
+     - yes
+     - fetch served by an uninstalled fill reads no value older than FENCE.I
+     - 11
+   * - M22
+     - the lookup does not wait for the install of an MSHR that the
+       back-invalidate excepted
+     - yes
+     - line invalid in both L1s at the response
+     - 8
    * - P1
      - drain write kept after a set change
      - yes
@@ -813,6 +1024,37 @@ length of the counterexample trace.
      - yes
      - no store is lost
      - 8
+   * - P19
+     - a load may allocate the next MSHR of the line while a store or LR
+       waits for a marked MSHR (the rules without the allocation hold of B5)
+     - yes
+     - a committed store or LR needs at most two reads of its line
+     - 11
+   * - P20
+     - old marking: a held read and a miss allocated during a
+       back-invalidate are marked, and so is an MSHR with a store or LR that
+       is not on the bus
+     - yes
+     - no LR waits on a fill that is not installed
+     - 7
+   * - P21
+     - P20, and a marked MSHR with a store reads its line again and an LR that
+       waited on it looks the line up again, instead of being caught by the
+       assertions
+     - yes
+     - a committed store or LR needs at most two reads of its line
+     - 9
+   * - P22
+     - an LR made while a back-invalidate is pending starts a protection
+     - yes
+     - a back-invalidate waits for at most one protection window
+     - 5
+   * - P23
+     - the lookup does not wait for the install of an MSHR that the
+       back-invalidate excepted
+     - yes
+     - an excepted MSHR installs before the lookup
+     - 7
 
 Two faults were not found. M6 leaves no failure because a fill that is marked
 not to install leaves no copy, and the model checks L1I data only against

@@ -563,6 +563,10 @@ module jc_core #(
   wire [XLEN-1:0] dc_ptw_rsp_data;
   wire dc_ptw_rsp_err;
   wire dc_ptw_rsp_miss;
+  wire dc_ptw_rsp_poison;
+  wire [NUM_HARTS-1:0] mmu_walk_poison_valid;
+  wire [NUM_HARTS*VPN_W-1:0] mmu_walk_poison_vpn;
+  wire [NUM_HARTS*LINE_ADDR_W-1:0] mmu_walk_poison_line;
   wire dc_clean_done;
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
@@ -713,6 +717,7 @@ module jc_core #(
   wire [NUM_HARTS*PREG_W-1:0] ra_dst_preg;
   wire [NUM_HARTS-1:0] ra_exit_req;
   wire [NUM_HARTS*PC_W-1:0] ra_exit_pc;
+  wire [NUM_HARTS-1:0] ra_blk_err;
   wire [NUM_HARTS-1:0] ra_fetch_stop;
   wire [NUM_HARTS-1:0] ra_hart_yield;
   wire [NUM_HARTS-1:0] ra_evt_ra_entered;
@@ -753,6 +758,7 @@ module jc_core #(
   wire biu_bi_inv_valid;
   wire [BI_SLOT_W-1:0] biu_bi_inv_slot;
   wire [LINE_ADDR_W-1:0] biu_bi_inv_line;
+  wire [MSHR_N-1:0] biu_bi_inv_fly;
   wire biu_inj_arm;
   wire biu_inj_double;
   wire [APB_ARRAY_W-1:0] biu_inj_target;
@@ -1514,6 +1520,7 @@ module jc_core #(
       .ra_active_i(ra_active),
       .ra_enter_i(ra_enter),
       .ra_exit_i(ra_exit),
+      .ra_blk_err_i(ra_blk_err),
       .ds_valid_i(ren_ds_valid),
       .ds_hart_i(ren_ds_hart),
       .ds_rob_row_i(ren_ds_rob_row),
@@ -1748,6 +1755,7 @@ module jc_core #(
       .ptw_rsp_data_o(dc_ptw_rsp_data),
       .ptw_rsp_err_o(dc_ptw_rsp_err),
       .ptw_rsp_miss_o(dc_ptw_rsp_miss),
+      .ptw_rsp_poison_o(dc_ptw_rsp_poison),
       .clean_req_i(rob_dc_clean_req),
       .clean_done_o(dc_clean_done),
       .fill_valid_o(dc_fill_valid),
@@ -1781,6 +1789,7 @@ module jc_core #(
       .bi_inv_valid_i(biu_bi_inv_valid),
       .bi_inv_slot_i(biu_bi_inv_slot),
       .bi_inv_line_i(biu_bi_inv_line),
+      .bi_inv_fly_i(biu_bi_inv_fly),
       .bi_dc_done_valid_o(dc_bi_dc_done_valid),
       .bi_dc_done_slot_o(dc_bi_dc_done_slot),
       .err_evt_valid_o(dc_err_evt_valid),
@@ -1874,6 +1883,10 @@ module jc_core #(
       .ptw_rsp_data_i(dc_ptw_rsp_data),
       .ptw_rsp_err_i(dc_ptw_rsp_err),
       .ptw_rsp_miss_i(dc_ptw_rsp_miss),
+      .ptw_rsp_poison_i(dc_ptw_rsp_poison),
+      .walk_poison_valid_o(mmu_walk_poison_valid),
+      .walk_poison_vpn_o(mmu_walk_poison_vpn),
+      .walk_poison_line_o(mmu_walk_poison_line),
       .err_evt_valid_o(mmu_err_evt_valid),
       .err_evt_code_o(mmu_err_evt_code),
       .err_evt_array_o(mmu_err_evt_array),
@@ -2030,6 +2043,9 @@ module jc_core #(
       .err_evt_array_o(rob_err_evt_array),
       .err_evt_hart_o(rob_err_evt_hart),
       .err_evt_addr_o(rob_err_evt_addr),
+      .walk_poison_valid_i(mmu_walk_poison_valid),
+      .walk_poison_vpn_i(mmu_walk_poison_vpn),
+      .walk_poison_line_i(mmu_walk_poison_line),
       .ra_mode_i(ra_active),
       .ra_exit_req_i(ra_exit_req),
       .ra_exit_pc_i(ra_exit_pc),
@@ -2096,6 +2112,9 @@ module jc_core #(
       .mshr_alloc_pf_i(dc_mshr_alloc_pf),
       .fill_valid_i(dc_fill_valid),
       .fill_mshr_i(dc_fill_mshr),
+      .dc_fill_valid_i(biu_dc_fill_valid),
+      .dc_fill_last_i(biu_dc_fill_last),
+      .dc_fill_err_i(biu_dc_fill_err),
       .mshr_busy_i(dc_mshr_busy),
       .pf_busy_i(dc_pf_busy),
       .pf_issued_i(dc_evt_pf_issued),
@@ -2108,6 +2127,7 @@ module jc_core #(
       .ra_dst_preg_o(ra_dst_preg),
       .ra_exit_req_o(ra_exit_req),
       .ra_exit_pc_o(ra_exit_pc),
+      .ra_blk_err_o(ra_blk_err),
       .fetch_stop_o(ra_fetch_stop),
       .hart_yield_o(ra_hart_yield),
       .evt_ra_entered_o(ra_evt_ra_entered),
@@ -2230,6 +2250,7 @@ module jc_core #(
       .bi_inv_valid_o(biu_bi_inv_valid),
       .bi_inv_slot_o(biu_bi_inv_slot),
       .bi_inv_line_o(biu_bi_inv_line),
+      .bi_inv_fly_o(biu_bi_inv_fly),
       .bi_dc_done_valid_i(dc_bi_dc_done_valid),
       .bi_dc_done_slot_i(dc_bi_dc_done_slot),
       .bi_fe_done_valid_i(fe_bi_fe_done_valid),

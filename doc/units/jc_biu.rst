@@ -79,7 +79,10 @@ Back-invalidates
 ----------------
 
 jc_biu holds up to four back-invalidates in four slots. It first captures a request from
-the port, and from then on holds back reads of that line. It drives ``bi_req_ready_o`` in a
+the port, and from then on holds back reads of that line. It does not capture a request
+while it still holds a read of that line that it held back for the previous back-invalidate
+of the line, so those reads are presented on AR first and the next back-invalidate meets
+them on the bus. It drives ``bi_req_ready_o`` in a
 later cycle when a slot is free and the AR register does not hold an unaccepted read of the
 same line, so no read of the line is issued between the acceptance and the response. A
 request is accepted at the end of its third cycle at the earliest. The L2 must
@@ -87,7 +90,8 @@ therefore accept a read on AR without waiting for a back-invalidate handshake of
 line.
 
 At acceptance the slot records the line reads of that line that are in flight on the bus.
-The following cycle ``bi_inv_valid_o`` sends the slot and line to jc_dc and jc_fe. Each of
+The following cycle ``bi_inv_valid_o`` sends the slot and line to jc_dc and jc_fe, with the
+MSHRs among those reads in ``bi_inv_fly_o``. Each of
 them answers once with its completion for the slot. When jc_dc answers, the slot records
 the write-backs of the line that jc_biu has taken and whose B response has not arrived,
 including one taken in that cycle. The response is sent when both caches have answered,
@@ -103,9 +107,10 @@ Registers
 ---------
 
 The block answers an APB transfer one cycle after it sees ``apb_psel_i``: a transfer that
-starts normally completes in its first access cycle, with no wait state. PREADY is low in
-reset, and a transfer that is open through reset completes in the first cycle after reset
-against the reset values. Read data and PSLVERR are captured from the register values
+starts normally completes in its first access cycle, with no wait state. A transfer that
+sees PREADY high at the first edge in reset completes there (see `Reset`_). Any other
+transfer that is open through reset completes in the first cycle after reset against the
+reset values. Read data and PSLVERR are captured from the register values
 of the cycle in which the transfer is seen, and a write takes effect at the edge that
 completes the transfer. An address that matches no register exactly, misaligned addresses
 and the block of hart 1 in st1 included, ends with PSLVERR and returns zero.
@@ -133,12 +138,25 @@ structure is driven as the structure size, RA_YIELD 0 is driven as 1 and PF_CAP 
 Reset
 -----
 
-``rst_ni`` is the core's synchronized reset. Every flop of jc_biu resets, and every output
-listed below holds zero in reset except the control fields, which hold the reset values
-of their registers. In reset no request, back-invalidate or APB transfer is accepted and no
-response is given: the request readies, ``bi_req_ready_o``, ``apb_pready_o``,
-``axi_rready_o`` and ``axi_bready_o`` are low. A reset ends every transfer in flight, and
-jc_biu expects its requesters and the L2 to be reset with it.
+``rst_ni`` is the core's synchronized reset, which falls as soon as the core's reset input
+falls. Every flop of jc_biu resets, and every output listed below holds zero in reset except
+the control fields, which hold the reset values of their registers. In reset no request,
+back-invalidate or APB transfer is accepted and no response is given: the request readies,
+``bi_req_ready_o``, ``apb_pready_o``, ``axi_rready_o`` and ``axi_bready_o`` are low. A reset
+ends every transfer in flight, and jc_biu expects its requesters and the L2 to be reset with
+it.
+
+The flops behind ``apb_pready_o``, ``apb_pslverr_o``, ``apb_prdata_o`` (in jc_biu_apb) and
+``err_irq_o`` (in jc_biu_err) take ``rst_ni`` at the rising edge of ``clk_i``, as a
+synchronous reset, and every other flop takes it asynchronously. After ``rst_ni`` falls these
+four outputs keep their values until the next rising edge and are zero from that edge on, so
+an APB master that stays out of reset never sees them change between its edges. If
+``apb_pready_o`` was high, the master completes its transfer at that edge. A read returns
+the value captured before the reset, and a write is lost, because the registers are already
+in reset at that edge. Because ``rst_ni`` falls asynchronously, it can fall inside the setup
+window of these flops at that edge. Each flop then settles within the following cycle,
+either to zero or to the value it would have taken without the reset, and in the second
+case it takes zero one edge later. The master samples only the settled value.
 
 Where requests meet
 -------------------
@@ -189,10 +207,11 @@ jc_dc and jc_fe follow these rules, which the unit checker asserts:
   handshake, so the hart's interrupt hold-off must start there.
 * Write-back entry *n* is requested again only after its completion has been taken.
 * jc_dc answers a back-invalidate once the line is invalid in the L1D, every write-back of
-  the line that it holds has been taken on ``dc_wb_req``, any MSHR of the line will not
-  install its fill, and a locked AMO on the line has written its result. It does not wait
-  for fills or for MSHRs. jc_biu waits for the reads that were on the bus at the acceptance,
-  and holds every other read of the line until the response handshake, so a completion that
+  the line that it holds has been taken on ``dc_wb_req``, and a locked AMO on the line has
+  written its result. It waits for the install of an MSHR whose read was on the bus at the
+  acceptance and that holds a committed store or a locked access, but for no other MSHR
+  and for no fill. jc_biu waits for the reads that were on the bus at the acceptance, and
+  holds every other read of the line until the response handshake, so a completion that
   waited for such an MSHR would never come.
 * jc_fe answers once the line is invalid in the L1I and any L1I miss of the line will not
   install its fill.
@@ -517,6 +536,10 @@ Inputs are sampled at the rising edge of ``clk_i``. Per-hart vectors hold hart *
      - out
      - 34
      - Line address.
+   * - bi_inv_fly_o
+     - out
+     - 16
+     - The MSHRs whose reads of the line had passed AR at the acceptance, with the pulse.
    * - err_evt_valid_i
      - in
      - 4
@@ -624,7 +647,10 @@ back-invalidate response, reads in flight, ERR_STATUS, ERR_LOG and BUS_ERR again
 failures seen on the port, every register's reset value, read-write and write-one-to-clear
 behaviour, the injection register, counter snapshot, staging and increments, PSLVERR on
 unmapped addresses, and resets in mid-traffic with an APB transfer open through reset and
-a back-invalidate and an APB transfer in the first cycle after reset.
+a back-invalidate and an APB transfer in the first cycle after reset. At each reset, PREADY,
+PSLVERR, PRDATA and ``err_irq_o`` must keep their values until the next edge and be zero
+from it on, and the run must reach a reset asserted while PREADY is high and one while
+``err_irq_o`` is high.
 
 Four directed cases end the run.
 

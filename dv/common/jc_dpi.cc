@@ -150,6 +150,12 @@ void jc_ref_mem_write64(long long paddr, long long data) {
   model().memory.write(static_cast<uint64_t>(paddr) & ~7ull, static_cast<uint64_t>(data), 8);
 }
 
+void jc_ref_accept_agent(int enable) { model().memory_order.accept_agent(enable != 0); }
+
+void jc_ref_agent_write64(long long paddr, long long data) {
+  model().agent_write(static_cast<uint64_t>(paddr) & ~7ull, static_cast<uint64_t>(data));
+}
+
 int jc_ref_last_load(long long* addr) {
   if (addr != nullptr) *addr = static_cast<long long>(model().last_load_addr);
   return model().last_load_valid ? 1 : 0;
@@ -161,6 +167,11 @@ int jc_ref_last_store(long long* paddr) {
 }
 
 int jc_ref_last_info(void) { return static_cast<int>(model().last_info); }
+
+int jc_ref_last_walk_poison(long long* pte) {
+  if (pte != nullptr) *pte = static_cast<long long>(model().last_walk_pte);
+  return static_cast<int>(model().last_walk_kind);
+}
 
 void jc_ref_read_error_window(long long lo, long long hi) {
   model().read_error_windows.push_back({static_cast<uint64_t>(lo), static_cast<uint64_t>(hi)});

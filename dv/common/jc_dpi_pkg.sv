@@ -58,6 +58,14 @@ package jc_dpi_pkg;
     input longint paddr,
     input longint data
   );
+
+  // Writes of an agent outside the core, which the RVWMO checker judges in shared regions, also
+  // for a single hart once it accepts them
+  import "DPI-C" function void jc_ref_accept_agent(input int enable);
+  import "DPI-C" function void jc_ref_agent_write64(
+    input longint paddr,
+    input longint data
+  );
   import "DPI-C" function int jc_ref_last_load(output longint addr);
   import "DPI-C" function int jc_ref_last_store(output longint paddr);
 
@@ -65,6 +73,10 @@ package jc_dpi_pkg;
   // 5:4 privilege, 6 data through Sv39, 7 FP load judged by the RVWMO checker, 8 SC failed after
   // a store of the other hart to its line, 11:9 bus fault (1 fetch, 2 load, 3 I/O load, 4 walk)
   import "DPI-C" function int jc_ref_last_info();
+
+  // Access type of the walk of the last slot that took cause 24 with a PTE read of that address
+  // (1 fetch, 2 load, 3 store, else 0), and the PTE the model's walk read last
+  import "DPI-C" function int jc_ref_last_walk_poison(output longint pte);
   import "DPI-C" function void jc_ref_read_error_window(
     input longint lo,
     input longint hi

@@ -59,7 +59,7 @@ void System::configure(unsigned num_harts, uint64_t hart_id_base, const IsaConfi
 uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_writer) const {
   other_writer = false;
   const uint64_t value = memory.read(addr, size);
-  if (harts_.size() < 2) return value;
+  if (harts_.size() < 2 && !memory_order.enabled()) return value;
 
   // Loads of shared data take the trace's value once the memory-order checker allows it
   System& self = const_cast<System&>(*this);
@@ -81,7 +81,7 @@ uint64_t System::load(unsigned hart, uint64_t addr, unsigned size, bool& other_w
 }
 
 void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) {
-  const bool shared = in_check_ && harts_.size() > 1 && memory_order.enabled() && memory_order.shared(addr, size);
+  const bool shared = in_check_ && memory_order.enabled() && memory_order.shared(addr, size);
   if (shared) memory_order.store(addr, value, size, memory.read(addr, size));
   memory.write(addr, value, size);
   if (harts_.size() < 2) return;
@@ -100,6 +100,11 @@ void System::store(unsigned hart, uint64_t addr, uint64_t value, unsigned size) 
       other->clear_reservation();
     }
   }
+}
+
+void System::agent_write(uint64_t addr, uint64_t value) {
+  if (memory_order.enabled() && memory_order.shared(addr, 8)) memory_order.agent_store(addr, value, 8, memory.read(addr, 8));
+  memory.write(addr, value, 8);
 }
 
 std::string compare_slots(const Slot& expected, const Slot& seen) {
@@ -284,13 +289,29 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
     }
   }
 
-  // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
-  if (poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
-      seen.tval == commit.load_addr) {
-    const uint32_t insn = commit.slot.insn;
+  // A walk that reads a poisoned PTE ends with cause 24 for any access type, tval the virtual
+  // address. A translated load that takes cause 24 may have met its poisoned word in its data
+  // or in a PTE, so both lines are kept for the POISON_TRAP check.
+  last_walk_kind = kNoWalkPoison;
+  last_walk_pte = 0;
+  if (poison) {
+    for (const Hart::WalkRead& read : hart.walk_reads) {
+      if (read.vaddr != seen.tval) continue;
+      last_walk_kind = read.access == Access::kFetch  ? kFetchWalkPoison
+                       : read.access == Access::kLoad ? kLoadWalkPoison
+                                                      : kStoreWalkPoison;
+      last_walk_pte = read.pte_paddr;
+    }
+  }
+  const bool data_poison = poison && !commit.slot.trap && commit.load_valid && !is_io(commit.load_paddr) &&
+                           seen.tval == commit.load_addr;
+  if (data_poison || last_walk_kind != kNoWalkPoison) {
+    // Only a load, LR or AMO that reaches memory consumes a word, and tval is its virtual address
+    const uint32_t insn = !data_poison && last_walk_kind == kFetchWalkPoison ? 0 : commit.slot.insn;
     hart = *before;
     hart.take_exception(seen.cause, seen.tval, commit);
     commit.slot.insn = insn;
+    if (!data_poison) last_load_valid = false;
     poison_traps++;
   }
 

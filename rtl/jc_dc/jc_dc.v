@@ -78,6 +78,7 @@ module jc_dc #(
     ptw_rsp_data_o,
     ptw_rsp_err_o,
     ptw_rsp_miss_o,
+    ptw_rsp_poison_o,
     clean_req_i,
     clean_done_o,
     fill_valid_o,
@@ -111,6 +112,7 @@ module jc_dc #(
     bi_inv_valid_i,
     bi_inv_slot_i,
     bi_inv_line_i,
+    bi_inv_fly_i,
     bi_dc_done_valid_o,
     bi_dc_done_slot_o,
     err_evt_valid_o,
@@ -229,6 +231,7 @@ module jc_dc #(
   output wire [XLEN-1:0] ptw_rsp_data_o;
   output wire ptw_rsp_err_o;
   output wire ptw_rsp_miss_o;
+  output wire ptw_rsp_poison_o;
 
   // FENCE.I clean
   input wire clean_req_i;
@@ -272,6 +275,7 @@ module jc_dc #(
   input wire bi_inv_valid_i;
   input wire [DC_BI_IDX_W-1:0] bi_inv_slot_i;
   input wire [LINE_ADDR_W-1:0] bi_inv_line_i;
+  input wire [MSHR_N-1:0] bi_inv_fly_i;
   output wire bi_dc_done_valid_o;
   output wire [DC_BI_IDX_W-1:0] bi_dc_done_slot_o;
 
@@ -423,6 +427,17 @@ module jc_dc #(
   wire bq_valid;
   wire [DC_BI_IDX_W-1:0] bq_slot;
   wire [LINE_ADDR_W-1:0] bq_line;
+  wire bq_served;
+  wire bi_served;
+  wire [MSHR_N-1:0] bi_except;
+  wire [2*MAX_HARTS-1:0] prot_valid;
+  wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines;
+  wire [2*MAX_HARTS-1:0] prot_pause;
+  wire [MSHR_N-1:0] wk_hold;
+  wire [MSHR_IDX_W-1:0] wk_rd_idx;
+  wire [L1D_BANK_W-1:0] wk_rd_word;
+  wire [XLEN-1:0] wk_rd_data;
+  wire mm_lock;
   wire lm_valid;
   wire lm_write;
   wire lm_flag;
@@ -644,6 +659,9 @@ module jc_dc #(
       .req_line_i       ({mreq_line, mm_line}),
       .req_hart_i       ({mreq_hart, mm_hart}),
       .req_ra_i         (mm_ra),
+      .req_lock_i       (mm_lock),
+      .dr_prog_i        (rpt_valid && (rpt_op == DC_OP_DRAIN) && (rpt_outcome != DC_OC_RETRY)),
+      .lk_prog_i        (rpt_valid && (rpt_op == DC_OP_LOCKRD) && (rpt_outcome != DC_OC_RETRY)),
       .st_word_i        (mm_word),
       .st_mask_i        (mm_mask),
       .st_data_i        (mm_data),
@@ -655,9 +673,11 @@ module jc_dc #(
       .wbb_free_i       (wbb_freed),
       .bi_valid_i       (bi_inv_valid_i),
       .bi_line_i        (bi_inv_line_i),
-      .bi_pend_i        (bi_pend),
-      .bi_pend_lines_i  (bi_pend_lines),
+      .bi_fly_i         (bi_inv_fly_i),
+      .bi_served_o      (bi_served),
+      .bi_except_o      (bi_except),
       .has_waiter_i     (has_waiter),
+      .wk_hold_i        (wk_hold),
       .inst_req_valid_o (inst_valid),
       .inst_req_idx_o   (inst_idx),
       .inst_req_line_o  (inst_line),
@@ -671,6 +691,9 @@ module jc_dc #(
       .srv_beat_i       (srv_beat),
       .srv_data_o       (srv_data),
       .serveable_o      (serveable),
+      .wk_rd_idx_i      (wk_rd_idx),
+      .wk_rd_word_i     (wk_rd_word),
+      .wk_rd_data_o     (wk_rd_data),
       .mark_o           (mshr_mark),
       .err_o            (mshr_err),
       .dc_rd_req_valid_o(dc_rd_req_valid_o),
@@ -780,6 +803,7 @@ module jc_dc #(
       .bi_valid_i      (bq_valid),
       .bi_slot_i       (bq_slot),
       .bi_line_i       (bq_line),
+      .bi_served_i     (bq_served),
       .lk_valid_i      (lm_valid),
       .lk_write_i      (lm_write),
       .lk_rewrite_i    (lm_flag),
@@ -851,6 +875,7 @@ module jc_dc #(
       .m_line_o        (mm_line),
       .m_hart_o        (mm_hart),
       .m_ra_o          (mm_ra),
+      .m_lock_o        (mm_lock),
       .m_word_o        (mm_word),
       .m_mask_o        (mm_mask),
       .m_data_o        (mm_data),
@@ -933,9 +958,16 @@ module jc_dc #(
       .bi_inv_valid_i    (bi_inv_valid_i),
       .bi_inv_slot_i     (bi_inv_slot_i),
       .bi_inv_line_i     (bi_inv_line_i),
+      .bi_inv_served_i   (bi_served),
+      .bi_inv_except_i   (bi_except),
+      .done_vec_i        (done_vec),
+      .prot_valid_i      (prot_valid),
+      .prot_lines_i      (prot_lines),
+      .prot_pause_i      (prot_pause),
       .bq_valid_o        (bq_valid),
       .bq_slot_o         (bq_slot),
       .bq_line_o         (bq_line),
+      .bq_served_o       (bq_served),
       .grant_i           (grant[DC_OP_BI]),
       .rpt_valid_i       (rpt_valid && (rpt_op == DC_OP_BI)),
       .rpt_slot_i        (rpt_ref[DC_BI_IDX_W-1:0]),
@@ -990,8 +1022,8 @@ module jc_dc #(
       .done_vec_i      (done_vec),
       .done_err_vec_i  (done_err_vec),
       .done_bi_vec_i   (done_bi_vec),
-      .bi_valid_i      (bi_inv_valid_i),
-      .bi_line_i       (bi_inv_line_i),
+      .bi_pend_i       (bi_pend),
+      .bi_pend_lines_i (bi_pend_lines),
       .rc_line_valid_i (rc_line_valid),
       .rc_line_i       (rc_line),
       .rc_sw_valid_i   (rc_sw_valid),
@@ -1002,7 +1034,10 @@ module jc_dc #(
       .rc_store_line_i (rc_store_line),
       .rx_valid_o      (rx_valid),
       .rx_set_o        (rx_set),
-      .rx_way_o        (rx_way)
+      .rx_way_o        (rx_way),
+      .prot_valid_o    (prot_valid),
+      .prot_lines_o    (prot_lines),
+      .prot_pause_o    (prot_pause)
   );
 
   jc_dc_clean u_clean (
@@ -1058,6 +1093,7 @@ module jc_dc #(
       .ptw_rsp_data_o  (ptw_rsp_data_o),
       .ptw_rsp_err_o   (ptw_rsp_err_o),
       .ptw_rsp_miss_o  (ptw_rsp_miss_o),
+      .ptw_rsp_poison_o(ptw_rsp_poison_o),
       .wk_valid_o      (wk_valid),
       .wk_id_o         (wk_id),
       .wk_hart_o       (wk_hart),
@@ -1073,7 +1109,12 @@ module jc_dc #(
       .rpt_mshr_i      (rpt_mshr),
       .rpt_aborted_i   (rpt_aborted),
       .done_vec_i      (done_vec),
-      .done_err_vec_i  (done_err_vec)
+      .done_err_vec_i  (done_err_vec),
+      .done_bi_vec_i   (done_bi_vec),
+      .wk_hold_o       (wk_hold),
+      .wk_rd_idx_o     (wk_rd_idx),
+      .wk_rd_word_o    (wk_rd_word),
+      .wk_rd_data_i    (wk_rd_data)
   );
 
   jc_dc_err u_err (
