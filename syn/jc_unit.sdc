@@ -21,9 +21,9 @@ set receiver_share [expr {($clk_period - $clk_uncertainty - $wire_share) / 2}]
 set driver_share [expr {$clk_period - $clk_uncertainty - $wire_share - $receiver_share}]
 
 # Repeaters of the route between units
-# The route is repeated every repeater_pitch um by the repeater cell. A unit input is driven by
-# the last repeater, and a unit output drives the first segment of the route and the pin of the
-# first repeater, which stay outside the wire share.
+# The route is repeated every repeater_pitch um by the repeater cell, and the wire share holds
+# the repeaters' stages. A unit output drives the first segment of the route and the pin of the
+# first repeater, outside the wire share, and a unit input is driven by the last repeater.
 set repeater_cell BUFx4_ASAP7_75t_R
 set repeater_pin_cap 0.51
 set repeater_pitch 113
