@@ -22,11 +22,17 @@ export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Spread register-file macros so that the router can leave their pins
+export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)pnr_macros.tcl
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# Repair hold with 10 ps to spare, because routing moved some fast-corner paths by 1 to 2 ps
+export HOLD_SLACK_MARGIN = 10
 
 # Time the reset from the clock tree on, and write the sign-off figures
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)pnr_reset.tcl

@@ -302,17 +302,26 @@ module jc_ren_ds #(
     end
   end
 
+  // Lanes and operand readiness of the held group
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q <= {LANES{1'b0}};
+      ready_q <= {OPNDS{1'b0}};
+    end else if (r2_go_i) begin
+      lane_q <= n2_lane_i;
+      ready_q <= n2_ready_i;
+    end
+  end
+
   // Drop resolved branch bits while the group waits
   integer k;
   always @(posedge clk_i) begin
     if (r2_go_i) begin
       hart_q <= r2_hart_i;
-      lane_q <= n2_lane_i;
       uop_q <= n2_uop_i;
       cls_q <= n2_class_i;
       pdst_q <= n2_pdst_i;
       psrc_q <= n2_psrc_i;
-      ready_q <= n2_ready_i;
       inv_q <= n2_inv_i;
       mask_q <= n2_mask_i;
       tag_q <= n2_tag_i;
@@ -337,6 +346,7 @@ module jc_ren_ds #(
   end
 
   // Operands, with this cycle's writebacks
+  // Clear the readiness of an empty lane, whose source registers hold no reset value
   reg [OPNDS*PREG_W-1:0] psrc;
   reg [OPNDS-1:0] src_ready;
   reg [OPNDS-1:0] src_inv;
@@ -375,7 +385,7 @@ module jc_ren_ds #(
               (preg != {PREG_W{1'b0}} &&
                int_wb_hit(wb_int_valid_i & wb_int_inv_i, wb_int_preg_i, preg));
         end
-        src_ready[k*REN_OPND_N+s] = ready_q[k*REN_OPND_N+s] || bit_ready;
+        src_ready[k*REN_OPND_N+s] = lane_q[k] && (ready_q[k*REN_OPND_N+s] || bit_ready);
         src_inv[k*REN_OPND_N+s]   = inv_q[k*REN_OPND_N+s] || (src_en && bit_inv);
       end
     end
