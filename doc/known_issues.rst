@@ -96,28 +96,35 @@ Targets not met
    * - Target
      - Measured
      - Make target
-   * - Every unit meets 2,780 ps at the slow corner with even port budgets
-     - 12 of 13 units miss, from jc_ra by 48 ps to jc_mmu by 1,049 ps, by the synthesis
-       tool's layout estimate. jc_fe_decode meets it by 1 ps. Nearly every failing path
-       crosses a unit boundary (the RTL fixes are listed below the table).
+   * - Every unit meets 2,780 ps at the slow corner within its port budgets, which leave
+       420 ps for the route between units
+     - 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps, by the synthesis
+       tool's layout estimate. jc_fe_decode meets it by 7 ps. Nearly every failing path
+       crosses a unit boundary, and in 11 units the worst runs from an input straight to an
+       output (the RTL fixes are listed below the table).
      - make synth-units
    * - The whole core meets 2,780 ps at the slow corner
      - Missed by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells.
+       Measured with the port budgets that had no wire share, and not run again since.
      - make synth-core
    * - Every unit routed with no DRC violation and no negative setup or hold slack at WC and
        BC, its routed netlist proved equal to its RTL, and its control outputs known after
        reset from an unknown state
-     - No unit passes. jc_ra, jc_ex, jc_fp, jc_biu, jc_rob and jc_dc are routed with every
-       net routed, no router violation, hold met at both corners and the routed netlist
-       proved equal, but setup fails at both corners on boundary paths (worst at WC: jc_ra
-       -75 ps, jc_fp -261 ps, jc_ex -277 ps, jc_biu -318 ps, jc_dc -525 ps, jc_rob
-       -609 ps), while paths between registers meet. jc_rob leaves reset with
-       ra_head_dst_we_o unknown. jc_bp ends routing with 1,297 violations. jc_mmu stops in
-       routing with 1,591 violations and unrouted nets, both around fakeregfile_128x64
-       macros. jc_ren is routed and proved equal as the first six are, with setup at
-       -621 ps at WC, hold at -0.2 ps at BC, and ds_src_ready_o unknown after reset. jc_fe, jc_lsu and jc_iq were not laid out, for
-       lack of time.
-     - make pnr
+     - No unit passes. jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu and jc_fe are routed
+       with every net routed and no router violation, the routed netlist proved equal and
+       the control outputs known after reset, but setup fails at both corners on boundary
+       paths (worst at WC: jc_ra -531 ps, jc_fp -702 ps, jc_ex -731 ps, jc_biu -780 ps,
+       jc_fe -804 ps, jc_ren -1,108 ps, jc_rob -1,377 ps), while paths between registers
+       meet. Hold is met at both corners but in jc_ren, which misses it at BC by 1.5 ps
+       (laid out without the hold repair margin). jc_mmu ends routing with 36 violations
+       and jc_bp with 1,714, at the pins of their fakeregfile_128x64 macros, so neither has
+       timing figures. Both are proved equal and known after reset. jc_iq did not route:
+       2,293,901 violations after the first detailed routing pass, with 351,718 gcell edges
+       over capacity, and the run was stopped for time. jc_dc is routed with no violation
+       and hold met, but misses setup by 975 ps at WC, and by 219 ps at WC between
+       registers. Its control outputs are known after reset, and its equivalence check did
+       not finish in the time of the run. jc_lsu was not laid out, for lack of time.
+     - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 61.8% (compute 106,013 cycles beside hash-probe against 65,568 alone, IPC 1.075
        against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 162,353
@@ -263,40 +270,45 @@ run on the change.
 Unit port budgets
 -----------------
 
-The unit boundary paths that miss the even port budgets (make synth-units, list in
-``build/syn/ports.txt``) need these RTL changes. None is made yet.
+The unit boundary paths that miss the port budgets (make synth-units, list in
+``build/syn/ports.txt``) need these RTL changes. None is made yet. A path from an input
+straight to an output starts 420 ps below zero, because it crosses two routes between units.
 
 * Kill and flush masking of outgoing valids. jc_ex, jc_fp, jc_iq, jc_lsu, jc_ren, jc_mmu,
   jc_dc, jc_fe and jc_ra mask an outgoing valid with brk_tag_i, brk_mispredict_i or
-  flush_valid_i in the cycle they arrive (jc_lsu brk_tag_i to wb_valid_o, -867 ps). Register
+  flush_valid_i in the cycle they arrive (jc_lsu brk_tag_i to wb_valid_o, -1,332 ps; jc_ren
+  brk_tag_i to ds_mask_o, -1,012 ps; jc_iq brk_tag_i to wb_int_valid_o, -978 ps). Register
   the valid unmasked and let the receiver apply the kill, which it already takes.
 * Kill decode against every entry. brk_tag_i is decoded against the branch mask of every
-  entry in the cycle it arrives (jc_iq 10,022 endpoints, -457 ps; jc_lsu 7,981, -594 ps;
-  jc_ren 3,152, -363 ps; jc_dc 1,937, -642 ps). Register brk_tag_i at the unit's input, or
-  send the one-hot kill mask from a register in the branch unit.
+  entry in the cycle it arrives (jc_dc 2,961 paths, -566 ps). Register brk_tag_i at the
+  unit's input, or send the one-hot kill mask from a register in the branch unit.
 * Operand bypass. Results leave jc_ex, pass jc_iq's bypass multiplexers to p*_rs*_o and
-  return into jc_ex's ALUs in one cycle (jc_iq p3_wb_valid_i to hx_rs1_o, -439 ps; jc_ex
-  p2_op_i to its result registers, -377 ps). The path crosses two boundaries, so no even
-  split holds it. Move the bypass multiplexers into the executing units, or give these ports
-  a split of their own with the results driven straight from registers.
+  return into jc_ex's ALUs in one cycle (jc_iq p2_wb_data_i to hx_rs1_o, -1,009 ps, and
+  p3_wb_valid_i to hx_rs1_o, -951 ps; jc_ex p3_op_i to its result registers, -234 ps). The
+  path crosses two boundaries, so no split holds it. Move the bypass multiplexers into the
+  executing units, or drive the results straight from registers and bypass one cycle later.
 * Ready from the request's own fields. jc_biu dc_wb_req_line_i to dc_wb_req_ready_o
-  (-290 ps), jc_dc lk_req_hart_i to lk_req_ready_o (-363 ps) and ptw_req_id_i to
-  ptw_req_ready_o, jc_mmu flush_hart_i to itw_req_ready_o, fe_pmp_hart_i to fe_pmp_ok_o
-  (-1,016 ps) and pmp_rd_addr_i to pmp_rd_data_o (-728 ps), jc_ren inq_uop_i to inq_pop_o
-  (-662 ps). Make each ready depend on registered state alone, and return the PMP read a
-  cycle later.
-* Wide inputs decoded into large state on arrival. jc_mmu sfence_hart_i into every TLB
-  entry (-1,512 ps), jc_ren ra_enter_i into the free-list snapshots (-493 ps), jc_lsu
-  ra_active_i into the runahead cache (-820 ps), cm_sq_idx_i and lk_rsp_data_i into the
-  store queue head (-949 ps), jc_rob res_rob_id_i into the slots (-431 ps), jc_bp rs_bpq_i
-  and cm_bpq_i (-543 ps), jc_iq ld4_wb_prd_i and ld5_wb_prd_i into the wakeup (-726 ps).
-  Register the input at the boundary and apply it one cycle later.
-* jc_bp's redirect. f3_pd_jump_i reaches f3_redirect_o and f3_npc_o with no register
-  (-674 ps). Register the redirect, or move the predecode compare into jc_bp's own stage.
+  (-837 ps), jc_dc lk_req_hart_i to lk_req_ready_o (-558 ps) and ptw_req_id_i to
+  ptw_req_ready_o (-554 ps), jc_mmu flush_hart_i to itw_req_ready_o (-748 ps), fe_pmp_hart_i
+  to fe_pmp_ok_o (-1,436 ps) and pmp_rd_addr_i to pmp_rd_data_o (-1,173 ps), jc_ren
+  inq_uop_i to inq_pop_o (-1,243 ps). Make each ready depend on registered state alone, and
+  return the PMP read a cycle later.
+* Wide inputs decoded into large state on arrival. jc_ren ra_enter_i into the free-list
+  snapshots (-376 ps), jc_lsu ra_active_i into the runahead cache (-984 ps), cm_sq_idx_i and
+  lk_rsp_data_i into the store queue head (-955 ps, -808 ps), jc_bp cm_bpq_i and rs_bpq_i
+  (-663 ps, -396 ps), jc_mmu pmp_wr_data_i into the PMP masks (-497 ps), jc_iq ld4_wb_prd_i
+  and ld5_wb_prd_i to the wakeup outputs (-675 ps). Register the input at the boundary and
+  apply it one cycle later.
+* jc_bp's redirect. The predecode inputs (f3_pd_ret_i, f3_pd_call_i) reach f3_redirect_o,
+  f3_npc_o and f3_taken_o with no register (-1,196 ps). Register the redirect, or move the
+  predecode compare into jc_bp's own stage.
 * jc_rob's PMP write. pmp_wr_addr_o, pmp_wr_data_o, pmp_wr_hart_o and pmp_wr_valid_o are
-  computed from the head row in the cycle they leave (-786 ps). Register them.
+  computed from the head row in the cycle they leave (-1,685 ps). Register them.
 * Error injection. inj_done_o depends on the injection inputs in the same cycle in jc_dc,
-  jc_mmu and jc_fe (jc_mmu -639 ps). Register inj_done_o.
+  jc_mmu and jc_fe (jc_mmu -1,174 ps). Register inj_done_o.
+* The boundary between jc_ren and jc_lsu is 660 um long in the floorplan estimate of the
+  physical design document, about 95 ps more than the wire share holds. The top-level
+  floorplan must bring them within 565 um, or the route needs a register.
 
 CI time
 -------

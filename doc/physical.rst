@@ -35,14 +35,15 @@ Both use the flow's own variables and commands only.
 Port budgets
 ============
 
-A signal that leaves one unit and enters another must cross in one cycle. Every unit is
-constrained as if each port were driven and read by another unit, so that the driver's share,
-the receiver's share and the clock uncertainty add up to the period. The split is even for
-every port.
+A signal that leaves one unit and enters another must cross in one cycle: through the
+driver's logic, along the route between the two units' pins, and through the receiver's
+logic. Every unit is constrained as if each port were driven and read by another unit over
+such a route, so that the driver's share, the wire share, the receiver's share and the clock
+uncertainty add up to the period. The split is the same for every port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 34 20 46
 
    * - Item
      - Value
@@ -56,111 +57,262 @@ every port.
    * - Hold uncertainty
      - 20 ps
      - Skew between the two ends of a path
+   * - Driver's share
+     - 1,150 ps
+     - From a register of the driving unit to its output pin
+   * - Wire share
+     - 420 ps
+     - The repeated route between the two pins (see `Wire between units`_)
+   * - Receiver's share
+     - 1,150 ps
+     - From the input pin of the receiving unit to a register
    * - Input delay, maximum
-     - 1,360 ps
-     - The driver's share
+     - 1,570 ps
+     - The driver's share and the wire share
    * - Output delay, maximum
-     - 1,360 ps
-     - The receiver's share
+     - 1,570 ps
+     - The wire share and the receiver's share
    * - Input delay, minimum
      - 120 ps
      - Expected clock tree latency (100 ps) and the driver's hold share (20 ps)
    * - Output delay, minimum
      - -120 ps
      - The same, seen from the driver
+   * - Driving cell of every input but clk_i
+     - BUFx4_ASAP7_75t_R
+     - The last repeater of the route
+   * - Load of every output
+     - 20.1 fF
+     - The first 113 um of the route (0.173 fF per um) and the input pin of the first
+       repeater (0.51 fF)
 
-The unit's own logic gets 1,360 ps from a register to an output and from an input to a
-register. A path that runs from an input straight to an output gets no time at all, because
-it passes through three units in one cycle. Such a path has to be cut by a register in the
-RTL. Widening a budget for one port would only move the failure to the unit at the other end.
+The unit's own logic gets 1,150 ps from a register to an output and from an input to a
+register. A path that runs from an input straight to an output starts 420 ps below zero,
+because it passes through three units and two routes in one cycle. Such a path has to be
+cut by a register in the RTL. Widening a budget for one port would only move the failure to
+the unit at the other end.
 
 The reset reaches every unit unbuffered from the reset synchronizer. Synthesis and placement
 therefore treat rst_ni as a false path. A hook of the clock tree step (``syn/pnr_reset.tcl``)
 lifts the false path, so that recovery and removal are timed and repaired from the clock tree
 on, once the reset net has been buffered.
 
+Wire between units
+==================
+
+The wire share is sized from an estimate, because the core has no top-level floorplan yet.
+Each unit is taken as a rectangle of its cell area after synthesis (make synth-units, on the
+RTL before the merged repairs, which change these areas by 5% or less) at the 40%
+utilization of its own layout, and the twelve rectangles are packed into a square of
+765 um. The front end lies along the top, jc_dc and jc_iq lie on either side below it, and
+jc_mmu and the small units lie between them above jc_lsu (corners measured from the lower
+left of the core):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Unit
+     - Cell area (square um)
+     - Lower left corner (um)
+     - Size (um)
+   * - jc_fe
+     - 34,648
+     - 0, 535
+     - 377 x 229
+   * - jc_ren
+     - 20,739
+     - 377, 535
+     - 226 x 229
+   * - jc_bp
+     - 14,783
+     - 603, 535
+     - 161 x 229
+   * - jc_dc
+     - 44,698
+     - 0, 0
+     - 209 x 535
+   * - jc_mmu
+     - 16,139
+     - 209, 237
+     - 135 x 298
+   * - jc_biu
+     - 4,097
+     - 344, 475
+     - 171 x 60
+   * - jc_ra
+     - 1,203
+     - 344, 457
+     - 171 x 18
+   * - jc_ex
+     - 2,870
+     - 344, 415
+     - 171 x 42
+   * - jc_rob
+     - 9,139
+     - 344, 281
+     - 171 x 134
+   * - jc_fp
+     - 3,055
+     - 344, 237
+     - 171 x 45
+   * - jc_lsu
+     - 28,969
+     - 209, 0
+     - 306 x 237
+   * - jc_iq
+     - 53,459
+     - 515, 0
+     - 250 x 535
+
+The pins of a unit are placed by its own layout, without regard to its neighbours, so the
+route of a boundary is taken as the Manhattan distance between the centres of its two units.
+The boundaries are the nets that join an output of one unit to an input of another by name
+in jc_core: 63 driver and receiver pairs between 36 pairs of units. The longest are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Units
+     - Nets
+     - Route between centres (um)
+   * - jc_ren, jc_lsu
+     - 17
+     - 660
+   * - jc_biu, jc_dc
+     - 38
+     - 563
+   * - jc_bp, jc_rob
+     - 9
+     - 556
+   * - jc_fe, jc_rob
+     - 14
+     - 542
+   * - jc_ren, jc_iq
+     - 31
+     - 531
+   * - jc_dc, jc_ra
+     - 15
+     - 524
+   * - jc_bp, jc_fe
+     - 16
+     - 495
+   * - jc_iq, jc_lsu
+     - 26
+     - 427
+   * - jc_dc, jc_lsu
+     - 49
+     - 407
+   * - jc_ex, jc_iq
+     - 77
+     - 379
+
+The route is taken at the slow corner on the flow's average signal layer (0.0323 kOhm and
+0.173 fF per um), repeated by BUFx4_ASAP7_75t_R, whose slow Liberty gives about 35 ps of
+intrinsic delay, 1.6 kOhm of drive and 0.51 fF of input. By the Elmore delay, a stage of one
+repeater and 113 um of route takes about 105 ps, which is the fastest per um (0.93 ps per
+um). The driver's output cell drives the first segment, which the output load charges to
+the driver. Four repeaters drive the other four segments, the last of them into the
+receiver's pin, and the wire share of 420 ps holds these four stages, so it covers a route of
+up to 565 um between pins. The driving cell gives each unit input the drive and slew of
+that last repeater.
+
+The share was sized for every boundary of this floorplan up to 565 um, which is every one
+but jc_ren to jc_lsu and back (17 nets, 660 um, one stage or about 95 ps more than the
+share). That boundary needs the two units placed closer in the top-level floorplan, or a
+register in the route. The figures of this section are estimates: the floorplan is not laid
+out, the route is not extracted, coupling is left out, and the nets that jc_core joins
+through its own logic rather than by name are not counted. They hold for the core only if
+its floorplan keeps every boundary within 565 um between pins.
+
 Budgets at synthesis
 ====================
 
 With these budgets every unit but jc_fe_decode misses 2,780 ps at the slow corner by the
-synthesis tool's layout estimate (make synth-units). jc_fe_decode meets it with 1 ps to
+synthesis tool's layout estimate (make synth-units). jc_fe_decode meets it with 7 ps to
 spare. The port groups come from the list that make synth-units writes to
 ``build/syn/ports.txt``, whose slacks are those of the tool's plain timing report and run
-somewhat below the estimate. The table was measured before the fetch handoff, the WFI fetch
-stop and the jc_dc error-address and reservation fixes reached the RTL. On the landed RTL,
-jc_fe misses by 232 ps with 5 port groups below zero (worst sf_hart_i to inj_done_o), and
-its paths between registers meet by 92 ps. The other units were not synthesized again.
+somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
+jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the merged RTL, the synthesis step of the
+layout (make pnr-synth-UNIT) misses by 525 ps in jc_ra, 748 ps in jc_biu, 1,271 ps in
+jc_mmu, 693 ps in jc_fe and 554 ps in jc_dc. jc_lsu was not synthesized again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 22 18 46
+   :widths: 14 16 18 52
 
    * - Unit
      - Missed by (ps)
      - Port groups below zero
      - Worst port path (ps)
    * - jc_biu
-     - 301
-     - 2
-     - dc_wb_req_line_i to dc_io_wr_req_ready_o, -295
+     - 778
+     - 4
+     - dc_wb_req_line_i to dc_io_wr_req_ready_o, -891
    * - jc_bp
-     - 615
-     - 9
-     - f3_pd_jump_i to f3_redirect_o, -674
+     - 1,086
+     - 13
+     - f3_pd_ret_i to f3_redirect_o, -1,196
    * - jc_dc
-     - 184
-     - 7
-     - brk_tag_i to registers, -642
+     - 593
+     - 6
+     - inj_arm_i to inj_done_o, -603
    * - jc_ex
-     - 263
+     - 739
      - 20
-     - p2_op_i to registers, -377
+     - flush_hart_i to p1_cmp_valid_o, -811
    * - jc_fe
-     - 216
+     - 684
      - 9
-     - sf_hart_i to inj_done_o, -375
+     - bi_inv_line_i to inj_done_o, -717
+   * - jc_fe_decode
+     - met by 7
+     - 1
+     - de_insn_i to registers, -48
    * - jc_fp
-     - 257
-     - 12
-     - brk_tag_i to pipe_fp_wkup_valid_o, -249
+     - 694
+     - 13
+     - brk_tag_i to pipe_fp_wkup_valid_o, -769
    * - jc_iq
-     - 298
-     - 138
-     - ld5_wb_prd_i to registers, -726
+     - 330
+     - 132
+     - p2_wb_data_i to hx_rs1_o, -1,009
    * - jc_lsu
-     - 765
-     - 37
-     - cm_sq_idx_i to registers, -949
+     - 1,165
+     - 42
+     - p5_sq_idx_i to dtlb_addr_o, -1,335
    * - jc_mmu
-     - 1,049
-     - 16
-     - sfence_hart_i to registers, -1,512
+     - 1,289
+     - 15
+     - fe_pmp_hart_i to fe_pmp_ok_o, -1,436
    * - jc_ra
-     - 48
-     - 2
-     - ra_head_lq_i to registers, -59
+     - 522
+     - 3
+     - flush_valid_i to ra_exit_o, -537
    * - jc_ren
-     - 629
+     - 1,063
      - 30
-     - iqf_used_i to inq_pop_o, -671
+     - inq_uop_i to inq_pop_o, -1,243
    * - jc_rob
-     - 558
-     - 22
-     - registers to pmp_wr_addr_o, -786
+     - 1,231
+     - 24
+     - registers to pmp_wr_data_o, -1,685
 
-Almost every failing path is a boundary path. Most are one of these kinds:
+The worst path of every unit but jc_rob and jc_fe_decode runs from an input straight
+to an output, which starts 420 ps below zero under these budgets. Almost every failing path
+is a boundary path. Most are one of these kinds:
 
 * An incoming kill (brk_tag_i, brk_mispredict_i, flush_valid_i) masks an outgoing valid in
   the same cycle, or is decoded against every entry's branch mask.
 * The bypass from jc_ex's results through jc_iq's operand multiplexers back into jc_ex
   crosses two boundaries in one cycle.
 * A request's ready depends on the request's own fields.
-* A wide input (sfence_hart_i, ra_enter_i, ra_active_i, res_rob_id_i) is decoded into large
+* A wide input (ra_enter_i, ra_active_i, cm_sq_idx_i, pmp_wr_data_i) is decoded into large
   state in the cycle it arrives.
 
 Each needs a register at the unit's input or output, or a stage moved, in the RTL. The
-known issues list the fixes. The whole core, synthesized once with the same SDC, misses
-2,780 ps by 306 ps by the estimate (make synth-core), in jc_fp's divider.
+known issues list the fixes. The whole core was not synthesized again with these budgets.
 
 Memory macros
 =============
@@ -170,8 +322,26 @@ fakeregfile macros, as synthesis maps them. Their LEF and Liberty views are list
 configuration. The macros are placed with a halo of 2 um, and their GDS is allowed to be
 empty because the platform supplies none.
 
+The fakeregfile macros carry 150 to 210 signal pins on their left edge, one every 0.11 to
+0.16 um. The flow's macro placer packs them about 2 um apart in mixed orientations, and the
+router could not leave their pins in jc_bp and jc_mmu. A hook after macro placement
+(``syn/pnr_macros.tcl``) therefore places the macros of a unit whose macros are all
+fakeregfile macros (jc_bp, jc_mmu and jc_rob) in columns spread evenly over the core, each
+turned R0 with its pins facing an open channel of at least 6 um. It puts every pin on an
+M4 track and keeps M5 tracks off the pins, because a via dropped on a pin reaches past the
+pin's inner edge to within 0.072 um of the macro's wide M4 blockage, which the spacing rule
+of M4 forbids, so every pin is reached by M4 from outside the macro. The macros of jc_dc and
+jc_fe, fakeram7 macros with a pin every 0.5 um or more, stay where the macro placer puts
+them.
+
 Results
 =======
+
+These are the figures of ``make pnr-unit-UNIT`` (synthesis, layout, equivalence and the
+reset check) on the RTL of this tree with the port budgets above, run one unit at a time
+with ``PNR_CORES=3``, and printed by ``make pnr-table``. Setup and hold are the worst slack
+and the total negative slack in ps after routing, with parasitics extracted by the flow. DRC
+is the router's count of violations after its last pass.
 
 .. list-table::
    :header-rows: 1
@@ -189,124 +359,148 @@ Results
      - Equal to RTL
      - Reset from unknown
      - Setup WNS between registers, WC / BC (ps)
-   * - jc_ra
-     - 9,576
-     - 1,309
-     - 0
-     - -75.3 / -149.8
-     - 19.2 / 0.0
-     - -38.7 / -75.0
-     - 4.2 / 0.0
-     - 0
-     - 0
-     - yes
-     - yes
-     - 1428.0 / 2116.9
    * - jc_ex
-     - 26,072
-     - 3,230
+     - 26,035
+     - 3,231
      - 0
-     - -277.0 / -2,753
-     - 29.8 / 0.0
-     - -138.7 / -1,374
-     - 4.6 / 0.0
+     - -731.1 / -7,729
+     - 26.2 / 0
+     - -572.2 / -6,170
+     - 13.8 / 0
      - 0
      - 0
      - yes
      - yes
-     - 303.2 / 1549.2
+     - 207.8 / 1,506.5
    * - jc_fp
-     - 26,097
-     - 3,258
+     - 26,222
+     - 3,280
      - 0
-     - -261.0 / -1,790
-     - 25.7 / 0.0
-     - -131.4 / -898.1
-     - 5.9 / 0.0
-     - 0
-     - 0
-     - yes
-     - yes
-     - 333.6 / 1550.4
-   * - jc_biu
-     - 34,607
-     - 4,800
-     - 0
-     - -318.3 / -620.0
-     - 16.1 / 0.0
-     - -160.5 / -312.2
-     - 14.4 / 0.0
+     - -701.5 / -4,894
+     - 23.5 / 0
+     - -562.2 / -3,922
+     - 10.9 / 0
      - 0
      - 0
      - yes
      - yes
-     - 717.2 / 1769.4
+     - 309.8 / 1,541.8
    * - jc_rob
-     - 81,812
-     - 12,320
+     - 84,302
+     - 12,678
      - 23
-     - -608.6 / -170,744
-     - 28.8 / 0.0
-     - -315.9 / -84,324
-     - 6.4 / 0.0
-     - 0
-     - 0
-     - yes
-     - no
-     - 127.0 / 1479.9
-   * - jc_dc
-     - 281,173
-     - 53,365
-     - 48
-     - -524.6 / -16,394
-     - 11.5 / 0.0
-     - -145.0 / -288.6
-     - 0.5 / 0.0
+     - -1,376.6 / -600,174
+     - 12.5 / 0
+     - -899.8 / -484,965
+     - 0.5 / 0
      - 0
      - 0
      - yes
      - yes
-     - 53.5 / 1420.1
+     - 175.3 / 1,516.3
    * - jc_ren
-     - 184,042
-     - 23,699
+     - 183,956
+     - 23,692
      - 0
-     - -620.9 / -53,775
-     - 17.9 / 0.0
-     - -308.1 / -27,195
-     - -0.2 / -0.3
+     - -1,107.7 / -141,414
+     - 16.9 / 0
+     - -760.4 / -109,431
+     - -1.5 / -2
      - 0
      - 0
      - yes
-     - no
-     - 406.6 / 1567.6
+     - yes
+     - 324.4 / 1,551.9
+   * - jc_ra
+     - 9,616
+     - 1,326
+     - 0
+     - -530.8 / -1,060
+     - 24.7 / 0
+     - -475.1 / -949
+     - 12.4 / 0
+     - 0
+     - 0
+     - yes
+     - yes
+     - 1,392.9 / 2,086.8
+   * - jc_biu
+     - 37,240
+     - 5,092
+     - 0
+     - -779.5 / -1,553
+     - 34.5 / 0
+     - -600.0 / -1,195
+     - 13.2 / 0
+     - 0
+     - 0
+     - yes
+     - yes
+     - 442.2 / 1,655.0
+   * - jc_fe
+     - 216,665
+     - 40,882
+     - 32
+     - -804.2 / -30,670
+     - 54.3 / 0
+     - -620.3 / -1,617
+     - 13.6 / 0
+     - 0
+     - 0
+     - yes
+     - yes
+     - 30.0 / 1,375.3
+   * - jc_dc
+     - 314,676
+     - 56,223
+     - 48
+     - -974.7 / -3,257,742
+     - 20.9 / 0
+     - -563.3 / -1,566
+     - 9.3 / 0
+     - 0
+     - 0
+     - not run
+     - yes
+     - -218.8 / 1,343.2
 
-No unit passes, because every unit has setup paths below zero at both corners. They are
-the boundary paths of the previous section, which the layout confirms: between registers
-every routed unit meets the clock at both corners. Every routed unit has every net routed
-and no router violation. Hold is met at both corners but in jc_ren, which misses it by
-0.2 ps at BC. Every routed netlist is proved equal to its RTL. Two units leave reset with a
-control output unknown by the name rule: jc_rob's ra_head_dst_we_o, which is read from the
-row memory, and jc_ren's ds_src_ready_o, which comes from stage registers without reset.
-Both are qualified by a valid that is known, but the check counts them as it finds them.
+jc_ex, jc_fp, jc_rob, jc_ren, jc_bp and jc_iq were laid out before the repairs of jc_dc,
+jc_lsu, jc_fe, jc_ra, jc_mmu and jc_biu were merged into this tree. jc_ra, jc_biu, jc_mmu,
+jc_fe and jc_dc were laid out after the merge, from commit 3c3b53b, which precedes one more
+change to jc_dc's store drain output. The hold repair margin of 10 ps was added to the
+configuration after jc_ex, jc_fp, jc_rob and jc_ren had been laid out, so those four ran
+with a margin of zero, and jc_ren misses hold at BC by 1.5 ps. It was not laid out again
+with the margin, for lack of time.
+
+No unit passes. Every routed unit has setup paths below zero at both corners, and they are
+boundary paths. Between registers every routed unit meets the clock at both corners but
+jc_dc, which misses it by 219 ps at WC inside the unit and meets it at BC. A path from an
+input straight to an output starts 420 ps below zero under these budgets, and the worst
+paths are of the kinds that `Budgets at synthesis`_ lists. Every routed unit has every
+net routed and no router violation, and meets hold at both corners but for jc_ren. Every
+routed netlist is proved equal to its RTL but jc_dc's, whose check did not finish in the
+time of this run, and every one leaves reset with its control outputs known.
 
 These units have no row:
 
-* jc_bp ends routing with 1,297 router violations around the edge pins of its 34
-  fakeregfile_128x64 macros, and the final extraction refuses the layout. A trial with a
-  macro halo of 10 um still had 2,907 violations after eight passes, where the run with
-  2 um had 1,710, so a wider halo alone does not help. The router reports the pins as hemmed
-  in by obstructions or supply wires.
-* jc_mmu stops in routing with 1,591 router violations and unrouted nets, around its 16
-  fakeregfile_128x64 macros as in jc_bp. The router reports that the count no longer falls.
-  jc_rob's fakeregfile_32x46 and fakeregfile_128x64 macros and jc_dc's fakeram7_256x32
-  macros route with no violation.
-* jc_fe (157,193 cells after synthesis, 32 fakeram7_256x34 macros), jc_lsu (212,037) and
-  jc_iq (387,214) were synthesized but not laid out, for lack of time. At two cores per run
-  the layout took 29 minutes for jc_ren and 53 minutes for jc_dc, on a shared machine.
+* jc_mmu ends routing with 36 violations on M4 at the pins of its fakeregfile_128x64
+  macros (10 after its best pass). The flow's extraction refuses a layout with shorts, so it
+  has no timing figures. Its
+  routed netlist is proved equal to its RTL, and its control outputs are known after reset.
+* jc_bp ends routing with 1,714 violations at the pins of its 34 fakeregfile_128x64
+  macros, mostly V4 cut spacing and M4 end-of-line spacing within 0.25 um of the pin edges.
+  The router reports that the violations sit at pins, obstructions or supply wires and do not
+  move. It has no timing figures for the same reason. Its routed netlist is proved equal to
+  its RTL, and its control outputs are known after reset.
+* jc_iq (388,823 cells after synthesis, 61,608 square um of cells after placement at 46%
+  utilization) did not route. Global routing left 351,718 gcell edges over capacity, the
+  first pass of detailed routing left 2,293,901 violations after about 4 minutes, and the
+  run was stopped there because it could not end in the time of this run. The setup repair
+  after global routing ended at -1,637 ps at WC, with 4,355 endpoints below zero (worst at
+  rf_rd_data_o). The unit is too large and too dense in wires for one layout at this
+  utilization. The sign-off paragraph of the requirements allows a reduced size, which was
+  not tried.
+* jc_lsu (214,302 cells after synthesis) was not laid out, for lack of time.
 
-Each row was measured by the four steps of ``make pnr-unit-UNIT``, run one by one, and the
-table is printed by ``make pnr-table``. jc_ra was also run through ``make pnr`` with the same
-figures. Setup and hold are the worst slack and the total negative slack in ps after routing,
-with parasitics extracted by the flow. DRC is the router's count of violations after its
-last pass. The misses are listed in the known issues.
+The router used at most 9.9 GB (jc_iq in detailed routing), and at most 4.5 GB for every
+other unit. A layout of a routed unit took 1 to 20 minutes with 3 threads.
