@@ -464,10 +464,9 @@ is the router's count of violations after its last pass.
      - yes
      - -218.8 / 1,343.2
 
-jc_ex, jc_fp, jc_rob, jc_ren, jc_bp and jc_iq were laid out before the repairs of jc_dc,
-jc_lsu, jc_fe, jc_ra, jc_mmu and jc_biu were merged into this tree. jc_ra, jc_biu, jc_mmu,
-jc_fe and jc_dc were laid out after the merge, from commit 3c3b53b, which precedes one more
-change to jc_dc's store drain output. The hold repair margin of 10 ps was added to the
+Two rows come from RTL older than this tree. jc_rob was laid out before its change for the
+trap value and error record of a cause 24 fetch trap, and jc_dc before its per-hart store
+fill wait output. The other rows match the RTL of this tree. The hold repair margin of 10 ps was added to the
 configuration after jc_ex, jc_fp, jc_rob and jc_ren had been laid out, so those four ran
 with a margin of zero, and jc_ren misses hold at BC by 1.5 ps. It was not laid out again
 with the margin, for lack of time.
