@@ -258,10 +258,11 @@ both harts at the same moment, when it is written to the L1D.
    hart's committed stores have drained, and no younger memory operation of the hart
    issues before they commit. A committed store has drained once it is written to the
    L1D, or once it is merged into an MSHR whose read has received its last beat (or
-   ended with a bus error). The L2 has then given the line to the core, so an agent that
-   reads the line after a later I/O access of the hart gets the store through a
-   back-invalidate. Loads of the hart still take the store's bytes from the MSHR before
-   that. Rules 5 to 7 wait for the same condition.
+   ended with a bus error). Unless the fill failed, the L2 has then given the line to the
+   core, so an agent that reads the line after a later I/O access of the hart gets the
+   store through a back-invalidate. A store whose fill failed is dropped and reported by
+   err_irq_o (BUS_ST_FILL). Loads of the hart still take the store's bytes from the MSHR
+   before the last beat. Rules 5 to 7 wait for the same condition.
 5. SFENCE.VMA and satp writes wait at the ROB head for the hart's stores to drain, so
    walks read the new PTEs. They then invalidate the hart's TLB and walk cache entries
    and advance the hart's translation generation. Every walk carries the generation it

@@ -16,7 +16,10 @@ checker found a sleeping hart holding a ROB row and queue entries. Rows 34 to 43
 review of the progress rules for back-invalidates (a committed store, LR/SC, AMO, walk or
 fetch completes although the L2 takes its line back after every read), which worked cases
 through the changed interface, architecture, jc_dc and protocol rule texts. Rows 44 and 45
-come from the protocol models when they were changed to those rules. The specification (the jc_core interface
+come from the protocol models when they were changed to those rules. Rows 46 to 50 come
+from a review of the store fill wait (a hart's stores count as drained only once their MSHR
+has its fill), which was made after that rule was built, from the changed architecture,
+interface, jc_dc, jc_lsu and jc_rob documents. The specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
 
@@ -503,4 +506,44 @@ test-mem those of the memory rows.
      - Low
      - The rule promises two reads for a committed store, an AMO and each LR, and for an
        LR/SC pair whose SC comes within the window.
+     - Documents only.
+   * - 46
+     - Hart 0 reaches a FENCE with a store whose line read takes 300 cycles or waits
+       behind a write-back or back-invalidate. The drain is the first step of the fence
+       sequencer that both harts share, so a FENCE, FENCE.I, SFENCE.VMA or satp write of
+       hart 1 that has no stores waits for hart 0's fill.
+     - Medium
+     - Not fixed. A fence should wait at its ROB head for its own hart's drain before it
+       claims the shared sequencer. Listed in the known issues.
+     - No test measures one hart's fence latency against the other's misses.
+   * - 47
+     - The FENCE.I clean waits until every MSHR that held merged stores at its start has
+       installed its line, of both harts. A store of the other hart whose read waits
+       behind a write-back's B response then holds the fencing hart's interrupts for the
+       write-back and a whole line read, which the interface's reason for the hold-off
+       does not cover.
+     - Medium
+     - Not fixed. The clean needs to wait only for the MSHRs that hold stores of the
+       fencing hart. Listed in the known issues.
+     - No test sets up this case.
+   * - 48
+     - The architecture and the interface said that the L2 has given the line once the
+       store's fill wait ends, which is false when the fill ends with a bus error.
+     - Low
+     - Both now say that such a store is dropped and reported by err_irq_o
+       (BUS_ST_FILL).
+     - Documents only. bus_err_write in make test-mem covers a failed store fill.
+   * - 49
+     - The interface's ordering rule named only FENCE, although FENCE.TSO, FENCE.I,
+       SFENCE.VMA, satp writes and every LR, SC and AMO wait for the same condition,
+       which is visible at the ports.
+     - Low
+     - The interface names them.
+     - make test-fence-order runs FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl
+       and sc.d.rl.
+   * - 50
+     - jc_rob's port table gave drain_done_i as no committed store left, without the
+       fill wait.
+     - Low
+     - The jc_rob document now includes it.
      - Documents only.

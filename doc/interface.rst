@@ -821,10 +821,12 @@ Ordering kept by the core
   and the handshake of its response.
 * At most one I/O read is outstanding. An I/O load is sent only after every older I/O
   store of its hart has its B response.
-* A FENCE that orders writes before later accesses completes only after every L1D read
-  whose line holds a committed store of its hart has received its last R beat (or an
-  error response). So no I/O write or read that follows the FENCE reaches the bus while
-  the L2 has not yet given the core a line that the hart has written.
+* A FENCE that orders writes before later accesses, FENCE.TSO, FENCE.I, SFENCE.VMA, a satp
+  write and every LR, SC and AMO complete only after every L1D read whose line holds a
+  committed store of their hart has received its last R beat (or an error response). So no
+  I/O write or read that follows them reaches the bus while the L2 has not yet given the
+  core a line that the hart has written, except a line whose read failed. The store into
+  such a line is dropped and reported by err_irq_o (BUS_ST_FILL).
 
 Requirements on the L2
 ----------------------

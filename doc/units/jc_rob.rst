@@ -737,7 +737,8 @@ Ports
    * - ``drain_req_o``, ``drain_done_i``
      - out, in
      - H, H
-     - drain the hart's committed stores; no committed store of the hart is left
+     - drain the hart's committed stores; no committed store of the hart is left, and none
+       waits in an MSHR for its fill
      - level
    * - ``dc_clean_req_o``, ``dc_clean_done_i``
      - out, in
