@@ -532,7 +532,7 @@ test-mem those of the memory rows.
      - Low
      - Both now say that such a store is dropped and reported by err_irq_o
        (BUS_ST_FILL).
-     - Documents only. bus_err_write in make test-mem covers a failed store fill.
+     - Documents only. bus_err_io in make test-mem covers a failed store fill.
    * - 49
      - The interface's ordering rule named only FENCE, although FENCE.TSO, FENCE.I,
        SFENCE.VMA, satp writes and every LR, SC and AMO wait for the same condition,
