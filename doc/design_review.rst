@@ -128,7 +128,7 @@ test-mem those of the memory rows.
        still blocked 553 entries of list-walk, so the filter now blocks a period only
        when its miss is a line that the hart's last period prefetched early (rows 19 to
        22 review this rule).
-     - make ra-sweep: hash-probe 53.3% and list-walk 52.5% fewer cycles, against the 25%
+     - make ra-sweep: hash-probe 53.5% and list-walk 53.5% fewer cycles, against the 25%
        target, with no entry blocked as overlapping. ra_overlap in make test-ra fails and is
        listed: under the new rule no head load of hash-probe waits on a line that the last
        period prefetched early, so no decision is blocked, although marks survived 184

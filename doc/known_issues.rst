@@ -89,17 +89,16 @@ Targets not met
        not finish in the time of the run. jc_lsu was not laid out, for lack of time.
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
-     - 61.8% (compute 106,013 cycles beside hash-probe against 65,568 alone, IPC 1.075
-       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 162,353
-       cycles in the same run. Before the taken-block handoff and the RA_YIELD reset of 15
-       the figures were 57.2% and 232,912 cycles. make smt-share on the landed tree gave the
-       same figures, with compute alone on st1 in 65,568 cycles.
+     - 62.6% (compute 104,710 cycles beside hash-probe against 65,565 alone, IPC 1.088
+       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 159,801
+       cycles in the same run. The breakdown of lost slots below was measured on earlier
+       RTL.
      - make smt-share
    * - bash .ci/run within the 120-minute CI limit on a 2-core machine
-     - Not measured. On this 8-core machine a clean clone with an empty HOME took 28 minutes
-       55 seconds and 195 CPU-minutes (user and system), which meets the aim of about 30
-       minutes there. Spread perfectly over two cores the same work takes about 98 minutes,
-       so a 2-core machine has little margin. A 2-core run (see `CI time`_) was stopped
+     - Not measured. On this 8-core machine a clean clone with an empty HOME took 24 minutes
+       55 seconds and 151 CPU-minutes (user and system), which meets the aim of about 30
+       minutes there. Spread perfectly over two cores the same work takes about 76 minutes,
+       so a 2-core machine has some margin. A 2-core run (see `CI time`_) was stopped
        unfinished on a loaded machine.
      - bash .ci/run
 
@@ -401,7 +400,7 @@ Weaknesses found
   succeed. Both found by reasoning, not by a test.
 * The jc_lsu unit bench holds ra_blk_err_i low, so the fault of a refetched blocking load is
   checked only by the runs of make test-faults.
-* The drain race fixed in jc_dc_mpipe.v this landing (a drain that missed merging into an
+* The drain race fixed in jc_dc_mpipe.v (a drain that missed merging into an
   MSHR in the cycle in which the older drain retried) was found by the random traffic of
   make test-jc_dc and has no directed case.
 * The jc_dc checker sees the store fill wait only for stores whose line read has reached

@@ -9,9 +9,9 @@ All twelve units are wired in `jc_core` for both variants. st1 and smt2 run the 
 directed, privilege, FP, runahead, memory-system and two-hart programs and random programs, with
 the reference model checking every commit (fflags included) and an RVWMO checker judging every
 load of shared data. `make cosim` matches Spike on list-walk and sgemm. The core is not finished:
-the smt2 share target is missed, no unit passes `make pnr` (seven are routed, and all of them miss
-setup on paths that cross unit boundaries), the whole core misses the clock in synthesis, and
-two top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
+the smt2 share target is missed, no unit passes `make pnr` (eight are routed, and all of them
+miss setup on paths that cross unit boundaries), the whole core misses the clock in synthesis,
+and two top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
 it stands.
 
 ## Block diagram
@@ -43,19 +43,19 @@ it stands.
 | unit | built | checked by |
 |---|---|---|
 | jc_core | all twelve units and the reset synchronizer, st1 and smt2 | `make test-core`, `make test-core-directed`, `make test-core-smt2`, `make sim`, `make cosim`, `make inject` |
-| jc_fe | fetch with ICOUNT hart choice, a taken-block handoff between the harts and a fetch stop for WFI, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`, `make test-jc_fe_dec` (vectors from the GNU assembler) |
+| jc_fe | fetch with ICOUNT hart choice, a taken-block handoff between the harts and a fetch stop for WFI, 32 KiB 4-way L1I with parity, ITLB, one miss per hart, FENCE.I and back-invalidates, a fill that a back-invalidate keeps out still serving the fetch that missed; RVC expander, RV64GC decoder, per-hart 32-entry instruction queues | `make test-jc_fe`, `make test-jc_fe_dec` (vectors from the GNU assembler) |
 | jc_bp | TAGE with bimodal base and four tagged tables (8K entries), 1,024-entry BTB, per-hart histories and 16-entry return stacks with repair | `make test-jc_bp` |
 | jc_ren | 4-wide rename, bit-vector free lists with per-hart ownership, 16 shared snapshots, runahead checkpoint | `make test-jc_ren`, `make formal` |
 | jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), one issue module per queue with age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
-| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use | `make test-jc_lsu`, `make test-ra`, `make formal` (store drain) |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates, runahead prefetch | `make test-jc_dc` (written from the port table only), `make formal` (MSHRs) |
-| jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays | `make test-jc_mmu` |
+| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make formal` (MSHRs) |
+| jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays, cause 24 for a walk that reads a poisoned PTE | `make test-jc_mmu`, `make test-faults` |
 | jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make formal` (commit choice) |
-| jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters | `make test-jc_ra`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
-| jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map | `make test-jc_biu`, `make formal` (read IDs, write-back order) |
-| testbench | AXI4 L2 and memory model with error windows, held responses and a second agent, back-invalidate source, interrupt and timer source, APB driver, protocol and trace checkers, bound runahead, two-hart and FP checkers, reset in traffic | `make test-tb` (self-test) |
+| jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters, one entry decision per blocking load across its exit, whose fill's bus error reaches the load | `make test-jc_ra`, `make test-faults`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
+| jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map, APB outputs and err_irq_o that reset at a clock edge | `make test-jc_biu`, `make test-faults`, `make formal` (read IDs, write-back order) |
+| testbench | AXI4 L2 and memory model with error windows (one-shot too), held responses and a second agent, back-invalidate source that can take a line back after each fill or read, a store-order check at I/O marks, interrupt and timer source, APB driver, protocol and trace checkers, bound runahead, two-hart and FP checkers, reset in traffic | `make test-tb` (self-test) |
 | reference model | per-hart RV64IMAFDC commit model with M, S and U modes, Sv39 and PMP, its own IEEE arithmetic, DPI-C checking, an RVWMO checker for shared data (FP loads included), programs, kernels, directed, privilege, FP, litmus and runahead programs, random program generators | `make test-refmodel`, `make test-fp-vectors` (softfloatpy), `make test-rvwmo`, `make test-core-directed-refmodel` |
 | protocol models | Murphi models of the L1/L2 messages and of the L1D pipeline, checked against the rules as they now stand | `make model` (not in CI) |
 
@@ -70,21 +70,24 @@ it stands.
 | FMA issue on P6, 256 dependent and 256 independent FMADD.D | 5.05 cycles each (latency 5) and 0.92 a cycle (one a cycle) | `make test-core-fp` |
 | runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
+| back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
+| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark | st1 10 of 10 and smt2 10 of 10 pass | `make test-fence-order` |
+| bus errors on a blocking load in runahead, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, reset between clock edges with an APB read open | st1 11 of 11 and smt2 10 of 10 pass | `make test-faults` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
 | injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections, 17 pass | `make inject SEED=7` |
 | st1 against Spike | list-walk 49,222 commits and sgemm 36,968 commits, 0 differences | `make cosim VARIANT=st1 ELF0=...` |
 | st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met), in the runahead-on run at MEMLAT=300 and a 14-cycle L2 hit | `make ra-sweep` |
-| runahead gain (target 25%): hash-probe, list-walk | 53.3% and 52.5% fewer cycles (met) | `make ra-sweep` |
+| runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
-| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 61.8%, not met (compute IPC 1.075 beside hash-probe against 1.738 alone); hash-probe took 162,353 cycles in the same run, against 232,912 before the fetch handoff | `make smt-share` |
-| line and branch coverage of the top-level runs (target 90%) | 98.2% of lines and 95.5% of branches (met), from the 186 top-level runs of `make test`; 91 of the 100 planned cover points hit, the other 9 listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
+| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 159,801 cycles in the same run | `make smt-share` |
+| line and branch coverage of the top-level runs (target 90%) | 98.0% of lines and 95.4% of branches (met), from the 246 top-level runs of `make test`; 107 of the 114 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
-| unit synthesis at the slow corner, 2,780 ps, with port budgets that add up to the period (1,360 ps each side) | 12 of 13 units miss, from jc_ra by 48 ps to jc_mmu by 1,049 ps; jc_fe_decode meets it by 1 ps. The failing paths cross unit boundaries | `make synth-units` |
-| whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells | `make synth-core` |
-| layout unit by unit at WC and BC | 7 of 12 units routed with every net routed and proved equal to their RTL, 6 of them with no router violation; all 7 miss setup on port paths while paths between registers meet. jc_bp and jc_mmu fail routing, jc_fe, jc_lsu and jc_iq were not laid out. No unit passes | `make pnr` (table in `doc/physical.rst`) |
+| unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
+| whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
+| layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 8 of 12 units routed with every net routed and no router violation, 7 of them proved equal to their RTL, every one with its control outputs known after reset; all 8 miss setup on port paths (WC, from jc_ra -531 ps to jc_rob -1,377 ps), and jc_dc also between registers (-219 ps). jc_mmu (36 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route, jc_lsu was not laid out. jc_dc was laid out from its RTL before the store fill wait | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
-| bash .ci/run on this 8-core machine | 28 minutes 55 seconds, 195 CPU-minutes | `bash .ci/run` |
+| bash .ci/run on this 8-core machine | 24 minutes 55 seconds, 151 CPU-minutes | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
