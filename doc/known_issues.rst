@@ -518,12 +518,12 @@ Weaknesses found
   onoff-intkernel and onoff-compute still fail and are listed in RA_KNOWN: these
   L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no
   entry decision is taken, and the check that runahead was entered fails.
-* make ra-full was run once but not to its end within the session: all 8 smt2 cases passed,
+* make ra-full was run once, on earlier RTL, and not to its end: all 8 smt2 cases passed,
   and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 30
   passed with identical commit logs, as did the kernels' pairs named above.
   ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did not finish. make
   test-smt-full finished 4 of its 78 runs (the litmus_mp and litmus_sb_o0 runs of seed 2, all
-  passed) before the session ended.
+  passed) before it was stopped. Neither has been run on the current RTL.
 * make inject's tag injections check only that the logged line is one the core read, by the
   end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
   the access that found the error, and the line whose dirty data a double tag flip lost is
