@@ -117,8 +117,18 @@ bool MemoryOrderChecker::co_edge(uint32_t before, uint32_t after, std::vector<st
   return add_edge(writes_[writes_[first.head].tail].after, writes_[second.head].node, undo);
 }
 
-MemoryOrderChecker::Location& MemoryOrderChecker::location(uint64_t paddr) {
-  return locations_[paddr];
+// The byte's location, created at its first access with the initial value as its first write
+MemoryOrderChecker::Location& MemoryOrderChecker::location(uint64_t paddr, uint8_t initial) {
+  Location& place = locations_[paddr];
+  if (place.writes.empty()) {
+    const uint32_t id = static_cast<uint32_t>(writes_.size());
+    writes_.push_back(Write{new_node(), new_node(), kInitialHart, initial, id, 0, kNone, id});
+    add_edge(writes_[id].node, writes_[id].after, nullptr);
+    place.writes.push_back(id);
+    place.frontier.assign(num_harts_, id);
+    place.visible.assign(num_harts_, id);
+  }
+  return place;
 }
 
 // The node of the slot's access, with its preserved program order
@@ -256,20 +266,8 @@ bool MemoryOrderChecker::load(uint64_t paddr, unsigned size, uint64_t model_valu
   for (unsigned i = 0; i < size; i++) {
     const uint64_t addr = paddr + i;
     const uint8_t value = static_cast<uint8_t>(op_.value >> (8 * i));
-    auto found = locations_.find(addr);
-    if (found == locations_.end()) {
-      // First access to the byte: its initial value is the model's
-      Location& fresh = location(addr);
-      const uint32_t id = static_cast<uint32_t>(writes_.size());
-      writes_.push_back(Write{new_node(), new_node(), kInitialHart, static_cast<uint8_t>(model_value >> (8 * i)), id, 0,
-                              kNone, id});
-      add_edge(writes_[id].node, writes_[id].after, nullptr);
-      fresh.writes.push_back(id);
-      fresh.frontier.assign(num_harts_, id);
-      fresh.visible.assign(num_harts_, id);
-      found = locations_.find(addr);
-    }
-    Location& place = found->second;
+    // A byte's initial value is the model's
+    Location& place = location(addr, static_cast<uint8_t>(model_value >> (8 * i)));
 
     // Try the stores of this value, newest first, until the choice is known to be unique
     uint32_t chosen = kNone;
@@ -325,16 +323,7 @@ void MemoryOrderChecker::store(uint64_t paddr, uint64_t value, unsigned size, ui
   if (atomic) counts_.atomics++;
   for (unsigned i = 0; i < size; i++) {
     const uint64_t addr = paddr + i;
-    Location& place = location(addr);
-    if (place.writes.empty()) {
-      const uint32_t initial = static_cast<uint32_t>(writes_.size());
-      writes_.push_back(Write{new_node(), new_node(), kInitialHart, static_cast<uint8_t>(old_value >> (8 * i)),
-                              initial, 0, kNone, initial});
-      add_edge(writes_[initial].node, writes_[initial].after, nullptr);
-      place.writes.push_back(initial);
-      place.frontier.assign(num_harts_, initial);
-      place.visible.assign(num_harts_, initial);
-    }
+    Location& place = location(addr, static_cast<uint8_t>(old_value >> (8 * i)));
     const uint32_t id = static_cast<uint32_t>(writes_.size());
     writes_.push_back(Write{node, new_node(), static_cast<uint8_t>(hart), static_cast<uint8_t>(value >> (8 * i)), id, 0,
                             kNone, id});
@@ -388,16 +377,7 @@ void MemoryOrderChecker::store(uint64_t paddr, uint64_t value, unsigned size, ui
 void MemoryOrderChecker::agent_store(uint64_t paddr, uint64_t value, unsigned size, uint64_t old_value) {
   for (unsigned i = 0; i < size; i++) {
     const uint64_t addr = paddr + i;
-    Location& place = location(addr);
-    if (place.writes.empty()) {
-      const uint32_t initial = static_cast<uint32_t>(writes_.size());
-      writes_.push_back(Write{new_node(), new_node(), kInitialHart, static_cast<uint8_t>(old_value >> (8 * i)),
-                              initial, 0, kNone, initial});
-      add_edge(writes_[initial].node, writes_[initial].after, nullptr);
-      place.writes.push_back(initial);
-      place.frontier.assign(num_harts_, initial);
-      place.visible.assign(num_harts_, initial);
-    }
+    Location& place = location(addr, static_cast<uint8_t>(old_value >> (8 * i)));
     const uint32_t id = static_cast<uint32_t>(writes_.size());
     writes_.push_back(Write{new_node(), new_node(), kAgent, static_cast<uint8_t>(value >> (8 * i)), id, 0, kNone, id});
     add_edge(writes_[id].node, writes_[id].after, nullptr);

@@ -110,7 +110,7 @@ class MemoryOrderChecker {
   void remove_edges(std::vector<std::pair<uint32_t, uint32_t>>& undo);
   bool reaches(uint32_t from, uint32_t to);
   bool co_edge(uint32_t before, uint32_t after, std::vector<std::pair<uint32_t, uint32_t>>* undo);
-  Location& location(uint64_t paddr);
+  Location& location(uint64_t paddr, uint8_t initial);
   uint32_t op_node(unsigned kind);
   bool try_source(Location& place, uint32_t source, bool keep);
   std::string describe_write(uint32_t id) const;
