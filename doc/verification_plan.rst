@@ -646,6 +646,21 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
      - As walk_poison_load with a single flip (bit 9).
      - No trap, the load returns the page's data, CORRECTED logged with the PTE's line
        (cp_ecc_single).
+   * - poison_line_va, poison_line_va_smt2
+     - A page at virtual address 0xC000_0000 maps through two tables to a data page at
+       another physical page. Word 0 of the data page is poisoned with a double flip in its
+       dirty line. From M mode with MPRV and MPP of S, a load, an LR and an AMO of the word,
+       each after the log has been read.
+     - Each takes cause 24 with the virtual address in tval, and every POISON_TRAP names the
+       data page's physical line, never the virtual one.
+   * - poison_line_walk, poison_line_walk_smt2
+     - The data page is mapped at its own address through two tables, and both word 0 of
+       the data page and its leaf PTE are poisoned. A load from M mode with MPRV and MPP of
+       S takes cause 24 in the walk. Then, with no fence and no other walk, a load of the
+       word from M mode without translation, so its tval lies in the page of the poisoned
+       walk.
+     - Both loads take cause 24 with the page's address in tval. POISON_TRAP names the PTE's
+       line for the walk and the data line for the second load.
    * - reset_hold, reset_hold_smt2
      - An I/O store into a write error window raises err_irq_o. While it is high, an APB
        read of ERR_STATUS reaches its access phase, and in a cycle in which PREADY is high

@@ -1,5 +1,5 @@
-# Directed top-level tests of runahead bus errors, translated bursts, poisoned PTEs and reset
-# between clock edges, on st1 and smt2
+# Directed top-level tests of runahead bus errors, translated bursts, poisoned PTEs, the line
+# that POISON_TRAP names and reset between clock edges, on st1 and smt2
 
 # The monitor of their cover points is bound inside jc_core in every top-level model. The
 # model's rule is read before this file, so the monitor joins its prerequisites here.
@@ -29,6 +29,9 @@ FAULTS_SRC_walk_single := walk_poison
 FAULTS_CFLAGS_walk_single := -DWALK_SINGLE
 FAULTS_SRC_walk_idle := walk_poison
 FAULTS_CFLAGS_walk_idle := -DWALK_IDLE
+FAULTS_SRC_poison_line_va := poison_line
+FAULTS_SRC_poison_line_walk := poison_line
+FAULTS_CFLAGS_poison_line_walk := -DLINE_WALK
 FAULTS_SRC_sv39_store_burst_shift := sv39_store_burst
 FAULTS_CFLAGS_sv39_store_burst_shift := -DLEAD_SHIFT=2
 FAULTS_SRC_sv39_store_burst_long := sv39_store_burst
@@ -92,6 +95,8 @@ FAULTS_ST1_CASES = \
   walk_poison_store,$(call faults_h0,walk_poison_store),5,$(FAULTS_POISON),@cover=cp_walk_poison_store \
   walk_poison_fetch,$(call faults_h0,walk_poison_fetch),6,$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   walk_single,$(call faults_h0,walk_single),7,$(FAULTS_MAILBOX),@cover=cp_ecc_single \
+  poison_line_va,$(call faults_h0,poison_line_va),9,$(FAULTS_POISON) \
+  poison_line_walk,$(call faults_h0,poison_line_walk),10,$(FAULTS_POISON) \
   reset_hold,$(call faults_h0,reset_hold),8,$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # On smt2 both harts run each program, except that hart 1 stays off data memory beside the
@@ -106,6 +111,8 @@ FAULTS_SMT2_CASES = \
   sv39_store_burst_long_smt2,$(call faults_h0,sv39_store_burst_long),43,+elf1=$(call faults_h1,sv39_store_burst_long),$(FAULTS_STORE_BURST) \
   walk_poison_load_smt2,$(call faults_h0,walk_poison_load),15,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_load \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
+  poison_line_va_smt2,$(call faults_h0,poison_line_va),18,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON) \
+  poison_line_walk_smt2,$(call faults_h0,poison_line_walk),19,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON) \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # Runs that fail on faults of the core, each listed in the known issues. None fails now.
