@@ -1384,7 +1384,9 @@ ERR_ADDR_HI hold the event's address: the physical line address of the access th
 cache error or of a write-back, the AXI address of a failed transaction, and the virtual
 page address (bits 38:12) of the access that found a TLB error. An L1D tag error that a
 back-invalidate or a FENCE.I clean finds names the line of the stored tag, as read for an
-uncorrectable error. If a capture and a write that clears VALID meet at one edge, the new
+uncorrectable error. POISON_TRAP names the physical line of the poisoned word that the
+load, LR or AMO consumed, or of the poisoned PTE that the walk read, and not the virtual
+address in mtval. If a capture and a write that clears VALID meet at one edge, the new
 event is captured. The captured fields stay readable after VALID is cleared until the next
 capture.
 

@@ -376,12 +376,11 @@ Weaknesses found
   of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
   the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
   most 6 entries pinned on st1), so no st1 test would catch a return of that fault.
-* The POISON_TRAP record of a cause 24 trap is matched to the hart's last poisoned walk by
-  page only. A poisoned data load in that page before an SFENCE.VMA or a clean walk of the
-  page logs the PTE's line instead of the data line.
-* The POISON_TRAP record of an ordinary poisoned load holds the load's virtual byte address
-  (its tval), where the interface (Core registers, ERR_ADDR) gives the physical line address.
-  Under translation the two differ. Found by reading the RTL, not by a test.
+* The POISON_TRAP record of a cause 24 trap from a walk takes the PTE's line from jc_mmu's
+  record of the hart's last poisoned walk, one per hart. If a younger access of the hart walks
+  another page and reads a poisoned PTE before the older trap commits, the record holds the
+  younger walk's page and the older trap logs its tval, a virtual address, instead of a line.
+  Found by reading the RTL, not by a test.
 * The L1I marks every outstanding miss of a back-invalidated line not to install, also one
   whose read has not yet reached AR, where the rule marks only reads on the bus. That fill
   still serves its fetch, so only one more read of the line results.

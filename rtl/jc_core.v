@@ -519,6 +519,8 @@ module jc_core #(
   wire [MEM_PIPES-1:0] lsu_mem_cmp_exc;
   wire [MEM_PIPES*CAUSE_W-1:0] lsu_mem_cmp_cause;
   wire [MEM_PIPES*XLEN-1:0] lsu_mem_cmp_tval;
+  wire [MEM_PIPES-1:0] lsu_mem_cmp_walk;
+  wire [MEM_PIPES*LINE_ADDR_W-1:0] lsu_mem_cmp_line;
   wire [MEM_PIPES-1:0] lsu_mem_cmp_inv;
   wire [MEM_PIPES-1:0] lsu_mem_cmp_replay;
   wire [COMMIT_W-1:0] lsu_sq_lk_store;
@@ -1664,6 +1666,8 @@ module jc_core #(
       .mem_cmp_exc_o(lsu_mem_cmp_exc),
       .mem_cmp_cause_o(lsu_mem_cmp_cause),
       .mem_cmp_tval_o(lsu_mem_cmp_tval),
+      .mem_cmp_walk_o(lsu_mem_cmp_walk),
+      .mem_cmp_line_o(lsu_mem_cmp_line),
       .mem_cmp_inv_o(lsu_mem_cmp_inv),
       .mem_cmp_replay_o(lsu_mem_cmp_replay),
       .sq_lk_valid_i(rob_sq_lk_valid),
@@ -1945,6 +1949,8 @@ module jc_core #(
       .mem_cmp_exc_i(lsu_mem_cmp_exc),
       .mem_cmp_cause_i(lsu_mem_cmp_cause),
       .mem_cmp_tval_i(lsu_mem_cmp_tval),
+      .mem_cmp_walk_i(lsu_mem_cmp_walk),
+      .mem_cmp_line_i(lsu_mem_cmp_line),
       .mem_cmp_inv_i(lsu_mem_cmp_inv),
       .mem_cmp_replay_i(lsu_mem_cmp_replay),
       .fp_cmp_valid_i({fp_p6_int_cmp_valid, fp_p6_fp_cmp_valid}),

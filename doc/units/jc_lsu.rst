@@ -56,6 +56,12 @@ INV completion or the head engine).
 The pipes claim their write ports from flops, and a kill of the RES cycle only drops the write.
 Fills, INV writes and the head engine take the ports that no pipe claims, in that order.
 
+Every completion also carries the physical line of the entry's address (``mem_cmp_line_o``) and
+whether its exception came from the walk answer (``mem_cmp_walk_o``), so that jc_rob logs
+POISON_TRAP with the line that found the error. A load that meets a poisoned word, and an LR or
+AMO whose locked read returns poison, gives the line of its own access. An access whose walk read
+a poisoned PTE has no physical address, so jc_rob takes the PTE's line from jc_mmu.
+
 Loads with an INV source
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -452,7 +458,8 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
    * - mem_cmp_valid_o .. mem_cmp_replay_o
      - out
      - 2 ports
-     - completion to jc_rob (hart, ROB ID, exception, cause, tval, INV, replay), registered
+     - completion to jc_rob (hart, ROB ID, exception, cause, tval, walk, physical line, INV,
+       replay), registered
    * - sq_lk_valid_i, sq_lk_idx_i
      - in
      - 4, 20

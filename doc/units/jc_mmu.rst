@@ -100,9 +100,10 @@ cause on unchanged, so the access traps with cause 24 at commit, tval holds its 
 address (for a fetch, the address of the instruction part whose walk failed), and the trap
 logs POISON_TRAP as a poisoned load does. The address of that record is the physical line
 of the PTE, the access that found the error: jc_mmu keeps, per hart, the page and the PTE
-line of the last walk that read a poisoned PTE on ``walk_poison_*``, and jc_rob takes that
-line for a trap with cause 24 whose tval lies in that page. The record is cleared by an
-SFENCE.VMA of the hart and by a walk of the page that ends without a fault.
+line of the last walk that read a poisoned PTE on ``walk_poison_*``. jc_rob takes that line
+for a fetch with cause 24, and for a data access whose completion jc_lsu marks as coming from
+the walk, when tval lies in that page. The record is cleared by an SFENCE.VMA of the hart and
+by a walk of the page that ends without a fault.
 
 PMA and PMP
 -----------

@@ -156,6 +156,8 @@ module jc_lsu #(
     mem_cmp_exc_o,
     mem_cmp_cause_o,
     mem_cmp_tval_o,
+    mem_cmp_walk_o,
+    mem_cmp_line_o,
     mem_cmp_inv_o,
     mem_cmp_replay_o,
     sq_lk_valid_i,
@@ -362,6 +364,8 @@ module jc_lsu #(
   output wire [CMP_PORTS-1:0] mem_cmp_exc_o;
   output wire [CMP_PORTS*CAUSE_W-1:0] mem_cmp_cause_o;
   output wire [CMP_PORTS*XLEN-1:0] mem_cmp_tval_o;
+  output wire [CMP_PORTS-1:0] mem_cmp_walk_o;
+  output wire [CMP_PORTS*LINE_ADDR_W-1:0] mem_cmp_line_o;
   output wire [CMP_PORTS-1:0] mem_cmp_inv_o;
   output wire [CMP_PORTS-1:0] mem_cmp_replay_o;
   input wire [CW-1:0] sq_lk_valid_i;
@@ -553,6 +557,7 @@ module jc_lsu #(
   wire [LQ_N-1:0] lq_cpend;
   wire [LQ_N-1:0] lq_cexc;
   wire [LQ_N*CAUSE_W-1:0] lq_ccause;
+  wire [LQ_N-1:0] lq_cwalk;
   wire [LQ_N-1:0] lq_cinv;
   wire [LQ_N-1:0] lq_mark;
   wire [LQ_N-1:0] lq_wpend;
@@ -584,6 +589,7 @@ module jc_lsu #(
   wire [SQ_N-1:0] sq_cpend;
   wire [SQ_N-1:0] sq_cexc;
   wire [SQ_N*CAUSE_W-1:0] sq_ccause;
+  wire [SQ_N-1:0] sq_cwalk;
   wire [SQ_N-1:0] sq_cinv;
   wire [SQ_N-1:0] sq_kill;
   wire [SQ_N-1:0] sq_rp_cand;
@@ -763,6 +769,7 @@ module jc_lsu #(
       .cpend_o         (lq_cpend),
       .cexc_o          (lq_cexc),
       .ccause_o        (lq_ccause),
+      .cwalk_o         (lq_cwalk),
       .cinv_o          (lq_cinv),
       .mark_o          (lq_mark),
       .wpend_o         (lq_wpend),
@@ -861,6 +868,7 @@ module jc_lsu #(
       .cpend_o         (sq_cpend),
       .cexc_o          (sq_cexc),
       .ccause_o        (sq_ccause),
+      .cwalk_o         (sq_cwalk),
       .cinv_o          (sq_cinv),
       .rp_cand_o       (sq_rp_cand),
       .at_cand_o       (sq_at_cand),
@@ -1341,9 +1349,11 @@ module jc_lsu #(
       .lq_cpend_i      (lq_cpend),
       .lq_cexc_i       (lq_cexc),
       .lq_ccause_i     (lq_ccause),
+      .lq_cwalk_i      (lq_cwalk),
       .lq_cinv_i       (lq_cinv),
       .lq_mark_i       (lq_mark),
       .lq_va_i         (lq_va),
+      .lq_pa_i         (lq_pa),
       .lq_wpend_i      (lq_wpend),
       .lq_prd_i        (lq_prd),
       .lq_rdfp_i       (lq_rdfp),
@@ -1357,8 +1367,10 @@ module jc_lsu #(
       .sq_cpend_i      (sq_cpend),
       .sq_cexc_i       (sq_cexc),
       .sq_ccause_i     (sq_ccause),
+      .sq_cwalk_i      (sq_cwalk),
       .sq_cinv_i       (sq_cinv),
       .sq_va_i         (sq_va),
+      .sq_pa_i         (sq_pa),
       .mk_valid_i      (mk_valid),
       .mk_idx_i        (mk_idx),
       .pw_claim_i      (pw_claim),
@@ -1389,6 +1401,8 @@ module jc_lsu #(
       .mem_cmp_exc_o   (mem_cmp_exc_o),
       .mem_cmp_cause_o (mem_cmp_cause_o),
       .mem_cmp_tval_o  (mem_cmp_tval_o),
+      .mem_cmp_walk_o  (mem_cmp_walk_o),
+      .mem_cmp_line_o  (mem_cmp_line_o),
       .mem_cmp_inv_o   (mem_cmp_inv_o),
       .mem_cmp_replay_o(mem_cmp_replay_o),
       .wb_valid_o      (wb_valid_o),

@@ -103,6 +103,7 @@ module jc_lsu_lq #(
     cpend_o,
     cexc_o,
     ccause_o,
+    cwalk_o,
     cinv_o,
     mark_o,
     wpend_o,
@@ -257,6 +258,7 @@ module jc_lsu_lq #(
   output wire [N-1:0] cpend_o;
   output wire [N-1:0] cexc_o;
   output wire [N*CAUSE_W-1:0] ccause_o;
+  output wire [N-1:0] cwalk_o;
   output wire [N-1:0] cinv_o;
   output wire [N-1:0] mark_o;
   output wire [N-1:0] wpend_o;
@@ -316,6 +318,7 @@ module jc_lsu_lq #(
   reg [N*SQ_IDX_W-1:0] lq_widx_q;
   reg [N-1:0] lq_cexc_q;
   reg [N*CAUSE_W-1:0] lq_ccause_q;
+  reg [N-1:0] lq_cwalk_q;
   reg [N-1:0] lq_cinv_q;
 
   function [N-1:0] one_hot;
@@ -785,6 +788,7 @@ module jc_lsu_lq #(
           lq_widx_q[e*SQ_IDX_W+:SQ_IDX_W] <= tg_widx_i[p*SQ_IDX_W+:SQ_IDX_W];
           lq_cexc_q[e] <= (tg_out_i[p*TO_W+:TO_W] == TO_EXC);
           lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= tg_cause_i[p*CAUSE_W+:CAUSE_W];
+          lq_cwalk_q[e] <= 1'b0;
           lq_cinv_q[e] <= (tg_out_i[p*TO_W+:TO_W] == TO_INV);
         end
         if (res_hit[p*N+e]) begin
@@ -802,6 +806,7 @@ module jc_lsu_lq #(
       if (dans_hit[e]) begin
         lq_cexc_q[e] <= (dans_kind_i == ANS_FAULT);
         lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= dans_cause_i;
+        lq_cwalk_q[e] <= 1'b1;
         lq_cinv_q[e] <= (dans_kind_i == ANS_INV);
       end
       if (fl_hit[e] && (lq_st_q[e*LS_W+:LS_W] == LS_MISS)) begin
@@ -843,6 +848,7 @@ module jc_lsu_lq #(
   assign cpend_o = lq_cpend_q;
   assign cexc_o = lq_cexc_q;
   assign ccause_o = lq_ccause_q;
+  assign cwalk_o = lq_cwalk_q;
   assign cinv_o = lq_cinv_q;
   assign mark_o = lq_mark_q;
   assign wpend_o = lq_wpend_q;

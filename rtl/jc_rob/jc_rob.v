@@ -41,6 +41,8 @@ module jc_rob #(
     mem_cmp_exc_i,
     mem_cmp_cause_i,
     mem_cmp_tval_i,
+    mem_cmp_walk_i,
+    mem_cmp_line_i,
     mem_cmp_inv_i,
     mem_cmp_replay_i,
     fp_cmp_valid_i,
@@ -234,6 +236,8 @@ module jc_rob #(
   input wire [1:0] mem_cmp_exc_i;
   input wire [2*CAUSE_W-1:0] mem_cmp_cause_i;
   input wire [2*XLEN-1:0] mem_cmp_tval_i;
+  input wire [1:0] mem_cmp_walk_i;
+  input wire [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
   input wire [1:0] mem_cmp_inv_i;
   input wire [1:0] mem_cmp_replay_i;
   input wire [1:0] fp_cmp_valid_i;
@@ -743,6 +747,8 @@ module jc_rob #(
 
   // Oldest memory exception of each hart
   wire [NH*XLEN-1:0] rec_tval;
+  wire [NH-1:0] rec_walk;
+  wire [NH*LINE_ADDR_W-1:0] rec_line;
 
   jc_rob_exc #(
       .NUM_HARTS(NUM_HARTS)
@@ -758,11 +764,15 @@ module jc_rob #(
       .mem_rob_id_i  (mem_cmp_rob_id_i),
       .mem_exc_i     (mem_cmp_exc_i),
       .mem_tval_i    (mem_cmp_tval_i),
+      .mem_walk_i    (mem_cmp_walk_i),
+      .mem_line_i    (mem_cmp_line_i),
       .trunc_i       (trunc),
       .trunc_hart_i  (res_hart_i),
       .trunc_rob_id_i(res_rob_id_i),
       .flush_i       (fl_out),
-      .rec_tval_o    (rec_tval)
+      .rec_tval_o    (rec_tval),
+      .rec_walk_o    (rec_walk),
+      .rec_line_o    (rec_line)
   );
 
   // CSR files
@@ -781,6 +791,7 @@ module jc_rob #(
   wire [CAUSE_W-1:0] trap_cause;
   wire [XLEN-1:0] trap_epc;
   wire [XLEN-1:0] trap_tval;
+  wire trap_mem;
   wire [NH-1:0] fs_off;
   wire [NH-1:0] frm_bad;
   wire [NH*XLEN-1:0] mtvec;
@@ -1279,6 +1290,7 @@ module jc_rob #(
       .trap_cause_o   (trap_cause),
       .trap_epc_o     (trap_epc),
       .trap_tval_o    (trap_tval),
+      .trap_mem_o     (trap_mem),
       .rf_rd_valid_o  (rf_rd_valid_o),
       .rf_rd_fp_o     (rf_rd_fp_o),
       .rf_rd_preg_o   (rf_rd_preg_o),
@@ -1390,18 +1402,25 @@ module jc_rob #(
   reg [HART_W-1:0] evt_hart_q;
   reg [PADDR_W-1:0] evt_addr_q;
 
-  // A trap whose page is the hart's last poisoned walk names the PTE's line
+  // A cause 24 from a fetch or from a walk names the PTE's line of the hart's last poisoned
+  // walk of the trap's page, and one from a data read the line that its completion gave
   reg walk_poison_hit;
   reg [LINE_ADDR_W-1:0] walk_poison_line;
+  reg data_poison;
+  reg [LINE_ADDR_W-1:0] data_poison_line;
   integer wp;
   always @(*) begin
     walk_poison_hit = 1'b0;
     walk_poison_line = {LINE_ADDR_W{1'b0}};
+    data_poison = 1'b0;
+    data_poison_line = {LINE_ADDR_W{1'b0}};
     for (wp = 0; wp < NH; wp = wp + 1) begin
       if (trap_hart == wp[HART_W-1:0]) begin
         walk_poison_hit = walk_poison_valid_i[wp] &&
             (walk_poison_vpn_i[wp*VPN_W+:VPN_W] == trap_tval[PAGE_OFF_W+:VPN_W]);
         walk_poison_line = walk_poison_line_i[wp*LINE_ADDR_W+:LINE_ADDR_W];
+        data_poison = trap_mem && !rec_walk[wp];
+        data_poison_line = rec_line[wp*LINE_ADDR_W+:LINE_ADDR_W];
       end
     end
   end
@@ -1414,7 +1433,13 @@ module jc_rob #(
     end else begin
       evt_valid_q <= trap && !trap_intr && (trap_cause == CAUSE_LOAD_ECC);
       evt_hart_q  <= trap_hart;
-      evt_addr_q  <= walk_poison_hit ? {walk_poison_line, {LINE_OFF_W{1'b0}}} : trap_tval[PADDR_W-1:0];
+      if (data_poison) begin
+        evt_addr_q <= {data_poison_line, {LINE_OFF_W{1'b0}}};
+      end else if (walk_poison_hit) begin
+        evt_addr_q <= {walk_poison_line, {LINE_OFF_W{1'b0}}};
+      end else begin
+        evt_addr_q <= trap_tval[PADDR_W-1:0];
+      end
     end
   end
 

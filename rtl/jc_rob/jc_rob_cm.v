@@ -71,6 +71,7 @@ module jc_rob_cm #(
     trap_cause_o,
     trap_epc_o,
     trap_tval_o,
+    trap_mem_o,
     rf_rd_valid_o,
     rf_rd_fp_o,
     rf_rd_preg_o,
@@ -185,6 +186,7 @@ module jc_rob_cm #(
   output wire [CAUSE_W-1:0] trap_cause_o;
   output wire [XLEN-1:0] trap_epc_o;
   output wire [XLEN-1:0] trap_tval_o;
+  output wire trap_mem_o;
 
   // Register and store reads for the trace (C2)
   output wire [LN-1:0] rf_rd_valid_o;
@@ -746,6 +748,7 @@ module jc_rob_cm #(
   assign trap_cause_o = c2_trap_cause_q;
   assign trap_epc_o = trap_epc;
   assign trap_tval_o = trap_tval;
+  assign trap_mem_o = c2_tval_mem_q;
 
   assign rf_rd_fp_o = l_rfp_q;
   assign rf_rd_preg_o = l_pdst_q;

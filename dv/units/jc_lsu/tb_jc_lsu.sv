@@ -127,6 +127,8 @@ module tb_jc_lsu #(
   logic [ 2*7-1:0] mem_cmp_rob_id_o;
   logic [ 2*6-1:0] mem_cmp_cause_o;
   logic [2*64-1:0] mem_cmp_tval_o;
+  logic [1:0] mem_cmp_walk_o;
+  logic [2*34-1:0] mem_cmp_line_o;
   logic [3:0] sq_lk_valid_i, sq_lk_store_o;
   logic [4*5-1:0] sq_lk_idx_i;
   logic [4*64-1:0] sq_lk_addr_o, sq_lk_data_o;
@@ -282,6 +284,7 @@ module tb_jc_lsu #(
     bit cross_seen;
     bit src_inv;
     bit dexc;
+    bit wexc;
     int dcause;
     int lw_ok_t;
     int lw_hit_t;
@@ -1069,6 +1072,7 @@ module tb_jc_lsu #(
         dans_cause_i  = walks[i].cause;
         if (dans_kind_i == 1) begin
           x.exc = 1;
+          x.wexc = 1;
           x.cause = walks[i].cause;
           db[walks[i].uid] = x;
           n_pfault++;
@@ -1595,6 +1599,9 @@ module tb_jc_lsu #(
             x.dexc   = 1;
             x.dcause = mem_cmp_cause_o[k*6+:6];
             x.tval   = mem_cmp_tval_o[k*64+:64];
+            check(mem_cmp_walk_o[k] == x.wexc, $sformatf(
+                  "uid %0d: exception completion marks walk %0d, the walk answered a fault %0d", u,
+                  mem_cmp_walk_o[k], x.wexc));
           end
           if (mem_cmp_inv_o[k]) x.inv = 1;
           if (mem_cmp_replay_o[k]) x.replay = 1;

@@ -80,7 +80,8 @@ package tb_jc_rob_pkg;
     localparam int C_TRAP_S = 27;
     localparam int C_WIDE = 28;
     localparam int C_TRACE_FFLAGS = 29;
-    localparam int C_N = 30;
+    localparam int C_POISON_LOG = 30;
+    localparam int C_N = 31;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -129,6 +130,8 @@ package tb_jc_rob_pkg;
     logic [2*ROB_ID_W-1:0] mem_cmp_rob_id_i;
     logic [2*CAUSE_W-1:0] mem_cmp_cause_i;
     logic [2*XLEN-1:0] mem_cmp_tval_i;
+    logic [1:0] mem_cmp_walk_i;
+    logic [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
     logic [1:0] fp_cmp_valid_i;
     logic [1:0] fp_cmp_exc_i;
     logic [2*HART_W-1:0] fp_cmp_hart_i;
@@ -231,6 +234,15 @@ package tb_jc_rob_pkg;
     logic [NH*PC_W-1:0] ra_head_pc_o;
     logic [NH*LQ_IDX_W-1:0] ra_head_lq_o;
     logic [NH-1:0] irq_pending_o;
+    logic err_evt_valid_o;
+    logic [3:0] err_evt_code_o;
+    logic [2:0] err_evt_array_o;
+    logic [HART_W-1:0] err_evt_hart_o;
+    logic [PADDR_W-1:0] err_evt_addr_o;
+
+    // POISON_TRAP events expected from the trace and seen on err_evt_*, as hart and address
+    bit [PADDR_W:0] evt_expected[$];
+    bit [PADDR_W:0] evt_seen[$];
     logic [LN-1:0] trc_valid_o;
     logic [LN-1:0] trc_hart_o;
     logic [LN-1:0] trc_trap_o;
@@ -332,6 +344,8 @@ package tb_jc_rob_pkg;
       bit exc;
       int cause;
       bit [63:0] tval;
+      bit walk;
+      bit [63:0] line;
       bit replay;
       bit inv;
       bit [63:0] value;
@@ -1216,10 +1230,12 @@ package tb_jc_rob_pkg;
 
       // Unit exceptions, replays and store data
       if (is_mem(x.kind) && x.kind != K_IOLD && !scripted && chance(p_mexc)) begin
-        int causes[7] = '{4, 5, 6, 7, 13, 15, 24};
+        int causes[9] = '{4, 5, 6, 7, 13, 15, 24, 24, 24};
         x.exc   = 1;
-        x.cause = causes[rnd(7)];
+        x.cause = causes[rnd(9)];
         x.tval  = rnd64();
+        x.walk  = (x.cause == CAUSE_LOAD_ECC) && chance(300);
+        x.line  = rnd64();
       end
       if ((x.kind == K_LOAD || x.kind == K_FPLD) && !x.exc && !scripted && chance(20)) x.replay = 1;
       if (x.kind == K_FP && !scripted && chance(5)) begin
@@ -1308,6 +1324,8 @@ package tb_jc_rob_pkg;
       mem_cmp_exc_i = 0;
       mem_cmp_cause_i = '0;
       mem_cmp_tval_i = '0;
+      mem_cmp_walk_i = 0;
+      mem_cmp_line_i = '0;
       mem_cmp_inv_i = 0;
       mem_cmp_replay_i = 0;
       fp_cmp_valid_i = 0;
@@ -1947,6 +1965,10 @@ package tb_jc_rob_pkg;
             fail($sformatf(
                  "uid %0d: trap cause %0d tval %0h, expected %0d %0h", e.uid, cause, tval, c, v));
           if (x.kind == K_CSR) count[C_CSR_ILL]++;
+          // No walk is poisoned here, so a walk's cause 24 logs tval
+          if (cause == CAUSE_LOAD_ECC)
+            evt_expected.push_back({1'(h), x.walk ? tval[PADDR_W-1:0] :
+                                    {x.line[LINE_ADDR_W-1:0], {LINE_OFF_W{1'b0}}}});
           if (uses_fp(x.kind) && !x.exc && !x.replay) count[C_FPF]++;
           if (trc_insn_o[j*INSN_W+:INSN_W] != ((x.kind == K_FETCHF) ? 32'd0 : x.insn))
             fail($sformatf("uid %0d: trap slot instruction bits", e.uid));
@@ -2359,6 +2381,8 @@ package tb_jc_rob_pkg;
           end
           mem_cmp_cause_i[port*CAUSE_W+:CAUSE_W] = 6'(x.cause);
           mem_cmp_tval_i[port*XLEN+:XLEN] = x.tval;
+          mem_cmp_walk_i[port] = x.walk;
+          mem_cmp_line_i[port*LINE_ADDR_W+:LINE_ADDR_W] = x.line[LINE_ADDR_W-1:0];
           mem_cmp_inv_i[port] = inv;
           mem_cmp_replay_i[port] = x.replay && !inv;
           if (inv) begin
@@ -2710,6 +2734,8 @@ package tb_jc_rob_pkg;
     // ---------------------------------------------------------------- state reset
     function void tb_reset();
       db.delete();
+      evt_expected.delete();
+      evt_seen.delete();
       for (int h = 0; h < NH; h++) begin
         infl[h].delete();
         evq[h].delete();
@@ -2779,6 +2805,27 @@ package tb_jc_rob_pkg;
     endfunction
 
 
+    // Every POISON_TRAP names the hart and the line of its trap, in trap order
+    function void check_poison_log();
+      if (err_evt_valid_o) begin
+        if (err_evt_code_o != 4'd3 || err_evt_array_o != 3'd3)
+          fail($sformatf("error event code %0d array %0d, expected POISON_TRAP of L1D data",
+                         err_evt_code_o, err_evt_array_o));
+        evt_seen.push_back({1'(err_evt_hart_o), err_evt_addr_o});
+      end
+      while (evt_expected.size() != 0 && evt_seen.size() != 0) begin
+        bit [PADDR_W:0] want = evt_expected.pop_front();
+        bit [PADDR_W:0] got = evt_seen.pop_front();
+        count[C_POISON_LOG]++;
+        if (want != got)
+          fail($sformatf("POISON_TRAP hart %0d address %0h, expected hart %0d address %0h",
+                         got[PADDR_W], got[PADDR_W-1:0], want[PADDR_W], want[PADDR_W-1:0]));
+      end
+      if (evt_expected.size() > 4 || evt_seen.size() > 4)
+        fail($sformatf("%0d cause 24 traps and %0d POISON_TRAP events unmatched",
+                       evt_expected.size(), evt_seen.size()));
+    endfunction
+
     // Start of a run
     function void start(int seed);
       count_name = '{
@@ -2811,7 +2858,8 @@ package tb_jc_rob_pkg;
           "SRET",
           "traps taken to S mode",
           "traps at an address that no PC can hold",
-          "FP commits that raise flags"
+          "FP commits that raise flags",
+          "POISON_TRAP events checked"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
@@ -2892,6 +2940,7 @@ package tb_jc_rob_pkg;
       check_lanes();
       handle_flush();
       check_trace();
+      check_poison_log();
       sleep_check();
       answer_reads();
       hx_wb_check();
@@ -3111,6 +3160,8 @@ module tb_jc_rob #(
   logic [2*ROB_ID_W-1:0] mem_cmp_rob_id_i;
   logic [2*CAUSE_W-1:0] mem_cmp_cause_i;
   logic [2*XLEN-1:0] mem_cmp_tval_i;
+  logic [1:0] mem_cmp_walk_i;
+  logic [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
   logic [1:0] fp_cmp_valid_i, fp_cmp_exc_i;
   logic [2*HART_W-1:0] fp_cmp_hart_i;
   logic [2*ROB_ID_W-1:0] fp_cmp_rob_id_i;
@@ -3181,6 +3232,11 @@ module tb_jc_rob #(
   logic [NH*PC_W-1:0] ra_head_pc_o;
   logic [NH*LQ_IDX_W-1:0] ra_head_lq_o;
   logic [NH-1:0] irq_pending_o;
+  logic err_evt_valid_o;
+  logic [3:0] err_evt_code_o;
+  logic [2:0] err_evt_array_o;
+  logic [HART_W-1:0] err_evt_hart_o;
+  logic [PADDR_W-1:0] err_evt_addr_o;
   logic [LN-1:0] trc_valid_o, trc_hart_o, trc_trap_o, trc_intr_o, trc_rd_we_o, trc_rd_fp_o;
   logic [LN-1:0] trc_st_valid_o;
   logic [LN*XLEN-1:0] trc_pc_o, trc_tval_o, trc_rd_data_o, trc_st_addr_o, trc_st_data_o;
@@ -3231,6 +3287,8 @@ module tb_jc_rob #(
       .mem_cmp_exc_i(mem_cmp_exc_i),
       .mem_cmp_cause_i(mem_cmp_cause_i),
       .mem_cmp_tval_i(mem_cmp_tval_i),
+      .mem_cmp_walk_i(mem_cmp_walk_i),
+      .mem_cmp_line_i(mem_cmp_line_i),
       .mem_cmp_inv_i(mem_cmp_inv_i),
       .mem_cmp_replay_i(mem_cmp_replay_i),
       .walk_poison_valid_i('0),
@@ -3341,6 +3399,11 @@ module tb_jc_rob #(
       .ra_head_dst_fp_o(ra_head_dst_fp_o),
       .ra_head_dst_preg_o(ra_head_dst_preg_o),
       .irq_pending_o(irq_pending_o),
+      .err_evt_valid_o(err_evt_valid_o),
+      .err_evt_code_o(err_evt_code_o),
+      .err_evt_array_o(err_evt_array_o),
+      .err_evt_hart_o(err_evt_hart_o),
+      .err_evt_addr_o(err_evt_addr_o),
       .trc_valid_o(trc_valid_o),
       .trc_hart_o(trc_hart_o),
       .trc_pc_o(trc_pc_o),
@@ -3468,6 +3531,11 @@ module tb_jc_rob #(
     env.trc_cause_o = trc_cause_o;
     env.trc_rd_o = trc_rd_o;
     env.trc_st_mask_o = trc_st_mask_o;
+    env.err_evt_valid_o = err_evt_valid_o;
+    env.err_evt_code_o = err_evt_code_o;
+    env.err_evt_array_o = err_evt_array_o;
+    env.err_evt_hart_o = err_evt_hart_o;
+    env.err_evt_addr_o = err_evt_addr_o;
   endfunction
 
   function automatic void give_inputs();
@@ -3504,6 +3572,8 @@ module tb_jc_rob #(
     mem_cmp_rob_id_i = env.mem_cmp_rob_id_i;
     mem_cmp_cause_i = env.mem_cmp_cause_i;
     mem_cmp_tval_i = env.mem_cmp_tval_i;
+    mem_cmp_walk_i = env.mem_cmp_walk_i;
+    mem_cmp_line_i = env.mem_cmp_line_i;
     fp_cmp_valid_i = env.fp_cmp_valid_i;
     fp_cmp_exc_i = env.fp_cmp_exc_i;
     fp_cmp_hart_i = env.fp_cmp_hart_i;
