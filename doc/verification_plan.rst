@@ -273,8 +273,10 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - The fault cases below: loads whose line read fails while runahead is enabled,
        translated bursts with random back-invalidates, walks that read a poisoned or a
-       corrected PTE, and resets between clock edges while an APB read ends with err_irq_o
-       high, 15 cases in 19 runs.
+       corrected PTE, the line that POISON_TRAP names for a poisoned word under
+       translation and after a poisoned walk of its page, and resets between clock edges
+       while an APB read ends with err_irq_o high, 13 cases in 15 runs on st1 and 12 cases
+       in 14 runs on smt2.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
