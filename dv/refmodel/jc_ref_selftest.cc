@@ -262,6 +262,34 @@ void test_program(Program& program) {
     }
   }
 
+  // A store access fault at an SC or AMO is accepted with bus faults on and the access's address
+  // in tval, and refused with any other tval
+  size_t atomic = total;
+  for (size_t i = 0; i < total; i++) {
+    const jc::Slot& slot = program.slots[i];
+    if (!slot.trap && (slot.insn & 0x7f) == 0x2f && (slot.insn >> 27) != 0x02 && program.load_addresses[i] != ~0ull) {
+      atomic = i;
+      break;
+    }
+  }
+  if (atomic < total) {
+    for (int right = 0; right < 2; right++) {
+      if (!replay(program, atomic)) return;
+      jc_ref_accept_bus_faults(1);
+      jc::Slot fault = program.slots[atomic];
+      fault.trap = true;
+      fault.cause = jc::kCauseStoreAccess;
+      fault.tval = program.load_addresses[atomic] + (right ? 0 : 8);
+      fault.rd_we = false;
+      fault.st_valid = false;
+      const int result = check(fault);
+      if (right == 0 && result == 0) fail(program, "an atomic's access fault with a wrong tval was accepted");
+      if (right == 1 && result != 0) fail(program, std::string("an atomic's bus fault was refused: ") + jc_ref_last_error());
+      bus_checks++;
+    }
+    jc_ref_accept_bus_faults(0);
+  }
+
   if (failures != failures_before) return;
   std::printf("test-refmodel-dpi: %s: ok: %zu slots match, %u of %u corrupted slots and %u corrupted FP results caught, "
               "%u interrupt and bus-fault cases checked\n",

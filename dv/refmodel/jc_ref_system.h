@@ -53,7 +53,7 @@ class System {
   bool accept_bus_faults = false;
 
   // What the last checked slot was, for the testbench's cover points (jc_ref_last_info)
-  enum BusFaultKind : unsigned { kNoBusFault = 0, kFetchFault = 1, kLoadFault = 2, kIoLoadFault = 3, kWalkFault = 4 };
+  enum BusFaultKind : unsigned { kNoBusFault = 0, kFetchFault = 1, kLoadFault = 2, kIoLoadFault = 3, kWalkFault = 4, kAtomicFault = 5 };
   unsigned last_info = 0;
 
   // Cause 24 at a load, LR or AMO, which only an injected error in the L1D decides, and at an
