@@ -557,6 +557,13 @@ void Hart::execute_amo(uint32_t insn, Commit& commit) {
   const uint64_t paddr = translate(addr, size, access, data_priv());
   if (is_io(paddr)) throw TrapSignal{is_lr ? kCauseLoadAccess : kCauseStoreAccess, addr};
 
+  // An SC or AMO whose fill failed takes cause 7 and writes nothing, which only the bus decides
+  if (!is_lr && seen_ != nullptr && seen_->trap && !seen_->intr && seen_->cause == kCauseStoreAccess &&
+      seen_->tval == addr && system_->accept_bus_faults) {
+    commit.atomic_bus_fault = true;
+    throw TrapSignal{kCauseStoreAccess, addr};
+  }
+
   if (is_lr) {
     uint64_t value = load_value(addr, paddr, size, rd, commit);
     if (word && !commit.rd_from_trace) value = sext32(value);

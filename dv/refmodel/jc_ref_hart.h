@@ -205,6 +205,7 @@ struct Commit {
   std::vector<CsrWrite> csr_writes;
   bool rd_from_trace = false;
   bool sc_failed_after_other = false;
+  bool atomic_bus_fault = false;
   bool unimplemented = false;
   std::string what;
 };

@@ -260,7 +260,9 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
       }
     }
   }
+  // The hart took an SC's or AMO's cause 7 from the trace (Hart::execute_amo), writing nothing
   unsigned bus_fault_kind = kNoBusFault;
+  if (commit.atomic_bus_fault) bus_fault_kind = kAtomicFault;
   if (walk_fault) {
     bus_fault_kind = kWalkFault;
     const uint32_t insn = fetch_walk ? 0 : commit.slot.insn;
@@ -280,17 +282,8 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
                           (seen.tval == commit.slot.pc || (commit.length == 4 && seen.tval == commit.slot.pc + 2)));
     const bool load_fault = seen.cause == kCauseLoadAccess && commit.load_valid && !commit.slot.st_valid &&
                             seen.tval == commit.load_addr;
-    // An SC or AMO whose fill fails takes cause 7 with its address in tval, whether or not an SC
-    // would have succeeded
-    const uint32_t word = commit.slot.insn;
-    const bool atomic_write = (word & 0x7f) == 0x2f && (word >> 27) != 0x02;
-    const bool atomic_fault = seen.cause == kCauseStoreAccess && atomic_write &&
-                              seen.tval == before->xreg((word >> 15) & 0x1f);
-    if (fetch_fault || load_fault || atomic_fault) {
-      bus_fault_kind = fetch_fault    ? kFetchFault
-                       : atomic_fault ? kAtomicFault
-                       : is_io(commit.load_paddr) ? kIoLoadFault
-                                                  : kLoadFault;
+    if (fetch_fault || load_fault) {
+      bus_fault_kind = fetch_fault ? kFetchFault : is_io(commit.load_paddr) ? kIoLoadFault : kLoadFault;
       const uint32_t insn = commit.slot.insn;
       hart = *before;
       hart.take_exception(seen.cause, seen.tval, commit);
