@@ -19,6 +19,9 @@ TRACE_RE = re.compile(r"^tb: hart (\d+) trace: cycles (\d+) instructions (\d+) i
 SLOT_RE = re.compile(r"^core +(\d+): (.*)$")
 INSN_RE = re.compile(r"^- 0x[0-9a-f]+ \(0x([0-9a-f]+)\)")
 
+# Settings that need a period, left out of the run with runahead disabled
+ON_ONLY_PLUSARGS = {"+ra_disable_mid"}
+
 # CSRs whose values depend on timing: cycle, time, mcycle and mip
 TIMED_CSRS = {0xC00, 0xC01, 0xB00, 0x344}
 
@@ -38,7 +41,10 @@ class RaCase:
         if "onoff" in self.checks:
             for mode, extra in (("on", []), ("off", ["+ra_ctrl=0"])):
                 case = core_test.Case(f"{self.name}.{mode},{self.base.elf},{self.base.seed}")
-                case.plusargs = extra + self.base.plusargs + [f"+trace_log={os.path.join(work, case.name + '.trace')}"]
+                plusargs = self.base.plusargs
+                if mode == "off":
+                    plusargs = [p for p in plusargs if p.split("=", 1)[0] not in ON_ONLY_PLUSARGS]
+                case.plusargs = extra + plusargs + [f"+trace_log={os.path.join(work, case.name + '.trace')}"]
                 runs.append(case)
         else:
             runs.append(self.base)

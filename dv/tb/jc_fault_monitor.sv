@@ -72,6 +72,14 @@ module jc_fault_monitor #(
   longint unsigned err_exits = 0;
   logic [NUM_HARTS-1:0] exit_after_err;
 
+  // Failed data fills that end in a period and end none, and those just before an entry
+  localparam int ENTRY_CYCLES = 32;
+  int since_err_any;
+  int err_in_period;
+  logic [NUM_HARTS-1:0] ra_active_q;
+  logic err_fill_in_period;
+  logic err_fill_before_entry;
+
   // DTLB results REPLAY. With no parity error injected, every waiter slot was taken.
   logic [PIPES-1:0] dtlb_valid_q;
   logic no_waiter;
@@ -90,6 +98,11 @@ module jc_fault_monitor #(
       end
       since_err_fill = EXIT_CYCLES + 1;
       exit_after_err = '0;
+      since_err_any = ENTRY_CYCLES + 1;
+      err_in_period = -1;
+      ra_active_q <= '0;
+      err_fill_in_period = 1'b0;
+      err_fill_before_entry = 1'b0;
       walk_busy <= '0;
       walk_hart <= '0;
       bi_walks_two_harts = 1'b0;
@@ -103,6 +116,15 @@ module jc_fault_monitor #(
       if (no_waiter) no_waiter_results++;
 
       if (since_err_fill <= EXIT_CYCLES) since_err_fill++;
+      if (since_err_any <= ENTRY_CYCLES) since_err_any++;
+      err_fill_in_period = 1'b0;
+      if (err_in_period >= 0) begin
+        if (|ra_exit_i) err_in_period = -1;
+        else if (err_in_period == EXIT_CYCLES) begin
+          err_fill_in_period = 1'b1;
+          err_in_period = -1;
+        end else err_in_period++;
+      end
       if (axi_arvalid_i && axi_arready_i)
         data_read[axi_arid_i].push_back(axi_arcache_i == CACHE_LINE && !axi_arprot_i[2]);
       if (axi_rvalid_i && axi_rready_i) begin
@@ -110,11 +132,16 @@ module jc_fault_monitor #(
         if (axi_rlast_i && data_read[axi_rid_i].size() != 0) begin
           if (data_read[axi_rid_i].pop_front() && beat_failed[axi_rid_i]) begin
             since_err_fill = 0;
+            since_err_any = 0;
+            if (|ra_active_i) err_in_period = 0;
             err_fills++;
           end
           beat_failed[axi_rid_i] = 1'b0;
         end
       end
+
+      ra_active_q <= ra_active_i;
+      err_fill_before_entry = |(ra_active_i & ~ra_active_q) && since_err_any <= ENTRY_CYCLES;
 
       // Exits soon after a failed data fill, and those at the blocking loads named
       for (int h = 0; h < NUM_HARTS; h++) begin
@@ -138,6 +165,12 @@ module jc_fault_monitor #(
 
   cp_ra_exit_bus_err :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |exit_after_err);
+
+  cp_ra_err_fill_in_period :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_fill_in_period);
+
+  cp_ra_err_fill_before_entry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_fill_before_entry);
 
   cp_bi_walks_two_harts :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bi_walks_two_harts);

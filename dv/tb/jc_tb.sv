@@ -675,6 +675,8 @@ module tb
   bit wb_poison_line[longint unsigned];
   logic [15:0] seen_event[8];
   bit [3:0] seen_walk_poison = '0;
+  bit seen_poison_moved = 1'b0;
+  bit seen_poison_after_walk = 1'b0;
   bit tag_loss_line[longint unsigned];
 
   function automatic string err_event_name(int code);
@@ -769,6 +771,10 @@ module tb
       // line is checked at the end of the run
       if (e.array <= APB_ARRAY_L1D_DATA) err_read_due.push_back(e);
       if (e.code == APB_ERR_EVT_WB_POISON) wb_poison_line[longint'(line_of(e.addr))] = 1'b1;
+      if (e.code == APB_ERR_EVT_POISON_TRAP && u_trace.poison_line_moved.exists(longint'(line_of(e.addr)))) begin
+        seen_poison_moved = 1'b1;
+        if (seen_walk_poison != 0) seen_poison_after_walk = 1'b1;
+      end
       if (e.code == APB_ERR_EVT_POISON_TRAP && u_trace.walk_poison_line.exists(longint'(line_of(e.addr))))
         seen_walk_poison[u_trace.walk_poison_line[longint'(line_of(e.addr))]] = 1'b1;
       if (e.code == APB_ERR_EVT_TAG_LOSS) tag_loss_line[longint'(line_of(e.addr))] = 1'b1;
@@ -1015,6 +1021,14 @@ module tb
 
   cp_walk_poison_store :
   cover property (@(posedge clk) seen_walk_poison[3]);
+
+  // POISON_TRAP logged with the data line of a load through a virtual page other than its
+  // physical page, and such an event after one logged with a walk's PTE line
+  cp_poison_trap_translated :
+  cover property (@(posedge clk) seen_poison_moved);
+
+  cp_poison_data_after_walk :
+  cover property (@(posedge clk) seen_poison_after_walk);
 
   cp_ecc_poison_trap :
   cover property (@(posedge clk) seen_event[APB_ARRAY_L1D_DATA][APB_ERR_EVT_POISON_TRAP]);

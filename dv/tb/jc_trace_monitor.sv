@@ -53,8 +53,10 @@ module jc_trace_monitor
   logic [63:0] tohost_word[NUM_HARTS];
   bit mismatch;
 
-  // Lines of the loads that took cause 24, which the model accepts with +poison_ok
+  // Lines of the loads that took cause 24, which the model accepts with +poison_ok, and those of
+  // them loaded through a virtual page other than their physical page
   bit poison_line[longint unsigned];
+  bit poison_line_moved[longint unsigned];
 
   // PTE lines of the walks of accesses that took cause 24, by line, with the walk's access type
   int walk_poison_line[longint unsigned];
@@ -97,6 +99,7 @@ module jc_trace_monitor
       stored[h].delete();
     end
     poison_line.delete();
+    poison_line_moved.delete();
     walk_poison_line.delete();
     poison_traps = 0;
   endfunction
@@ -398,7 +401,11 @@ module jc_trace_monitor
       longint paddr;
       longint pte;
       int walk_kind;
-      if (jc_ref_last_load(paddr) == 1) poison_line[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
+      if (jc_ref_last_load(paddr) == 1) begin
+        poison_line[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
+        if ((trc_tval_i[64*s+:64] >> 12) != (longint'(paddr) >> 12))
+          poison_line_moved[longint'(line_of(PADDR_W'(paddr)))] = 1'b1;
+      end
       walk_kind = jc_ref_last_walk_poison(pte);
       if (walk_kind != 0) walk_poison_line[longint'(line_of(PADDR_W'(pte)))] = walk_kind;
       poison_traps++;
@@ -433,7 +440,7 @@ module jc_trace_monitor
   bit seen_fp_io_store;
   bit seen_fp_shared_load;
   bit seen_sc_fail_other;
-  bit [4:0] seen_bus_fault;
+  bit [5:0] seen_bus_fault;
 
   function automatic void clear_seen();
     seen_fp_s_sv39 = 1'b0;
@@ -529,5 +536,8 @@ module jc_trace_monitor
 
   cp_bus_err_walk :
   cover property (@(posedge clk_i) seen_bus_fault[4]);
+
+  cp_bus_err_atomic :
+  cover property (@(posedge clk_i) seen_bus_fault[5]);
 
 endmodule
