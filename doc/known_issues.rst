@@ -46,6 +46,26 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
+* make test-bus-errs: errlog_va, errlog_pte_sfence and errlog_pte_rewalk, and each on smt2
+  (seeds 51 to 53 and 71 to 73). A poisoned load in S mode under Sv39 takes cause 24 correctly,
+  but POISON_TRAP is logged with the load's virtual byte address (0xc00051c8) in ERR_ADDR,
+  where the interface (Core registers, ERR_LOG) gives the physical line (0x800041c0). The
+  walk's own POISON_TRAP names the PTE's physical line as it should.
+* make test-bus-errs: ra_err_younger_before, ra_err_younger_during and ra_err_younger_after,
+  and each on smt2 (seeds 54 to 56 and 74 to 76). With runahead on, a load younger than the
+  blocking load whose one-shot demand read fails before the entry decision, in the period, or
+  after the exit while the restarted load waits on it, commits the data of a second read of
+  the line with no fault. With RA_CTRL.EN clear the same load takes cause 5 (interface, Bus
+  errors, and Runahead seen from outside). The persist runs, whose lines fail on every read,
+  pass.
+* make test-bus-errs: ra_err_fence and ra_err_fence_smt2 (seeds 61 and 81), with runahead on
+  and off. The load behind FENCE RW,RW sends its line read before the fence commits (st1,
+  cycle 1,648, ten cycles before the read of the older store's line that the fence waits for),
+  then reads the line again after that read fails and commits the data with no fault. The
+  architecture document (Memory ordering, rule 4) says that no younger memory operation issues
+  before the fence commits, which would make the load wait on the failed fill and take cause 5.
+  The interface does not say whether such a load may read its line early, nor what a load gets
+  whose earlier, squashed execution read a line that failed.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -367,11 +387,6 @@ Mutants
 Weaknesses found
 ================
 
-* With runahead disabled, a load that follows a FENCE RW,RW and whose line fails on its first
-  read only reads the line again and commits the second read's data with no fault (ra_bus_err
-  built with a fence before each load, st1, seed 2, reads at cycles 1,650 and 1,970). Without
-  the fence it takes cause 5. The interface (Bus errors) does not say whether a load held back
-  by a fence is one of the loads waiting on the failed fill.
 * The replay-pick starvation of parked translation waiters is reached only by the smt2 forms
   of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
   the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
@@ -379,9 +394,6 @@ Weaknesses found
 * The POISON_TRAP record of a cause 24 trap is matched to the hart's last poisoned walk by
   page only. A poisoned data load in that page before an SFENCE.VMA or a clean walk of the
   page logs the PTE's line instead of the data line.
-* The POISON_TRAP record of an ordinary poisoned load holds the load's virtual byte address
-  (its tval), where the interface (Core registers, ERR_ADDR) gives the physical line address.
-  Under translation the two differ. Found by reading the RTL, not by a test.
 * The L1I marks every outstanding miss of a back-invalidated line not to install, also one
   whose read has not yet reached AR, where the rule marks only reads on the bus. That fill
   still serves its fetch, so only one more read of the line results.
@@ -393,11 +405,17 @@ Weaknesses found
   comes within about four cycles of the last beat of a failed blocking fill, because the
   error reaches jc_lsu late, and with a one-shot error it then commits the data. Found by
   reasoning, not by a test.
-* A load younger than the blocking load that waits on its own demand miss at runahead entry
-  loses that fill's error. After the exit it reads the line again and, with a one-shot
-  error, commits data where the same program with runahead disabled takes cause 5. A
-  runahead prefetch that takes a one-shot error likewise leaves the later demand read to
-  succeed. Both found by reasoning, not by a test.
+* A runahead prefetch that takes a one-shot error leaves the later demand read of the line to
+  succeed, where the same program with runahead disabled takes cause 5. Found by reasoning,
+  not by a test. The interface (Runahead seen from outside) asks for the same commit trace
+  with runahead on and off, and its Bus errors table drops a failed prefetch, so the two
+  rules disagree for an L2 whose errors are not repeated.
+* An SC without a valid reservation fails without reading its line (make test-bus-errs,
+  atomic_bus_err: no read of the SC lines reaches AXI), and an SC with a valid reservation
+  always hits, because the reserved line is kept and its eviction clears the reservation. So
+  the interface's cause 7 for a failed SC fill (Bus errors) is never reached, and the
+  interface does not say whether a failing SC reads its line. atomic_bus_err accepts either
+  outcome for an SC.
 * The jc_lsu unit bench holds ra_blk_err_i low, so the fault of a refetched blocking load is
   checked only by the runs of make test-faults.
 * The drain race fixed in jc_dc_mpipe.v (a drain that missed merging into an

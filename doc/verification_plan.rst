@@ -275,6 +275,11 @@ run, and a run passes only on the testbench's PASS line.
        translated bursts with random back-invalidates, walks that read a poisoned or a
        corrected PTE, and resets between clock edges while an APB read ends with err_irq_o
        high, 15 cases in 19 runs.
+   * - make test-bus-errs
+     - st1 and smt2
+     - The bus error and error log cases below: younger loads and blocking loads whose line
+       read fails while runahead is enabled, loads behind a fence, LR, SC and AMOs whose fill
+       fails, and poisoned loads under Sv39, 15 cases on st1 and 13 on smt2 in 48 runs.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
@@ -282,7 +287,7 @@ run, and a run passes only on the testbench's PASS line.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
 FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, FAULTS_KNOWN,
-BIP_KNOWN with BIP_SMT2_KNOWN and FO_KNOWN with FO_SMT2_KNOWN). A listed run is still run and
+BUSERR_KNOWN, BIP_KNOWN with BIP_SMT2_KNOWN and FO_KNOWN with FO_SMT2_KNOWN). A listed run is still run and
 reported, but does not fail the target. Every entry names its fault in a comment and in the
 known issues.
 
@@ -657,6 +662,74 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
        show their reset values. The read stays open through reset and completes with
        ERR_STATUS's reset value within 9 cycles after reset, and the first AXI read after
        reset finds ARREADY high in the cycle it is offered. cp_reset_hold_apb_irq.
+
+Bus error and error log cases
+-----------------------------
+
+make test-bus-errs runs these cases through dv/scripts/ra_test.py on st1 and again on smt2
+(names ending in ``_smt2``), where each hart runs the program on lines of its own, at a
+300-cycle miss and a 14-cycle L2 hit unless the row says otherwise. Every run is checked
+commit by commit against the reference model, and each program checks the cause, epc and
+tval of every trap it expects. A case marked on/off runs again with RA_CTRL.EN clear, and the
+two commit logs must be identical up to the store to tohost (jc_core interface, Runahead seen
+from outside). The L2 model's windows are 64 KiB per hart: lines whose first read alone fails
+with SLVERR (one-shot), lines whose every read fails with DECERR or with SLVERR, and a slow
+region whose reads take +axi_lat cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ra_err_younger_before, ra_err_younger_during, ra_err_younger_after
+     - RA_CTRL of 1. Six groups of a load that blocks the head on a slow line and two younger
+       independent loads that miss at once, one on a one-shot line and one on a DECERR line.
+       The failed reads end before the entry decision (16-cycle miss, slow line 500
+       cycles), in the period (150 and 500) or after the exit (500 and 200).
+     - Both younger loads of every group take cause 5 with their address in tval, the
+       blocking load returns its data, and later loads of the one-shot lines trap no more.
+       On/off.
+   * - ra_err_younger_persist_before, ra_err_younger_persist_during,
+       ra_err_younger_persist_after, and during on smt2
+     - As ra_err_younger, with the first younger load on an SLVERR line that fails on every
+       read.
+     - As ra_err_younger without the later loads. cp_ra_err_fill_before_entry and
+       cp_ra_err_fill_in_period.
+   * - ra_err_sweep_40, ra_err_sweep_120, ra_err_sweep_400, ra_err_sweep_disable
+     - RA_CTRL of 1. Ten loads, each on a slow one-shot line behind 0 to 24 divides, so the
+       error response meets the load before it reaches the head, at the entry decision and
+       in the period. The slow reads take 40, 120 or 400 cycles. In ra_err_sweep_disable they
+       take 3,000 cycles and the testbench clears RA_CTRL.EN of hart 0 in six periods and
+       sets it 100 cycles later, so those periods end on the disable.
+     - Every load takes cause 5 with its address in tval and keeps its old register value,
+       and each line then reads without an error. On/off, at most one period ends at each
+       load. cp_ra_exit_bus_err (120 and 400 on st1), cp_ra_exit_disable.
+   * - ra_err_fence
+     - RA_CTRL of 1. Four steps of a store to a cold line, FENCE RW,RW, and a load of a
+       one-shot line, which misses after the fence has waited for the store's fill.
+     - The load takes cause 5 with its address in tval, and the store reads back. On/off.
+   * - atomic_bus_err
+     - Every register at its reset value. LR.D, SC.D without a reservation, SC.D after an
+       LR of another line, AMOADD.D and AMOSWAP.W on one-shot lines, each retried, then LR,
+       SC and AMOs on SLVERR and DECERR lines, the last one retried.
+     - LR takes cause 5 and AMOs take cause 7 with the address in tval and no register or
+       memory written (jc_core interface, Bus errors). An SC without a reservation fails, with
+       no trap or with cause 7, because the interface leaves open whether it reads its line.
+       After a one-shot fault LR and SC succeed and the AMO writes once. cp_bus_err_atomic.
+   * - errlog_va, errlog_pte_sfence, errlog_pte_rewalk
+     - Sv39 in S mode, a load of virtual page 0xC0005000, which maps another physical page.
+       The program arms a double flip in L1D data through the mailbox and a store of the
+       loaded word takes it. In the pte variants the leaf PTE of that page took a double
+       flip first, so the first load's walk takes cause 24, and the handler rewrites the PTE
+       whole, with SFENCE.VMA or (rewalk) with a fence and a wait, so the next load walks
+       again. On smt2 hart 1 touches no data memory.
+     - Each load takes cause 24 with its virtual address in tval. POISON_TRAP is logged with
+       the physical line of the data word (mailbox expectation, jc_core interface, Core
+       registers), and in the pte variants first with the PTE's line. The +poison_ok check
+       fails a POISON_TRAP at a line that no load or walk took. cp_poison_trap_translated,
+       cp_poison_data_after_walk.
 
 Back-invalidates that meet a fill or a waiting access
 -----------------------------------------------------
@@ -1343,6 +1416,14 @@ Cover points
    * - cp_wait_refused_parked
      - A DTLB miss refused a waiter slot while a parked slot of the waiter table pins a DTLB
        entry (ports of jc_mmu_wait, jc_wait_monitor.sv).
+   * - cp_ra_err_fill_before_entry, cp_ra_err_fill_in_period
+     - A data line read ends with an error response at most 32 cycles before a hart enters
+       runahead, and one ends while a hart runs ahead and no exit follows within 16 cycles
+       (ports and the runahead entry and exit, jc_fault_monitor.sv).
+   * - cp_poison_trap_translated, cp_poison_data_after_walk
+     - POISON_TRAP logged with the data line of a load whose virtual page differs from its
+       physical page, and such an event after one logged with a walk's PTE line (reference
+       model and ERR_LOG).
    * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
      - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
        24 (reference model and ERR_LOG).
@@ -1446,9 +1527,10 @@ Cover points
      - Each L1D tag error outcome.
    * - cp_parity_l1i, cp_parity_tlb
      - A parity error in the L1I and in each TLB.
-   * - cp_bus_err_fetch, cp_bus_err_load, cp_bus_err_io_load, cp_bus_err_walk
-     - A bus error on an L1I fill, a demand data fill, an I/O load and a PTE read, each
-       taken from the reference model's judgement of the access fault on the trace.
+   * - cp_bus_err_fetch, cp_bus_err_load, cp_bus_err_io_load, cp_bus_err_walk, cp_bus_err_atomic
+     - A bus error on an L1I fill, a demand data fill, an I/O load, a PTE read and the fill of
+       an SC or AMO, each taken from the reference model's judgement of the access fault on
+       the trace.
    * - cp_bus_err_pf, cp_bus_err_wb, cp_bus_err_io_st, cp_bus_err_st_fill
      - A bus error on a runahead prefetch, a write-back, an I/O store and the fill of a
        committed store, each taken from its event in ERR_LOG.
