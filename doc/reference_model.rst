@@ -179,11 +179,11 @@ know the cycle on which something happens, so the following rules apply.
 | Access fault from a bus error | Refused by default. After jc_ref_accept_bus_faults(1), an            |
 |                               | instruction access fault at a fetch, a load access fault at a load   |
 |                               | or LR, and a store access fault at an SC or AMO are accepted with    |
-|                               | the address as tval. Once the testbench has named                    |
-|                               | its failing read windows, an instruction access fault is accepted    |
-|                               | only with tval at the first part of the instruction whose line read  |
-|                               | fails. A line fails when one of its four beat addresses lies in a    |
-|                               | window.                                                              |
+|                               | the address as tval, and the SC or AMO then writes nothing. Once the |
+|                               | testbench has named its failing read windows, an instruction access  |
+|                               | fault is accepted only with tval at the first part of the            |
+|                               | instruction whose line read fails. A line fails when one of its four |
+|                               | beat addresses lies in a window.                                     |
 +-------------------------------+----------------------------------------------------------------------+
 | Store data                    | Only the bytes that st_mask selects are compared. st_addr is the     |
 |                               | virtual address.                                                     |
