@@ -404,7 +404,10 @@ Weaknesses found
 * A load refetched after an exit on RA_CTRL.EN cleared reads its line again if its L1D lookup
   comes within about four cycles of the last beat of a failed blocking fill, because the
   error reaches jc_lsu late, and with a one-shot error it then commits the data. Found by
-  reasoning, not by a test.
+  reasoning, not by a test. The ra_err_disable_near runs of make test-bus-errs, and a one-off
+  sweep of the same program with the fill ending 44 to 76 cycles after its address handshake
+  in steps of one cycle (33 cases, runahead on and off), passed. They do not show whether the
+  lookup fell inside that window.
 * A runahead prefetch that takes a one-shot error leaves the later demand read of the line to
   succeed, where the same program with runahead disabled takes cause 5. Found by reasoning,
   not by a test. The interface (Runahead seen from outside) asks for the same commit trace

@@ -279,7 +279,7 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - The bus error and error log cases below: younger loads and blocking loads whose line
        read fails while runahead is enabled, loads behind a fence, LR, SC and AMOs whose fill
-       fails, and poisoned loads under Sv39, 15 cases on st1 and 13 on smt2 in 48 runs.
+       fails, and poisoned loads under Sv39, 19 cases on st1 and 13 on smt2 in 56 runs.
    * - make test-tb
      - none
      - Self-test of the testbench models and port checkers, with one planted protocol
@@ -706,6 +706,12 @@ region whose reads take +axi_lat cycles.
      - Every load takes cause 5 with its address in tval and keeps its old register value,
        and each line then reads without an error. On/off, at most one period ends at each
        load. cp_ra_exit_bus_err (120 and 400 on st1), cp_ra_exit_disable.
+   * - ra_err_disable_near_58, ra_err_disable_near_62, ra_err_disable_near_66,
+       ra_err_disable_near_70 (st1)
+     - As ra_err_sweep, with the slow reads taking 58 to 70 cycles and RA_CTRL.EN of hart 0
+       cleared once in a period and set again 20 cycles later. The first load's fill fails
+       around the exit on the disable and the refetch of the load.
+     - As ra_err_sweep.
    * - ra_err_fence
      - RA_CTRL of 1. Four steps of a store to a cold line, FENCE RW,RW, and a load of a
        one-shot line, which misses after the fence has waited for the store's fill.

@@ -66,6 +66,10 @@ BUSERR_YOUNGER_AFTER := +memlat=500,+axi_lat=200
 BUSERR_SWEEP := +ra_ctrl=1,+axi_slverr_once_lo=80580000,+axi_slverr_once_hi=805a0000,$(BUSERR_SLOW),$(BUSERR_BLOCK)
 BUSERR_DISABLE := +axi_lat=3000,+ra_disable_mid=6,+ra_disable_gap=100
 
+# The first load's fill fails 58 to 70 cycles after its address handshake, around the exit that
+# the testbench's clear of RA_CTRL.EN causes and the refetch of the load
+BUSERR_DISABLE_NEAR := +ra_disable_mid=1,+ra_disable_gap=20
+
 # Loads behind FENCE RW,RW, each fence waiting for a store's fill, on lines that fail once
 BUSERR_FENCE := +ra_ctrl=1,$(BUSERR_ONCE),$(BUSERR_BLOCK)
 
@@ -91,6 +95,10 @@ BUSERR_ST1_CASES = \
   ra_err_sweep_120,$(call buserr_h0,ra_err_sweep),58,$(BUSERR_SWEEP),+axi_lat=120,+ra_block_periods_max=10,$(BUSERR_RA_CHECKS),@cover=cp_ra_exit_bus_err \
   ra_err_sweep_400,$(call buserr_h0,ra_err_sweep),59,$(BUSERR_SWEEP),+axi_lat=400,+ra_block_periods_max=10,$(BUSERR_RA_CHECKS),@cover=cp_ra_exit_bus_err \
   ra_err_sweep_disable,$(call buserr_h0,ra_err_sweep),60,$(BUSERR_SWEEP),$(BUSERR_DISABLE),+ra_block_periods_max=10,$(BUSERR_RA_CHECKS),@cover=cp_ra_exit_disable \
+  ra_err_disable_near_58,$(call buserr_h0,ra_err_sweep),66,$(BUSERR_SWEEP),+axi_lat=58,$(BUSERR_DISABLE_NEAR),+ra_block_periods_max=10,$(BUSERR_RA_CHECKS) \
+  ra_err_disable_near_62,$(call buserr_h0,ra_err_sweep),67,$(BUSERR_SWEEP),+axi_lat=62,$(BUSERR_DISABLE_NEAR),+ra_block_periods_max=10,$(BUSERR_RA_CHECKS) \
+  ra_err_disable_near_66,$(call buserr_h0,ra_err_sweep),68,$(BUSERR_SWEEP),+axi_lat=66,$(BUSERR_DISABLE_NEAR),+ra_block_periods_max=10,$(BUSERR_RA_CHECKS) \
+  ra_err_disable_near_70,$(call buserr_h0,ra_err_sweep),69,$(BUSERR_SWEEP),+axi_lat=70,$(BUSERR_DISABLE_NEAR),+ra_block_periods_max=10,$(BUSERR_RA_CHECKS) \
   ra_err_fence,$(call buserr_h0,ra_err_fence),61,$(BUSERR_FENCE),+ra_block_periods_max=4,$(BUSERR_RA_CHECKS) \
   atomic_bus_err,$(call buserr_h0,atomic_bus_err),62,$(BUSERR_ATOMIC),@cover=cp_bus_err_atomic
 
