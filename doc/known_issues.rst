@@ -347,6 +347,9 @@ verdicts below. From these parts and the previous landing's 141 CPU-minutes for 
 the whole of bash .ci/run is estimated at about 200 CPU-minutes, which is near the
 120-minute limit on two idle cores. That is an estimate, not a measurement.
 
+make test-bus-errs came after that run. With both models built it took 5.6 CPU-minutes and
+3.6 minutes of wall time at three jobs on the shared 8-core machine.
+
 Each top-level model build is a single Verilator run at -O1, and the jc_iq harnesses and
 the mutants' rebuilds of them are the largest unit costs. A mutant rebuilds its whole unit
 harness, as the C++ of a mutated model differs in most files. Building the unchanged parts
