@@ -57,7 +57,10 @@ the target reports them and does not fail on them.
   after the exit while the restarted load waits on it, commits the data of a second read of
   the line with no fault. With RA_CTRL.EN clear the same load takes cause 5 (interface, Bus
   errors, and Runahead seen from outside). The persist runs, whose lines fail on every read,
-  pass.
+  pass. In ra_err_younger_after the restarted load waits about 300 cycles at the head on the
+  read still in flight, with RA_CTRL of 1, and no period is entered for it (RA_ENTERED is 1),
+  so it seems not to be marked as waiting on that MSHR (jc_ra unit document, Miss marks and
+  MSHR ages).
 * make test-bus-errs: ra_err_fence and ra_err_fence_smt2 (seeds 61 and 81), with runahead on
   and off. The load behind FENCE RW,RW sends its line read before the fence commits (st1,
   cycle 1,648, ten cycles before the read of the older store's line that the fence waits for),
