@@ -671,7 +671,12 @@ Weaknesses found
     testbench takes the point.
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
-  * No run takes a bus error on the fill of an LR, SC or AMO.
+  * cp_poison_trap_translated and cp_poison_data_after_walk: the errlog runs of make
+    test-bus-errs, which alone reach them, fail while POISON_TRAP names the virtual address
+    (see Failing tests), and a failing run keeps no coverage data.
+  * No run takes a bus error on the fill of an SC, which the core never reads for an SC
+    (see Weaknesses found). make test-bus-errs takes them on LR and AMO fills
+    (cp_bus_err_atomic for the AMOs).
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line
   between the two would count against the access. The program's later loads of the line
