@@ -260,7 +260,9 @@ int System::check(unsigned index, const Slot& seen, std::string& error) {
       }
     }
   }
+  // The hart took an SC's or AMO's cause 7 from the trace (Hart::execute_amo), writing nothing
   unsigned bus_fault_kind = kNoBusFault;
+  if (commit.atomic_bus_fault) bus_fault_kind = kAtomicFault;
   if (walk_fault) {
     bus_fault_kind = kWalkFault;
     const uint32_t insn = fetch_walk ? 0 : commit.slot.insn;
