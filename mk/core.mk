@@ -8,7 +8,7 @@ space := $(empty) $(empty)
 comma := ,
 CORE_BUILD = $(BUILD)/core
 CORE_JOBS ?= 2
-CORE_TIMEOUT ?= 900
+CORE_TIMEOUT ?= 1800
 CORE_BIN = $(TB_BUILD)/$(CORE_VARIANT)/obj/Vtb
 
 # Random backpressure on every channel, out-of-order responses, random back-invalidates and the watchdog

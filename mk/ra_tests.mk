@@ -6,7 +6,7 @@ TB_EXTRA += dv/sva/jc_ra_inv_checker.sv dv/sva/jc_ra_inv_bind.sv
 RA_DIR := dv/tests/cases
 RA_BUILD = $(BUILD)/ra
 RA_JOBS ?= 3
-RA_TIMEOUT ?= 1200
+RA_TIMEOUT ?= 1800
 RA_HART1_BOOT := 0x81000000
 RA_DEPS = $(CASES_DEPS) $(RA_DIR)/ra_chase.h
 

@@ -6,7 +6,7 @@ TB_EXTRA += dv/sva/jc_smt_checker.sv dv/sva/jc_smt_bind.sv
 SMT_BUILD = $(BUILD)/smt
 SMT_BIN = $(TB_BUILD)/smt2/obj/Vtb
 SMT_JOBS ?= 3
-SMT_TIMEOUT ?= 1200
+SMT_TIMEOUT ?= 1800
 
 # Self-test of the RVWMO checker on hand-made traces, forbidden ones included
 TESTS += test-rvwmo

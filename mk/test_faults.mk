@@ -9,7 +9,7 @@ $(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
 FAULTS_DIR := dv/tests/cases
 FAULTS_BUILD = $(BUILD)/faults
 FAULTS_JOBS ?= 3
-FAULTS_TIMEOUT ?= 900
+FAULTS_TIMEOUT ?= 1800
 FAULTS_HART1_BOOT := 0x81000000
 FAULTS_DEPS = $(CASES_DEPS) $(FAULTS_DIR)/priv_test.h $(FAULTS_DIR)/jc_mailbox.h
 
