@@ -26,7 +26,8 @@ TB_PKGS := $(TB_DPI_PKG) dv/tb/jc_tb_pkg.sv dv/sva/jc_sva_pkg.sv
 TB_SVA := dv/sva/jc_axi_checker.sv dv/sva/jc_apb_checker.sv dv/sva/jc_bi_checker.sv
 TB_MODELS := dv/tb/jc_axi_mem.sv dv/tb/jc_bi_source.sv dv/tb/jc_irq_source.sv \
   dv/tb/jc_apb_driver.sv dv/tb/jc_trace_monitor.sv
-TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_fence_check.sv dv/tb/jc_tb.sv
+TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_fence_check.sv dv/tb/jc_fence_iso.sv \
+  dv/tb/jc_tb.sv
 
 # Monitors bound inside jc_core, which the self-test leaves out
 TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv dv/tb/jc_mmu_monitor.sv

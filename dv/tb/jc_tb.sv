@@ -282,6 +282,33 @@ module tb
       .bi_rsp_ready_i(bi_rsp_ready)
   );
 
+  jc_fence_iso #(
+      .NUM_HARTS(NUM_HARTS),
+      .SLOTS(SLOTS)
+  ) u_fence_iso (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .trc_valid_i(trc_valid),
+      .trc_hart_i(trc_hart),
+      .trc_insn_i(trc_insn),
+      .trc_trap_i(trc_trap),
+      .trc_intr_i(trc_intr),
+      .trc_cause_i(trc_cause),
+      .trc_st_valid_i(trc_st_valid),
+      .trc_st_addr_i(trc_st_addr),
+      .trc_st_data_i(trc_st_data),
+      .axi_arid_i(axi_arid),
+      .axi_araddr_i(axi_araddr),
+      .axi_arprot_i(axi_arprot),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_rid_i(axi_rid),
+      .axi_rlast_i(axi_rlast),
+      .axi_rvalid_i(axi_rvalid),
+      .axi_rready_i(axi_rready),
+      .irq_mtip_i(irq_mtip)
+  );
+
   jc_irq_source #(
       .NUM_HARTS(NUM_HARTS)
   ) u_irq (
@@ -1386,6 +1413,7 @@ module tb
   task automatic finish_test();
     int failed;
     failed = 0;
+    u_fence_iso.report();
     for (int h = 0; h < NUM_HARTS; h++) begin
       logic [63:0] value;
       value = u_trace.tohost_word[h];
@@ -1409,6 +1437,7 @@ module tb
     failed += u_core.u_fault_monitor.check();
     failed += take_check();
     failed += u_fence.finish_check();
+    failed += u_fence_iso.finish_check();
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
