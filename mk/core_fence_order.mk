@@ -62,5 +62,68 @@ fence-order-smt2-runs: core-model-smt2 $$(FO_ELFS)
 	@rm -rf $(FO_BUILD)/smt2
 	@$(call fo_run,smt2,$(SMT2_BIN),$(FO_SMT2_KNOWN),$(FO_SMT2_CASES)); echo $$? > $(FO_BUILD)/status.smt2
 
-test-fence-order: fence-order-runs fence-order-smt2-runs
-	@test "$$(cat $(FO_BUILD)/status.st1)" = 0 && test "$$(cat $(FO_BUILD)/status.smt2)" = 0
+
+
+# Fence isolation on smt2: hart 1 times FENCE, FENCE RW,RW, FENCE.I, SFENCE.VMA and a satp
+# write while hart 0 waits, then while hart 0 stores to cold lines of two L1D sets (st), stores,
+# fences and raises a flag each round (mp, mp18 on 18 lines), or still waits (idle, the control).
+# Hart 0's lines are read in FISO_FILL cycles (lat), or their reads wait behind write-backs whose
+# B the L2 holds for FISO_WB_HOLD cycles (wb). A median or a longest wait that grows by more than
+# FISO_BOUND fails the program. FENCE.I writes back every dirty line, hart 0's among them, into a
+# buffer that the held B responses keep full, so wb runs hart 1 without it (see the verification
+# plan, Fence isolation between harts).
+FISO_BUILD = $(BUILD)/fence_iso
+FISO_FILL := 1500
+FISO_BOUND := 300
+FISO_WB_HOLD := 6000
+FISO_IRQ_BOUND := 400
+FISO_HART0 := st: mp:-DFISO_MP mp18:-DFISO_MP,-DFISO_DATA_LINES=18 idle:-DFISO_IDLE
+FISO_HART1 := all:-DFISO_BOUND_KINDS=0x1f nofi18:-DFISO_NO_FENCE_I,-DFISO_BOUND_KINDS=0x1b,-DFISO_DATA_LINES=18 irq:-DFISO_IRQ,-DFISO_BOUND_KINDS=0
+fiso_elf = $(FISO_BUILD)/hart$(2)/fence_iso_$(1).elf
+
+$(foreach v,$(FISO_HART0),$(eval \
+$(call fiso_elf,$(word 1,$(subst :, ,$(v))),0): $(FO_SRC)/fence_iso.c $$$$(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call smt_link,0) $(subst $(comma), ,$(word 2,$(subst :, ,$(v)))) -o $$@ $$(CASES_START) $$<))
+$(foreach v,$(FISO_HART1),$(eval \
+$(call fiso_elf,$(word 1,$(subst :, ,$(v))),1): $(FO_SRC)/fence_iso.c $$$$(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call smt_link,1) -DFISO_BOUND=$(FISO_BOUND) $(subst $(comma), ,$(word 2,$(subst \
+	  :, ,$(v)))) -o $$@ $$(CASES_START) $$<))
+
+FISO_ELFS = $(foreach v,st mp mp18 idle,$(call fiso_elf,$(v),0)) $(foreach v,all nofi18 irq,$(call fiso_elf,$(v),1))
+
+# Every run prints the medians and longest waits that hart 1 stores to the report window, and
+# counts the fences of hart 1 that met a read of a line that hart 0 stored to (cp_fence_iso_*)
+FISO_ARGS := +fiso,+fiso_hart=1,+fiso_report_lo=0200e000,+fiso_report_hi=0200e100,+memlat=100,+bi_rate=0
+FISO_LAT := +axi_lat_lo=82010000,+axi_lat_hi=82020000,+axi_lat=$(FISO_FILL)
+FISO_WB := +axi_b_hold_lo=82010000,+axi_b_hold_hi=82020000,+axi_b_hold=$(FISO_WB_HOLD)
+FISO_MET := +fiso_expect_kinds=1f,+fiso_expect_met=5
+FISO_IRQ := +mtimecmp1=4e20,+mtip_width=600,+mtip_period=2347,+fiso_irq_bound=$(FISO_IRQ_BOUND),+fiso_expect_irq=12
+fiso_case = $(1),$(call fiso_elf,$(2),0),$(3),+elf1=$(call fiso_elf,$(4),1),$(FISO_ARGS),$(5)
+FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)) \
+  $(call fiso_case,iso_lat_mp,mp,2,all,$(FISO_LAT)$(comma)$(FISO_MET)) \
+  $(call fiso_case,iso_wb_mp,mp18,3,nofi18,$(FISO_WB)) \
+  $(call fiso_case,iso_irq_st,st,4,irq,$(FISO_LAT)$(comma)$(FISO_IRQ)) \
+  $(call fiso_case,iso_lat_idle,idle,5,all,$(FISO_LAT))
+
+# Runs that fail on faults of the core, named in the known issues: a fence of hart 1 waits for
+# hart 0's store fills through the shared fence sequencer (design review row 46: iso_lat_mp,
+# iso_wb_mp), the FENCE.I clean waits for hart 0's store MSHRs and holds hart 1's interrupts
+# (row 47: iso_lat_st, iso_irq_st), and single fences of hart 1 wait about as long as one of hart
+# 0's fills although hart 0 runs no fence (iso_lat_st)
+FISO_KNOWN ?= iso_lat_st iso_lat_mp iso_wb_mp iso_irq_st
+
+COVERAGE_RUNS += fence-iso-runs
+COVERAGE_DATA += $(FISO_BUILD)/smt2
+
+.PHONY: fence-iso-runs fence-iso-programs
+fence-iso-programs: $$(FISO_ELFS)
+
+fence-iso-runs: core-model-smt2 $$(FISO_ELFS)
+	@rm -rf $(FISO_BUILD)/smt2
+	@$(PYTHON) dv/scripts/core_test.py --name test-fence-order-iso --bin $(SMT2_BIN) --work $(FISO_BUILD)/smt2 \
+	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) --plusarg=+max_cycles=1000000 $(addprefix --known=,$(FISO_KNOWN)) \
+	  $(FISO_CASES); echo $$? > $(FISO_BUILD)/status.smt2
+
+test-fence-order: fence-order-runs fence-order-smt2-runs fence-iso-runs
+	@test "$$(cat $(FO_BUILD)/status.st1)" = 0 && test "$$(cat $(FO_BUILD)/status.smt2)" = 0 && \
+	  test "$$(cat $(FISO_BUILD)/status.smt2)" = 0
