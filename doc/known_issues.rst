@@ -46,6 +46,54 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
+* make test-fence-order: iso_lat_st, iso_lat_mp, iso_wb_mp and iso_irq_st (smt2, seeds 1 to 4,
+  see the verification plan, Fence isolation between harts). Each is listed in FISO_KNOWN. Hart
+  1's fences are timed with two reads of cycle, first while hart 0 waits and then while hart 0
+  stores to lines whose reads take 1,500 cycles (lat) or wait behind a write-back whose B the
+  L2 holds for 6,000 cycles (wb). The bound is 300 cycles of growth for each median and each
+  longest wait. Every value that the runs check is right. The figures are those that the
+  programs reported in make test-fence-order:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run
+       - Fence of hart 1
+       - Median, hart 0 waiting and storing
+       - Longest, hart 0 waiting and storing
+     * - iso_lat_st
+       - FENCE.I
+       - 116 and 1,765
+       - 949 and 3,069
+     * - iso_lat_st
+       - FENCE, FENCE RW,RW, SFENCE.VMA, satp write
+       - 26 and 23, 21 and 22, 33 and 39, 23 and 23
+       - 115 and 1,339, 109 and 1,135, 44 and 921, 112 and 1,115
+     * - iso_lat_mp
+       - FENCE, FENCE RW,RW, FENCE.I, SFENCE.VMA, satp write
+       - 26 and 1,439, 21 and 1,520, 116 and 1,624, 33 and 1,465, 23 and 1,356
+       - 115 and 1,467, 109 and 1,532, 949 and 1,699, 44 and 1,496, 112 and 1,368
+     * - iso_wb_mp
+       - FENCE, SFENCE.VMA, satp write
+       - 22 and 40, 23 and 65, 24 and 81
+       - 124 and 5,937, 24 and 5,951, 108 and 5,918
+
+  In iso_lat_mp and iso_wb_mp hart 0 runs a fence after each store, and every fence kind of
+  hart 1 waits about as long as hart 0's fill (design review row 46). In iso_lat_st hart 0 runs
+  no fence, and hart 1's FENCE.I waits for hart 0's fills at the median (design review row 47).
+  iso_irq_st runs hart 1's FENCE.I beside the stores of iso_lat_st with a 600-cycle timer pulse
+  every 2,347 cycles: of 18 pulses, 5 fell without being taken and one was taken after 584
+  cycles, against the 400 cycles of the bound, and all 5 missed pulses rose during a FENCE.I
+  with one of hart 0's store fills open (design review row 47). iso_lat_idle, the same
+  programs with hart 0 still waiting, passes (medians 26 and 22, 21 and 21, 116 and 113, 33
+  and 34, 23 and 23).
+* make test-fence-order: iso_lat_st also shows that single FENCE, FENCE RW,RW, SFENCE.VMA and
+  satp writes of hart 1 wait up to 1,339 cycles, although hart 0 runs no fence and hart 1 has
+  only stores that hit outstanding. No design review row covers it. Why is not visible at the
+  ports. The jc_dc document (Store drain) gives one queue, in order, for the drains of both
+  harts, in which a drain that retries sends every younger drain back, so a drain of hart 0
+  that finds every MSHR busy with hart 0's stores would hold hart 1's drain until one of hart
+  0's fills ends. That cause is inferred from the documents, not shown.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -421,10 +469,21 @@ Weaknesses found
 * A fence's drain is the first step of the fence sequencer that both harts share, so a
   FENCE, FENCE.I, SFENCE.VMA or satp write of one hart waits while the other hart's drain
   waits for the fill of a store's line, hundreds of cycles or longer behind a write-back or
-  back-invalidate of that line (design review row 46).
+  back-invalidate of that line (design review row 46). iso_lat_mp and iso_wb_mp of make
+  test-fence-order fail on it (see Failing tests).
 * The FENCE.I clean waits for the installs of the MSHRs that hold stores of either hart, so
   a store of the other hart whose read waits behind a write-back holds the fencing hart's
-  interrupts for that write-back and a line read (design review row 47).
+  interrupts for that write-back and a line read (design review row 47). iso_lat_st and
+  iso_irq_st of make test-fence-order fail on it (see Failing tests).
+* The fence isolation runs of make test-fence-order judge growth against a run of the same
+  programs with hart 0 waiting, by 15 samples per kind, so a fault that delays fewer than one
+  fence in 15 passes the median check and is caught only by the longest wait. The wb run
+  leaves FENCE.I out, because its write-back of hart 0's dirty lines waits for the held B
+  responses, which the interface allows. The testbench sees a read of hart 0's line only from
+  its AR handshake, so in the wb run a fence that waits while the read is held inside the
+  core behind a write-back is not counted as met, and no cover point is required there. The
+  runs have no back-invalidates, so the wait behind a back-invalidate that row 46 names is not
+  run.
 * The store fill wait (architecture document, Memory ordering, rule 4) was reviewed after it
   was built, not before (design review rows 46 to 50).
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
@@ -644,6 +703,12 @@ Weaknesses found
     testbench takes the point.
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
+  * cp_fence_iso_fence, cp_fence_iso_fence_rw, cp_fence_iso_fence_i, cp_fence_iso_sfence,
+    cp_fence_iso_satp and cp_fence_iso_irq_fence_i are hit only by iso_lat_st, iso_lat_mp,
+    iso_wb_mp and iso_irq_st of make test-fence-order, which fail (see Failing tests), and
+    coverage counts passing runs only. Their logs give the counts: in iso_lat_st and
+    iso_lat_mp 14 or 15 of the 30 fences of each kind met a store fill of hart 0, and in
+    iso_irq_st 5 pulses rose during a FENCE.I with a fill open.
   * No run takes a bus error on the fill of an LR, SC or AMO.
 * The runs of make test-bi-progress measure an AMO, an LR/SC loop, a fetch and a walk at an
   I/O store after a FENCE that follows them, not at their commit, so a read of the line

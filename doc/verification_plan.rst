@@ -250,7 +250,8 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - A store to a cold line, an ordering instruction and an I/O store, with the line taken
        back after each read and with a slow read of it (see `Store order before an I/O
-       write`_).
+       write`_), and four smt2 runs of one hart's fences and interrupts beside the other
+       hart's slow store fills (see `Fence isolation between harts`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -282,7 +283,7 @@ run, and a run passes only on the testbench's PASS line.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
 FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, FAULTS_KNOWN,
-BIP_KNOWN with BIP_SMT2_KNOWN and FO_KNOWN with FO_SMT2_KNOWN). A listed run is still run and
+BIP_KNOWN with BIP_SMT2_KNOWN and FO_KNOWN with FO_SMT2_KNOWN and FISO_KNOWN). A listed run is still run and
 reported, but does not fail the target. Every entry names its fault in a comment and in the
 known issues.
 
@@ -744,6 +745,78 @@ operation before they commit, and those runs check that rule.
 cp_fence_mark_held counts only the first condition. A mark that passes on the second, after a
 back-invalidate took X back with the store written to memory, has no cover point. It shows
 in the run's log line (not held, memory holding the store), as in sc_rl_bi on st1.
+
+Fence isolation between harts
+-----------------------------
+
+A hart is not disturbed by the other hart. The architecture document (Memory ordering, rules
+4 to 6) makes FENCE, SFENCE.VMA, a satp write and FENCE.I wait for the drain of their own
+hart's stores only, and the jc_core interface document (Ordering kept by the core) names the
+L1D reads of lines that hold a committed store of the fence's own hart. make test-fence-order
+runs fence_iso.c (dv/tests/cases) on smt2 for this. Hart 1 stores nothing that misses. In
+each round it runs FENCE and FENCE RW,RW, each between a load of hart 0's flag and a load of
+the data line that the flag names, FENCE.I over an instruction that it has just written and
+then calls, a satp write to one of two roots and SFENCE.VMA after it has moved the root's
+gigapage leaf to the other page. After the satp write and the SFENCE.VMA it reads, through
+mstatus.MPRV with MPP set to S, a word whose value tells which page is mapped. It times each
+fence with two reads of cycle, first for 15 rounds while hart 0 spins on a load (the run with
+hart 0 idle), then for 15 rounds while hart 0 stores to 32 lines of two L1D sets (0x30 and
+0x31) that hart 1 never uses. It then stores the median and the longest wait of each kind to
+the report window, which the testbench prints, and fails with 0x1000 plus bit k when the median
+of kind k (0 FENCE, 1 FENCE RW,RW, 2 FENCE.I, 3 SFENCE.VMA, 4 satp write) grew by more than 300
+cycles and bit 8 + k when its longest wait did, or with 0x200 plus the kind on a wrong value.
+The longest wait catches a fault that delays only a few fences, which the median does not.
+
+The bound comes from what the specification lets one hart cost the other at a fence: the
+shared issue slots and L1D banks, and for FENCE.I the write-back of every dirty line of the
+L1D, here at most the 16 lines of hart 0's two sets, 80 bus cycles with no backpressure
+plus their B responses. None of them grows with hart 0's read latency. 300 cycles is a fifth
+of the 1,500-cycle fill, so a fence that waits for most of one of hart 0's fills exceeds it. The interrupt bound adds the interface's 100 cycles (Interrupts) to
+that same write-back of a FENCE.I, which holds interrupts off, and stays below the
+1,500-cycle fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 46 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - iso_lat_st
+     - Hart 0 stores one doubleword per line in a loop. Reads of its lines take 1,500 cycles
+       (+axi_lat), so its MSHRs stay full of store fills. Seed 1.
+     - Each of hart 1's five medians grows by at most 300 cycles. The FENCE.I code, the
+       translated words and the message-passing data are right. At least 5 fences of each
+       kind meet a read of a line that hart 0 stored to (cp_fence_iso_fence,
+       cp_fence_iso_fence_rw, cp_fence_iso_fence_i, cp_fence_iso_sfence,
+       cp_fence_iso_satp).
+   * - iso_lat_mp
+     - As iso_lat_st, but each round of hart 0 stores the data line, runs FENCE W,W, FENCE
+       RW,RW or FENCE in turn and stores the round to the flag, so hart 0 reaches a fence
+       with a store whose read takes 1,500 cycles (design review row 46). Seed 2.
+     - As iso_lat_st, and each message passes: the data line that the flag names holds the
+       flag's round or a later round of that line.
+   * - iso_wb_mp
+     - As iso_lat_mp on 18 lines (9 per set) and without hart 1's FENCE.I, with reads of
+       the lines at the 100-cycle miss latency and the B of their write-backs held 6,000
+       cycles (+axi_b_hold). Nine lines share the eight ways of a set, so a line is mostly
+       evicted shortly before hart 0 stores to it again, and the store's read waits behind
+       the write-back of its line. Seed 3.
+     - The four medians and longest waits of hart 1 grow by at most 300 cycles, and the
+       values are right. A read that waits before its AR handshake is not seen at the
+       ports, so the cover points are counted but not required.
+   * - iso_irq_st
+     - As iso_lat_st, with hart 1 running only its FENCE.I round with the timer interrupt
+       enabled, until it has taken 12 interrupts beside hart 0's stores. MTIP of hart 1 rises
+       every 2,347 cycles for 600 cycles, and the handler waits for its fall (design review
+       row 47). Seed 4.
+     - Every pulse is taken within 400 cycles of its rise, none falls first, and at least
+       one pulse rises during a FENCE.I with a store fill of hart 0 open
+       (cp_fence_iso_irq_fence_i).
+   * - iso_lat_idle
+     - The control: hart 1 as in iso_lat_st, hart 0 waiting through both phases. Seed 5.
+     - As iso_lat_st, without the cover points. It shows that the two phases differ by
+       less than the bound when hart 0 stores nothing.
 
 Corner cases
 ------------
@@ -1415,6 +1488,14 @@ Cover points
      - A mark of make test-fence-order passes while the L2 counts the store's line as held
        by the core and memory does not hold the store yet. Taken at the ports, at the mark's
        AW handshake.
+   * - cp_fence_iso_fence, cp_fence_iso_fence_rw, cp_fence_iso_fence_i, cp_fence_iso_sfence,
+       cp_fence_iso_satp
+     - A FENCE, FENCE RW,RW, FENCE.I, SFENCE.VMA or satp write of hart 1 waits while a read
+       of a line to which hart 0 has committed a store is open. Taken at the ports, from the
+       hart's previous commit to the fence's commit (see `Fence isolation between harts`_).
+   * - cp_fence_iso_irq_fence_i
+     - A timer pulse of hart 1 rises during its FENCE.I, with a read of a line that hart 0
+       stored to open at the rise, and is not taken before the FENCE.I commits.
    * - cp_wb_after_wb
      - A write-back held because its line has an earlier write-back waiting for B. Taken at
        the ports, as a write-back of a line within 64 cycles after the held B of its last one.
