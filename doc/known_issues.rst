@@ -46,11 +46,6 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-bus-errs: errlog_va, errlog_pte_sfence and errlog_pte_rewalk, and each on smt2
-  (seeds 51 to 53 and 71 to 73). A poisoned load in S mode under Sv39 takes cause 24 correctly,
-  but POISON_TRAP is logged with the load's virtual byte address (0xc00051c8) in ERR_ADDR,
-  where the interface (Core registers, ERR_LOG) gives the physical line (0x800041c0). The
-  walk's own POISON_TRAP names the PTE's physical line as it should.
 * make test-bus-errs: ra_err_younger_before, ra_err_younger_during and ra_err_younger_after,
   and each on smt2 (seeds 54 to 56 and 74 to 76). With runahead on, a load younger than the
   blocking load whose one-shot demand read fails before the entry decision, in the period, or
@@ -738,9 +733,6 @@ Weaknesses found
     coverage counts passing runs only. Their logs give the counts: in iso_lat_st and
     iso_lat_mp 14 or 15 of the 30 fences of each kind met a store fill of hart 0, and in
     iso_irq_st 5 pulses rose during a FENCE.I with a fill open.
-  * cp_poison_trap_translated and cp_poison_data_after_walk: the errlog runs of make
-    test-bus-errs, which alone reach them, fail while POISON_TRAP names the virtual address
-    (see Failing tests), and a failing run keeps no coverage data.
   * No run takes a bus error on the fill of an SC, which the core never reads for an SC
     (see Weaknesses found). make test-bus-errs takes them on LR and AMO fills
     (cp_bus_err_atomic for the AMOs).
