@@ -48,6 +48,7 @@ module jc_rob_checker #(
     input logic [NUM_HARTS-1:0] lsu_hold_req_i,
     input logic [NUM_HARTS-1:0] hold_ack_o,
     input logic [NUM_HARTS-1:0] drain_req_o,
+    input logic [NUM_HARTS-1:0] drain_done_i,
     input logic dc_clean_req_o,
     input logic dc_clean_done_i,
     input logic ic_inval_req_o,
@@ -303,6 +304,16 @@ module jc_rob_checker #(
     $error("jc_rob_checker: fence done without its request");
   end
 
+  // A fence claims the sequencer only after its own hart's stores have drained
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_fence_drain
+    a_fence_own_drain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(drain_req_o[h]) |-> $past(drain_done_i[h]))
+    else begin
+      failures++;
+      $error("jc_rob_checker: hart %0d started a fence before its stores drained", h);
+    end
+  end
+
   // Branch resolution never arrives for a hart flushed in the same cycle
   a_res_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -349,7 +360,8 @@ module jc_rob_sel_checker #(
     input logic [NUM_HARTS*3-1:0] lanes_o,
     input logic [NUM_HARTS-1:0] br_o,
     input logic [NUM_HARTS-1:0] flush_o,
-    input logic [NUM_HARTS-1:0] start_o
+    input logic [NUM_HARTS-1:0] start_o,
+    input logic [NUM_HARTS-1:0] drained_i
 );
 
   localparam int SLOTS = 4;
@@ -404,6 +416,8 @@ module jc_rob_sel_checker #(
     `JC_SEL_ASSERT(a_blocked_idle,
                    blocked_i[h] |-> mask_o[h*SLOTS+:SLOTS] == '0 && lanes_o[h*3+:3] == '0 && !flush_o[h],
                    $sformatf("blocked hart %0d commits", h))
+    `JC_SEL_ASSERT(a_start_drained, start_o[h] |-> drained_i[h],
+                   $sformatf("hart %0d claims the fence sequencer before its own stores have drained", h))
   end
   `JC_SEL_ASSERT(a_four_lanes, lanes_all <= 4'd4, $sformatf("%0d lanes in one cycle", lanes_all))
   `JC_SEL_ASSERT(a_one_branch, branches <= 4'd1 && $onehot0(br_o), "two branches commit in one cycle")

@@ -930,8 +930,14 @@ module jc_rob #(
   wire [NH-1:0] br_used;
   wire [NH-1:0] fl_used;
   wire [NH-1:0] start;
+  wire [NH-1:0] fence_wait;
   wire [NH*ROB_SLOT_W-1:0] first;
   wire [NH-1:0] fpf;
+
+  // A fence starts from its second cycle at the head, when drain_done_i covers the store
+  // committed just before it
+  reg [NH-1:0] fence_wait_q;
+  wire [NH-1:0] fence_drained = fence_wait_q & drain_done_i;
 
   jc_rob_sel #(
       .NUM_HARTS(NUM_HARTS)
@@ -954,6 +960,7 @@ module jc_rob #(
       .irq_empty_i(irq_empty),
       .eng_idle_i (eng_idle),
       .eng_done_i (eng_done),
+      .drained_i  (fence_drained),
       .csr_flush_i(csr_flush),
       .csr_fence_i(csr_fence),
       .exit_i     (ra_exit_req_i),
@@ -964,6 +971,7 @@ module jc_rob #(
       .br_o       (br_used),
       .flush_o    (fl_used),
       .start_o    (start),
+      .wait_o     (fence_wait),
       .first_o    (first),
       .fpf_o      (fpf)
   );
@@ -1085,10 +1093,12 @@ module jc_rob #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q <= {NH{1'b0}};
+      fence_wait_q <= {NH{1'b0}};
       hold_ack_q <= {NH{1'b0}};
       ra_head_q <= {NH{1'b0}};
       prio_q <= {HART_W{1'b0}};
     end else begin
+      fence_wait_q <= fence_wait;
       for (h = 0; h < NH; h = h + 1) begin
         flush_pend_q[h] <= (flush_pend_q[h] || fl_used[h]) && !fl_out[h];
         // Grant a hold only in a cycle that decides no flush of the hart

@@ -18,6 +18,7 @@ module jc_rob_pick (
     irq_empty_i,
     eng_idle_i,
     eng_done_i,
+    drained_i,
     csr_flush_i,
     csr_fence_i,
     exit_i,
@@ -32,6 +33,7 @@ module jc_rob_pick (
     br_o,
     flush_o,
     start_o,
+    wait_o,
     first_o,
     fpf_o
 );
@@ -58,6 +60,7 @@ module jc_rob_pick (
   input wire irq_empty_i;
   input wire eng_idle_i;
   input wire eng_done_i;
+  input wire drained_i;
   input wire csr_flush_i;
   input wire csr_fence_i;
   input wire exit_i;
@@ -72,6 +75,7 @@ module jc_rob_pick (
   output reg br_o;
   output reg flush_o;
   output reg start_o;
+  output reg wait_o;
   output reg [ROB_SLOT_W-1:0] first_o;
   output wire fpf_o;
 
@@ -155,6 +159,7 @@ module jc_rob_pick (
     br_o = 1'b0;
     flush_o = 1'b0;
     start_o = 1'b0;
+    wait_o = 1'b0;
     if (blocked_i) begin
       act_o = ACT_NONE;
     end else if (ra_i) begin
@@ -187,10 +192,14 @@ module jc_rob_pick (
         flush_o = 1'b1;
       end
     end else if (any_i && f_cmp && f_serial) begin
+      // Claim the shared sequencer only once the hart's own stores have drained, so that
+      // a fence never waits for the other hart's store fills.
       if (f_fence && !eng_done_i) begin
-        if (eng_idle_i && start_ok_i) begin
+        if (eng_idle_i && start_ok_i && drained_i) begin
           act_o   = ACT_START;
           start_o = 1'b1;
+        end else begin
+          wait_o = 1'b1;
         end
       end else if (lane_ok && (flush_ok_i || !f_flush)) begin
         act_o   = ACT_SERIAL;

@@ -21,6 +21,7 @@ module jc_rob_sel #(
     irq_empty_i,
     eng_idle_i,
     eng_done_i,
+    drained_i,
     csr_flush_i,
     csr_fence_i,
     exit_i,
@@ -31,6 +32,7 @@ module jc_rob_sel #(
     br_o,
     flush_o,
     start_o,
+    wait_o,
     first_o,
     fpf_o
 );
@@ -61,6 +63,7 @@ module jc_rob_sel #(
   input wire [NUM_HARTS-1:0] irq_empty_i;
   input wire eng_idle_i;
   input wire [NUM_HARTS-1:0] eng_done_i;
+  input wire [NUM_HARTS-1:0] drained_i;
   input wire [NUM_HARTS-1:0] csr_flush_i;
   input wire [NUM_HARTS-1:0] csr_fence_i;
   input wire [NUM_HARTS-1:0] exit_i;
@@ -71,6 +74,7 @@ module jc_rob_sel #(
   output wire [NUM_HARTS-1:0] br_o;
   output wire [NUM_HARTS-1:0] flush_o;
   output wire [NUM_HARTS-1:0] start_o;
+  output wire [NUM_HARTS-1:0] wait_o;
   output wire [NUM_HARTS*ROB_SLOT_W-1:0] first_o;
   output wire [NUM_HARTS-1:0] fpf_o;
 
@@ -83,6 +87,7 @@ module jc_rob_sel #(
   wire a_br;
   wire a_flush;
   wire a_start;
+  wire a_wait;
   wire [ROB_SLOT_W-1:0] a_first;
   wire a_fpf;
 
@@ -103,6 +108,7 @@ module jc_rob_sel #(
   reg a_irq;
   reg a_irq_empty;
   reg a_eng_done;
+  reg a_drained;
   reg a_csr_flush;
   reg a_csr_fence;
   reg a_exit;
@@ -125,6 +131,7 @@ module jc_rob_sel #(
     a_irq = 1'b0;
     a_irq_empty = 1'b0;
     a_eng_done = 1'b0;
+    a_drained = 1'b0;
     a_csr_flush = 1'b0;
     a_csr_fence = 1'b0;
     a_exit = 1'b0;
@@ -147,6 +154,7 @@ module jc_rob_sel #(
         a_irq = irq_i[h];
         a_irq_empty = irq_empty_i[h];
         a_eng_done = eng_done_i[h];
+        a_drained = drained_i[h];
         a_csr_flush = csr_flush_i[h];
         a_csr_fence = csr_fence_i[h];
         a_exit = exit_i[h];
@@ -173,6 +181,7 @@ module jc_rob_sel #(
       .irq_empty_i(a_irq_empty),
       .eng_idle_i (eng_idle_i),
       .eng_done_i (a_eng_done),
+      .drained_i  (a_drained),
       .csr_flush_i(a_csr_flush),
       .csr_fence_i(a_csr_fence),
       .exit_i     (a_exit),
@@ -187,6 +196,7 @@ module jc_rob_sel #(
       .br_o       (a_br),
       .flush_o    (a_flush),
       .start_o    (a_start),
+      .wait_o     (a_wait),
       .first_o    (a_first),
       .fpf_o      (a_fpf)
   );
@@ -201,6 +211,7 @@ module jc_rob_sel #(
       wire b_br;
       wire b_flush;
       wire b_start;
+      wire b_wait;
       wire [ROB_SLOT_W-1:0] b_first;
       wire b_fpf;
 
@@ -222,6 +233,7 @@ module jc_rob_sel #(
           .irq_empty_i(irq_empty_i[b]),
           .eng_idle_i (eng_idle_i),
           .eng_done_i (eng_done_i[b]),
+          .drained_i  (drained_i[b]),
           .csr_flush_i(csr_flush_i[b]),
           .csr_fence_i(csr_fence_i[b]),
           .exit_i     (exit_i[b]),
@@ -236,6 +248,7 @@ module jc_rob_sel #(
           .br_o       (b_br),
           .flush_o    (b_flush),
           .start_o    (b_start),
+          .wait_o     (b_wait),
           .first_o    (b_first),
           .fpf_o      (b_fpf)
       );
@@ -247,6 +260,7 @@ module jc_rob_sel #(
       assign br_o = prio_i[0] ? {a_br, b_br} : {b_br, a_br};
       assign flush_o = prio_i[0] ? {a_flush, b_flush} : {b_flush, a_flush};
       assign start_o = prio_i[0] ? {a_start, b_start} : {b_start, a_start};
+      assign wait_o = prio_i[0] ? {a_wait, b_wait} : {b_wait, a_wait};
       assign first_o = prio_i[0] ? {a_first, b_first} : {b_first, a_first};
       assign fpf_o = prio_i[0] ? {a_fpf, b_fpf} : {b_fpf, a_fpf};
     end else begin : g_one
@@ -256,6 +270,7 @@ module jc_rob_sel #(
       assign br_o    = a_br;
       assign flush_o = a_flush;
       assign start_o = a_start;
+      assign wait_o  = a_wait;
       assign first_o = a_first;
       assign fpf_o   = a_fpf;
     end

@@ -20,6 +20,7 @@ module jc_rob_sel_formal (
     input logic [1:0] irq_empty_i,
     input logic eng_idle_i,
     input logic [1:0] eng_done_i,
+    input logic [1:0] drained_i,
     input logic [1:0] csr_flush_i,
     input logic [1:0] csr_fence_i,
     input logic [1:0] exit_i,
@@ -37,6 +38,7 @@ module jc_rob_sel_formal (
   logic [1:0] br;
   logic [1:0] flush;
   logic [1:0] start;
+  logic [1:0] waiting;
   logic [3:0] first;
   logic [1:0] fpf;
 
@@ -61,6 +63,7 @@ module jc_rob_sel_formal (
       .irq_empty_i(irq_empty_i),
       .eng_idle_i(eng_idle_i),
       .eng_done_i(eng_done_i),
+      .drained_i(drained_i),
       .csr_flush_i(csr_flush_i),
       .csr_fence_i(csr_fence_i),
       .exit_i(exit_i),
@@ -71,6 +74,7 @@ module jc_rob_sel_formal (
       .br_o(br),
       .flush_o(flush),
       .start_o(start),
+      .wait_o(waiting),
       .first_o(first),
       .fpf_o(fpf)
   );
@@ -111,6 +115,10 @@ module jc_rob_sel_formal (
       assert (!(act[h*3+:3] == A_RUN || act[h*3+:3] == A_SERIAL) || lanes[h*3+:3] == taken[h]);
       // A hart that acts at the head commits one slot
       assert (act[h*3+:3] != A_SERIAL || taken[h] <= 3'd1);
+      // A fence starts only after the hart's own drain, and a waiting fence starts nothing
+      assert (!start[h] || drained_i[h]);
+      assert (!(start[h] && waiting[h]));
+      assert (!waiting[h] || (mask[h*SLOTS+:SLOTS] == '0 && !flush[h]));
       // Nothing of a blocked hart
       assert (!blocked_i[h] || (mask[h*SLOTS+:SLOTS] == '0 && lanes[h*3+:3] == '0 && !flush[h]));
     end

@@ -42,6 +42,7 @@ bind jc_rob jc_rob_checker #(
     .lsu_hold_req_i(lsu_hold_req_i),
     .hold_ack_o(hold_ack_o),
     .drain_req_o(drain_req_o),
+    .drain_done_i(drain_done_i),
     .dc_clean_req_o(dc_clean_req_o),
     .dc_clean_done_i(dc_clean_done_i),
     .ic_inval_req_o(ic_inval_req_o),

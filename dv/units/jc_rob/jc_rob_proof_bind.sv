@@ -15,7 +15,8 @@ bind jc_rob jc_rob_sel_checker #(
     .lanes_o  (u_sel.lanes_o),
     .br_o     (u_sel.br_o),
     .flush_o  (u_sel.flush_o),
-    .start_o  (u_sel.start_o)
+    .start_o  (u_sel.start_o),
+    .drained_i(u_sel.drained_i)
 );
 
 bind jc_rob jc_rob_csr_checker #(
