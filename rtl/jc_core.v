@@ -671,6 +671,7 @@ module jc_core #(
   wire [NUM_HARTS-1:0] rob_hold_ack;
   wire [NUM_HARTS-1:0] rob_drain_req;
   wire rob_dc_clean_req;
+  wire [HART_W-1:0] rob_dc_clean_hart;
   wire rob_ic_inval_req;
   wire rob_sfence_req;
   wire [HART_W-1:0] rob_sfence_hart;
@@ -1760,6 +1761,7 @@ module jc_core #(
       .ptw_rsp_miss_o(dc_ptw_rsp_miss),
       .ptw_rsp_poison_o(dc_ptw_rsp_poison),
       .clean_req_i(rob_dc_clean_req),
+      .clean_hart_i(rob_dc_clean_hart),
       .clean_done_o(dc_clean_done),
       .fill_valid_o(dc_fill_valid),
       .fill_mshr_o(dc_fill_mshr),
@@ -2013,6 +2015,7 @@ module jc_core #(
       .drain_req_o(rob_drain_req),
       .drain_done_i(lsu_drain_done),
       .dc_clean_req_o(rob_dc_clean_req),
+      .dc_clean_hart_o(rob_dc_clean_hart),
       .dc_clean_done_i(dc_clean_done),
       .ic_inval_req_o(rob_ic_inval_req),
       .ic_inval_done_i(fe_fencei_done),

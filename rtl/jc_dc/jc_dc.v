@@ -81,6 +81,7 @@ module jc_dc #(
     ptw_rsp_miss_o,
     ptw_rsp_poison_o,
     clean_req_i,
+    clean_hart_i,
     clean_done_o,
     fill_valid_o,
     fill_mshr_o,
@@ -237,6 +238,7 @@ module jc_dc #(
 
   // FENCE.I clean
   input wire clean_req_i;
+  input wire [HART_W-1:0] clean_hart_i;
   output wire clean_done_o;
 
   // MSHR view for jc_ra and the counters
@@ -475,6 +477,7 @@ module jc_dc #(
   wire [MSHR_N-1:0] done_err_vec;
   wire [MSHR_N-1:0] done_bi_vec;
   wire [MSHR_N-1:0] store_pend;
+  wire [NUM_HARTS*MSHR_N-1:0] store_hart;
   wire [MSHR_N-1:0] has_store;
   wire fevt_valid;
   wire [APB_ERR_EVT_W-1:0] fevt_code;
@@ -720,6 +723,7 @@ module jc_dc #(
       .alloc_vec_o      (mshr_alloc_o),
       .alloc_pf_o       (mshr_alloc_pf_o),
       .store_pend_o     (store_pend),
+      .store_hart_o     (store_hart),
       .has_store_o      (has_store),
       .fill_wait_o      (dr_fill_wait_o),
       .pf_issued_o      (evt_pf_issued_o),
@@ -1043,12 +1047,25 @@ module jc_dc #(
       .prot_pause_o    (prot_pause)
   );
 
+  // Store MSHRs of the fencing hart. FENCE.I orders only the hart's own stores before its
+  // fetches, so the other hart's slow fills do not hold the clean.
+  reg [MSHR_N-1:0] clean_pend;
+  integer clean_h;
+  always @(*) begin
+    clean_pend = {MSHR_N{1'b0}};
+    for (clean_h = 0; clean_h < NUM_HARTS; clean_h = clean_h + 1) begin
+      if (clean_hart_i == clean_h[HART_W-1:0]) begin
+        clean_pend = store_pend & store_hart[clean_h*MSHR_N+:MSHR_N];
+      end
+    end
+  end
+
   jc_dc_clean u_clean (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clean_req_i  (clean_req_i),
       .clean_done_o (clean_done_o),
-      .store_pend_i (store_pend),
+      .store_pend_i (clean_pend),
       .dirty_sets_i (dirty_sets),
       .wbb_unsent_i (wbb_unsent),
       .cl_valid_o   (cl_valid),

@@ -69,6 +69,7 @@ module jc_dc_mshr #(
     alloc_vec_o,
     alloc_pf_o,
     store_pend_o,
+    store_hart_o,
     has_store_o,
     fill_wait_o,
     pf_issued_o,
@@ -173,6 +174,7 @@ module jc_dc_mshr #(
   output reg [MSHR_N-1:0] alloc_vec_o;
   output reg [NUM_HARTS*MSHR_N-1:0] alloc_pf_o;
   output wire [MSHR_N-1:0] store_pend_o;
+  output wire [NUM_HARTS*MSHR_N-1:0] store_hart_o;
   output wire [MSHR_N-1:0] has_store_o;
   output reg [NUM_HARTS-1:0] fill_wait_o;
   output reg [NUM_HARTS*2-1:0] pf_issued_o;
@@ -212,6 +214,7 @@ module jc_dc_mshr #(
   wire [MSHR_N-1:0] rd_ok;
 
   genvar entry;
+  genvar st_g;
   generate
     for (entry = 0; entry < MSHR_N; entry = entry + 1) begin : g_view
       wire [DC_MS_W-1:0] st = state_q[entry];
@@ -234,6 +237,9 @@ module jc_dc_mshr #(
       assign mark_o[entry] = mark_q[entry];
       assign err_o[entry] = err_q[entry];
       assign store_pend_o[entry] = active[entry] && has_store[entry];
+      for (st_g = 0; st_g < NUM_HARTS; st_g = st_g + 1) begin : g_store_hart
+        assign store_hart_o[st_g*MSHR_N+entry] = st_hart_q[entry][st_g];
+      end
       assign has_store_o[entry] = has_store[entry];
     end
   endgenerate

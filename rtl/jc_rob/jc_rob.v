@@ -109,6 +109,7 @@ module jc_rob #(
     drain_req_o,
     drain_done_i,
     dc_clean_req_o,
+    dc_clean_hart_o,
     dc_clean_done_i,
     ic_inval_req_o,
     ic_inval_done_i,
@@ -314,6 +315,7 @@ module jc_rob #(
   output wire [NH-1:0] drain_req_o;
   input wire [NH-1:0] drain_done_i;
   output wire dc_clean_req_o;
+  output wire [HART_W-1:0] dc_clean_hart_o;
   input wire dc_clean_done_i;
   output wire ic_inval_req_o;
   input wire ic_inval_done_i;
@@ -1191,6 +1193,7 @@ module jc_rob #(
       .drain_req_o      (drain_req_o),
       .drain_done_i     (drain_done_i),
       .dc_clean_req_o   (dc_clean_req_o),
+      .dc_clean_hart_o  (dc_clean_hart_o),
       .dc_clean_done_i  (dc_clean_done_i),
       .ic_inval_req_o   (ic_inval_req_o),
       .ic_inval_done_i  (ic_inval_done_i),

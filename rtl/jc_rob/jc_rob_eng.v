@@ -22,6 +22,7 @@ module jc_rob_eng #(
     drain_req_o,
     drain_done_i,
     dc_clean_req_o,
+    dc_clean_hart_o,
     dc_clean_done_i,
     ic_inval_req_o,
     ic_inval_done_i,
@@ -62,6 +63,7 @@ module jc_rob_eng #(
   output wire [NUM_HARTS-1:0] drain_req_o;
   input wire [NUM_HARTS-1:0] drain_done_i;
   output wire dc_clean_req_o;
+  output wire [HART_W-1:0] dc_clean_hart_o;
   input wire dc_clean_done_i;
   output wire ic_inval_req_o;
   input wire ic_inval_done_i;
@@ -189,6 +191,7 @@ module jc_rob_eng #(
 
   assign idle_o = (phase_q == ENG_IDLE);
   assign dc_clean_req_o = (phase_q == ENG_CLEAN);
+  assign dc_clean_hart_o = hart_q;
   assign ic_inval_req_o = (phase_q == ENG_INVAL);
   assign sfence_req_o = (phase_q == ENG_TLB);
   assign sfence_hart_o = hart_q;

@@ -218,6 +218,7 @@ module jc_dc_bench
   logic ptw_rsp_err;
   logic ptw_rsp_miss;
   logic clean_req;
+  logic clean_hart;
   logic clean_done;
   logic fill_valid;
   logic [3:0] fill_mshr;
@@ -316,6 +317,7 @@ module jc_dc_bench
       .ptw_rsp_err_o     (ptw_rsp_err),
       .ptw_rsp_miss_o    (ptw_rsp_miss),
       .clean_req_i       (clean_req),
+      .clean_hart_i      (clean_hart),
       .clean_done_o      (clean_done),
       .fill_valid_o      (fill_valid),
       .fill_mshr_o       (fill_mshr),
@@ -650,6 +652,7 @@ module jc_dc_bench
       .ptw_rsp_err_i    (ptw_rsp_err),
       .ptw_rsp_miss_i   (ptw_rsp_miss),
       .clean_req_i      (clean_req),
+      .clean_hart_i     (clean_hart),
       .clean_done_i     (clean_done),
       .rd_valid_i       (dc_rd_valid),
       .rd_ready_i       (dc_rd_ready),

@@ -549,6 +549,7 @@ task automatic drive_idle();
   lk_wr_mask <= '0;
   ptw_valid <= 1'b0;
   clean_req <= 1'b0;
+  clean_hart <= 1'b0;
   bi_req_valid <= 1'b0;
   bi_rsp_ready <= 1'b1;
   for (int t = 0; t < 16; t++) open_tag[t] = 1'b0;
@@ -767,6 +768,7 @@ task automatic drive();
     clean_out = 1'b1;
     clean_hold = 1'b0;
     clean_req <= 1'b1;
+    clean_hart <= NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
   end
 
   // Back-invalidates from the L2, one per line

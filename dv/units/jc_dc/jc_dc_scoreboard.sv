@@ -90,6 +90,7 @@ module jc_dc_scoreboard #(
     input logic ptw_rsp_err_i,
     input logic ptw_rsp_miss_i,
     input logic clean_req_i,
+    input logic clean_hart_i,
     input logic clean_done_i,
 
     // Bus side
@@ -160,6 +161,7 @@ module jc_dc_scoreboard #(
     logic [7:0] value;
     longint unsigned t_may;   // first cycle in which a reader can see it
     longint unsigned t_must;  // a reader that starts in this cycle or later sees it or a newer one
+    int store_hart;           // hart of a committed store, -1 for any other write
   } write_t;
 
   write_t hist[longint][$];
@@ -217,11 +219,12 @@ module jc_dc_scoreboard #(
   endfunction
 
   function automatic void add_write(longint a, logic [7:0] v, longint unsigned t_may,
-                                    longint unsigned t_must);
+                                    longint unsigned t_must, int store_hart = -1);
     write_t w;
     w.value = v;
     w.t_may = t_may;
     w.t_must = t_must;
+    w.store_hart = store_hart;
     hist[a].push_back(w);
     // Fold writes that no reader in flight can still see into the base
     while (hist[a].size() > 48 && hist[a][1].t_must + 4000 < cyc) begin
@@ -509,6 +512,7 @@ module jc_dc_scoreboard #(
 
   bit clean_on = 1'b0;
   longint unsigned clean_t;
+  int clean_hart;
 
   function automatic void disturb(int h, logic [33:0] line);
     if (resv[h].valid && resv[h].addr[39:6] == line && !resv[h].disturbed) begin
@@ -957,7 +961,7 @@ module jc_dc_scoreboard #(
         if (dr_done_sq_idx_i != s.sq)
           fail($sformatf("store done for SQ %0d, the oldest handed over is SQ %0d", dr_done_sq_idx_i, s.sq));
         for (int i = 0; i < 8; i++)
-          if (s.mask[i]) add_write(longint'({s.addr[39:3], 3'd0}) + i, s.data[8*i+:8], cyc - 1, cyc);
+          if (s.mask[i]) add_write(longint'({s.addr[39:3], 3'd0}) + i, s.data[8*i+:8], cyc - 1, cyc, int'(s.hart));
         for (int h = 0; h < NUM_HARTS; h++) if (h != s.hart) disturb(h, s.addr[39:6]);
         n_stores++;
         pass();
@@ -1092,7 +1096,9 @@ module jc_dc_scoreboard #(
     end
   endtask
 
-  // FENCE.I clean: every write performed before the request is in the L2 at the done pulse
+  // FENCE.I clean: every write performed before the request is in the L2 at the done pulse,
+  // except that a store of the other hart may still wait in an MSHR, so for it an older
+  // value is accepted as well
   task automatic observe_clean();
     if (clean_done_i) begin
       if (!clean_on) fail("clean done with no request");
@@ -1103,6 +1109,9 @@ module jc_dc_scoreboard #(
           for (int k = 0; k < hist[a].size(); k++) if (hist[a][k].t_must <= clean_t) k0 = k;
           // A poisoned word leaves as read, so its line is not compared
           if (k0 < 0 || !image.exists(a) || poison_ever.exists(a >> 6)) continue;
+          while (k0 >= 0 && hist[a][k0].store_hart >= 0 && hist[a][k0].store_hart != clean_hart) k0--;
+          if (k0 < 0 && (!base.exists(a) || base[a] == image[a])) continue;
+          if (k0 < 0) k0 = 0;
           begin
             bit found = 1'b0;
             for (int k = k0; k < hist[a].size(); k++) if (hist[a][k].value == image[a]) found = 1'b1;
@@ -1120,6 +1129,7 @@ module jc_dc_scoreboard #(
     end else if (clean_req_i && !clean_on) begin
       clean_on = 1'b1;
       clean_t = cyc;
+      clean_hart = int'(clean_hart_i);
     end
   endtask
 

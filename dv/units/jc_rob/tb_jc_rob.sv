@@ -198,6 +198,7 @@ package tb_jc_rob_pkg;
     logic [NH-1:0] drain_req_o;
     logic [NH-1:0] drain_done_i;
     logic dc_clean_req_o;
+    logic [HART_W-1:0] dc_clean_hart_o;
     logic dc_clean_done_i;
     logic ic_inval_req_o;
     logic ic_inval_done_i;
@@ -2287,6 +2288,8 @@ package tb_jc_rob_pkg;
             count[C_FENCE_IRQ]++;
         end else if (eng_wait > 0) eng_wait--;
         if (dc_clean_req_o) fence_step(1, 0);
+        if (dc_clean_req_o && eng_owner >= 0 && db.exists(eng_owner) && int'(dc_clean_hart_o) != db[eng_owner].hart)
+          fail($sformatf("uid %0d: L1D clean names hart %0d", eng_owner, dc_clean_hart_o));
         if (ic_inval_req_o) fence_step(2, 0);
         if (sfence_req_o) fence_step(3, 0);
         if (eng_wait == 0) begin
@@ -3161,6 +3164,7 @@ module tb_jc_rob #(
   logic dc_clean_req_o, dc_clean_done_i, ic_inval_req_o, ic_inval_done_i;
   logic sfence_req_o, sfence_all_addr_o, sfence_all_asid_o, sfence_done_i;
   logic [HART_W-1:0] sfence_hart_o;
+  logic [HART_W-1:0] dc_clean_hart_o;
   logic [XLEN-1:0] sfence_vaddr_o;
   logic [ASID_W-1:0] sfence_asid_o;
   logic [NH-1:0] sleep_o;
@@ -3302,6 +3306,7 @@ module tb_jc_rob #(
       .drain_req_o(drain_req_o),
       .drain_done_i(drain_done_i),
       .dc_clean_req_o(dc_clean_req_o),
+      .dc_clean_hart_o(dc_clean_hart_o),
       .dc_clean_done_i(dc_clean_done_i),
       .ic_inval_req_o(ic_inval_req_o),
       .ic_inval_done_i(ic_inval_done_i),
@@ -3421,6 +3426,7 @@ module tb_jc_rob #(
     env.hold_ack_o = hold_ack_o;
     env.drain_req_o = drain_req_o;
     env.dc_clean_req_o = dc_clean_req_o;
+    env.dc_clean_hart_o = dc_clean_hart_o;
     env.ic_inval_req_o = ic_inval_req_o;
     env.sfence_req_o = sfence_req_o;
     env.sfence_all_addr_o = sfence_all_addr_o;
