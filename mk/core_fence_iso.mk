@@ -1,0 +1,43 @@
+# Fence latency of hart 1 while a store of hart 0 waits for a slow line, on smt2
+
+FI_BUILD = $(BUILD)/fence_iso
+FI_SRC := dv/tests/cases
+
+# What hart 1 times: FENCE, FENCE.I, SFENCE.VMA and a satp write while hart 0 waits in a FENCE,
+# and FENCE.I while hart 0 waits in a load (clean)
+FI_KINDS := fence:1 fence_i:2 sfence:3 satp:4 clean:5
+FI_NAMES := $(foreach k,$(FI_KINDS),$(word 1,$(subst :, ,$(k))))
+FI_SLOW_LINE := 80700000
+fi_link = $(RISCV_PREFIX)gcc $(CD_CFLAGS) -UJC_HART -DJC_HART=$(1) \
+  -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$(1)) -Wl,--section-start=.slow=0x$(FI_SLOW_LINE)
+
+$(foreach k,$(FI_KINDS),$(eval \
+$(FI_BUILD)/hart%/fence_iso_$(word 1,$(subst :, ,$(k))).elf: $(FI_SRC)/fence_iso.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call fi_link,$$*) -DKIND=$(word 2,$(subst :, ,$(k))) -o $$@ $$(CD_START) $$<))
+
+FI_ELFS = $(foreach h,0 1,$(foreach n,$(FI_NAMES),$(FI_BUILD)/hart$(h)/fence_iso_$(n).elf))
+
+# Reads of hart 0's line take 1,500 cycles, with no back-invalidate and no backpressure, so
+# that hart 1's bound of 100 cycles is far below the wait
+FI_ARGS := +memlat=100,+bi_rate=0,+axi_lat_lo=$(FI_SLOW_LINE),+axi_lat_hi=80700040,+axi_lat=1500
+fi_elf = $(FI_BUILD)/hart$(2)/fence_iso_$(1).elf
+FI_CASES = $(foreach n,$(FI_NAMES),fence_iso_$(n),$(call fi_elf,$(n),0),1,+elf1=$(call fi_elf,$(n),1),$(FI_ARGS))
+
+# Runs that fail on a fault of the core, named in the known issues. None fails now.
+FI_KNOWN ?=
+
+TESTS += test-fence-iso
+COVERAGE_RUNS += fence-iso-runs
+COVERAGE_DATA += $(FI_BUILD)/smt2
+
+.PHONY: test-fence-iso fence-iso-runs fence-iso-programs
+fence-iso-programs: $$(FI_ELFS)
+
+fence-iso-runs: core-model-smt2 $$(FI_ELFS)
+	@rm -rf $(FI_BUILD)/smt2
+	@$(PYTHON) dv/scripts/core_test.py --name test-fence-iso --bin $(SMT2_BIN) --work $(FI_BUILD)/smt2 \
+	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) --plusarg=+max_cycles=200000 \
+	  $(addprefix --known=,$(FI_KNOWN)) $(FI_CASES); echo $$? > $(FI_BUILD)/status
+
+test-fence-iso: fence-iso-runs
+	@test "$$(cat $(FI_BUILD)/status)" = 0
