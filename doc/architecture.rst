@@ -262,14 +262,17 @@ both harts at the same moment, when it is written to the L1D.
    core, so an agent that reads the line after a later I/O access of the hart gets the
    store through a back-invalidate. A store whose fill failed is dropped and reported by
    err_irq_o (BUS_ST_FILL). Loads of the hart still take the store's bytes from the MSHR
-   before the last beat. Rules 5 to 7 wait for the same condition.
+   before the last beat. Rules 5 to 7 wait for the same condition. A fence (rules 4 to 6)
+   claims the fence sequencer that both harts share only once its own hart's stores have
+   drained, so it never waits for the fills of the other hart's stores.
 5. SFENCE.VMA and satp writes wait at the ROB head for the hart's stores to drain, so
    walks read the new PTEs. They then invalidate the hart's TLB and walk cache entries
    and advance the hart's translation generation. Every walk carries the generation it
    started under, and a walk that finishes under an older one fills nothing.
-6. FENCE.I waits for the hart's stores to drain. jc_dc then writes back every dirty
-   line, which stays valid and clean, the L1I is invalidated, and any L1I fill in flight
-   is not installed. The hart then refetches.
+6. FENCE.I waits for the hart's stores to drain. jc_dc then waits for the installs of the
+   lines that hold stores of the hart, writes back every dirty line, which stays valid and
+   clean, the L1I is invalidated, and any L1I fill in flight is not installed. The hart
+   then refetches.
 7. LR, SC and AMOs execute at the ROB head after the hart's stores drain, as a locked
    read-modify-write in jc_dc. The reservation is cleared by SC, a trap, the eviction of
    the line, the invalidation of the line by a back-invalidate, and a store, SC or AMO of

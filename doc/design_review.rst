@@ -513,9 +513,12 @@ test-mem those of the memory rows.
        sequencer that both harts share, so a FENCE, FENCE.I, SFENCE.VMA or satp write of
        hart 1 that has no stores waits for hart 0's fill.
      - Medium
-     - Not fixed. A fence should wait at its ROB head for its own hart's drain before it
-       claims the shared sequencer. Listed in the known issues.
-     - No test measures one hart's fence latency against the other's misses.
+     - Fixed. A fence waits at its ROB head for its own hart's drain before it claims the
+       shared sequencer.
+     - make test-fence-iso (fence_iso_fence, fence_iso_fence_i, fence_iso_sfence,
+       fence_iso_satp): hart 1's operation takes at most 100 cycles inside hart 0's
+       1,500-cycle fill wait. All four failed before the fix and pass. The read behind a
+       write-back or back-invalidate is not run.
    * - 47
      - The FENCE.I clean waits until every MSHR that held merged stores at its start has
        installed its line, of both harts. A store of the other hart whose read waits
@@ -523,9 +526,11 @@ test-mem those of the memory rows.
        write-back and a whole line read, which the interface's reason for the hold-off
        does not cover.
      - Medium
-     - Not fixed. The clean needs to wait only for the MSHRs that hold stores of the
-       fencing hart. Listed in the known issues.
-     - No test sets up this case.
+     - Fixed. The clean waits only for the MSHRs that hold stores of the fencing hart,
+       which jc_rob names on ``dc_clean_hart_o``.
+     - fence_iso_clean in make test-fence-iso: hart 1's FENCE.I takes at most 100 cycles
+       while hart 0's store waits 1,500 cycles for its line. It failed before the fix and
+       passes. The read behind a write-back is not run.
    * - 48
      - The architecture and the interface said that the L2 has given the line once the
        store's fill wait ends, which is false when the fill ends with a bus error.

@@ -826,7 +826,9 @@ Ordering kept by the core
   committed store of their hart has received its last R beat (or an error response). So no
   I/O write or read that follows them reaches the bus while the L2 has not yet given the
   core a line that the hart has written, except a line whose read failed. The store into
-  such a line is dropped and reported by err_irq_o (BUS_ST_FILL).
+  such a line is dropped and reported by err_irq_o (BUS_ST_FILL). Only the hart's own
+  stores count, so a read whose line holds only stores of the other hart does not hold these
+  instructions back, unless they access that line themselves.
 
 Requirements on the L2
 ----------------------

@@ -418,13 +418,10 @@ Weaknesses found
   that the interface now states.
 * The smt2 runs of sv39_store_burst take about 70 seconds each, the longest of make
   test-faults.
-* A fence's drain is the first step of the fence sequencer that both harts share, so a
-  FENCE, FENCE.I, SFENCE.VMA or satp write of one hart waits while the other hart's drain
-  waits for the fill of a store's line, hundreds of cycles or longer behind a write-back or
-  back-invalidate of that line (design review row 46).
-* The FENCE.I clean waits for the installs of the MSHRs that hold stores of either hart, so
-  a store of the other hart whose read waits behind a write-back holds the fencing hart's
-  interrupts for that write-back and a line read (design review row 47).
+* The jc_dc scoreboard accepts an older value at a FENCE.I clean for every byte whose last
+  write before the clean is a store of the other hart, because such a store may still wait
+  in an MSHR. A store of the other hart that was written to a dirty line before the clean is
+  therefore not checked there.
 * The store fill wait (architecture document, Memory ordering, rule 4) was reviewed after it
   was built, not before (design review rows 46 to 50).
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after

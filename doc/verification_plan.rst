@@ -251,6 +251,10 @@ run, and a run passes only on the testbench's PASS line.
      - A store to a cold line, an ordering instruction and an I/O store, with the line taken
        back after each read and with a slow read of it (see `Store order before an I/O
        write`_).
+   * - make test-fence-iso
+     - smt2
+     - One hart's fence latency while the other hart's store waits for a slow line (see
+       `Fences of one hart beside the other hart's stores`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -744,6 +748,33 @@ operation before they commit, and those runs check that rule.
 cp_fence_mark_held counts only the first condition. A mark that passes on the second, after a
 back-invalidate took X back with the store written to memory, has no cover point. It shows
 in the run's log line (not held, memory holding the store), as in sc_rl_bi on st1.
+
+Fences of one hart beside the other hart's stores
+-------------------------------------------------
+
+A fence waits only for its own hart's stores (architecture document, Memory ordering, rule
+4). make test-fence-iso runs fence_iso.S (dv/tests/cases) on smt2 with no back-invalidates
+and no backpressure. Hart 0 stores to a cold line whose reads take 1,500 cycles (+axi_lat)
+and then waits for the line. Hart 1 has no stores and times one operation with mcycle. It
+runs the operation once before hart 0 starts, so that its code is fetched, and again 200
+cycles after hart 0's store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - fence_iso_fence, fence_iso_fence_i, fence_iso_sfence, fence_iso_satp
+     - Hart 0 waits in a FENCE rw,rw. Hart 1 runs FENCE rw,rw, FENCE.I, SFENCE.VMA or a
+       write of zero to satp.
+     - Hart 1's operation takes fewer than 100 cycles and lies inside hart 0's wait (from
+       hart 0's mcycle before the FENCE to its mcycle after it), which lasts at least 1,000
+       cycles.
+   * - fence_iso_clean
+     - Hart 0 waits in a load of the stored line, with no fence. Hart 1 runs FENCE.I.
+     - As above, hart 0's wait ending with the load.
 
 Corner cases
 ------------

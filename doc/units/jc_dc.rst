@@ -334,13 +334,16 @@ the acceptance and for the B responses.
 FENCE.I clean
 -------------
 
-``clean_req_i`` starts a clean. jc_rob raises it only after the hart's stores have drained.
-jc_dc first waits
-until every MSHR that held merged stores at the start has installed its line, then visits
+``clean_req_i`` starts a clean for the FENCE.I of hart ``clean_hart_i``. jc_rob raises it
+only after the hart's stores have drained. jc_dc first waits until every MSHR that held
+merged stores of that hart at the start has installed its line, then visits
 every set with a dirty line, copies each dirty line into the write-back buffer and marks it
 clean, and finally waits until jc_biu has taken every write-back in the buffer.
 ``clean_done_o`` then pulses. Because jc_biu holds every read of a line whose write-back it has taken until
-the B response, an L1I miss after ``clean_done_o`` reads the new data.
+the B response, an L1I miss after ``clean_done_o`` reads the new data. The clean does not wait
+for an MSHR that holds only stores of the other hart, because FENCE.I orders only the
+fencing hart's own stores before its fetches. Such a line is written back by this clean only
+if it is installed before the walk passes its set.
 
 Locked accesses
 ---------------
@@ -838,6 +841,10 @@ valid and ready are both high, and a valid is held with its payload until then.
      - 1
      - ``dc_clean_req_o``: write back every dirty line. Level, held until the done pulse and
        dropped after it.
+   * - clean_hart_i
+     - in
+     - H
+     - ``dc_clean_hart_o``: the hart of the FENCE.I, steady while ``clean_req_i`` is high.
    * - clean_done_o
      - out
      - 1

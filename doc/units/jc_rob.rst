@@ -228,7 +228,10 @@ in mie, whatever mstatus.MIE and mideleg say, and the hart then fetches the next
 or takes the interrupt.
 
 FENCE (and FENCE.TSO), FENCE.I and SFENCE.VMA run one at a time on a sequencer shared by
-both harts, when they are complete at the head:
+both harts. Such an instruction waits at the head until its hart's ``drain_done_i`` is high
+from its second cycle there on, and only then claims the sequencer, so that a fence of one
+hart never waits for the fills of the other hart's stores. The drain step below still checks
+``drain_done_i`` and normally ends in its first cycle. The steps are:
 
 .. list-table::
    :header-rows: 1
@@ -740,10 +743,10 @@ Ports
      - drain the hart's committed stores; no committed store of the hart is left, and none
        waits in an MSHR for its fill
      - level
-   * - ``dc_clean_req_o``, ``dc_clean_done_i``
-     - out, in
-     - 1, 1
-     - write back every dirty L1D line; done pulse
+   * - ``dc_clean_req_o``, ``dc_clean_hart_o``, ``dc_clean_done_i``
+     - out, out, in
+     - 1, 1, 1
+     - write back every dirty L1D line for the FENCE.I of that hart; done pulse
      - request level until done
    * - ``ic_inval_req_o``, ``ic_inval_done_i``
      - out, in

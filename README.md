@@ -72,6 +72,7 @@ it stands.
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
 | a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark | st1 10 of 10 and smt2 10 of 10 pass | `make test-fence-order` |
+| one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load | smt2 5 of 5 pass, each in fewer than 100 cycles | `make test-fence-iso` |
 | bus errors on a blocking load in runahead, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, reset between clock edges with an APB read open | st1 11 of 11 and smt2 10 of 10 pass | `make test-faults` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
 | injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections, 17 pass | `make inject SEED=7` |
