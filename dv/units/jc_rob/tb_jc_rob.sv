@@ -3008,14 +3008,14 @@ package tb_jc_rob_pkg;
       p_mst = 0;
       p_handler = 0;
       p_hold_irq = 100;
-      p_hold_race = 100;
+      p_hold_race = 500;
       p_fence_irq = 300;
       p_mipsw = 1000;
       p_scene = 2;
       p_stall = 2;
       p_stall_irq = 0;
       p_fson = 850;
-      p_wide = 30;
+      p_wide = 80;
       case (phase)
         1: begin
           p_csr   = 120;
