@@ -418,6 +418,10 @@ Weaknesses found
   that the interface now states.
 * The smt2 runs of sv39_store_burst take about 70 seconds each, the longest of make
   test-faults.
+* The jc_rob bench requires each seed to see at least one trap at an address that no PC can
+  hold and one hold request raced by an interrupt line. Both are drawn at random, and seed 20
+  of seeds 1 to 30 (12,000 cycles) sees no raced hold on its one-hart instance, so a seed
+  outside make test-jc_rob's list can fail on its counts alone.
 * The jc_dc scoreboard accepts an older value at a FENCE.I clean for every byte whose last
   write before the clean is a store of the other hart, because such a store may still wait
   in an MSHR. A store of the other hart that was written to a dirty line before the clean is
