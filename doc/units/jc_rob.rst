@@ -229,7 +229,7 @@ or takes the interrupt.
 
 FENCE (and FENCE.TSO), FENCE.I and SFENCE.VMA run one at a time on a sequencer shared by
 both harts. Such an instruction waits at the head until its hart's ``drain_done_i`` is high
-from its second cycle there on, and only then claims the sequencer, so that a fence of one
+in its second cycle there or later, and only then claims the sequencer, so that a fence of one
 hart never waits for the fills of the other hart's stores. The drain step below still checks
 ``drain_done_i`` and normally ends in its first cycle. The steps are:
 
