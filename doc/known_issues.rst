@@ -490,15 +490,6 @@ Weaknesses found
   that the interface now states.
 * The smt2 runs of sv39_store_burst take about 70 seconds each, the longest of make
   test-faults.
-* A fence's drain is the first step of the fence sequencer that both harts share, so a
-  FENCE, FENCE.I, SFENCE.VMA or satp write of one hart waits while the other hart's drain
-  waits for the fill of a store's line, hundreds of cycles or longer behind a write-back or
-  back-invalidate of that line (design review row 46). iso_lat_mp and iso_wb_mp of make
-  test-fence-order fail on it (see Failing tests).
-* The FENCE.I clean waits for the installs of the MSHRs that hold stores of either hart, so
-  a store of the other hart whose read waits behind a write-back holds the fencing hart's
-  interrupts for that write-back and a line read (design review row 47). iso_lat_st and
-  iso_irq_st of make test-fence-order fail on it (see Failing tests).
 * The fence isolation runs of make test-fence-order judge growth against a run of the same
   programs with hart 0 waiting, by 15 samples per kind, so a fault that delays fewer than one
   fence in 15 passes the median check and is caught only by the longest wait. The wb run
@@ -508,6 +499,14 @@ Weaknesses found
   core behind a write-back is not counted as met, and no cover point is required there. The
   runs have no back-invalidates, so the wait behind a back-invalidate that row 46 names is not
   run.
+* The jc_rob bench requires each seed to see at least one trap at an address that no PC can
+  hold and one hold request raced by an interrupt line. Both are drawn at random, and seed 20
+  of seeds 1 to 30 (12,000 cycles) sees no raced hold on its one-hart instance, so a seed
+  outside make test-jc_rob's list can fail on its counts alone.
+* The jc_dc scoreboard accepts an older value at a FENCE.I clean for every byte whose last
+  write before the clean is a store of the other hart, because such a store may still wait
+  in an MSHR. A store of the other hart that was written to a dirty line before the clean is
+  therefore not checked there.
 * The store fill wait (architecture document, Memory ordering, rule 4) was reviewed after it
   was built, not before (design review rows 46 to 50).
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after

@@ -111,6 +111,7 @@ module jc_rob #(
     drain_req_o,
     drain_done_i,
     dc_clean_req_o,
+    dc_clean_hart_o,
     dc_clean_done_i,
     ic_inval_req_o,
     ic_inval_done_i,
@@ -318,6 +319,7 @@ module jc_rob #(
   output wire [NH-1:0] drain_req_o;
   input wire [NH-1:0] drain_done_i;
   output wire dc_clean_req_o;
+  output wire [HART_W-1:0] dc_clean_hart_o;
   input wire dc_clean_done_i;
   output wire ic_inval_req_o;
   input wire ic_inval_done_i;
@@ -941,8 +943,14 @@ module jc_rob #(
   wire [NH-1:0] br_used;
   wire [NH-1:0] fl_used;
   wire [NH-1:0] start;
+  wire [NH-1:0] fence_wait;
   wire [NH*ROB_SLOT_W-1:0] first;
   wire [NH-1:0] fpf;
+
+  // A fence starts from its second cycle at the head, when drain_done_i covers the store
+  // committed just before it
+  reg [NH-1:0] fence_wait_q;
+  wire [NH-1:0] fence_drained = fence_wait_q & drain_done_i;
 
   jc_rob_sel #(
       .NUM_HARTS(NUM_HARTS)
@@ -965,6 +973,7 @@ module jc_rob #(
       .irq_empty_i(irq_empty),
       .eng_idle_i (eng_idle),
       .eng_done_i (eng_done),
+      .drained_i  (fence_drained),
       .csr_flush_i(csr_flush),
       .csr_fence_i(csr_fence),
       .exit_i     (ra_exit_req_i),
@@ -975,6 +984,7 @@ module jc_rob #(
       .br_o       (br_used),
       .flush_o    (fl_used),
       .start_o    (start),
+      .wait_o     (fence_wait),
       .first_o    (first),
       .fpf_o      (fpf)
   );
@@ -1096,10 +1106,12 @@ module jc_rob #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q <= {NH{1'b0}};
+      fence_wait_q <= {NH{1'b0}};
       hold_ack_q <= {NH{1'b0}};
       ra_head_q <= {NH{1'b0}};
       prio_q <= {HART_W{1'b0}};
     end else begin
+      fence_wait_q <= fence_wait;
       for (h = 0; h < NH; h = h + 1) begin
         flush_pend_q[h] <= (flush_pend_q[h] || fl_used[h]) && !fl_out[h];
         // Grant a hold only in a cycle that decides no flush of the hart
@@ -1192,6 +1204,7 @@ module jc_rob #(
       .drain_req_o      (drain_req_o),
       .drain_done_i     (drain_done_i),
       .dc_clean_req_o   (dc_clean_req_o),
+      .dc_clean_hart_o  (dc_clean_hart_o),
       .dc_clean_done_i  (dc_clean_done_i),
       .ic_inval_req_o   (ic_inval_req_o),
       .ic_inval_done_i  (ic_inval_done_i),
