@@ -922,7 +922,7 @@ Fences of one hart beside the other hart's stores
 -------------------------------------------------
 
 A fence waits only for its own hart's stores (architecture document, Memory ordering, rule
-4). make test-fence-iso runs fence_iso.S (dv/tests/cases) on smt2 with no back-invalidates
+4). make test-fence-iso runs fence_hold.S (dv/tests/cases) on smt2 with no back-invalidates
 and no backpressure. Hart 0 stores to a cold line whose reads take 1,500 cycles (+axi_lat)
 and then waits for the line. Hart 1 has no stores and times one operation with mcycle. It
 runs the operation once before hart 0 starts, so that its code is fetched, and again 200
@@ -935,13 +935,13 @@ cycles after hart 0's store.
    * - Test
      - Stimulus
      - Check
-   * - fence_iso_fence, fence_iso_fence_i, fence_iso_sfence, fence_iso_satp
+   * - fence_hold_fence, fence_hold_fence_i, fence_hold_sfence, fence_hold_satp
      - Hart 0 waits in a FENCE rw,rw. Hart 1 runs FENCE rw,rw, FENCE.I, SFENCE.VMA or a
        write of zero to satp.
      - Hart 1's operation takes fewer than 100 cycles and lies inside hart 0's wait (from
        hart 0's mcycle before the FENCE to its mcycle after it), which lasts at least 1,000
        cycles.
-   * - fence_iso_clean
+   * - fence_hold_clean
      - Hart 0 waits in a load of the stored line, with no fence. Hart 1 runs FENCE.I.
      - As above, hart 0's wait ending with the load.
 

@@ -1,6 +1,6 @@
 # Fence latency of hart 1 while a store of hart 0 waits for a slow line, on smt2
 
-FI_BUILD = $(BUILD)/fence_iso
+FI_BUILD = $(BUILD)/fence_hold
 FI_SRC := dv/tests/cases
 
 # What hart 1 times: FENCE, FENCE.I, SFENCE.VMA and a satp write while hart 0 waits in a FENCE,
@@ -12,16 +12,16 @@ fi_link = $(RISCV_PREFIX)gcc $(CD_CFLAGS) -UJC_HART -DJC_HART=$(1) \
   -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$(1)) -Wl,--section-start=.slow=0x$(FI_SLOW_LINE)
 
 $(foreach k,$(FI_KINDS),$(eval \
-$(FI_BUILD)/hart%/fence_iso_$(word 1,$(subst :, ,$(k))).elf: $(FI_SRC)/fence_iso.S $$$$(CD_DEPS) ; \
+$(FI_BUILD)/hart%/fence_hold_$(word 1,$(subst :, ,$(k))).elf: $(FI_SRC)/fence_hold.S $$$$(CD_DEPS) ; \
 	@mkdir -p $$(@D) && $$(call fi_link,$$*) -DKIND=$(word 2,$(subst :, ,$(k))) -o $$@ $$(CD_START) $$<))
 
-FI_ELFS = $(foreach h,0 1,$(foreach n,$(FI_NAMES),$(FI_BUILD)/hart$(h)/fence_iso_$(n).elf))
+FI_ELFS = $(foreach h,0 1,$(foreach n,$(FI_NAMES),$(FI_BUILD)/hart$(h)/fence_hold_$(n).elf))
 
 # Reads of hart 0's line take 1,500 cycles, with no back-invalidate and no backpressure, so
 # that hart 1's bound of 100 cycles is far below the wait
 FI_ARGS := +memlat=100,+bi_rate=0,+axi_lat_lo=$(FI_SLOW_LINE),+axi_lat_hi=80700040,+axi_lat=1500
-fi_elf = $(FI_BUILD)/hart$(2)/fence_iso_$(1).elf
-FI_CASES = $(foreach n,$(FI_NAMES),fence_iso_$(n),$(call fi_elf,$(n),0),1,+elf1=$(call fi_elf,$(n),1),$(FI_ARGS))
+fi_elf = $(FI_BUILD)/hart$(2)/fence_hold_$(1).elf
+FI_CASES = $(foreach n,$(FI_NAMES),fence_hold_$(n),$(call fi_elf,$(n),0),1,+elf1=$(call fi_elf,$(n),1),$(FI_ARGS))
 
 # Runs that fail on a fault of the core, named in the known issues. None fails now.
 FI_KNOWN ?=
