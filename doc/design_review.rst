@@ -515,7 +515,7 @@ test-mem those of the memory rows.
      - Medium
      - Fixed. A fence waits at its ROB head for its own hart's drain before it claims the
        shared sequencer.
-     - make test-fence-iso (fence_hold_fence, fence_hold_fence_i, fence_hold_sfence,
+     - make test-fence-hold (fence_hold_fence, fence_hold_fence_i, fence_hold_sfence,
        fence_hold_satp): hart 1's operation takes at most 100 cycles inside hart 0's
        1,500-cycle fill wait. All four failed before the fix and pass. The read behind a
        write-back or back-invalidate is not run.
@@ -528,7 +528,7 @@ test-mem those of the memory rows.
      - Medium
      - Fixed. The clean waits only for the MSHRs that hold stores of the fencing hart,
        which jc_rob names on ``dc_clean_hart_o``.
-     - fence_hold_clean in make test-fence-iso: hart 1's FENCE.I takes at most 100 cycles
+     - fence_hold_clean in make test-fence-hold: hart 1's FENCE.I takes at most 100 cycles
        while hart 0's store waits 1,500 cycles for its line. It failed before the fix and
        passes. The read behind a write-back is not run.
    * - 48

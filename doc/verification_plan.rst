@@ -252,7 +252,7 @@ run, and a run passes only on the testbench's PASS line.
        back after each read and with a slow read of it (see `Store order before an I/O
        write`_), and four smt2 runs of one hart's fences and interrupts beside the other
        hart's slow store fills (see `Fence isolation between harts`_).
-   * - make test-fence-iso
+   * - make test-fence-hold
      - smt2
      - One hart's fence latency while the other hart's store waits for a slow line (see
        `Fences of one hart beside the other hart's stores`_).
@@ -922,7 +922,7 @@ Fences of one hart beside the other hart's stores
 -------------------------------------------------
 
 A fence waits only for its own hart's stores (architecture document, Memory ordering, rule
-4). make test-fence-iso runs fence_hold.S (dv/tests/cases) on smt2 with no back-invalidates
+4). make test-fence-hold runs fence_hold.S (dv/tests/cases) on smt2 with no back-invalidates
 and no backpressure. Hart 0 stores to a cold line whose reads take 1,500 cycles (+axi_lat)
 and then waits for the line. Hart 1 has no stores and times one operation with mcycle. It
 runs the operation once before hart 0 starts, so that its code is fetched, and again 200

@@ -106,12 +106,11 @@ FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)
   $(call fiso_case,iso_irq_st,st,4,irq,$(FISO_LAT)$(comma)$(FISO_IRQ)) \
   $(call fiso_case,iso_lat_idle,idle,5,all,$(FISO_LAT))
 
-# Runs that fail on faults of the core, named in the known issues: a fence of hart 1 waits for
-# hart 0's store fills through the shared fence sequencer (design review row 46: iso_lat_mp,
-# iso_wb_mp), the FENCE.I clean waits for hart 0's store MSHRs and holds hart 1's interrupts
-# (row 47: iso_lat_st, iso_irq_st), and single fences of hart 1 wait about as long as one of hart
-# 0's fills although hart 0 runs no fence (iso_lat_st)
-FISO_KNOWN ?= iso_lat_st iso_lat_mp iso_wb_mp iso_irq_st
+# Runs that fail, named in the known issues: single fences of hart 1 wait about as long as one
+# of hart 0's fills although hart 0 runs no fence (iso_lat_st), and no timer pulse rises during
+# a FENCE.I of hart 1 with a store fill of hart 0 open, now that FENCE.I no longer waits for
+# hart 0's fills (iso_irq_st, its cover requirement)
+FISO_KNOWN ?= iso_lat_st iso_irq_st
 
 COVERAGE_RUNS += fence-iso-runs
 COVERAGE_DATA += $(FISO_BUILD)/smt2

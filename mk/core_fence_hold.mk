@@ -26,18 +26,18 @@ FI_CASES = $(foreach n,$(FI_NAMES),fence_hold_$(n),$(call fi_elf,$(n),0),1,+elf1
 # Runs that fail on a fault of the core, named in the known issues. None fails now.
 FI_KNOWN ?=
 
-TESTS += test-fence-iso
-COVERAGE_RUNS += fence-iso-runs
+TESTS += test-fence-hold
+COVERAGE_RUNS += fence-hold-runs
 COVERAGE_DATA += $(FI_BUILD)/smt2
 
-.PHONY: test-fence-iso fence-iso-runs fence-iso-programs
-fence-iso-programs: $$(FI_ELFS)
+.PHONY: test-fence-hold fence-hold-runs fence-hold-programs
+fence-hold-programs: $$(FI_ELFS)
 
-fence-iso-runs: core-model-smt2 $$(FI_ELFS)
+fence-hold-runs: core-model-smt2 $$(FI_ELFS)
 	@rm -rf $(FI_BUILD)/smt2
-	@$(PYTHON) dv/scripts/core_test.py --name test-fence-iso --bin $(SMT2_BIN) --work $(FI_BUILD)/smt2 \
+	@$(PYTHON) dv/scripts/core_test.py --name test-fence-hold --bin $(SMT2_BIN) --work $(FI_BUILD)/smt2 \
 	  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) --plusarg=+max_cycles=200000 \
 	  $(addprefix --known=,$(FI_KNOWN)) $(FI_CASES); echo $$? > $(FI_BUILD)/status
 
-test-fence-iso: fence-iso-runs
+test-fence-hold: fence-hold-runs
 	@test "$$(cat $(FI_BUILD)/status)" = 0

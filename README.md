@@ -72,7 +72,7 @@ it stands.
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
 | a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark | st1 10 of 10 and smt2 10 of 10 pass | `make test-fence-order` |
-| one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load | smt2 5 of 5 pass, each in fewer than 100 cycles | `make test-fence-iso` |
+| one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load | smt2 5 of 5 pass, each in fewer than 100 cycles | `make test-fence-hold` |
 | bus errors on a blocking load in runahead, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, reset between clock edges with an APB read open | st1 13 of 13 and smt2 12 of 12 pass | `make test-faults` |
 | bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 15 of 19 and smt2 9 of 13 pass; the 8 listed failures are in the known issues (a younger load loses its one-shot bus error across a period, a load behind a fence reads its line early) | `make test-bus-errs` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
