@@ -117,6 +117,7 @@ jc_dc/jc_dc_banks.v
 jc_dc/jc_dc_ldpipe.v
 jc_dc/jc_dc_mshr.v
 jc_dc/jc_dc_waiters.v
+jc_dc/jc_dc_errmark.v
 jc_dc/jc_dc_wbb.v
 jc_dc/jc_dc_mparb.v
 jc_dc/jc_dc_mpdata.v

@@ -93,6 +93,10 @@ low.
      - 4
      - The word has an uncorrectable error in a dirty line. Take cause 24
        (``CAUSE_LOAD_ECC``) when the load commits.
+   * - ERR
+     - 5
+     - The hart's error mark holds the line (see Error marks). Take cause 5
+       (``CAUSE_LOAD_ACCESS``) when the load commits.
 
 A load ends REPLAY for one of these causes. jc_lsu sees only the status and issues the load
 again.
@@ -234,8 +238,9 @@ waits on an MSHR. On a miss it allocates a prefetch MSHR when fewer than ``pf_ca
 prefetch MSHRs are in use and none holds the line, and completes INV in every case. A
 demand request that joins a prefetch MSHR turns it into a demand MSHR. ``ra_enter_i`` drops
 every waiting load of the hart in that cycle. jc_dc sends them no fill response, and jc_lsu
-completes them INV. ``ld_res_mshr_o`` names the MSHR of a MISS result (``ld_res_miss_o``
-flags it), and ``fill_valid_o`` with ``fill_mshr_o`` pulses in the cycle after the last beat
+completes them INV. A failed fill that they waited on leaves an error mark (see Error
+marks). ``ld_res_mshr_o`` names the MSHR of a MISS result (``ld_res_miss_o`` flags it), and
+``fill_valid_o`` with ``fill_mshr_o`` pulses in the cycle after the last beat
 of every fill, installed or not, so that jc_ra can watch the blocking line. ``mshr_alloc_o``
 has one bit per MSHR that was allocated in the cycle before, ``mshr_alloc_pf_o`` tells
 which of them a runahead load of each hart allocated as a prefetch, and ``pf_busy_o``
@@ -287,6 +292,30 @@ following cases settle it on one MSHR:
      - Waiters get an access fault, merged stores are discarded. The MSHR reports BUS_ST_FILL
        when it held stores, else BUS_FAULT when it had a demand request, else BUS_PF (and
        counts the prefetch in ``evt_pf_dropped_o``).
+
+Error marks
+-----------
+
+A load that ``ra_enter_i`` detaches would have taken the error of its fill with runahead off,
+so the error is kept for the loads that the hart runs after its exit. Each MSHR records the
+harts whose waiters it lost at an entry, including an error response in the response
+register that the entry withdraws. An MSHR whose error response waits in that register
+stays allocated until the response leaves, so that the entry can still name the line.
+When the MSHR's fill ends with an error response, or already has, the MSHR stays allocated
+after its waiters are served until the mark table takes its line and harts, one MSHR a
+cycle, lowest index first. From the cycle after the last beat, the MSHR and then the table
+answer the DA lookups.
+
+The table holds four lines, each with a bit per hart. A line already in the table gains
+the harts, a new line takes a free entry, and with none free it replaces the entries in
+turn. A hart flush while the hart is not in runahead (``flush_valid_i`` while
+``ra_active_i`` of the hart is low) clears the hart's bits in the table and in every MSHR.
+
+In DA, a load that is not a runahead load and whose hart's bit is set for its line ends
+ERR, hit or miss, unless the forwarded bytes cover it or ``ld_fwd_stall_i`` is set. It does
+not touch the LRU or request an MSHR, and ``ld_lw_ok_o`` is low for it. The mark stays after
+the lookup, so a load that a later period detaches again takes the fault once more when it
+runs after that exit.
 
 Write-back buffer
 -----------------

@@ -208,6 +208,11 @@ the marked load completes in TG with a load access fault (cause 5, tval its addr
 translation, and it is not sent to jc_dc, because the fill that ended the period failed and the
 load must not read the line again. A translation fault or replay goes ahead of this fault.
 
+A refetched load whose lookup comes before ``ra_blk_err_i`` arrives, and every other load that a
+runahead entry detached from a fill that failed, is ended by jc_dc instead: the result status ERR
+(5) completes the load with a load access fault (cause 5, tval its address), like POISON with
+cause 24.
+
 Ports
 -----
 

@@ -212,6 +212,9 @@ first. jc_dc reports a fill one cycle after its last beat, so jc_ra registers th
 beat's error (``dc_fill_valid_i``, ``dc_fill_last_i`` and ``dc_fill_err_i`` from jc_biu)
 beside it. ``ra_blk_err_o`` of the hart rises in the cycle after a followed fill with an
 error and stays high until the next entry. A fill without an error leaves it low.
+The L1D also marks the failed line for the hart (jc_dc document, Error marks), so a
+refetched load that looks the line up before ``ra_blk_err_o`` has reached jc_lsu, and every
+younger load that the entry detached, takes the fault as well.
 
 jc_lsu gives the first LQ entry that the hart takes after the exit flush, the refetched
 blocking load, a load access fault (cause 5, tval its address) in TG while

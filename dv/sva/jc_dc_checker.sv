@@ -274,9 +274,9 @@ module jc_dc_checker #(
                 "two loads read different rows of one bank")
 
   // Results carry a defined status
-  `JC_DC_ASSERT(a_status0, ld_res_valid_o[0] |-> ld_res_status_o[2:0] <= 3'd4,
+  `JC_DC_ASSERT(a_status0, ld_res_valid_o[0] |-> ld_res_status_o[2:0] <= 3'd5,
                 "undefined load status")
-  `JC_DC_ASSERT(a_status1, ld_res_valid_o[1] |-> ld_res_status_o[5:3] <= 3'd4,
+  `JC_DC_ASSERT(a_status1, ld_res_valid_o[1] |-> ld_res_status_o[5:3] <= 3'd5,
                 "undefined load status")
   `JC_DC_ASSERT(
       a_evt_code,

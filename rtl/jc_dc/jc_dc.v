@@ -465,6 +465,13 @@ module jc_dc #(
 
   // MSHRs, waiters and write-back buffer
   wire [MSHR_N-1:0] has_waiter;
+  wire [NUM_HARTS*MSHR_N-1:0] det;
+  wire em_wr_valid;
+  wire [LINE_ADDR_W-1:0] em_wr_line;
+  wire [NUM_HARTS-1:0] em_wr_harts;
+  wire [1:0] em_table_hit;
+  wire [1:0] em_mshr_hit;
+  wire [1:0] em_hit;
   wire [MSHR_N-1:0] serveable;
   wire [MSHR_N-1:0] mshr_mark;
   wire [MSHR_N-1:0] mshr_err;
@@ -620,6 +627,7 @@ module jc_dc #(
           .da_mreq_unsigned_o(mreq_unsigned[pipe]),
           .da_mrsp_outcome_i (m_outcome[(pipe+1)*DC_MO_W+:DC_MO_W]),
           .da_mrsp_idx_i     (m_idx[(pipe+1)*MSHR_IDX_W+:MSHR_IDX_W]),
+          .da_emark_i        (em_hit[pipe]),
           .da_rep_valid_o    (da_rep_valid[pipe]),
           .da_rep_set_o      (da_rep_set[pipe*L1D_SET_W+:L1D_SET_W]),
           .lw_rdata_i        (bank_rdata),
@@ -645,6 +653,32 @@ module jc_dc #(
   endgenerate
 
   // ---------------------------------------------------------------- MSHRs and waiters
+  // Detached waiters of a hart end with a flush of the hart outside runahead
+  reg [NUM_HARTS-1:0] det_clear;
+  integer det_hart;
+
+  always @(*) begin
+    for (det_hart = 0; det_hart < NUM_HARTS; det_hart = det_hart + 1) begin
+      det_clear[det_hart] = flush_valid_i && (flush_hart_i == det_hart[HART_W-1:0]) && !ra_active_i[det_hart];
+    end
+  end
+
+  jc_dc_errmark #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_errmark (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (det_clear),
+      .wr_valid_i(em_wr_valid),
+      .wr_line_i (em_wr_line),
+      .wr_harts_i(em_wr_harts),
+      .lk_line_i (mreq_line),
+      .lk_hart_i (mreq_hart),
+      .lk_hit_o  (em_table_hit)
+  );
+
+  assign em_hit = em_table_hit | em_mshr_hit;
+
   wire [1:0] ins_valid;
   assign ins_valid[0] = mreq_valid[0] && (mreq_kind[0+:DC_MK_W] == DC_MK_LOAD) &&
       (m_outcome[DC_MO_W+:DC_MO_W] == DC_MO_OK);
@@ -680,6 +714,14 @@ module jc_dc #(
       .bi_except_o      (bi_except),
       .has_waiter_i     (has_waiter),
       .wk_hold_i        (wk_hold),
+      .det_i            (det),
+      .det_clear_i      (det_clear),
+      .em_wr_valid_o    (em_wr_valid),
+      .em_wr_line_o     (em_wr_line),
+      .em_wr_harts_o    (em_wr_harts),
+      .em_lk_line_i     (mreq_line),
+      .em_lk_hart_i     (mreq_hart),
+      .em_lk_hit_o      (em_mshr_hit),
       .inst_req_valid_o (inst_valid),
       .inst_req_idx_o   (inst_idx),
       .inst_req_line_o  (inst_line),
@@ -730,7 +772,9 @@ module jc_dc #(
       .fevt_line_o      (fevt_line)
   );
 
-  jc_dc_waiters u_waiters (
+  jc_dc_waiters #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_waiters (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .brk_valid_i     (brk_valid_i),
@@ -748,6 +792,7 @@ module jc_dc #(
       .ins_size_i      (mreq_size),
       .ins_unsigned_i  (mreq_unsigned),
       .has_waiter_o    (has_waiter),
+      .det_o           (det),
       .serveable_i     (serveable),
       .mark_i          (mshr_mark),
       .err_i           (mshr_err),

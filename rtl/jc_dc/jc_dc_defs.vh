@@ -25,6 +25,11 @@ localparam [2:0] DC_LD_MISS = 3'd1;
 localparam [2:0] DC_LD_REPLAY = 3'd2;
 localparam [2:0] DC_LD_INV = 3'd3;
 localparam [2:0] DC_LD_POISON = 3'd4;
+localparam [2:0] DC_LD_ERR = 3'd5;
+
+// Lines whose failed fill a detached load of a hart waited on
+localparam DC_EMARK_N = 4;
+localparam DC_EMARK_W = 2;
 
 // Locked access kinds, as jc_lsu sends them
 localparam DC_LK_W = 2;

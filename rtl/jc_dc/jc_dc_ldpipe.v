@@ -40,6 +40,7 @@ module jc_dc_ldpipe (
     da_mreq_unsigned_o,
     da_mrsp_outcome_i,
     da_mrsp_idx_i,
+    da_emark_i,
     da_rep_valid_o,
     da_rep_set_o,
     lw_rdata_i,
@@ -117,6 +118,9 @@ module jc_dc_ldpipe (
   output wire da_mreq_unsigned_o;
   input wire [DC_MO_W-1:0] da_mrsp_outcome_i;
   input wire [MSHR_IDX_W-1:0] da_mrsp_idx_i;
+
+  // DA: a failed fill that a detached load of the hart waited on marks the line
+  input wire da_emark_i;
 
   // DA: tag error found
   output wire da_rep_valid_o;
@@ -252,6 +256,7 @@ module jc_dc_ldpipe (
   wire [L1D_SET_W-1:0] da_set = da_paddr_q[LINE_OFF_W+:L1D_SET_W];
   wire da_ra = da_ra_q || ra_now_i[da_hart_q];
   wire da_read = da_hit_q && !da_lost_q && !da_terr_q;
+  wire da_err = da_emark_i && !da_ra;
   reg [DC_WORD_BYTES-1:0] da_bytes;
 
   jc_dc_kill u_da_kill (
@@ -284,13 +289,13 @@ module jc_dc_ldpipe (
   assign da_re_o = da_v_q && da_read;
   assign da_bank_o = da_bank;
   assign da_row_o = {da_set, da_way_q};
-  assign da_touch_o = da_alive && da_read;
+  assign da_touch_o = da_alive && da_read && !da_err;
 
   assign da_rep_valid_o = da_v_q && da_terr_q;
   assign da_rep_set_o = da_set;
 
-  // Misses go to the MSHRs unless forwarding covers the load
-  wire da_miss = da_alive && !da_fwd_stall_i && !da_full_fwd && !da_terr_q && !da_hit_q;
+  // Misses go to the MSHRs unless forwarding covers the load or its line is marked
+  wire da_miss = da_alive && !da_fwd_stall_i && !da_full_fwd && !da_err && !da_terr_q && !da_hit_q;
 
   assign da_mreq_valid_o = da_miss;
   always @(*) begin
@@ -322,6 +327,8 @@ module jc_dc_ldpipe (
     end else if (da_full_fwd) begin
       da_path   = PATH_FWD;
       da_status = DC_LD_HIT;
+    end else if (da_err) begin
+      da_status = DC_LD_ERR;
     end else if (da_terr_q || (da_hit_q && da_lost_q)) begin
       da_status = DC_LD_REPLAY;
     end else if (da_hit_q) begin

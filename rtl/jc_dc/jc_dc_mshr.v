@@ -29,6 +29,14 @@ module jc_dc_mshr #(
     bi_except_o,
     has_waiter_i,
     wk_hold_i,
+    det_i,
+    det_clear_i,
+    em_wr_valid_o,
+    em_wr_line_o,
+    em_wr_harts_o,
+    em_lk_line_i,
+    em_lk_hart_i,
+    em_lk_hit_o,
     inst_req_valid_o,
     inst_req_idx_o,
     inst_req_line_o,
@@ -122,6 +130,18 @@ module jc_dc_mshr #(
   input wire [MSHR_N-1:0] has_waiter_i;
   input wire [MSHR_N-1:0] wk_hold_i;
 
+  // Waiters detached at runahead entry by hart, and harts whose detached waiters are flushed
+  input wire [NUM_HARTS*MSHR_N-1:0] det_i;
+  input wire [NUM_HARTS-1:0] det_clear_i;
+
+  // Error mark of a failed fill with detached waiters, and the DA lookups of the load pipes
+  output wire em_wr_valid_o;
+  output wire [LINE_ADDR_W-1:0] em_wr_line_o;
+  output wire [NUM_HARTS-1:0] em_wr_harts_o;
+  input wire [2*LINE_ADDR_W-1:0] em_lk_line_i;
+  input wire [2*HART_W-1:0] em_lk_hart_i;
+  output reg [1:0] em_lk_hit_o;
+
   // Install
   output wire inst_req_valid_o;
   output wire [MSHR_IDX_W-1:0] inst_req_idx_o;
@@ -194,6 +214,7 @@ module jc_dc_mshr #(
   reg [WBB_N-1:0] blk_q[0:MSHR_N-1];
   reg [LINE_BYTES-1:0] smask_q[0:MSHR_N-1];
   reg [NUM_HARTS-1:0] st_hart_q[0:MSHR_N-1];
+  reg [NUM_HARTS-1:0] det_q[0:MSHR_N-1];
 
   // Fill beat of this cycle
   wire fill_take = dc_fill_valid_i;
@@ -574,6 +595,40 @@ module jc_dc_mshr #(
                       (srv_beat_i == 2'd2) ? g_beat[2].data_q[srv_idx_i] :
                       g_beat[3].data_q[srv_idx_i];
 
+  // ---------------------------------------------------------------- error marks
+  // A failed fill whose waiters a runahead entry detached hands its line to the mark table
+  // before the MSHR is freed. Until then the MSHR answers the DA lookups itself.
+  reg [NUM_HARTS-1:0] det_now[0:MSHR_N-1];
+  reg [MSHR_N-1:0] em_pend;
+  reg [MSHR_N-1:0] em_take;
+  reg [MAX_HARTS-1:0] det_all;
+  integer port;
+  integer em_hart;
+
+  always @(*) begin
+    for (index = 0; index < MSHR_N; index = index + 1) begin
+      for (em_hart = 0; em_hart < NUM_HARTS; em_hart = em_hart + 1) begin
+        det_now[index][em_hart] = det_i[em_hart*MSHR_N+index];
+      end
+      em_pend[index] = (state_q[index] == DC_MS_DONE) && err_q[index] && (det_q[index] != {NUM_HARTS{1'b0}});
+    end
+    em_take = lowest(em_pend);
+    for (port = 0; port < 2; port = port + 1) begin
+      em_lk_hit_o[port] = 1'b0;
+      for (index = 0; index < MSHR_N; index = index + 1) begin
+        det_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, det_q[index]};
+        if (em_pend[index] && (line_q[index] == em_lk_line_i[port*LINE_ADDR_W+:LINE_ADDR_W]) &&
+            det_all[em_lk_hart_i[port*HART_W+:HART_W]]) begin
+          em_lk_hit_o[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign em_wr_valid_o = |em_pend;
+  assign em_wr_line_o  = line_q[encode(em_take)];
+  assign em_wr_harts_o = det_q[encode(em_take)];
+
   // ---------------------------------------------------------------- entry state
   reg [MSHR_N-1:0] done_now;
   reg [MSHR_N-1:0] done_err_now;
@@ -615,6 +670,17 @@ module jc_dc_mshr #(
         // the marking rule never lets happen; jc_ra would see the read as a new allocation
         refetch_now[entry] = stored && ((fill_last && !dc_fill_err_i && noinst) ||
             (bi_mark[entry] && (state_q[entry] == DC_MS_FILLED)) || inst_drop);
+      end
+
+      // Harts whose waiters were detached, until the mark is taken or the hart is flushed
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          det_q[entry] <= {NUM_HARTS{1'b0}};
+        end else if (alloc || em_take[entry]) begin
+          det_q[entry] <= {NUM_HARTS{1'b0}};
+        end else begin
+          det_q[entry] <= (det_q[entry] | det_now[entry]) & ~det_clear_i;
+        end
       end
 
       always @(posedge clk_i or negedge rst_ni) begin
@@ -717,8 +783,10 @@ module jc_dc_mshr #(
             end
           end
 
-          // Free once every waiter is served and every walk has read its word
-          if ((state_q[entry] == DC_MS_DONE) && !has_waiter_i[entry] && !wk_hold_i[entry]) begin
+          // Free once every waiter is served, every walk has read its word and the error mark
+          // is taken
+          if ((state_q[entry] == DC_MS_DONE) && !has_waiter_i[entry] && !wk_hold_i[entry] &&
+              !em_pend[entry]) begin
             state_q[entry] <= DC_MS_FREE;
             pf_q[entry] <= 1'b0;
             ra_walk_q[entry] <= 1'b0;

@@ -1,6 +1,8 @@
 // Loads waiting on MSHRs and their fill responses
 
-module jc_dc_waiters (
+module jc_dc_waiters #(
+    parameter NUM_HARTS = 2
+) (
     clk_i,
     rst_ni,
     brk_valid_i,
@@ -18,6 +20,7 @@ module jc_dc_waiters (
     ins_size_i,
     ins_unsigned_i,
     has_waiter_o,
+    det_o,
     serveable_i,
     mark_i,
     err_i,
@@ -63,6 +66,7 @@ module jc_dc_waiters (
 
   // MSHR side
   output reg [MSHR_N-1:0] has_waiter_o;
+  output reg [NUM_HARTS*MSHR_N-1:0] det_o;
   input wire [MSHR_N-1:0] serveable_i;
   input wire [MSHR_N-1:0] mark_i;
   input wire [MSHR_N-1:0] err_i;
@@ -80,6 +84,7 @@ module jc_dc_waiters (
 
   reg [HART_W-1:0] fl_hart_q;
   reg [BR_MASK_W-1:0] fl_mask_q;
+  reg [MSHR_IDX_W-1:0] fl_mshr_q;
 
   reg [LQ_N-1:0] valid_q;
   reg [MSHR_IDX_W-1:0] mshr_q[0:LQ_N-1];
@@ -90,6 +95,7 @@ module jc_dc_waiters (
   reg [LQ_N-1:0] uns_q;
   reg [AGE_W-1:0] age_q[0:LQ_N-1];
 
+  wire [LQ_N-1:0] live;
   wire [LQ_N-1:0] alive;
   wire [LQ_N-1:0] ready;
   wire [LQ_N*BR_MASK_W-1:0] mask_next;
@@ -98,8 +104,6 @@ module jc_dc_waiters (
   genvar entry;
   generate
     for (entry = 0; entry < LQ_N; entry = entry + 1) begin : g_kill
-      wire live;
-
       jc_dc_kill u_kill (
           .valid_i         (valid_q[entry]),
           .mask_i          (mask_q[entry]),
@@ -109,11 +113,11 @@ module jc_dc_waiters (
           .brk_tag_i       (brk_tag_i),
           .flush_valid_i   (flush_valid_i),
           .flush_hart_i    (flush_hart_i),
-          .alive_o         (live),
+          .alive_o         (live[entry]),
           .mask_o          (mask_next[entry*BR_MASK_W+:BR_MASK_W])
       );
 
-      assign alive[entry] = live && !ra_enter_i[hart_q[entry]];
+      assign alive[entry] = live[entry] && !ra_enter_i[hart_q[entry]];
       assign ready[entry] = alive[entry] && (age_q[entry] == {AGE_W{1'b0}}) &&
           serveable_i[mshr_q[entry]];
     end
@@ -121,12 +125,31 @@ module jc_dc_waiters (
 
   integer index;
 
+  // An error response still held keeps its MSHR, so that a detach can name the line
   always @(*) begin
     has_waiter_o = {MSHR_N{1'b0}};
     for (index = 0; index < LQ_N; index = index + 1) begin
       if (valid_q[index]) begin
         has_waiter_o[mshr_q[index]] = 1'b1;
       end
+    end
+    if (fl_valid_o && fl_err_o) begin
+      has_waiter_o[fl_mshr_q] = 1'b1;
+    end
+  end
+
+  // Waiters detached at runahead entry, by hart and MSHR, with a held error response
+  wire fr_alive;
+
+  always @(*) begin
+    det_o = {(NUM_HARTS * MSHR_N) {1'b0}};
+    for (index = 0; index < LQ_N; index = index + 1) begin
+      if (valid_q[index] && live[index] && ra_enter_i[hart_q[index]]) begin
+        det_o[hart_q[index]*MSHR_N+mshr_q[index]] = 1'b1;
+      end
+    end
+    if (fr_alive && fl_err_o && ra_enter_i[fl_hart_q]) begin
+      det_o[fl_hart_q*MSHR_N+fl_mshr_q] = 1'b1;
     end
   end
 
@@ -215,7 +238,6 @@ module jc_dc_waiters (
   endgenerate
 
   // Response register, killed and detached in place
-  wire fr_alive;
   wire [BR_MASK_W-1:0] fr_mask_next;
 
   jc_dc_kill u_fl_kill (
@@ -236,6 +258,7 @@ module jc_dc_waiters (
       fl_valid_o <= 1'b0;
       fl_hart_q <= {HART_W{1'b0}};
       fl_mask_q <= {BR_MASK_W{1'b0}};
+      fl_mshr_q <= {MSHR_IDX_W{1'b0}};
       fl_lq_idx_o <= {LQ_IDX_W{1'b0}};
       fl_data_o <= {XLEN{1'b0}};
       fl_err_o <= 1'b0;
@@ -245,6 +268,7 @@ module jc_dc_waiters (
       fl_hart_q <= pick_hart;
       fl_mask_q <= mask_next[pick_idx*BR_MASK_W+:BR_MASK_W];
       fl_lq_idx_o <= pick_idx;
+      fl_mshr_q <= pick_mshr;
       fl_data_o <= err_i[pick_mshr] ? {XLEN{1'b0}} : srv_value;
       fl_err_o <= err_i[pick_mshr];
       fl_noinst_o <= mark_i[pick_mshr];

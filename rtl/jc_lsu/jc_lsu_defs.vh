@@ -56,6 +56,7 @@ localparam [RO_W-1:0] RO_RPL = 3'd2;
 localparam [RO_W-1:0] RO_INV = 3'd3;
 localparam [RO_W-1:0] RO_POISON = 3'd4;
 localparam [RO_W-1:0] RO_LATE = 3'd5;
+localparam [RO_W-1:0] RO_ERR = 3'd6;
 
 // jc_dc load status and replay reasons as jc_dc drives them
 localparam DCS_W = 3;
@@ -64,6 +65,7 @@ localparam [DCS_W-1:0] DCS_MISS = 3'd1;
 localparam [DCS_W-1:0] DCS_REPLAY = 3'd2;
 localparam [DCS_W-1:0] DCS_INV = 3'd3;
 localparam [DCS_W-1:0] DCS_POISON = 3'd4;
+localparam [DCS_W-1:0] DCS_ERR = 3'd5;
 localparam DCR_W = 2;
 
 // jc_mmu DTLB status and walk answers

@@ -788,8 +788,9 @@ module jc_lsu_lq #(
           lq_cinv_q[e] <= (tg_out_i[p*TO_W+:TO_W] == TO_INV);
         end
         if (res_hit[p*N+e]) begin
-          lq_cexc_q[e] <= (res_out_i[p*RO_W+:RO_W] == RO_POISON);
-          lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= CAUSE_LOAD_ECC;
+          lq_cexc_q[e] <= (res_out_i[p*RO_W+:RO_W] == RO_POISON) || (res_out_i[p*RO_W+:RO_W] == RO_ERR);
+          lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= (res_out_i[p*RO_W+:RO_W] == RO_ERR) ? CAUSE_LOAD_ACCESS :
+              CAUSE_LOAD_ECC;
           lq_cinv_q[e] <= (res_out_i[p*RO_W+:RO_W] == RO_INV);
           if (res_out_i[p*RO_W+:RO_W] == RO_RPL) begin
             lq_fwd_q[e] <= 1'b0;

@@ -261,6 +261,7 @@ module jc_lsu_res #(
       case (dc_res_status_i)
         DCS_MISS: resw_out_o = RO_MISS;
         DCS_POISON: resw_out_o = RO_POISON;
+        DCS_ERR: resw_out_o = RO_ERR;
         default: resw_out_o = RO_RPL;
       endcase
     end

@@ -22,6 +22,10 @@ module jc_dc_mshr_formal (
     input logic [15:0] bi_fly_i,
     input logic [15:0] has_waiter_i,
     input logic [15:0] wk_hold_i,
+    input logic [31:0] det_i,
+    input logic [1:0] det_clear_i,
+    input logic [2*34-1:0] em_lk_line_i,
+    input logic [1:0] em_lk_hart_i,
     input logic [3:0] wk_rd_idx_i,
     input logic [2:0] wk_rd_word_i,
     input logic inst_grant_i,
@@ -64,6 +68,10 @@ module jc_dc_mshr_formal (
   logic [127:0] srv_data;
   logic [15:0] serveable;
   logic bi_served;
+  logic em_wr_valid;
+  logic [33:0] em_wr_line;
+  logic [1:0] em_wr_harts;
+  logic [1:0] em_lk_hit;
   logic [15:0] bi_except;
   logic [63:0] wk_rd_data;
   logic [15:0] mark;
@@ -119,6 +127,14 @@ module jc_dc_mshr_formal (
       .bi_except_o(bi_except),
       .has_waiter_i(has_waiter_i),
       .wk_hold_i(wk_hold_i),
+      .det_i(det_i),
+      .det_clear_i(det_clear_i),
+      .em_wr_valid_o(em_wr_valid),
+      .em_wr_line_o(em_wr_line),
+      .em_wr_harts_o(em_wr_harts),
+      .em_lk_line_i(em_lk_line_i),
+      .em_lk_hart_i(em_lk_hart_i),
+      .em_lk_hit_o(em_lk_hit),
       .inst_req_valid_o(inst_req_valid),
       .inst_req_idx_o(inst_req_idx),
       .inst_req_line_o(inst_req_line),

@@ -145,6 +145,7 @@ module jc_dc_scoreboard #(
   localparam logic [2:0] S_REPLAY = 3'd2;
   localparam logic [2:0] S_INV = 3'd3;
   localparam logic [2:0] S_POISON = 3'd4;
+  localparam logic [2:0] S_ERR = 3'd5;
   localparam logic [1:0] LK_LR = 2'd0;
   localparam logic [1:0] LK_SC = 2'd1;
   localparam logic [1:0] LK_AMO = 2'd2;
@@ -277,6 +278,10 @@ module jc_dc_scoreboard #(
   longint unsigned tag_inj_t = 0;
   bit tag_inj_any = 1'b0;
   longint unsigned fill_err_t[longint];
+
+  // Lines of each hart's loads detached at runahead entry, since the hart's last flush outside
+  // runahead. Only these lines may end a load ERR.
+  bit det_lines[NUM_HARTS][longint];
   longint unsigned bi_arrive_t[longint];
   longint unsigned bi_done_t[longint];
   longint unsigned bi_done_arrive[longint];
@@ -367,6 +372,7 @@ module jc_dc_scoreboard #(
   int unsigned n_replay = 0;
   int unsigned n_inv = 0;
   int unsigned n_poison = 0;
+  int unsigned n_err = 0;
   int unsigned n_stores = 0;
   int unsigned n_locked = 0;
   int unsigned n_sc_ok = 0;
@@ -586,7 +592,12 @@ module jc_dc_scoreboard #(
     // Runahead entry detaches waiting loads of the hart
     for (int h = 0; h < NUM_HARTS; h++)
       if (ra_enter_i[h])
-        foreach (waiters[key]) if (waiters[key].hart == h && waiters[key].t_gone == FAR) waiters[key].t_gone = cyc;
+        foreach (waiters[key])
+          if (waiters[key].hart == h && waiters[key].t_gone == FAR) begin
+            waiters[key].t_gone = cyc;
+            det_lines[h][longint'(waiters[key].addr[39:6])] = 1'b1;
+          end
+    if (flush_valid_i && !ra_active_i[flush_hart_i]) det_lines[flush_hart_i].delete();
 
     // Writes of this cycle first, so that a read in the same cycle may see them
     observe_stores();
@@ -843,12 +854,23 @@ module jc_dc_scoreboard #(
                 w.t0 = r.t0;
                 w.t_gone = (ra_enter_i[r.hart] || ra_active_i[r.hart]) ? cyc : FAR;
                 waiters[key] = w;
+                // A MISS result after the entry belongs to a load that the entry detached
+                if (w.t_gone != FAR) det_lines[r.hart][longint'(r.addr[39:6])] = 1'b1;
               end
             end
             S_REPLAY: n_replay++;
             S_INV: begin
               n_inv++;
               if (!ra_like) fail($sformatf("pipe %0d: INV for load of 0x%010h of a hart not in runahead", p, r.addr));
+            end
+            S_ERR: begin
+              longint l = longint'(r.addr[39:6]);
+              n_err++;
+              if (ra_like) fail($sformatf("pipe %0d: ERR for runahead load of 0x%010h", p, r.addr));
+              else if (!det_lines[r.hart].exists(l) || !fill_err_t.exists(l))
+                fail($sformatf("pipe %0d: ERR for 0x%010h of hart %0d with no failed fill that a detached load waited on",
+                               p, r.addr, r.hart));
+              else pass();
             end
             S_POISON: begin
               n_poison++;
@@ -1172,8 +1194,8 @@ module jc_dc_scoreboard #(
       end
     end
     if (differ == 0) pass();
-    $display("%s scoreboard: %0d hits, %0d misses, %0d served, %0d replays, %0d INV, %0d POISON, %0d faults", NAME,
-             n_hit, n_miss, n_served, n_replay, n_inv, n_poison, n_fault);
+    $display("%s scoreboard: %0d hits, %0d misses, %0d served, %0d replays, %0d INV, %0d POISON, %0d faults, %0d ERR",
+             NAME, n_hit, n_miss, n_served, n_replay, n_inv, n_poison, n_fault, n_err);
     $display("%s scoreboard: %0d stores, %0d locked (%0d SC written), %0d walks, %0d fills, %0d write-backs, %0d back-invalidates, %0d cleans",
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
     $display("%s scoreboard: %0d reads requested after a demand load joined their MSHR", NAME, n_demand_reads);

@@ -178,6 +178,7 @@ module tb_jc_lsu #(
       n_twait,
       n_cancel,
       n_late,
+      n_err_mark,
       n_src_inv,
       n_fwd_size[4],
       n_shared,
@@ -1092,8 +1093,10 @@ module tb_jc_lsu #(
           else if ((r.fm & lb) != 0) st = 2;
           else begin
             int q = $urandom_range(0, 99);
-            st = (q < 70) ? 0 : (q < 85) ? 1 : 2;
+            st = (q < 70) ? 0 : (q < 85) ? 1 : (q < 98) ? 2 : 5;
             if (st == 1 && r.ra) st = 3;
+            // An error mark of jc_dc ends only loads of a hart outside runahead
+            if (st == 5 && (r.ra || ra[db[r.uid].hart] || ra_enter_i[db[r.uid].hart])) st = 2;
           end
           r.st = st;
           r.ok = (st == 0 || st == 3);
@@ -1139,6 +1142,12 @@ module tb_jc_lsu #(
           x.exc = 1;
           x.cause = 24;
           db[r.uid] = x;
+        end
+        if (st == 5) begin
+          x.exc = 1;
+          x.cause = 5;
+          db[r.uid] = x;
+          n_err_mark++;
         end
         if (st == 2 && r.ok) begin
           can_mark[r.uid] = 1;
@@ -2155,7 +2164,7 @@ module tb_jc_lsu #(
         n_commit_ld > 0 && n_commit_st > 0 && n_fwd_full > 0 && n_fwd_wait > 0 && n_cross > 0 && n_misal > 0 &&
           n_kill_br > 0 && n_flush > 0 && n_amo > 0 && n_sc_fail > 0 && n_io_ld > 0 && n_io_st > 0 && n_drain > 0 &&
           n_fill > 0 && n_noinst > 0 && n_pfault > 0 && n_twait > 0 && n_cancel > 0 && n_ra > 0 && n_mark > 0 &&
-          n_sc_ok > 0 && n_late > 0 && n_src_inv > 0 && n_fwd_must > 0 && n_ord_newer > 0 && n_mark_owed > 0 &&
+          n_sc_ok > 0 && n_late > 0 && n_err_mark > 0 && n_src_inv > 0 && n_fwd_must > 0 && n_ord_newer > 0 && n_mark_owed > 0 &&
           n_fwd_size[0] > 0 && n_fwd_size[1] > 0 && n_fwd_size[2] > 0 && n_fwd_size[3] > 0 &&
           n_shared > 0 && n_ra_wake > 0 && n_head_exempt > 0,
         "every scenario occurred");
@@ -2181,6 +2190,7 @@ module tb_jc_lsu #(
     $display("tb_jc_lsu: runahead loads owed a store that left the SQ one or two cycles before TG %0d",
              n_rac_near);
     $display("tb_jc_lsu: data errors after a promised outcome %0d, INV-source micro-ops %0d", n_late, n_src_inv);
+    $display("tb_jc_lsu: loads ended by an error mark of jc_dc %0d", n_err_mark);
     $display("tb_jc_lsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jc_lsu: %0d checks failed", failed);
     $finish;
