@@ -608,6 +608,28 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
      - Every APB register at its reset value. The same loads, and only the first read of
        each line fails (+axi_slverr_once_lo). A third load reads the first line again.
      - As ra_bus_err_persist, and the third load returns the line's data with no trap.
+   * - ra_bus_err_fence, ra_bus_err_fence_smt2
+     - RA_CTRL of 1. The loads of ra_bus_err_once, each behind a FENCE RW,RW, whose commit
+       flush kills the load after its read was sent.
+     - Each load takes cause 5 with its address in tval, or returns the line's data of a
+       second read with no trap. Commit logs identical with RA_CTRL.EN clear. Listed as a
+       known failure (no entry decision, see the known issues).
+   * - ra_bus_err_young, ra_bus_err_young_smt2
+     - Every APB register at its reset value. A blocking load whose line reads without an
+       error after 600 cycles (+axi_lat_lo), then a younger load whose line fails on its
+       first read alone, 300 cycles after its handshake, while the hart runs ahead.
+     - The younger load takes cause 5 with its address in tval, and a later load of its
+       line returns the data with no trap. Commit logs identical with RA_CTRL.EN clear, and
+       cp_ra_err_fill_in_period.
+   * - ra_bus_err_near, ra_bus_err_near_smt2
+     - RA_CTRL of 1. 32 blocking loads in a loop, each of its own line, whose first read
+       alone fails 300 cycles after its handshake. The testbench clears RA_CTRL.EN of hart
+       0 4 to 35 cycles before each fill of hart 0 is due (+ra_disable_fill) and sets it
+       again 20 cycles later, so the refetched load meets the failed last beat at every
+       distance. Hart 1 reads outside the fixed-latency window.
+     - Every load takes cause 5 with its address in tval. Commit logs identical with
+       RA_CTRL.EN clear, at most one period ends at each load, the testbench cleared
+       RA_CTRL.EN before all 32 fills, and cp_ra_err_fill_after_exit.
    * - sv39_burst, sv39_burst_smt2, sv39_burst_smt2_seed14
      - Each hart in S mode under Sv39 (ASID 3 and 4) with 256 pages of 4 KiB. Three rounds
        of 40 independent loads, 40 stores and 60 accesses alternating 8-byte stores and
@@ -1334,6 +1356,12 @@ Cover points
    * - cp_ra_exit_bus_err
      - A hart leaves runahead within 16 cycles of the last beat of a data line read that
        ended with an error response (ports and the runahead exit, jc_fault_monitor.sv).
+   * - cp_ra_err_fill_in_period
+     - A data line read sent while no hart ran ahead ends with an error response while a
+       hart runs ahead, so the loads that waited on it were detached (jc_fault_monitor.sv).
+   * - cp_ra_err_fill_after_exit
+     - A data line read ends with an error response within 16 cycles after a runahead
+       exit (jc_fault_monitor.sv).
    * - cp_bi_walks_two_harts
      - A back-invalidate request accepted while both data walkers have a PTE read
        outstanding, for different harts.

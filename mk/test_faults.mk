@@ -19,6 +19,8 @@ FAULTS_DEPS = $(CASES_DEPS) $(FAULTS_DIR)/priv_test.h $(FAULTS_DIR)/jc_mailbox.h
 # defines in FAULTS_CFLAGS_name.
 FAULTS_SRC_ra_bus_err_once := ra_bus_err
 FAULTS_CFLAGS_ra_bus_err_once := -DRA_ONCE
+FAULTS_SRC_ra_bus_err_fence := ra_bus_err
+FAULTS_CFLAGS_ra_bus_err_fence := -DRA_ONCE -DRA_FENCE
 FAULTS_SRC_walk_poison_load := walk_poison
 FAULTS_CFLAGS_walk_poison_load := -DWALK_LOAD
 FAULTS_SRC_walk_poison_store := walk_poison
@@ -64,6 +66,21 @@ FAULTS_PERSIST := +ra_ctrl=1,$(call faults_window,slverr),$(call faults_window,l
 FAULTS_ONCE := $(call faults_window,slverr_once),$(FAULTS_BLOCK)
 FAULTS_RA_CHECKS := @onoff,@cover=cp_ra_exit_bus_err
 
+# The same loads behind a FENCE RW,RW each, with the filters off. The fence's commit flush may
+# kill the load after its read was sent. The program takes either a fault or the data of a
+# second read, and the commit logs with runahead on and off must match.
+FAULTS_FENCE := +ra_ctrl=1,$(FAULTS_ONCE),@onoff
+
+# A younger load waits on its own read, which fails during the period of a slow blocking load
+# that reads without an error. The commit logs with runahead on and off are compared.
+FAULTS_YOUNG := +axi_lat_lo=80410000,+axi_lat_hi=80410100,+axi_lat=600,+axi_slverr_once_lo=80420000,+axi_slverr_once_hi=80420100,$(FAULTS_BLOCK),@onoff,@cover=cp_ra_err_fill_in_period
+
+# Blocking loads on one-shot error lines, each line read at a fixed 300 cycles, with the filters
+# off so that every load enters. RA_CTRL.EN of hart 0 is cleared 4 to 35 cycles before each fill
+# of hart 0 is due and set again 20 cycles later, so the refetched load meets the failed fill at
+# every distance. Hart 1 reads outside the fixed-latency window and ends its periods on its fills.
+FAULTS_NEAR := +ra_ctrl=1,+axi_lat_lo=80430000,+axi_lat_hi=80430800,+axi_lat=300,+axi_slverr_once_lo=80430000,+axi_slverr_once_hi=80432000,+ra_disable_fill=4,+ra_disable_fill_n=32,+ra_disable_gap=20,$(FAULTS_BLOCK),@onoff,@cover=cp_ra_err_fill_after_exit
+
 # Translated bursts of both harts with random back-invalidates at 5 per 1,000 cycles, which must
 # fill the DTLB waiter table
 FAULTS_BURST := +bi_rate=5
@@ -84,6 +101,9 @@ FAULTS_HOLD := +reset_hold=3,+axi_ready_in_reset,+axi_wr_slverr_lo=02010000,+axi
 FAULTS_ST1_CASES = \
   ra_bus_err_persist,$(call faults_h0,ra_bus_err),1,$(FAULTS_PERSIST),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once,$(call faults_h0,ra_bus_err_once),2,$(FAULTS_ONCE),+ra_block_periods_max=2,$(FAULTS_RA_CHECKS) \
+  ra_bus_err_fence,$(call faults_h0,ra_bus_err_fence),2,$(FAULTS_FENCE),+ra_block_periods_max=2 \
+  ra_bus_err_young,$(call faults_h0,ra_bus_err_young),21,$(FAULTS_YOUNG),+ra_block_periods_max=1 \
+  ra_bus_err_near,$(call faults_h0,ra_bus_err_near),22,$(FAULTS_NEAR),+ra_block_periods_max=32 \
   sv39_burst,$(call faults_h0,sv39_burst),3,$(FAULTS_BURST),@cover=cp_two_walks,@cover=cp_dtlb_no_waiter \
   sv39_store_burst,$(call faults_h0,sv39_store_burst),41,$(FAULTS_STORE_BURST) \
   sv39_store_burst_shift,$(call faults_h0,sv39_store_burst_shift),32,$(FAULTS_STORE_BURST) \
@@ -99,6 +119,9 @@ FAULTS_ST1_CASES = \
 FAULTS_SMT2_CASES = \
   ra_bus_err_persist_smt2,$(call faults_h0,ra_bus_err),11,+elf1=$(call faults_h1,ra_bus_err),$(FAULTS_PERSIST),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once_smt2,$(call faults_h0,ra_bus_err_once),12,+elf1=$(call faults_h1,ra_bus_err_once),$(FAULTS_ONCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
+  ra_bus_err_fence_smt2,$(call faults_h0,ra_bus_err_fence),12,+elf1=$(call faults_h1,ra_bus_err_fence),$(FAULTS_FENCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4 \
+  ra_bus_err_young_smt2,$(call faults_h0,ra_bus_err_young),23,+elf1=$(call faults_h1,ra_bus_err_young),$(FAULTS_YOUNG),$(FAULTS_BLOCK1),+ra_block_periods_max=2 \
+  ra_bus_err_near_smt2,$(call faults_h0,ra_bus_err_near),24,+elf1=$(call faults_h1,ra_bus_err_near),$(FAULTS_NEAR),$(FAULTS_BLOCK1),+ra_block_periods_max=64 \
   sv39_burst_smt2,$(call faults_h0,sv39_burst),13,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_walks_two_harts,@cover=cp_dtlb_no_waiter \
   sv39_burst_smt2_seed14,$(call faults_h0,sv39_burst),14,+elf1=$(call faults_h1,sv39_burst),$(FAULTS_BURST),@cover=cp_bi_walks_two_harts,@cover=cp_dtlb_no_waiter \
   sv39_store_burst_smt2,$(call faults_h0,sv39_store_burst),41,+elf1=$(call faults_h1,sv39_store_burst),$(FAULTS_STORE_BURST) \
@@ -108,8 +131,11 @@ FAULTS_SMT2_CASES = \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
-# Runs that fail on faults of the core, each listed in the known issues. None fails now.
-FAULTS_KNOWN ?=
+# Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_fence and
+# its smt2 form: the load behind the fence waits about 300 cycles at the head on its second
+# read, yet no entry decision is taken, so the check that runahead was entered fails. The
+# program's own checks pass and the commit logs with runahead on and off match.
+FAULTS_KNOWN ?= ra_bus_err_fence ra_bus_err_fence_smt2
 
 faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 

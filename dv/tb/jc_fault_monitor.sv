@@ -63,10 +63,15 @@ module jc_fault_monitor #(
     block_check = $value$plusargs("ra_block_periods_max=%d", block_periods_max);
   end
 
-  // Data line reads in flight per ID, oldest first, and whether a beat failed
+  // Data line reads in flight per ID, oldest first, whether a beat failed, and whether the read
+  // was sent while no hart ran ahead
   bit data_read[IDS][$];
+  bit read_before[IDS][$];
   bit beat_failed[IDS];
   int since_err_fill;
+  int since_exit;
+  logic err_fill_in_period;
+  logic err_fill_after_exit;
   longint unsigned err_fills = 0;
   longint unsigned block_periods = 0;
   longint unsigned err_exits = 0;
@@ -86,9 +91,13 @@ module jc_fault_monitor #(
     if (!rst_ni) begin
       for (int i = 0; i < IDS; i++) begin
         data_read[i].delete();
+        read_before[i].delete();
         beat_failed[i] = 1'b0;
       end
       since_err_fill = EXIT_CYCLES + 1;
+      since_exit = EXIT_CYCLES + 1;
+      err_fill_in_period = 1'b0;
+      err_fill_after_exit = 1'b0;
       exit_after_err = '0;
       walk_busy <= '0;
       walk_hart <= '0;
@@ -103,14 +112,24 @@ module jc_fault_monitor #(
       if (no_waiter) no_waiter_results++;
 
       if (since_err_fill <= EXIT_CYCLES) since_err_fill++;
-      if (axi_arvalid_i && axi_arready_i)
+      if (since_exit <= EXIT_CYCLES) since_exit++;
+      if (|ra_exit_i) since_exit = 0;
+      err_fill_in_period = 1'b0;
+      err_fill_after_exit = 1'b0;
+      if (axi_arvalid_i && axi_arready_i) begin
         data_read[axi_arid_i].push_back(axi_arcache_i == CACHE_LINE && !axi_arprot_i[2]);
+        read_before[axi_arid_i].push_back(ra_active_i == '0);
+      end
       if (axi_rvalid_i && axi_rready_i) begin
         if (axi_rresp_i[1]) beat_failed[axi_rid_i] = 1'b1;
         if (axi_rlast_i && data_read[axi_rid_i].size() != 0) begin
+          bit sent_before;
+          sent_before = read_before[axi_rid_i].pop_front();
           if (data_read[axi_rid_i].pop_front() && beat_failed[axi_rid_i]) begin
             since_err_fill = 0;
             err_fills++;
+            err_fill_in_period = sent_before && ra_active_i != '0;
+            err_fill_after_exit = since_exit <= EXIT_CYCLES;
           end
           beat_failed[axi_rid_i] = 1'b0;
         end
@@ -138,6 +157,14 @@ module jc_fault_monitor #(
 
   cp_ra_exit_bus_err :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |exit_after_err);
+
+  // A read sent before a period fails inside it, so the loads waiting on it were detached
+  cp_ra_err_fill_in_period :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_fill_in_period);
+
+  // A failed fill comes soon after an exit, so the refetched load may meet it
+  cp_ra_err_fill_after_exit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_fill_after_exit);
 
   cp_bi_walks_two_harts :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bi_walks_two_harts);

@@ -524,6 +524,8 @@ module tb
 
   // Single-bit error injection, one flip armed at a time
   longint unsigned ra_disable_times;
+  longint unsigned ra_disable_fill_lead;
+  longint unsigned ra_disable_fill_n;
   longint unsigned ra_disable_gap;
   longint unsigned inj_every;
   longint unsigned inj_targets;
@@ -1518,6 +1520,46 @@ module tb
     end
   endtask
 
+  // Clears RA_CTRL.EN of hart 0 a set number of cycles before the fill of each read in the
+  // fixed-latency window is due, one cycle earlier for every line, and sets it again after a
+  // while (+ra_disable_fill=LEAD,+ra_disable_fill_n=COUNT). Only the first read of each line
+  // counts. The exit then comes just before the
+  // blocking fill, so the refetched load looks the line up about when the last beat arrives.
+  task automatic ra_disable_fill(longint unsigned first_lead, longint unsigned count);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    bit done;
+    longint unsigned cleared;
+    longint unsigned lead;
+    bit seen[longint unsigned];
+    addr = APB_HART_BASE_OFS + APB_RA_CTRL_OFS;
+    cleared = 0;
+    do begin
+      @(posedge clk);
+      u_apb.read(addr, value, slverr, done);
+    end while (!done || slverr);
+    for (longint unsigned i = 0; i < count && !u_trace.all_done(); i++) begin
+      do @(posedge clk);
+      while (!(rst_n && axi_arvalid && axi_arready && axi_araddr >= u_mem.fixlat_lo && axi_araddr < u_mem.fixlat_hi &&
+               !seen.exists(longint'(axi_araddr) >> 6)) && !u_trace.all_done());
+      if (u_trace.all_done()) break;
+      seen[longint'(axi_araddr) >> 6] = 1'b1;
+      lead = first_lead + i;
+      $display("tb: read of %h accepted at cycle %0d, RA_CTRL.EN cleared %0d cycles before it is due",
+               axi_araddr, cycle, lead);
+      repeat (int'(u_mem.fixlat - lead)) @(posedge clk);
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK & ~(32'(1) << APB_RA_CTRL_EN_BIT));
+      cleared++;
+      repeat (int'(ra_disable_gap)) @(posedge clk);
+      apb_write_checked(addr, value & APB_RA_CTRL_WMASK);
+    end
+    if (cleared < count) begin
+      $error("tb: RA_CTRL.EN was cleared before %0d fills of %0d", cleared, count);
+      errors++;
+    end
+  endtask
+
   // Resets that fall between two edges while PREADY of an APB read and err_irq_o are high
   // (+reset_hold=N). PREADY, PSLVERR, PRDATA and err_irq_o must keep their values until the
   // next rising edge and show their reset values after it. The read stays open through the
@@ -1661,6 +1703,10 @@ module tb
       fork
         ra_disable_mid(ra_disable_times);
       join_none
+    if (ra_disable_fill_n != 0)
+      fork
+        ra_disable_fill(ra_disable_fill_lead, ra_disable_fill_n);
+      join_none
     if (reset_hold != 0)
       fork
         reset_hold_loop(reset_hold);
@@ -1769,6 +1815,8 @@ module tb
     err_watch = inj_at != 0 || inj_mailbox != 0 || err_clear || $test$plusargs("err_watch");
     ra_disable_times = plus_dec("ra_disable_mid", 0);
     ra_disable_gap = plus_dec("ra_disable_gap", 300);
+    ra_disable_fill_lead = plus_dec("ra_disable_fill", 0);
+    ra_disable_fill_n = plus_dec("ra_disable_fill_n", 0);
     inj_every = plus_dec("inj_every", 0);
     inj_targets = plus_hex("inj_targets", 'hF);
     inj_armed = 0;
