@@ -968,7 +968,8 @@ access, or for a fetch the address of the part of the instruction that faulted.
      - Never sent. Cause 1 at once.
      - none
    * - Demand data fill
-     - The loads waiting on it take a load access fault (cause 5).
+     - The loads waiting on it take a load access fault (cause 5), also those that a
+       runahead entry detached from it (see `Runahead seen from outside`_).
      - BUS_FAULT
    * - Fill for an LR, SC or AMO
      - LR takes cause 5, SC and AMOs take cause 7.
@@ -991,6 +992,14 @@ access, or for a fetch the address of the part of the instruction that faulted.
    * - Fill for a committed store
      - The store's bytes are discarded. err_irq_o rises.
      - BUS_ST_FILL
+
+A load waits on a data fill from its L1D miss until the fill's last beat, unless it is
+killed first. A load that a flush or a mispredict kills before the last beat no longer
+waits, so when that fill fails, no instruction takes the error, and the load, fetched
+again, reads the line again. A FENCE flushes its hart when it commits, and the loads that
+follow it may issue before that, so the first read of a line by a load behind a FENCE can
+belong to a killed load. With an error on that read alone, the load that commits gets the
+data of the second read.
 
 Array errors
 ------------
@@ -1706,9 +1715,20 @@ The hart leaves runahead when the blocking line's fill arrives (installed or not
 or without an error response), when an enabled interrupt is pending for it, or when
 RA_CTRL.EN is cleared. It then restarts from the blocking load with its architectural
 state as it was at entry. Unless a trap is taken first, the restarted load is the same
-blocking load and gets no second entry decision, and if the blocking line's fill ended with
-an error response, it takes the load access fault of that fill without a second read of
-the line. On an interrupt, the trap is taken with the blocking load's PC
+blocking load and gets no second entry decision.
+
+The entry detaches every load of the hart that waits on a data fill, the blocking load
+and the younger ones, which would have taken the fill's error with runahead off. When
+such a fill ends with an error response, in the period or after the exit, the L1D marks
+the line for the hart from the cycle after the last beat. Every load of the hart outside
+runahead that looks the line up while it is marked takes the load access fault (cause 5,
+tval its address) without a read, whether the line is in the L1D or not, unless older
+stores supply all its bytes. The mark ends with the hart's next flush outside runahead
+(every trap is one, so the fault of the restarted load ends it). The L1D holds four
+marks, and a fifth line replaces the oldest. The loads of the hart in runahead and the
+other hart's loads ignore the mark.
+
+On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not
 disturbed. Runahead changes only timing. For a program whose harts share no written data
 and that takes no asynchronous interrupt, the commit trace and the final memory contents

@@ -46,6 +46,16 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
+* make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
+  RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
+  fence's commit flush kills the load after its read was sent. The hart then fetches nothing
+  until an L1I miss of the next code line, sent before the flush, returns about 300 cycles
+  later, so the load fetched again looks its line up only after the failed read has ended.
+  It reads the line again and waits about 300 cycles at the ROB head, yet no entry decision
+  is taken (periods entered 0, filtered 0), so the check that runahead was entered fails.
+  The same holds on the tree before the error marks. The programs' own checks pass and the
+  commit logs with runahead on and off are identical. The missing decision was not
+  investigated further.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -367,11 +377,6 @@ Mutants
 Weaknesses found
 ================
 
-* With runahead disabled, a load that follows a FENCE RW,RW and whose line fails on its first
-  read only reads the line again and commits the second read's data with no fault (ra_bus_err
-  built with a fence before each load, st1, seed 2, reads at cycles 1,650 and 1,970). Without
-  the fence it takes cause 5. The interface (Bus errors) does not say whether a load held back
-  by a fence is one of the loads waiting on the failed fill.
 * The replay-pick starvation of parked translation waiters is reached only by the smt2 forms
   of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
   the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
@@ -389,15 +394,23 @@ Weaknesses found
   of the error interrupt flop, those outputs take their reset values one edge later. An APB
   transfer whose PREADY is high when rst_ni falls completes at the next edge: a read returns
   the value from before the reset and a write is not performed.
-* A load refetched after an exit on RA_CTRL.EN cleared reads its line again if its L1D lookup
-  comes within about four cycles of the last beat of a failed blocking fill, because the
-  error reaches jc_lsu late, and with a one-shot error it then commits the data. Found by
-  reasoning, not by a test.
-* A load younger than the blocking load that waits on its own demand miss at runahead entry
-  loses that fill's error. After the exit it reads the line again and, with a one-shot
-  error, commits data where the same program with runahead disabled takes cause 5. A
-  runahead prefetch that takes a one-shot error likewise leaves the later demand read to
-  succeed. Both found by reasoning, not by a test.
+* A runahead prefetch that takes a one-shot error leaves the later demand read of the line
+  to succeed, where with runahead disabled that demand read is the first and fails. The
+  interface (Bus errors) makes a prefetch error reach no instruction. Found by reasoning,
+  not by a test.
+* The L1D holds four error marks of failed fills that detached loads waited on. A fifth
+  failed line replaces the oldest mark, and the loads of that line then read it again. No
+  test fills the table.
+* An error mark lasts until the hart's next flush outside runahead. A detached load on a
+  wrong path whose fill failed leaves a mark, so a correct-path load of the line before the
+  next flush takes cause 5, where with runahead disabled it would read the line again and,
+  with a one-shot error, get the data. Found by reasoning, not by a test.
+* The jc_dc scoreboard checks that a load ends ERR only on a line whose failed fill a
+  detached load of its hart waited on since the hart's last flush outside runahead. It does
+  not check that every such load ends ERR. ra_bus_err_young and ra_bus_err_near of make
+  test-faults check that at the top level.
+* The lookup of the error marks adds a compare of the load's line with four table lines and
+  16 MSHR lines in DA ahead of the MSHR request. Synthesis has not been run on this change.
 * The jc_lsu unit bench holds ra_blk_err_i low, so the fault of a refetched blocking load is
   checked only by the runs of make test-faults.
 * The drain race fixed in jc_dc_mpipe.v (a drain that missed merging into an
