@@ -676,8 +676,10 @@ module jc_dc_mshr #(
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           det_q[entry] <= {NUM_HARTS{1'b0}};
-        end else if (alloc || em_take[entry]) begin
+        end else if (alloc) begin
           det_q[entry] <= {NUM_HARTS{1'b0}};
+        end else if (em_take[entry]) begin
+          det_q[entry] <= det_now[entry] & ~det_clear_i;
         end else begin
           det_q[entry] <= (det_q[entry] | det_now[entry]) & ~det_clear_i;
         end
