@@ -1725,8 +1725,9 @@ runahead that looks the line up while it is marked takes the load access fault (
 tval its address) without a read, whether the line is in the L1D or not, unless older
 stores supply all its bytes. The mark ends with the hart's next flush outside runahead
 (every trap is one, so the fault of the restarted load ends it). The L1D holds four
-marks, and a fifth line replaces the oldest. The loads of the hart in runahead and the
-other hart's loads ignore the mark.
+marked lines. A fifth line marked while all four are in use replaces one of them, and the
+loads of the replaced line read it again. The loads of the hart in runahead and the other
+hart's loads ignore the mark.
 
 On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not

@@ -399,8 +399,8 @@ Weaknesses found
   interface (Bus errors) makes a prefetch error reach no instruction. Found by reasoning,
   not by a test.
 * The L1D holds four error marks of failed fills that detached loads waited on. A fifth
-  failed line replaces the oldest mark, and the loads of that line then read it again. No
-  test fills the table.
+  failed line replaces one of them in turn, and the loads of the replaced line then read it
+  again. No test fills the table.
 * An error mark lasts until the hart's next flush outside runahead. A detached load on a
   wrong path whose fill failed leaves a mark, so a correct-path load of the line before the
   next flush takes cause 5, where with runahead disabled it would read the line again and,
