@@ -46,24 +46,6 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-bus-errs: ra_err_younger_before, ra_err_younger_during and ra_err_younger_after,
-  and each on smt2 (seeds 54 to 56 and 74 to 76). With runahead on, a load younger than the
-  blocking load whose one-shot demand read fails before the entry decision, in the period, or
-  after the exit while the restarted load waits on it, commits the data of a second read of
-  the line with no fault. With RA_CTRL.EN clear the same load takes cause 5 (interface, Bus
-  errors, and Runahead seen from outside). The persist runs, whose lines fail on every read,
-  pass. In ra_err_younger_after the restarted load waits about 300 cycles at the head on the
-  read still in flight, with RA_CTRL of 1, and no period is entered for it (RA_ENTERED is 1),
-  so it seems not to be marked as waiting on that MSHR (jc_ra unit document, Miss marks and
-  MSHR ages).
-* make test-bus-errs: ra_err_fence and ra_err_fence_smt2 (seeds 61 and 81), with runahead on
-  and off. The load behind FENCE RW,RW sends its line read before the fence commits (st1,
-  cycle 1,648, ten cycles before the read of the older store's line that the fence waits for),
-  then reads the line again after that read fails and commits the data with no fault. The
-  architecture document (Memory ordering, rule 4) says that no younger memory operation issues
-  before the fence commits, which would make the load wait on the failed fill and take cause 5.
-  The interface does not say whether such a load may read its line early, nor what a load gets
-  whose earlier, squashed execution read a line that failed.
 * make test-fence-order: iso_lat_st, iso_lat_mp, iso_wb_mp and iso_irq_st (smt2, seeds 1 to 4,
   see the verification plan, Fence isolation between harts). Each is listed in FISO_KNOWN. Hart
   1's fences are timed with two reads of cycle, first while hart 0 waits and then while hart 0
@@ -112,6 +94,16 @@ the target reports them and does not fail on them.
   harts, in which a drain that retries sends every younger drain back, so a drain of hart 0
   that finds every MSHR busy with hart 0's stores would hold hart 1's drain until one of hart
   0's fills ends. That cause is inferred from the documents, not shown.
+* make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
+  RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
+  fence's commit flush kills the load after its read was sent. The hart then fetches nothing
+  until an L1I miss of the next code line, sent before the flush, returns about 300 cycles
+  later, so the load fetched again looks its line up only after the failed read has ended.
+  It reads the line again and waits about 300 cycles at the ROB head, yet no entry decision
+  is taken (periods entered 0, filtered 0), so the check that runahead was entered fails.
+  The same holds on the tree before the error marks. The programs' own checks pass and the
+  commit logs with runahead on and off are identical. The missing decision was not
+  investigated further.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -452,18 +444,23 @@ Weaknesses found
   of the error interrupt flop, those outputs take their reset values one edge later. An APB
   transfer whose PREADY is high when rst_ni falls completes at the next edge: a read returns
   the value from before the reset and a write is not performed.
-* A load refetched after an exit on RA_CTRL.EN cleared reads its line again if its L1D lookup
-  comes within about four cycles of the last beat of a failed blocking fill, because the
-  error reaches jc_lsu late, and with a one-shot error it then commits the data. Found by
-  reasoning, not by a test. The ra_err_disable_near runs of make test-bus-errs, and a one-off
-  sweep of the same program with the fill ending 44 to 76 cycles after its address handshake
-  in steps of one cycle (33 cases, runahead on and off), passed. They do not show whether the
-  lookup fell inside that window.
-* A runahead prefetch that takes a one-shot error leaves the later demand read of the line to
-  succeed, where the same program with runahead disabled takes cause 5. Found by reasoning,
-  not by a test. The interface (Runahead seen from outside) asks for the same commit trace
-  with runahead on and off, and its Bus errors table drops a failed prefetch, so the two
-  rules disagree for an L2 whose errors are not repeated.
+* A runahead prefetch that takes a one-shot error leaves the later demand read of the line
+  to succeed, where with runahead disabled that demand read is the first and fails. The
+  interface (Bus errors) makes a prefetch error reach no instruction. Found by reasoning,
+  not by a test.
+* The L1D holds four error marks of failed fills that detached loads waited on. A fifth
+  failed line replaces one of them in turn, and the loads of the replaced line then read it
+  again. No test fills the table.
+* An error mark lasts until the hart's next flush outside runahead. A detached load on a
+  wrong path whose fill failed leaves a mark, so a correct-path load of the line before the
+  next flush takes cause 5, where with runahead disabled it would read the line again and,
+  with a one-shot error, get the data. Found by reasoning, not by a test.
+* The jc_dc scoreboard checks that a load ends ERR only on a line whose failed fill a
+  detached load of its hart waited on since the hart's last flush outside runahead. It does
+  not check that every such load ends ERR. ra_bus_err_young and ra_bus_err_near of make
+  test-faults check that at the top level.
+* The lookup of the error marks adds a compare of the load's line with four table lines and
+  16 MSHR lines in DA ahead of the MSHR request. Synthesis has not been run on this change.
 * An SC without a valid reservation fails without reading its line (make test-bus-errs,
   atomic_bus_err: no read of the SC lines reaches AXI), and an SC with a valid reservation
   always hits, because the reserved line is kept and its eviction clears the reservation. So
