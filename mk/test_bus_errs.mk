@@ -119,12 +119,8 @@ BUSERR_SMT2_CASES = \
   ra_err_fence_smt2,$(call buserr_pair,ra_err_fence,81),$(BUSERR_FENCE),$(BUSERR_BLOCK1),+ra_block_periods_max=8,$(BUSERR_RA_CHECKS) \
   atomic_bus_err_smt2,$(call buserr_pair,atomic_bus_err,82),$(BUSERR_ATOMIC),@cover=cp_bus_err_atomic
 
-# Runs that fail on faults of the core, each listed in the known issues: a younger load whose
-# one-shot read failed before, in or just after a period takes no fault with runahead on, and a
-# load behind FENCE RW,RW reads its line before the fence and again after that read fails
-BUSERR_KNOWN ?= ra_err_younger_before ra_err_younger_during ra_err_younger_after \
-  ra_err_younger_before_smt2 ra_err_younger_during_smt2 ra_err_younger_after_smt2 ra_err_fence \
-  ra_err_fence_smt2
+# Runs that fail, each listed in the known issues. None fails now.
+BUSERR_KNOWN ?=
 
 buserr_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 

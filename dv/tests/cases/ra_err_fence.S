@@ -8,7 +8,9 @@
 #define CAUSE_LOAD_ACCESS 5
 
 // A store to a cold line waits in an MSHR when the fence reaches the head, so the fence waits
-// for its fill. The load behind the fence issues only after the fence and misses.
+// for its fill. The load behind the fence may send its read early. If the fence's flush kills
+// it before the failed read ends, the load fetched again reads the line again and returns its
+// data, otherwise it takes cause 5 (jc_core interface, Bus errors).
 #define STEP(k)                           \
   li TESTNUM, 10 + (k);                   \
   CLEAR_TRAP;                             \
@@ -18,8 +20,14 @@
   fence rw, rw;                           \
 after_fence_##k:                          \
   ld a0, (k) * 64(s1);                    \
+  li t4, -1;                              \
+  bne TRAP_CAUSE, t4, trapped_##k;        \
+  CHECK(a0, 0);                           \
+  j checked_##k;                          \
+trapped_##k:                              \
   CHECK_TRAP(after_fence_##k, CAUSE_LOAD_ACCESS, ONCE_LINES + (k) * 64); \
   CHECK(a0, 0x5a5a);                      \
+checked_##k:                              \
   ld a1, (k) * 64(s3);                    \
   addi t3, s3, 0x100 + (k);               \
   FAIL_IF_NE(a1, t3)
