@@ -30,7 +30,13 @@ FULL_TARGETS :=
 # the cache folder of the tree that started them.
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export OBJCACHE CCACHE_DIR
+export OBJCACHE CCACHE_DIR SLIM
+
+# SLIM=1, which bash .ci/run sets, keeps the build folder small: a Verilator build keeps only its
+# executable once it is linked, and the other targets drop what they no longer read
+SLIM ?=
+# Keep only the executable $(2) of the Verilator build folder $(1) under SLIM=1
+vlt_slim = $(if $(filter 1,$(SLIM)),find $(1) -mindepth 1 -maxdepth 1 ! -name $(2) -exec rm -rf {} +,:)
 
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 LINT_WAIVERS := rtl/lint/verilator.vlt

@@ -21,6 +21,7 @@ test-jc_biu:
 	  -F $(BIU_LIST) $(BIU_TB) --top-module tb_jc_biu -j 2 -CFLAGS -O0 \
 	  -Mdir $(BIU_BUILD)/obj_tb -o tb_jc_biu > $(BIU_BUILD)/verilate.log 2>&1 \
 	  || { tail -30 $(BIU_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(BIU_BUILD)/obj_tb,tb_jc_biu)
 	@echo "test-jc_biu: Verilator run"
 	@$(BIU_BUILD)/obj_tb/tb_jc_biu > $(BIU_BUILD)/verilator.log 2>&1; status=$$?; \
 	  grep '^tb_jc_biu\|Assertion\|%Error\|FAIL' $(BIU_BUILD)/verilator.log | tail -60; [ $$status -eq 0 ]

@@ -19,6 +19,7 @@ test-jc_bp:
 	  -F $(BP_LIST) $(MACRO_MODELS) $(BP_TB) --top-module tb_jc_bp -CFLAGS -O1 --build-jobs 2 \
 	  -Mdir $(BP_BUILD)/obj_tb -o tb_jc_bp > $(BP_BUILD)/verilate.log 2>&1 \
 	  || { tail -30 $(BP_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(BP_BUILD)/obj_tb,tb_jc_bp)
 	@$(BP_BUILD)/obj_tb/tb_jc_bp +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  > $(BP_BUILD)/verilator.log 2>&1; status=$$?; grep $(BP_GREP) $(BP_BUILD)/verilator.log | tail -40; \
 	  [ $$status -eq 0 ]

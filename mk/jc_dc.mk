@@ -25,6 +25,7 @@ test-jc_dc:
 	  -F $(DC_LIST) $(DC_BIU_FILES) $(MACRO_MODELS) $(DC_TB) --top-module tb_jc_dc -j 2 -CFLAGS -O0 \
 	  -Mdir $(DC_BUILD)/obj_tb -o tb_jc_dc > $(DC_BUILD)/verilate.log 2>&1 \
 	  || { tail -30 $(DC_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(DC_BUILD)/obj_tb,tb_jc_dc)
 	@! grep -q '%Warning-WIDTH.*Pin connection' $(DC_BUILD)/verilate.log \
 	  || { grep '%Warning-WIDTH.*Pin connection' $(DC_BUILD)/verilate.log; exit 1; }
 	@echo "test-jc_dc: Verilator run"

@@ -15,6 +15,7 @@ test-jc_ex:
 	  --x-assign unique --x-initial unique -Irtl/include -F rtl/jc_ex/jc_ex.f $(JC_EX_TB) \
 	  --top-module jc_ex_tb -Mdir $(JC_EX_DIR)/obj -o jc_ex_tb -CFLAGS -O1 \
 	  > $(JC_EX_DIR)/verilate.log 2>&1 || { tail -20 $(JC_EX_DIR)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(JC_EX_DIR)/obj,jc_ex_tb)
 	@set -e; for s in $(JC_EX_SEEDS); do \
 	  echo "test-jc_ex: Verilator, seed $$s"; \
 	  rc=0; $(JC_EX_DIR)/obj/jc_ex_tb +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \

@@ -21,6 +21,7 @@ test-jc_fe:
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(FEF_SRCS) \
 	  --top-module tb_jc_fe -CFLAGS -O0 --build-jobs 2 -Mdir $(FEF_BUILD)/obj_tb -o tb_jc_fe \
 	  > $(FEF_BUILD)/verilate.log 2>&1 || { tail -30 $(FEF_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(FEF_BUILD)/obj_tb,tb_jc_fe)
 	@$(FEF_BUILD)/obj_tb/tb_jc_fe +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  > $(FEF_BUILD)/verilator.log 2>&1; status=$$?; grep $(FEF_GREP) $(FEF_BUILD)/verilator.log \
 	  | tail -40; [ $$status -eq 0 ]

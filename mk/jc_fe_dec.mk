@@ -24,6 +24,7 @@ test-jc_fe_dec:
 	  -F $(FEDEC_LIST) $(FEDEC_TB) --top-module tb_jc_fe_dec -CFLAGS -O1 --build-jobs 2 \
 	  -Mdir $(FEDEC_BUILD)/obj_tb -o tb_jc_fe_dec > $(FEDEC_BUILD)/verilate.log 2>&1 \
 	  || { tail -30 $(FEDEC_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(FEDEC_BUILD)/obj_tb,tb_jc_fe_dec)
 	@$(FEDEC_BUILD)/obj_tb/tb_jc_fe_dec +vectors=$(FEDEC_VECTORS) +seed=$(SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  > $(FEDEC_BUILD)/verilator.log 2>&1; status=$$?; grep '^tb_jc_fe_dec\|Assertion\|%Error' \

@@ -21,6 +21,7 @@ test-jc_fp:
 	  --x-assign unique --x-initial unique -Irtl/include -F rtl/jc_fp/jc_fp.f $(JC_FP_TB) \
 	  --top-module tb_jc_fp -Mdir $(JC_FP_DIR)/obj -o tb_jc_fp -CFLAGS -O1 \
 	  > $(JC_FP_DIR)/verilate.log 2>&1 || { tail -20 $(JC_FP_DIR)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(JC_FP_DIR)/obj,tb_jc_fp)
 	@set -e; for s in $(JC_FP_SEEDS); do \
 	  echo "test-jc_fp: Verilator, seed $$s"; \
 	  rc=0; $(JC_FP_DIR)/obj/tb_jc_fp +vectors=$(JC_FP_DIR)/vec_$$s/jc_fp_vectors.txt \

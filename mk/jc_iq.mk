@@ -33,6 +33,7 @@ $(IQ_BUILD)/obj_h%/tb_jc_iq: $(IQ_RTL) $(IQ_TB) $(MACRO_MODELS) mk/jc_iq.mk
 	  -F $(IQ_LIST) $(MACRO_MODELS) $(IQ_TB) --top-module tb_jc_iq -GBENCHES=$* -GCYCLES=$(IQ_VLT_CYCLES) \
 	  -CFLAGS -O0 --build-jobs $(IQ_VLT_JOBS) -Mdir $(IQ_BUILD)/obj_h$* -o tb_jc_iq \
 	  > $(IQ_BUILD)/verilate_h$*.log 2>&1 || { tail -30 $(IQ_BUILD)/verilate_h$*.log; exit 1; }
+	@$(call vlt_slim,$(IQ_BUILD)/obj_h$*,tb_jc_iq)
 
 iq-vlt-%: $(IQ_BUILD)/obj_h%/tb_jc_iq
 	@echo "test-jc_iq: Verilator run, NUM_HARTS=$*, seed $(SEED)"

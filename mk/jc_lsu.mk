@@ -29,6 +29,7 @@ $(LSU_BUILD)/obj_h%/tb: $(LSU_RTL) $(LSU_TB) mk/jc_lsu.mk
 	@$(VERILATOR) $(LSU_VLT_FLAGS) -Irtl/include -F $(LSU_LIST) $(LSU_TB) --top-module tb_jc_lsu \
 	  -GNUM_HARTS=$* -GCYCLES=$(LSU_VLT_CYCLES) -Mdir $(LSU_BUILD)/obj_h$* -o tb \
 	  > $(LSU_BUILD)/verilate_h$*.log 2>&1 || { tail -30 $(LSU_BUILD)/verilate_h$*.log; exit 1; }
+	@$(call vlt_slim,$(LSU_BUILD)/obj_h$*,tb)
 
 lsu-vlt-%: $(LSU_BUILD)/obj_h%/tb
 	@echo "test-jc_lsu: Verilator, NUM_HARTS=$*, seed $(SEED)"

@@ -19,6 +19,7 @@ test-jc_mmu:
 	  -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-Og \
 	  -Mdir $(MMU_BUILD)/obj_tb -o tb_jc_mmu > $(MMU_BUILD)/verilate.log 2>&1 \
 	  || { tail -30 $(MMU_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(MMU_BUILD)/obj_tb,tb_jc_mmu)
 	@echo "test-jc_mmu: Verilator run"
 	@$(MMU_BUILD)/obj_tb/tb_jc_mmu > $(MMU_BUILD)/verilator.log 2>&1; status=$$?; \
 	  grep '^tb_jc_mmu\|Assertion\|%Error\|ERROR' $(MMU_BUILD)/verilator.log | tail -60; [ $$status -eq 0 ]

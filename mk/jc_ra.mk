@@ -31,6 +31,7 @@ $(RA_BUILD)/obj/tb: $(RA_RTL) $(RA_TB) mk/jc_ra.mk
 	@$(VERILATOR) $(RA_VLT_FLAGS) -Irtl/include -F $(RA_LIST) $(RA_TB) --top-module tb_jc_ra \
 	  -GCYCLES=$(RA_CYCLES) -Mdir $(RA_BUILD)/obj -o tb \
 	  > $(RA_BUILD)/verilate.log 2>&1 || { tail -30 $(RA_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(RA_BUILD)/obj,tb)
 
 ra-vlt: $(RA_BUILD)/obj/tb
 	@echo "test-jc_ra: Verilator, seed $(SEED), from random register contents"

@@ -32,6 +32,7 @@ $(REN_BUILD)/obj_h%/tb: $(REN_RTL) $(REN_TB) mk/jc_ren.mk
 	@$(VERILATOR) $(REN_VLT_FLAGS) -Irtl/include -F $(REN_LIST) $(REN_TB) --top-module tb_jc_ren \
 	  -GNUM_HARTS=$* -GCYCLES=$(REN_VLT_CYCLES) -Mdir $(REN_BUILD)/obj_h$* -o tb \
 	  > $(REN_BUILD)/verilate_h$*.log 2>&1 || { tail -30 $(REN_BUILD)/verilate_h$*.log; exit 1; }
+	@$(call vlt_slim,$(REN_BUILD)/obj_h$*,tb)
 
 ren-vlt-%: $(REN_BUILD)/obj_h%/tb
 	@echo "test-jc_ren: Verilator, NUM_HARTS=$*, seed $(SEED), from random register contents"

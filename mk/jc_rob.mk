@@ -30,6 +30,7 @@ $(ROB_BUILD)/obj/tb: $(ROB_RTL) $(ROB_TB) mk/jc_rob.mk
 	@$(VERILATOR) $(ROB_VLT_FLAGS) -Irtl/include -F $(ROB_LIST) $(MACRO_MODELS) $(ROB_TB) \
 	  --top-module tb_jc_rob_all -Mdir $(ROB_BUILD)/obj -o tb \
 	  > $(ROB_BUILD)/verilate.log 2>&1 || { tail -30 $(ROB_BUILD)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(ROB_BUILD)/obj,tb)
 
 rob-vlt: $(ROB_BUILD)/obj/tb
 	@set -e; for s in $(ROB_SEEDS); do \

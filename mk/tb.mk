@@ -100,6 +100,7 @@ $(TB_SIM_BIN): $(TB_DEPS)
 	@$(VERILATOR) $(TB_VFLAGS) $(TB_OPT_SIM) $(TB_COV_FLAGS) -GNUM_HARTS=$(NUM_HARTS) $(TB_CORE_FILES) \
 	  $(MACRO_MODELS) $(TB_SOURCES) $(TB_EXTRA) --top-module tb -Mdir $(TB_SIM_DIR)/obj -o Vtb \
 	  > $(TB_SIM_DIR)/verilate.log 2>&1 || { tail -30 $(TB_SIM_DIR)/verilate.log; exit 1; }
+	@$(call vlt_slim,$(TB_SIM_DIR)/obj,Vtb)
 	@echo "tb: built $(TB_SIM_BIN)"
 
 tb-build: tb-need-core
@@ -133,6 +134,7 @@ test-tb: tb-need-dpi
 	@$(VERILATOR) $(TB_VFLAGS) $(TB_OPT_SELFTEST) $(TB_PKGS) $(TB_SVA) $(TB_MODELS) $(TB_SELFTEST) \
 	  --top-module jc_tb_selftest -Mdir $(TB_BUILD)/selftest/obj -o Vjc_tb_selftest \
 	  > $(TB_BUILD)/selftest/verilate.log 2>&1 || { tail -30 $(TB_BUILD)/selftest/verilate.log; exit 1; }
+	@$(call vlt_slim,$(TB_BUILD)/selftest/obj,Vjc_tb_selftest)
 	@bash dv/tb/tests/run_selftest.sh verilator $(TB_SELFTEST_BIN) $(TB_BUILD)/selftest \
 	  "$(TB_SELFTEST_SEEDS)" $(TB_SELFTEST_ARGS)
 	@echo "test-tb: self-test on the simulator"
