@@ -22,8 +22,13 @@ MUTANT_STALL ?= M24
 # Rows and tests that start first, the longest first. M19 runs test-jc_rob and then its two proofs.
 MUTANT_FIRST ?= M19 test-jc_iq test-jc_lsu test-jc_dc test-jc_rob test-jc_ren
 
+# Each row's copy of the tree is removed once its verdict is written, but for its logs and
+# proof scripts; MUTANT_KEEP_TREES=1 keeps the copies
+MUTANT_KEEP_TREES ?=
+
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(filter 1,$(MUTANT_KEEP_TREES)),--keep-trees) \
 	  --known "$(subst $(space),$(comma),$(strip $(MUTANT_KNOWN)))" \
 	  --stall "$(subst $(space),$(comma),$(strip $(MUTANT_STALL)))" \
 	  --first "$(subst $(space),$(comma),$(strip $(MUTANT_FIRST)))"

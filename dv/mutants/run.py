@@ -91,7 +91,27 @@ depth 5
     return True
 
 
-def run_one(row, build, timeout, proof_timeout, stall):
+def clean_tree(tree):
+    """Remove a row's copy once its verdict is written, keeping the logs and proof scripts at its top."""
+    if not tree.is_dir():
+        return
+    for entry in tree.iterdir():
+        if entry.is_dir() and not entry.is_symlink():
+            shutil.rmtree(entry, ignore_errors=True)
+        elif not entry.name.endswith((".log", ".eqy")):
+            entry.unlink(missing_ok=True)
+
+
+def run_one(row, build, timeout, proof_timeout, stall, keep):
+    ident = row.split("\t")[0]
+    try:
+        return run_row(row, build, timeout, proof_timeout, stall)
+    finally:
+        if not keep:
+            clean_tree(build / ident)
+
+
+def run_row(row, build, timeout, proof_timeout, stall):
     ident, unit, path, line, _kind, old, new, test, waiver = (row.split("\t") + [""])[:9]
     tree = build / ident
     if tree.exists():
@@ -171,6 +191,8 @@ def main():
     parser.add_argument("--known", default="", help="rows listed in the known issues, reported and not run")
     parser.add_argument("--stall", default="", help="waived rows whose fault stalls the simulator, checked by elaboration")
     parser.add_argument("--first", default="", help="rows or tests that start first, the longest first")
+    parser.add_argument("--keep-trees", action="store_true",
+                        help="keep each row's copy of the tree, which is otherwise removed after its verdict")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -199,7 +221,8 @@ def main():
     print(f"mutants: running {len(rows)} faults, {args.jobs} at a time")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         stall = set(filter(None, args.stall.split(",")))
-        results = list(pool.map(lambda r: run_one(r, build, args.timeout, args.proof_timeout, stall), rows))
+        results = list(pool.map(lambda r: run_one(r, build, args.timeout, args.proof_timeout, stall,
+                                                       args.keep_trees), rows))
 
     killed = survived = failed = waived = 0
     for ident, status, note in results:
