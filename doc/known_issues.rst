@@ -293,6 +293,35 @@ bash .ci/run now spends its time as follows.
   and the rows run side by side, the longest first. M29 and M30 each ended after about six
   minutes, where their earlier runs timed out.
 
+bash .ci/run keeps its disk footprint small. It runs its targets with SLIM=1, so that a
+Verilator build keeps only its executable once it is linked (its object files and its two
+precompiled headers of 75 to 120 MB each go), each mutant row's copy of the tree goes once its
+verdict is written (its logs and proof scripts stay), and the compiler cache in the build
+folder is capped at 512 MB. It prints ``df -h .`` at its start and the build folder's peak,
+sampled every 5 s, at its end, and it refuses to start with less than 4,000 MB free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bash .ci/run on a clean clone, empty HOME, this 8-core machine
+     - Peak disk
+     - Result and wall time
+   * - Before SLIM=1 (whole clone, sampled every 10 s)
+     - 11,742 MB at its end, 30 mutant trees (6,208 MB) and unpruned Verilator builds among it
+     - Failed after 34 minutes: fill_d1_12 of test-bi-progress ran past its 900 s limit on the
+       loaded machine, so make stopped before test-core-directed and the runahead runs started,
+       and make coverage found no data of theirs
+   * - With SLIM=1 (build folder, sampled every 5 s)
+     - 2,361 MB, about 21 minutes in, while the top-level models and the first mutant rows
+       built; 1,203 MB at the end, of which 495 MB is the compiler cache
+     - Passed, every target and 246 runs merged by make coverage, in 54 minutes 44 seconds
+
+Both runs shared the machine with other jobs (a load average of 21 over 15 minutes near the
+end of the second), so their wall times are not those of an idle machine, where bash .ci/run
+took 24 minutes 55 seconds before these changes. SLIM=1 only removes files once they are used;
+the capped cache served 156 of 1,088 compiles, against 168 uncapped. The coverage data of each
+run, under 1 MB, is kept for make coverage.
+
 The 2-core run was made on a clean clone of this branch at the commit before the models
 were made to start first, in a folder outside the worktrees, with an empty HOME, under
 ``taskset -c 0,1`` (so nproc, make -j, TB_JOBS and MUTANT_JOBS were 2). Every make recipe

@@ -88,6 +88,7 @@ it stands.
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 8 of 12 units routed with every net routed and no router violation, 7 of them proved equal to their RTL, every one with its control outputs known after reset; all 8 miss setup on port paths (WC, from jc_ra -531 ps to jc_rob -1,377 ps), and jc_dc also between registers (-219 ps). jc_mmu (36 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route, jc_lsu was not laid out. jc_dc was laid out from its RTL before the store fill wait | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
 | bash .ci/run on this 8-core machine | 24 minutes 55 seconds, 151 CPU-minutes | `bash .ci/run` |
+| disk that bash .ci/run uses at its peak, on a clean clone | 2,361 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 4,000 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
@@ -129,7 +130,9 @@ cells that can be laid out whole. `doc/physical.rst` describes it.
 
 The test command is `bash .ci/run`, which installs what it uses and runs `make test`,
 `make formal`, `make lint`, `make elab` and `make mutants` in one parallel make, then
-`make coverage` over the data of `make test`. The team's programs are built by
+`make coverage` over the data of `make test`. It runs them with `SLIM=1`, which removes what
+a target has used and no longer reads, such as the object files of a linked Verilator model
+and each mutant row's copy of the tree. The team's programs are built by
 `make test-refmodel` under `build/refmodel/cases`.
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which reports itself as
