@@ -356,7 +356,7 @@ Verilator build keeps only its executable once it is linked (its object files an
 precompiled headers of 75 to 120 MB each go), each mutant row's copy of the tree goes once its
 verdict is written (its logs and proof scripts stay), and the compiler cache in the build
 folder is capped at 512 MB. It prints ``df -h .`` at its start and the build folder's peak,
-sampled every 5 s, at its end, and it refuses to start with less than 4,000 MB free.
+sampled every 5 s, at its end, and it refuses to start with less than 3,000 MB free.
 
 .. list-table::
    :header-rows: 1

@@ -90,7 +90,7 @@ it stands.
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 8 of 12 units routed with every net routed and no router violation, 7 of them proved equal to their RTL, every one with its control outputs known after reset; all 8 miss setup on port paths (WC, from jc_ra -531 ps to jc_rob -1,377 ps), and jc_dc also between registers (-219 ps). jc_mmu (36 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route, jc_lsu was not laid out. jc_dc was laid out from its RTL before the store fill wait | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
 | bash .ci/run on this 8-core machine | 24 minutes 55 seconds, 151 CPU-minutes | `bash .ci/run` |
-| disk that bash .ci/run uses at its peak, on a clean clone | 2,361 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 4,000 MB free | `bash .ci/run` |
+| disk that bash .ci/run uses at its peak, on a clean clone | 2,361 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,000 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
