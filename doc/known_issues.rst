@@ -64,54 +64,43 @@ the target reports them and does not fail on them.
   before the fence commits, which would make the load wait on the failed fill and take cause 5.
   The interface does not say whether such a load may read its line early, nor what a load gets
   whose earlier, squashed execution read a line that failed.
-* make test-fence-order: iso_lat_st, iso_lat_mp, iso_wb_mp and iso_irq_st (smt2, seeds 1 to 4,
-  see the verification plan, Fence isolation between harts). Each is listed in FISO_KNOWN. Hart
-  1's fences are timed with two reads of cycle, first while hart 0 waits and then while hart 0
-  stores to lines whose reads take 1,500 cycles (lat) or wait behind a write-back whose B the
-  L2 holds for 6,000 cycles (wb). The bound is 300 cycles of growth for each median and each
-  longest wait. Every value that the runs check is right. The figures are those that the
-  programs reported in make test-fence-order:
+* make test-fence-order: iso_lat_st (smt2, seed 1, see the verification plan, Fence isolation
+  between harts), listed in FISO_KNOWN. Hart 1's fences are timed with two reads of cycle,
+  first while hart 0 waits and then while hart 0 stores to lines whose reads take 1,500 cycles.
+  The bound is 300 cycles of growth for each median and each longest wait. Every value that
+  the run checks is right. The program fails with code 0x1c04, with these figures from make
+  test-fence-order:
 
   .. list-table::
      :header-rows: 1
 
-     * - Run
-       - Fence of hart 1
+     * - Fence of hart 1
        - Median, hart 0 waiting and storing
        - Longest, hart 0 waiting and storing
-     * - iso_lat_st
-       - FENCE.I
-       - 116 and 1,765
-       - 949 and 3,069
-     * - iso_lat_st
-       - FENCE, FENCE RW,RW, SFENCE.VMA, satp write
-       - 26 and 23, 21 and 22, 33 and 39, 23 and 23
-       - 115 and 1,339, 109 and 1,135, 44 and 921, 112 and 1,115
-     * - iso_lat_mp
-       - FENCE, FENCE RW,RW, FENCE.I, SFENCE.VMA, satp write
-       - 26 and 1,439, 21 and 1,520, 116 and 1,624, 33 and 1,465, 23 and 1,356
-       - 115 and 1,467, 109 and 1,532, 949 and 1,699, 44 and 1,496, 112 and 1,368
-     * - iso_wb_mp
-       - FENCE, SFENCE.VMA, satp write
-       - 22 and 40, 23 and 65, 24 and 81
-       - 124 and 5,937, 24 and 5,951, 108 and 5,918
+     * - FENCE
+       - 22 and 27
+       - 128 and 51
+     * - FENCE RW,RW
+       - 23 and 24
+       - 114 and 29
+     * - FENCE.I
+       - 117 and 424
+       - 949 and 1,573
+     * - SFENCE.VMA
+       - 33 and 38
+       - 41 and 1,417
+     * - satp write
+       - 24 and 24
+       - 108 and 1,424
 
-  In iso_lat_mp and iso_wb_mp hart 0 runs a fence after each store, and every fence kind of
-  hart 1 waits about as long as hart 0's fill (design review row 46). In iso_lat_st hart 0 runs
-  no fence, and hart 1's FENCE.I waits for hart 0's fills at the median (design review row 47).
-  iso_irq_st runs hart 1's FENCE.I beside the stores of iso_lat_st with a 600-cycle timer pulse
-  every 2,347 cycles: of 18 pulses, 5 fell without being taken and one was taken after 584
-  cycles, against the 400 cycles of the bound, and all 5 missed pulses rose during a FENCE.I
-  with one of hart 0's store fills open (design review row 47). iso_lat_idle, the same
-  programs with hart 0 still waiting, passes (medians 26 and 22, 21 and 21, 116 and 113, 33
-  and 34, 23 and 23).
-* make test-fence-order: iso_lat_st also shows that single FENCE, FENCE RW,RW, SFENCE.VMA and
-  satp writes of hart 1 wait up to 1,339 cycles, although hart 0 runs no fence and hart 1 has
-  only stores that hit outstanding. No design review row covers it. Why is not visible at the
-  ports. The jc_dc document (Store drain) gives one queue, in order, for the drains of both
-  harts, in which a drain that retries sends every younger drain back, so a drain of hart 0
-  that finds every MSHR busy with hart 0's stores would hold hart 1's drain until one of hart
-  0's fills ends. That cause is inferred from the documents, not shown.
+  Hart 0 runs no fence and hart 1 has only stores that hit outstanding, yet single FENCE.I,
+  SFENCE.VMA and satp writes of hart 1 wait about as long as one of hart 0's fills, and the
+  FENCE.I median grows by 307 cycles. No design review row covers the single long waits. Why
+  is not visible at the ports. The jc_dc document (Store drain) gives one queue, in order, for
+  the drains of both harts, in which a drain that retries sends every younger drain back, so a
+  drain of hart 0 that finds every MSHR busy with hart 0's stores would hold hart 1's drain
+  until one of hart 0's fills ends. That cause is inferred from the documents, not shown.
+  iso_lat_mp, iso_wb_mp, iso_irq_st and the control iso_lat_idle pass.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -436,6 +425,17 @@ Mutants
 Weaknesses found
 ================
 
+* The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
+  for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does
+  not tell whether the satp write failed. The report window that the testbench prints does.
+* A probe of iso_irq_st (make test-fence-order, seed 4) with an earlier form of fence_iso.c,
+  48 pulses and no report when hart 1 disables the interrupt, saw hart 1's timer interrupt
+  taken 409 cycles after its rise at cycle 52,851, against the bound of 400. The trap's epc
+  was a FENCE.I in the back-to-back run, which an interrupt had already taken once in an
+  interruptible step and which then ran again after the handler, so that FENCE.I seems to
+  have held interrupts off for about 400 cycles, more than the write-back of hart 0's 16
+  lines takes. The committed program lays out its code differently and does not reach that
+  case (longest 177 cycles). Why is not visible at the ports.
 * The replay-pick starvation of parked translation waiters is reached only by the smt2 forms
   of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
   the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
@@ -726,12 +726,6 @@ Weaknesses found
     testbench takes the point.
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
-  * cp_fence_iso_fence, cp_fence_iso_fence_rw, cp_fence_iso_fence_i, cp_fence_iso_sfence,
-    cp_fence_iso_satp and cp_fence_iso_irq_fence_i are hit only by iso_lat_st, iso_lat_mp,
-    iso_wb_mp and iso_irq_st of make test-fence-order, which fail (see Failing tests), and
-    coverage counts passing runs only. Their logs give the counts: in iso_lat_st and
-    iso_lat_mp 14 or 15 of the 30 fences of each kind met a store fill of hart 0, and in
-    iso_irq_st 5 pulses rose during a FENCE.I with a fill open.
   * No run takes a bus error on the fill of an SC, which the core never reads for an SC
     (see Weaknesses found). make test-bus-errs takes them on LR and AMO fills
     (cp_bus_err_atomic for the AMOs).

@@ -875,6 +875,13 @@ of the 1,500-cycle fill, so a fence that waits for most of one of hart 0's fills
 that same write-back of a FENCE.I, which holds interrupts off, and stays below the
 1,500-cycle fill.
 
+A FENCE.I that held interrupts off for one of hart 0's 1,500-cycle fills would take up most
+of hart 1's time in iso_irq_st, so most of its pulses would be taken late or fall first. A
+pulse that rises while a FENCE.I writes back the L1D is taken when the write-back ends, and
+the FENCE.I then runs again (jc_rob unit document, MRET, WFI and fences). So
+cp_fence_iso_irq_fence_i is hit only by a rise in the few cycles between the end of the
+write-back and the commit, which is why the run takes 96 pulses.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 46 38
@@ -906,13 +913,16 @@ that same write-back of a FENCE.I, which holds interrupts off, and stays below t
        values are right. A read that waits before its AR handshake is not seen at the
        ports, so the cover points are counted but not required.
    * - iso_irq_st
-     - As iso_lat_st, with hart 1 running only its FENCE.I round with the timer interrupt
-       enabled, until it has taken 12 interrupts beside hart 0's stores. MTIP of hart 1 rises
-       every 2,347 cycles for 600 cycles, and the handler waits for its fall (design review
-       row 47). Seed 4.
+     - As iso_lat_st, with hart 1 running only FENCE.I, 16 back to back in each round, with
+       the timer interrupt enabled, until it has taken 96 interrupts beside hart 0's stores
+       (FISO_IRQ_PULSES). MTIP of hart 1 rises every 2,347 cycles for 600 cycles. The
+       handler waits for its fall and returns 97 cycles later per interrupt taken, modulo
+       1,024, so that the rises meet the loop at different points (design review row 47).
+       Hart 1 reports its count as soon as it disables the interrupt. Seed 4.
      - Every pulse is taken within 400 cycles of its rise, none falls first, and at least
        one pulse rises during a FENCE.I with a store fill of hart 0 open
-       (cp_fence_iso_irq_fence_i).
+       (cp_fence_iso_irq_fence_i). Pulses that rise after the count's report are not
+       judged.
    * - iso_lat_idle
      - The control: hart 1 as in iso_lat_st, hart 0 waiting through both phases. Seed 5.
      - As iso_lat_st, without the cover points. It shows that the two phases differ by

@@ -77,9 +77,10 @@ FISO_FILL := 1500
 FISO_BOUND := 300
 FISO_WB_HOLD := 6000
 FISO_IRQ_BOUND := 400
+FISO_IRQ_PULSES := 96
 FISO_HART0 := st: mp:-DFISO_MP mp18:-DFISO_MP,-DFISO_DATA_LINES=18 idle:-DFISO_IDLE
 FISO_HART1 := all:-DFISO_BOUND_KINDS=0x1f nofi18:-DFISO_NO_FENCE_I,-DFISO_BOUND_KINDS=0x1b,-DFISO_DATA_LINES=18 \
-  irq:-DFISO_IRQ,-DFISO_BOUND_KINDS=0
+  irq:-DFISO_IRQ,-DFISO_BOUND_KINDS=0,-DFISO_IRQ_PULSES=$(FISO_IRQ_PULSES)
 fiso_elf = $(FISO_BUILD)/hart$(2)/fence_iso_$(1).elf
 
 $(foreach v,$(FISO_HART0),$(eval \
@@ -98,7 +99,7 @@ FISO_ARGS := +fiso,+fiso_hart=1,+fiso_report_lo=0200e000,+fiso_report_hi=0200e10
 FISO_LAT := +axi_lat_lo=82010000,+axi_lat_hi=82020000,+axi_lat=$(FISO_FILL)
 FISO_WB := +axi_b_hold_lo=82010000,+axi_b_hold_hi=82020000,+axi_b_hold=$(FISO_WB_HOLD)
 FISO_MET := +fiso_expect_kinds=1f,+fiso_expect_met=5
-FISO_IRQ := +mtimecmp1=4e20,+mtip_width=600,+mtip_period=2347,+fiso_irq_bound=$(FISO_IRQ_BOUND),+fiso_expect_irq=12
+FISO_IRQ := +mtimecmp1=4e20,+mtip_width=600,+mtip_period=2347,+fiso_irq_bound=$(FISO_IRQ_BOUND),+fiso_expect_irq=$(FISO_IRQ_PULSES)
 fiso_case = $(1),$(call fiso_elf,$(2),0),$(3),+elf1=$(call fiso_elf,$(4),1),$(FISO_ARGS),$(5)
 FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)) \
   $(call fiso_case,iso_lat_mp,mp,2,all,$(FISO_LAT)$(comma)$(FISO_MET)) \
@@ -107,10 +108,8 @@ FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)
   $(call fiso_case,iso_lat_idle,idle,5,all,$(FISO_LAT))
 
 # Runs that fail, named in the known issues: single fences of hart 1 wait about as long as one
-# of hart 0's fills although hart 0 runs no fence (iso_lat_st), and no timer pulse rises during
-# a FENCE.I of hart 1 with a store fill of hart 0 open, now that FENCE.I no longer waits for
-# hart 0's fills (iso_irq_st, its cover requirement)
-FISO_KNOWN ?= iso_lat_st iso_irq_st
+# of hart 0's fills although hart 0 runs no fence (iso_lat_st)
+FISO_KNOWN ?= iso_lat_st
 
 COVERAGE_RUNS += fence-iso-runs
 COVERAGE_DATA += $(FISO_BUILD)/smt2

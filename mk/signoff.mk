@@ -35,8 +35,7 @@ COVERAGE_TARGET ?= 90
 
 # Planned cover points that no run of make test hits, each listed in the known issues with its reason
 COVER_KNOWN ?= cp_ra_useless_eighth cp_br_resolve_after_exit cp_rst_first_axi cp_rst_first_bi cp_bi_wb_pending \
-  cp_apb_write_vs_inc cp_parity_tlb cp_bus_err_pf cp_apb_slverr \
-  cp_fence_iso_fence cp_fence_iso_fence_rw cp_fence_iso_fence_i cp_fence_iso_sfence cp_fence_iso_satp cp_fence_iso_irq_fence_i
+  cp_apb_write_vs_inc cp_parity_tlb cp_bus_err_pf cp_apb_slverr
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_RUNS += core-runs
 COVERAGE_DATA += $(CORE_BUILD)/logs

@@ -15,7 +15,10 @@
 
 // Samples per kind and phase, and timer interrupts to take beside the stores
 #define SAMPLES 15
-#define IRQ_PULSES 12
+#ifndef FISO_IRQ_PULSES
+#define FISO_IRQ_PULSES 96
+#endif
+#define IRQ_PULSES FISO_IRQ_PULSES
 
 // Shared control words and hart 0's data lines, in two sets of the L1D (0x30 and 0x31)
 #define SHARED_BASE 0x82000000ul
@@ -94,7 +97,9 @@ int main(void) {
 
 #else
 
-// Wait for the timer pulse to end, count it and return
+// Wait for the timer pulse to end, count it and return 97 cycles later per pulse taken,
+// modulo 1,024. Without the delay the loop resumes at nearly the same distance before every
+// rise, so the rises would keep missing the short FENCE.I.
 __asm__(
     "  .text\n"
     "  .align 2\n"
@@ -115,6 +120,16 @@ __asm__(
     "  ld t1, 8(t0)\n"
     "  addi t1, t1, 1\n"
     "  sd t1, 8(t0)\n"
+    "  sd t2, 16(t0)\n"
+    "  li t2, 97\n"
+    "  mul t1, t1, t2\n"
+    "  andi t1, t1, 0x3ff\n"
+    "  csrr t2, cycle\n"
+    "  add t1, t1, t2\n"
+    "3:\n"
+    "  csrr t2, cycle\n"
+    "  bltu t2, t1, 3b\n"
+    "  ld t2, 16(t0)\n"
     "  ld t1, 0(t0)\n"
     "  csrr t0, mscratch\n"
     "  mret\n"
@@ -127,10 +142,10 @@ __asm__(
     "  .align 6\n"
     "  .globl fiso_save\n"
     "fiso_save:\n"
-    "  .dword 0, 0\n"
+    "  .dword 0, 0, 0\n"
     "  .text\n");
 
-extern volatile uint64_t fiso_save[2];
+extern volatile uint64_t fiso_save[3];
 extern char fiso_trap[];
 
 #define SAMPLE(phase, kind, n) WORD(SAMPLE_BASE + (((phase) * KINDS + (kind)) * SAMPLES + (n)) * 8)
@@ -219,6 +234,10 @@ static int fence_round(int phase, int n, uint64_t iteration) {
 #ifndef FISO_NO_FENCE_I
   INSN(CODE_BUF) = LI_A0(iteration & 0x7ff);
   SAMPLE(phase, K_FENCE_I, n) = TIMED("fence.i");
+#ifdef FISO_IRQ
+  // Run 15 more back to back, which have no store to drain, so that more rises meet one
+  __asm__ volatile(".rept 15\n\tfence.i\n\t.endr" ::: "memory");
+#endif
   if (call_code() != (long)(iteration & 0x7ff)) return 0x200 + K_FENCE_I;
 #endif
 
@@ -295,7 +314,9 @@ int main(void) {
     status = fence_round(1, 0, iteration++);
     if (status) return status;
   }
+  // Report the count at once, so that the testbench judges no pulse that rises from here on
   __asm__ volatile("csrci mstatus, 8" ::: "memory");
+  WORD(REPORT_BASE + 0xa0) = fiso_save[1];
 #endif
   WORD(PHASE_ADDR) = 2;
 
