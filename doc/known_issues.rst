@@ -49,6 +49,14 @@ the target reports them and does not fail on them.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
+* make ra-full: ra_irq_fill (ra_chase_irq_long, st1, seed 15, random MEIP pulses, every APB
+  register at its reset value). cp_ra_irq_with_fill is not hit: in 716,074 cycles no
+  interrupt was pending in the cycle of a blocking fill, although 734 interrupts were taken
+  and 275 periods entered (1,922 decisions blocked as useless and 202 as short, no prefetch
+  issued). The run itself passes, with its commit log checked by the reference model. It
+  ran to its end for the first time on this RTL, so whether earlier RTL hit the point is not
+  known. A second run of the same case gave the same counts. ra_irq_fill_sweep of make
+  test-ra hits the point with pulses timed from the chase reads.
 
 Targets not met
 ===============
@@ -518,12 +526,17 @@ Weaknesses found
   onoff-intkernel and onoff-compute still fail and are listed in RA_KNOWN: these
   L1-resident kernels never have a head load that waits 32 cycles on an L1D miss, so no
   entry decision is taken, and the check that runahead was entered fails.
-* make ra-full was run once, on earlier RTL, and not to its end: all 8 smt2 cases passed,
-  and of the st1 list the on and off pairs of rshort seeds 3 to 10 and rand seeds 1 to 30
-  passed with identical commit logs, as did the kernels' pairs named above.
-  ra_inv_branch_exit_long, ra_bi_reserved_long and ra_irq_fill did not finish. make
-  test-smt-full finished 4 of its 78 runs (the litmus_mp and litmus_sb_o0 runs of seed 2, all
-  passed) before it was stopped. Neither has been run on the current RTL.
+* make ra-full ran to its end on this RTL, with 3 runs at a time on a machine loaded about
+  threefold. ra-full-st1 ran 46 cases in 89 runs in 19 minutes 38 seconds: 43 passed and 3
+  failed, onoff-intkernel and onoff-compute (listed before) and ra_irq_fill (new, see
+  Failing tests). The on and off pairs of rshort seeds 3 to 10, rand seeds 1 to 30,
+  hash-probe, list-walk and sgemm passed with identical commit logs (sgemm entered one
+  period). The commit logs of onoff-intkernel and onoff-compute were identical too.
+  ra_inv_branch_exit_long and ra_bi_reserved_long passed. ra-full-smt2 ran 8 cases in 14
+  runs in 4 minutes 15 seconds, and all 8 passed.
+* make test-smt-full ran to its end on this RTL, 78 runs with 3 at a time in 75 minutes 3
+  seconds, and all 78 passed: the 19 litmus programs at 600 iterations on seeds 2, 3 and 4
+  and at the short latency (seed 5), and both contention runs.
 * make inject's tag injections check only that the logged line is one the core read, by the
   end of the run. The directed row-17 runs check the exact line. ERR_ADDR names the line of
   the access that found the error, and the line whose dirty data a double tag flip lost is
@@ -660,7 +673,45 @@ Weaknesses found
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
   because the watchdog stops before the final blocks.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and
-  pair, make ra-full and make test-smt-full, and was not run in full. One run, started on the
-  tree before this work with 2 jobs on a machine loaded about fourfold, had passed the unit
-  tests of the RAM wrappers, jc_biu, jc_bp, jc_dc, jc_ex, jc_fe, the decoder, jc_fp, jc_iq
-  and jc_lsu after two hours, with no failure, and had not reached the top-level lists.
+  pair, make test-bi-progress-full, make ra-full and make test-smt-full. make test-full as a
+  whole was not run on this RTL, and neither were its unit tests. Its top-level runs that
+  make test leaves out were run on this RTL, each once, with the commands of their make
+  recipes and the full lists, and the table gives the result. make ra-full and make
+  test-smt-full are described above. Each runner's wall time is with 2 or 3 runs at a time
+  on a machine loaded two- to fourfold.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Part of make test-full
+       - Runs beyond make test
+       - Result
+       - Wall time
+     * - test-core with the full lists
+       - sgemm, fpstream and fplist (seeds 15 to 17), rand9 to rand20, randpriv6 to
+         randpriv10
+       - 20 of 20 passed
+       - 4 min 9 s
+     * - test-core-fp, st1, with Spike comparison
+       - randfp5 to randfp8
+       - 4 of 4 passed, and 4 of 4 match Spike
+       - 1 min 12 s
+     * - test-core-fp, smt2 pairs
+       - randfp3+listwalk, sgemm+randfp4, fp_fma_rate+compute, hashprobe+randfp5,
+         fpstream+randfp6
+       - 5 of 5 passed
+       - 3 min 43 s
+     * - make test-bi-progress-full
+       - fill_d8_11
+       - 1 of 1 passed
+       - 2 min 10 s
+     * - make ra-full
+       - 54 cases in 103 runs
+       - 51 passed, 3 failed: onoff-intkernel and onoff-compute (listed), ra_irq_fill
+         (new, listed)
+       - 23 min 53 s
+     * - make test-smt-full
+       - 78 runs
+       - 78 of 78 passed
+       - 75 min 3 s
+
