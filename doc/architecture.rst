@@ -270,9 +270,10 @@ both harts at the same moment, when it is written to the L1D.
    and advance the hart's translation generation. Every walk carries the generation it
    started under, and a walk that finishes under an older one fills nothing.
 6. FENCE.I waits for the hart's stores to drain. jc_dc then waits for the installs of the
-   lines that hold stores of the hart, writes back every dirty line, which stays valid and
-   clean, the L1I is invalidated, and any L1I fill in flight is not installed. The hart
-   then refetches.
+   lines that hold stores of the hart or that hold stores and have arrived, so that every
+   store the hart's loads can see, the other hart's included, reaches its fetches. It writes
+   back every dirty line, which stays valid and clean, the L1I is invalidated, and any L1I
+   fill in flight is not installed. The hart then refetches.
 7. LR, SC and AMOs execute at the ROB head after the hart's stores drain, as a locked
    read-modify-write in jc_dc. The reservation is cleared by SC, a trap, the eviction of
    the line, the invalidation of the line by a back-invalidate, and a store, SC or AMO of

@@ -829,6 +829,8 @@ Ordering kept by the core
   such a line is dropped and reported by err_irq_o (BUS_ST_FILL). Only the hart's own
   stores count, so a read whose line holds only stores of the other hart does not hold these
   instructions back, unless they access that line themselves.
+* After a FENCE.I, the hart's fetches see every store that its loads could see before it,
+  the other hart's included.
 
 Requirements on the L2
 ----------------------

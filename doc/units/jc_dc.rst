@@ -365,14 +365,20 @@ FENCE.I clean
 
 ``clean_req_i`` starts a clean for the FENCE.I of hart ``clean_hart_i``. jc_rob raises it
 only after the hart's stores have drained. jc_dc first waits until every MSHR that held
-merged stores of that hart at the start has installed its line, then visits
+merged stores at the start has installed its line, if the stores include one of the fencing
+hart or the MSHR has received its line's last beat since it was allocated. It then visits
 every set with a dirty line, copies each dirty line into the write-back buffer and marks it
 clean, and finally waits until jc_biu has taken every write-back in the buffer.
 ``clean_done_o`` then pulses. Because jc_biu holds every read of a line whose write-back it has taken until
-the B response, an L1I miss after ``clean_done_o`` reads the new data. The clean does not wait
-for an MSHR that holds only stores of the other hart, because FENCE.I orders only the
-fencing hart's own stores before its fetches. Such a line is written back by this clean only
-if it is installed before the walk passes its set.
+the B response, an L1I miss after ``clean_done_o`` reads the new data.
+
+FENCE.I makes visible to the hart's fetches every store that its loads can see, the other
+hart's included. A load reads a store of the other hart only from the L1D data or from an
+MSHR that has its line, so the clean waits for those MSHRs: their installs never wait for
+memory. A back-invalidate that sends such an MSHR to read its line again keeps it in the
+wait. The clean does not wait for an MSHR whose read of the line is still on the bus and
+that holds only stores of the other hart: no load can have seen those stores yet. Such a
+line is written back by this clean only if it is installed before the walk passes its set.
 
 Locked accesses
 ---------------

@@ -485,6 +485,7 @@ module jc_dc #(
   wire [MSHR_N-1:0] done_bi_vec;
   wire [MSHR_N-1:0] store_pend;
   wire [NUM_HARTS*MSHR_N-1:0] store_hart;
+  wire [MSHR_N-1:0] store_seen;
   wire [MSHR_N-1:0] has_store;
   wire fevt_valid;
   wire [APB_ERR_EVT_W-1:0] fevt_code;
@@ -766,6 +767,7 @@ module jc_dc #(
       .alloc_pf_o       (mshr_alloc_pf_o),
       .store_pend_o     (store_pend),
       .store_hart_o     (store_hart),
+      .store_seen_o     (store_seen),
       .has_store_o      (has_store),
       .fill_wait_o      (dr_fill_wait_o),
       .pf_issued_o      (evt_pf_issued_o),
@@ -1092,15 +1094,16 @@ module jc_dc #(
       .prot_pause_o    (prot_pause)
   );
 
-  // Store MSHRs of the fencing hart. FENCE.I orders only the hart's own stores before its
-  // fetches, so the other hart's slow fills do not hold the clean.
+  // Store MSHRs that the clean waits for: those of the fencing hart, and those of either hart
+  // whose line has arrived, as a load of the fencing hart may have read their stores. The
+  // other hart's reads still waiting for memory do not hold the clean.
   reg [MSHR_N-1:0] clean_pend;
   integer clean_h;
   always @(*) begin
-    clean_pend = {MSHR_N{1'b0}};
+    clean_pend = store_seen;
     for (clean_h = 0; clean_h < NUM_HARTS; clean_h = clean_h + 1) begin
       if (clean_hart_i == clean_h[HART_W-1:0]) begin
-        clean_pend = store_pend & store_hart[clean_h*MSHR_N+:MSHR_N];
+        clean_pend = clean_pend | (store_pend & store_hart[clean_h*MSHR_N+:MSHR_N]);
       end
     end
   end

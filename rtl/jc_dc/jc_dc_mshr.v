@@ -78,6 +78,7 @@ module jc_dc_mshr #(
     alloc_pf_o,
     store_pend_o,
     store_hart_o,
+    store_seen_o,
     has_store_o,
     fill_wait_o,
     pf_issued_o,
@@ -195,6 +196,7 @@ module jc_dc_mshr #(
   output reg [NUM_HARTS*MSHR_N-1:0] alloc_pf_o;
   output wire [MSHR_N-1:0] store_pend_o;
   output wire [NUM_HARTS*MSHR_N-1:0] store_hart_o;
+  output wire [MSHR_N-1:0] store_seen_o;
   output wire [MSHR_N-1:0] has_store_o;
   output reg [NUM_HARTS-1:0] fill_wait_o;
   output reg [NUM_HARTS*2-1:0] pf_issued_o;
@@ -216,6 +218,7 @@ module jc_dc_mshr #(
   reg [WBB_N-1:0] blk_q[0:MSHR_N-1];
   reg [LINE_BYTES-1:0] smask_q[0:MSHR_N-1];
   reg [NUM_HARTS-1:0] st_hart_q[0:MSHR_N-1];
+  reg [MSHR_N-1:0] seen_q;
   reg [NUM_HARTS-1:0] det_q[0:MSHR_N-1];
 
   // Fill beat of this cycle
@@ -261,6 +264,8 @@ module jc_dc_mshr #(
       for (st_g = 0; st_g < NUM_HARTS; st_g = st_g + 1) begin : g_store_hart
         assign store_hart_o[st_g*MSHR_N+entry] = st_hart_q[entry][st_g];
       end
+      // Stores that a load may have read: the line has arrived since the allocation
+      assign store_seen_o[entry] = active[entry] && has_store[entry] && (seen_q[entry] || filled[entry]);
       assign has_store_o[entry] = has_store[entry];
     end
   endgenerate
@@ -703,10 +708,13 @@ module jc_dc_mshr #(
           blk_q[entry] <= {WBB_N{1'b0}};
           smask_q[entry] <= {LINE_BYTES{1'b0}};
           st_hart_q[entry] <= {NUM_HARTS{1'b0}};
+          seen_q[entry] <= 1'b0;
           line_q[entry] <= {LINE_ADDR_W{1'b0}};
           hart_q[entry] <= {HART_W{1'b0}};
         end else begin
           blk_q[entry] <= blk_q[entry] & ~wbb_free_i;
+          // Mark the line's arrival, and keep the mark through a read again after a back-invalidate
+          seen_q[entry] <= !alloc && (seen_q[entry] || filled[entry] || (fill_last && !dc_fill_err_i));
           if (alloc) begin
             state_q[entry] <= DC_MS_REQ;
             noinst_q[entry] <= 1'b0;
