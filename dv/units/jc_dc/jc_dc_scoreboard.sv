@@ -519,6 +519,11 @@ module jc_dc_scoreboard #(
   bit clean_on = 1'b0;
   longint unsigned clean_t;
   int clean_hart;
+  // Lines whose last beat had arrived, with its cycle, and lines read, at the clean's start
+  // and while it runs
+  longint unsigned clean_fill_t[longint];
+  bit clean_open[longint];
+  bit clean_read[longint];
 
   function automatic void disturb(int h, logic [33:0] line);
     if (resv[h].valid && resv[h].addr[39:6] == line && !resv[h].disturbed) begin
@@ -651,6 +656,7 @@ module jc_dc_scoreboard #(
       end
       rd_busy[rd_mshr_i] = 1'b1;
       rd_line[rd_mshr_i] = rd_line_i;
+      if (clean_on) clean_read[longint'(rd_line_i)] = 1'b1;
       rd_issue_t[rd_mshr_i] = FAR;
       rd_err[rd_mshr_i] = 1'b0;
       rd_next_beat[rd_mshr_i] = 0;
@@ -1119,8 +1125,15 @@ module jc_dc_scoreboard #(
   endtask
 
   // FENCE.I clean: every write performed before the request is in the L2 at the done pulse,
-  // except that a store of the other hart may still wait in an MSHR, so for it an older
-  // value is accepted as well
+  // except a store of the other hart whose line had not arrived since the store when the
+  // clean started: its read was on the bus then or was issued later, so no load saw it
+  function automatic bit clean_may_skip(longint a, int k);
+    longint l = a >> 6;
+    if (hist[a][k].store_hart < 0 || hist[a][k].store_hart == clean_hart) return 1'b0;
+    if (!clean_open.exists(l) && !clean_read.exists(l)) return 1'b0;
+    return !(clean_fill_t.exists(l) && clean_fill_t[l] >= hist[a][k].t_may);
+  endfunction
+
   task automatic observe_clean();
     if (clean_done_i) begin
       if (!clean_on) fail("clean done with no request");
@@ -1131,7 +1144,7 @@ module jc_dc_scoreboard #(
           for (int k = 0; k < hist[a].size(); k++) if (hist[a][k].t_must <= clean_t) k0 = k;
           // A poisoned word leaves as read, so its line is not compared
           if (k0 < 0 || !image.exists(a) || poison_ever.exists(a >> 6)) continue;
-          while (k0 >= 0 && hist[a][k0].store_hart >= 0 && hist[a][k0].store_hart != clean_hart) k0--;
+          while (k0 >= 0 && clean_may_skip(a, k0)) k0--;
           if (k0 < 0 && (!base.exists(a) || base[a] == image[a])) continue;
           if (k0 < 0) k0 = 0;
           begin
@@ -1152,6 +1165,10 @@ module jc_dc_scoreboard #(
       clean_on = 1'b1;
       clean_t = cyc;
       clean_hart = int'(clean_hart_i);
+      clean_fill_t = good_fill_t;
+      clean_open.delete();
+      clean_read.delete();
+      for (int m = 0; m < 16; m++) if (rd_busy[m]) clean_open[longint'(rd_line[m])] = 1'b1;
     end
   endtask
 
