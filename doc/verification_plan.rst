@@ -966,6 +966,13 @@ cycles after hart 0's store.
    * - fence_hold_clean
      - Hart 0 waits in a load of the stored line, with no fence. Hart 1 runs FENCE.I.
      - As above, hart 0's wait ending with the load.
+   * - fencei_remote
+     - Hart 1 writes new code to a cold line C, runs FENCE W,W and raises a flag; hart 0
+       waits for the flag, runs FENCE.I and calls C. The L2 takes one write at a time
+       (+axi_max_wr=1) and holds the B of a write-back for 6,000 cycles, so that a dirty
+       line that hart 1 evicted from C's set stays in the write-back buffer and C's install
+       waits past hart 0's FENCE.I. Runahead is off (+ra_ctrl=0).
+     - C returns the new value, and the reference model agrees with each commit.
 
 Corner cases
 ------------

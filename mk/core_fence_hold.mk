@@ -23,6 +23,18 @@ FI_ARGS := +memlat=100,+bi_rate=0,+axi_lat_lo=$(FI_SLOW_LINE),+axi_lat_hi=807000
 fi_elf = $(FI_BUILD)/hart$(2)/fence_hold_$(1).elf
 FI_CASES = $(foreach n,$(FI_NAMES),fence_hold_$(n),$(call fi_elf,$(n),0),1,+elf1=$(call fi_elf,$(n),1),$(FI_ARGS))
 
+# FENCE.I of hart 0 over code that hart 1 wrote to a cold line C, fenced with FENCE W,W and
+# flagged. The L2 holds the B of a write-back for FR_HOLD cycles and takes one write at a
+# time, so that a write-back in C's set stays unsent and C's install waits past the FENCE.I.
+FR_HOLD := 6000
+FR_CODE := 8090fc00
+FR_ARGS := +memlat=100,+bi_rate=0,+ra_ctrl=0,+axi_max_wr=1,+axi_b_hold_lo=80900400,+axi_b_hold_hi=80900440,+axi_b_hold=$(FR_HOLD)
+$(FI_BUILD)/hart%/fencei_remote.elf: $(FI_SRC)/fencei_remote.S $$(CD_DEPS)
+	@mkdir -p $(@D) && $(RISCV_PREFIX)gcc $(CD_CFLAGS) -UJC_HART -DJC_HART=$* \
+	  -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$*) -Wl,--section-start=.code=0x$(FR_CODE) -o $@ $(CD_START) $<
+FI_ELFS += $(FI_BUILD)/hart0/fencei_remote.elf $(FI_BUILD)/hart1/fencei_remote.elf
+FI_CASES += fencei_remote,$(FI_BUILD)/hart0/fencei_remote.elf,1,+elf1=$(FI_BUILD)/hart1/fencei_remote.elf,$(FR_ARGS)
+
 # Runs that fail on a fault of the core, named in the known issues. None fails now.
 FI_KNOWN ?=
 
