@@ -552,3 +552,19 @@ test-mem those of the memory rows.
      - Low
      - The jc_rob document now includes it.
      - Documents only.
+   * - 51
+     - Since row 47, the FENCE.I clean skips an MSHR that holds only stores of the other
+       hart. If the other hart stores code to a cold line, fences it with FENCE W,W (which
+       ends at the line's last beat) and raises a flag, and the line's install waits behind
+       an unsent write-back in its set, a FENCE.I of the hart that saw the flag does not
+       write the line back, and its fetch reads the L2's old code. FENCE.I must make every
+       store that the hart's loads can see reach its fetches.
+     - High
+     - Fixed. The clean also waits for every MSHR of either hart that holds stores and has
+       received its line's last beat since its allocation, a mark that a read again after a
+       back-invalidate keeps. A load sees the other hart's store only in the L1D data or in
+       such an MSHR, whose install never waits for memory.
+     - fencei_remote in make test-fence-hold: hart 0 fetches the new code after FENCE.I.
+       It failed before the fix (the reference model saw the old instruction at C) and
+       passes. The jc_dc scoreboard accepts an older value only for a store of the other
+       hart whose line had not arrived since the store when the clean started.

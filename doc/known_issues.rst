@@ -529,10 +529,16 @@ Weaknesses found
   hold and one hold request raced by an interrupt line. Both are drawn at random, and seed 20
   of seeds 1 to 30 (12,000 cycles) sees no raced hold on its one-hart instance, so a seed
   outside make test-jc_rob's list can fail on its counts alone.
-* The jc_dc scoreboard accepts an older value at a FENCE.I clean for every byte whose last
-  write before the clean is a store of the other hart, because such a store may still wait
-  in an MSHR. A store of the other hart that was written to a dirty line before the clean is
-  therefore not checked there.
+* The jc_dc scoreboard accepts an older value at a FENCE.I clean for a byte whose last
+  write before the clean is a store of the other hart, if the store's line had a read on the
+  bus when the clean started or was read while it ran, and no last beat of the line arrived
+  between the store and the start. It does not know whether the store met the line in the
+  L1D, so a store of the other hart into a resident line that is read again during the
+  clean is not checked there.
+* fencei_remote (make test-fence-hold) reaches the remote FENCE.I window in one way only:
+  an unsent write-back in the code line's set holds its install. An install held by waiting
+  loads, or a back-invalidate that sends the line's MSHR to read again after its last beat,
+  is not run at the top level.
 * The store fill wait (architecture document, Memory ordering, rule 4) was reviewed after it
   was built, not before (design review rows 46 to 50).
 * The smt checker looks for ROB rows and queue entries of a sleeping hart two cycles after
