@@ -126,7 +126,7 @@ store of the other hart                        never searched; the load sees it 
 store address meets a younger executed load    the load is marked unless it took its data from
 of its hart on an overlapping byte             this store or a younger one still in the SQ;
                                                the store-set predictor is trained
-line leaves the L1D (``lev_kind_i`` 0)        every executed uncommitted load of the line is
+line leaves the L1D (``lev_kind_i`` 0)         every executed uncommitted load of the line is
                                                marked, of both harts, except the load at its
                                                hart's ROB head
 other hart's store writes the line (1)         every executed uncommitted load of the line is
