@@ -77,12 +77,16 @@ the target reports them and does not fail on them.
 
   Hart 0 runs no fence and hart 1 has only stores that hit outstanding, yet single FENCE.I,
   SFENCE.VMA and satp writes of hart 1 wait about as long as one of hart 0's fills, and the
-  FENCE.I median grows by 307 cycles. No design review row covers the single long waits. Why
-  is not visible at the ports. The jc_dc document (Store drain) gives one queue, in order, for
-  the drains of both harts, in which a drain that retries sends every younger drain back, so a
-  drain of hart 0 that finds every MSHR busy with hart 0's stores would hold hart 1's drain
-  until one of hart 0's fills ends. That cause is inferred from the documents, not shown.
-  iso_lat_mp, iso_wb_mp, iso_irq_st and the control iso_lat_idle pass.
+  FENCE.I median grows by 307 cycles. The cause was found in the RTL of jc_dc. The drains of
+  both harts share one queue, in order, in which a drain that retries sends every younger
+  drain back, one ready signal to jc_lsu serves both harts, and no hart has an MSHR cap, so
+  hart 0's store fills can hold all 16 MSHRs and hart 1's drain waits for one of them. A queue
+  per hart with a cap of 12 MSHRs per hart made the run pass, but a review of that change
+  after it was built showed faults in it (two drain completions due in one cycle on a
+  one-pulse port, a waiting store that other allocations can pass so that the bound of two
+  reads of its line no longer holds, and a runahead useless filter and fetch stop that the
+  cap defeats), so it is not in this tree. iso_lat_mp, iso_wb_mp, iso_irq_st and the control
+  iso_lat_idle pass.
 * make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
   RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
   fence's commit flush kills the load after its read was sent. The hart then fetches nothing
