@@ -468,6 +468,7 @@ module jc_dc #(
   // MSHRs, waiters and write-back buffer
   wire [MSHR_N-1:0] has_waiter;
   wire [NUM_HARTS*MSHR_N-1:0] det;
+  wire [NUM_HARTS*MSHR_N-1:0] err_wait;
   wire em_wr_valid;
   wire [LINE_ADDR_W-1:0] em_wr_line;
   wire [NUM_HARTS-1:0] em_wr_harts;
@@ -718,6 +719,7 @@ module jc_dc #(
       .has_waiter_i     (has_waiter),
       .wk_hold_i        (wk_hold),
       .det_i            (det),
+      .wait_i           (err_wait),
       .det_clear_i      (det_clear),
       .em_wr_valid_o    (em_wr_valid),
       .em_wr_line_o     (em_wr_line),
@@ -797,6 +799,7 @@ module jc_dc #(
       .ins_unsigned_i  (mreq_unsigned),
       .has_waiter_o    (has_waiter),
       .det_o           (det),
+      .wait_o          (err_wait),
       .serveable_i     (serveable),
       .mark_i          (mshr_mark),
       .err_i           (mshr_err),

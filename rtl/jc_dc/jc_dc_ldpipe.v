@@ -119,7 +119,7 @@ module jc_dc_ldpipe (
   input wire [DC_MO_W-1:0] da_mrsp_outcome_i;
   input wire [MSHR_IDX_W-1:0] da_mrsp_idx_i;
 
-  // DA: a failed fill that a detached load of the hart waited on marks the line
+  // DA: the hart's error mark holds the line
   input wire da_emark_i;
 
   // DA: tag error found

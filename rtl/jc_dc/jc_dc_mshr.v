@@ -30,6 +30,7 @@ module jc_dc_mshr #(
     has_waiter_i,
     wk_hold_i,
     det_i,
+    wait_i,
     det_clear_i,
     em_wr_valid_o,
     em_wr_line_o,
@@ -131,11 +132,12 @@ module jc_dc_mshr #(
   input wire [MSHR_N-1:0] has_waiter_i;
   input wire [MSHR_N-1:0] wk_hold_i;
 
-  // Waiters detached at runahead entry by hart, and harts whose detached waiters are flushed
+  // Waiters detached at runahead entry and waiters that stay, by hart, and harts whose marks end
   input wire [NUM_HARTS*MSHR_N-1:0] det_i;
+  input wire [NUM_HARTS*MSHR_N-1:0] wait_i;
   input wire [NUM_HARTS-1:0] det_clear_i;
 
-  // Error mark of a failed fill with detached waiters, and the DA lookups of the load pipes
+  // Error mark of a failed fill, and the DA lookups of the load pipes
   output wire em_wr_valid_o;
   output wire [LINE_ADDR_W-1:0] em_wr_line_o;
   output wire [NUM_HARTS-1:0] em_wr_harts_o;
@@ -602,9 +604,11 @@ module jc_dc_mshr #(
                       g_beat[3].data_q[srv_idx_i];
 
   // ---------------------------------------------------------------- error marks
-  // A failed fill whose waiters a runahead entry detached hands its line to the mark table
-  // before the MSHR is freed. Until then the MSHR answers the DA lookups itself.
+  // A failed fill hands its line to the mark table before the MSHR is freed, with the harts
+  // whose loads waited at the last beat or later, or were detached by a runahead entry. Until
+  // then the MSHR answers the DA lookups itself.
   reg [NUM_HARTS-1:0] det_now[0:MSHR_N-1];
+  reg [NUM_HARTS-1:0] wait_now[0:MSHR_N-1];
   reg [MSHR_N-1:0] em_pend;
   reg [MSHR_N-1:0] em_take;
   reg [MAX_HARTS-1:0] det_all;
@@ -615,6 +619,7 @@ module jc_dc_mshr #(
     for (index = 0; index < MSHR_N; index = index + 1) begin
       for (em_hart = 0; em_hart < NUM_HARTS; em_hart = em_hart + 1) begin
         det_now[index][em_hart] = det_i[em_hart*MSHR_N+index];
+        wait_now[index][em_hart] = wait_i[em_hart*MSHR_N+index];
       end
       em_pend[index] = (state_q[index] == DC_MS_DONE) && err_q[index] && (det_q[index] != {NUM_HARTS{1'b0}});
     end
@@ -678,16 +683,25 @@ module jc_dc_mshr #(
             (bi_mark[entry] && (state_q[entry] == DC_MS_FILLED)) || inst_drop);
       end
 
-      // Harts whose waiters were detached, until the mark is taken or the hart is flushed
+      // Harts whose waiters were detached, or were served the error, until the mark is taken
+      // or the hart is flushed. A flush of the hart in the cycle of a take clears its bit
+      // here and in the table.
+      reg [NUM_HARTS-1:0] err_wait;
+
+      always @(*) begin
+        err_wait = (done_err_now[entry] || ((state_q[entry] == DC_MS_DONE) && err_q[entry])) ?
+            wait_now[entry] : {NUM_HARTS{1'b0}};
+      end
+
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           det_q[entry] <= {NUM_HARTS{1'b0}};
         end else if (alloc) begin
           det_q[entry] <= {NUM_HARTS{1'b0}};
         end else if (em_take[entry]) begin
-          det_q[entry] <= det_now[entry] & ~det_clear_i;
+          det_q[entry] <= (det_now[entry] | err_wait) & ~det_clear_i;
         end else begin
-          det_q[entry] <= (det_q[entry] | det_now[entry]) & ~det_clear_i;
+          det_q[entry] <= (det_q[entry] | det_now[entry] | err_wait) & ~det_clear_i;
         end
       end
 

@@ -21,6 +21,7 @@ module jc_dc_waiters #(
     ins_unsigned_i,
     has_waiter_o,
     det_o,
+    wait_o,
     serveable_i,
     mark_i,
     err_i,
@@ -67,6 +68,7 @@ module jc_dc_waiters #(
   // MSHR side
   output reg [MSHR_N-1:0] has_waiter_o;
   output reg [NUM_HARTS*MSHR_N-1:0] det_o;
+  output reg [NUM_HARTS*MSHR_N-1:0] wait_o;
   input wire [MSHR_N-1:0] serveable_i;
   input wire [MSHR_N-1:0] mark_i;
   input wire [MSHR_N-1:0] err_i;
@@ -150,6 +152,19 @@ module jc_dc_waiters #(
     end
     if (fr_alive && fl_err_o && ra_enter_i[fl_hart_q]) begin
       det_o[fl_hart_q*MSHR_N+fl_mshr_q] = 1'b1;
+    end
+  end
+
+  // Waiters that stay, by hart and MSHR, with a held error response
+  always @(*) begin
+    wait_o = {(NUM_HARTS * MSHR_N) {1'b0}};
+    for (index = 0; index < LQ_N; index = index + 1) begin
+      if (valid_q[index] && live[index]) begin
+        wait_o[hart_q[index]*MSHR_N+mshr_q[index]] = 1'b1;
+      end
+    end
+    if (fr_alive && fl_err_o) begin
+      wait_o[fl_hart_q*MSHR_N+fl_mshr_q] = 1'b1;
     end
   end
 

@@ -23,6 +23,7 @@ module jc_dc_mshr_formal (
     input logic [15:0] has_waiter_i,
     input logic [15:0] wk_hold_i,
     input logic [31:0] det_i,
+    input logic [31:0] wait_i,
     input logic [1:0] det_clear_i,
     input logic [2*34-1:0] em_lk_line_i,
     input logic [1:0] em_lk_hart_i,
@@ -128,6 +129,7 @@ module jc_dc_mshr_formal (
       .has_waiter_i(has_waiter_i),
       .wk_hold_i(wk_hold_i),
       .det_i(det_i),
+      .wait_i(wait_i),
       .det_clear_i(det_clear_i),
       .em_wr_valid_o(em_wr_valid),
       .em_wr_line_o(em_wr_line),
@@ -222,6 +224,8 @@ module jc_dc_mshr_formal (
     assume (!inst_grant_i || inst_req_valid);
     assume (!inst_end_valid_i || inst_q[inst_end_idx_i]);
     assume (!(inst_grant_i && inst_end_valid_i && inst_end_idx_i == inst_req_idx));
+    // A waiting hart is a waiter of the MSHR
+    for (int m = 0; m < N; m++) assume (!(wait_i[m] || wait_i[N+m]) || has_waiter_i[m]);
   end
 
   // Reads reported to jc_ra: one allocation bit before each read, one fill pulse after it

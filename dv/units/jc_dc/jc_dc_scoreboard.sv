@@ -282,8 +282,9 @@ module jc_dc_scoreboard #(
   bit tag_inj_any = 1'b0;
   longint unsigned fill_err_t[longint];
 
-  // Lines of each hart's loads detached at runahead entry, since the hart's last flush outside
-  // runahead. Only these lines may end a load ERR.
+  // Lines of each hart's loads detached at runahead entry or waiting at a failed fill's last
+  // beat or later, since the hart's last flush outside runahead. Only these lines may end a
+  // load ERR.
   bit det_lines[NUM_HARTS][longint];
   longint unsigned bi_arrive_t[longint];
   longint unsigned bi_done_t[longint];
@@ -601,7 +602,6 @@ module jc_dc_scoreboard #(
             waiters[key].t_gone = cyc;
             det_lines[h][longint'(waiters[key].addr[39:6])] = 1'b1;
           end
-    if (flush_valid_i && !ra_active_i[flush_hart_i]) det_lines[flush_hart_i].delete();
 
     // Writes of this cycle first, so that a read in the same cycle may see them
     observe_stores();
@@ -612,6 +612,9 @@ module jc_dc_scoreboard #(
     observe_walks();
     observe_clean();
     observe_events();
+
+    // End the hart's marks after this cycle's lookups, the marks set in this cycle included
+    if (flush_valid_i && !ra_active_i[flush_hart_i]) det_lines[flush_hart_i].delete();
     if (done_i && !end_checked) end_check();
   endtask
 
@@ -708,6 +711,10 @@ module jc_dc_scoreboard #(
             // Stores merged into a failed fill are discarded
             fill_err_t[l] = cyc;
             forget_line(line, FAR);
+            // Mark the line for the harts of its waiters, a load killed in this cycle included
+            foreach (waiters[key])
+              if (longint'(waiters[key].addr[39:6]) == l && (waiters[key].t_gone == FAR || waiters[key].t_gone + 1 >= cyc))
+                det_lines[waiters[key].hart][l] = 1'b1;
           end else begin
             good_read_t[l] = rd_issue_t[m];
             good_fill_t[l] = cyc;
@@ -872,7 +879,7 @@ module jc_dc_scoreboard #(
               n_err++;
               if (ra_like) fail($sformatf("pipe %0d: ERR for runahead load of 0x%010h", p, r.addr));
               else if (!det_lines[r.hart].exists(l) || !fill_err_t.exists(l))
-                fail($sformatf("pipe %0d: ERR for 0x%010h of hart %0d with no failed fill that a detached load waited on",
+                fail($sformatf("pipe %0d: ERR for 0x%010h of hart %0d with no failed fill that a load of the hart waited on",
                                p, r.addr, r.hart));
               else pass();
             end
@@ -947,6 +954,7 @@ module jc_dc_scoreboard #(
         else if (fl_err_i) begin
           longint l = longint'(w.addr[39:6]);
           n_fault++;
+          det_lines[w.hart][l] = 1'b1;
           if (fill_err_t.exists(l) && fill_err_t[l] >= w.t0) pass();
           else fail($sformatf("access fault for 0x%010h with no failed fill of its line", w.addr));
         end else begin
