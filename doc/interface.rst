@@ -970,8 +970,8 @@ access, or for a fetch the address of the part of the instruction that faulted.
      - Never sent. Cause 1 at once.
      - none
    * - Demand data fill
-     - The loads waiting on it take a load access fault (cause 5), also those that a
-       runahead entry detached from it (see `Runahead seen from outside`_).
+     - The loads waiting on it take a load access fault (cause 5), and the line is
+       marked for their harts (see below).
      - BUS_FAULT
    * - Fill for an LR, SC or AMO
      - LR takes cause 5, SC and AMOs take cause 7.
@@ -996,12 +996,28 @@ access, or for a fetch the address of the part of the instruction that faulted.
      - BUS_ST_FILL
 
 A load waits on a data fill from its L1D miss until the fill's last beat, unless it is
-killed first. A load that a flush or a mispredict kills before the last beat no longer
-waits, so when that fill fails, no instruction takes the error, and the load, fetched
-again, reads the line again. A FENCE flushes its hart when it commits, and the loads that
-follow it may issue before that, so the first read of a line by a load behind a FENCE can
-belong to a killed load. With an error on that read alone, the load that commits gets the
-data of the second read.
+killed first. When a demand data fill ends with an error response, the L1D marks the line
+from the cycle after the last beat for every hart that had a load waiting on the fill at
+the last beat or later, and for every hart that lost a waiting load of the fill at a
+runahead entry (see `Runahead seen from outside`_). Every load of a marked hart outside
+runahead that looks the line up while it is marked takes the load access fault (cause 5,
+tval its address) without a read, whether the line is in the L1D or not, unless older
+stores supply all its bytes. The rule is the same with RA_CTRL.EN set or clear, so an
+older load of the hart whose address comes late and that looks the line up after the last
+beat takes cause 5 too. Runahead loads and the other hart's loads ignore the mark.
+
+The mark ends with the hart's next flush outside runahead, and every trap is one. A flush
+of the hart outside runahead in the cycle in which its mark is set clears it for that
+hart. The L1D holds four marked lines. A fifth line marked while all four are in use
+replaces one of them, and the loads of the replaced line read it again.
+
+A load that a flush or a mispredict kills before the last beat no longer waits and marks
+nothing. If the load, fetched again, looks the line up while the killed load's failed read
+is still outstanding, it joins that read and takes cause 5. Otherwise it reads the line
+again. A FENCE flushes its hart when it commits, and the loads that follow it may issue
+before that, so the first read of a line by a load behind a FENCE can belong to a killed
+load. With an error on that read alone, the load that commits gets the data of the second
+read.
 
 Array errors
 ------------
@@ -1722,16 +1738,11 @@ state as it was at entry. Unless a trap is taken first, the restarted load is th
 blocking load and gets no second entry decision.
 
 The entry detaches every load of the hart that waits on a data fill, the blocking load
-and the younger ones, which would have taken the fill's error with runahead off. When
-such a fill ends with an error response, in the period or after the exit, the L1D marks
-the line for the hart from the cycle after the last beat. Every load of the hart outside
-runahead that looks the line up while it is marked takes the load access fault (cause 5,
-tval its address) without a read, whether the line is in the L1D or not, unless older
-stores supply all its bytes. The mark ends with the hart's next flush outside runahead
-(every trap is one, so the fault of the restarted load ends it). The L1D holds four
-marked lines. A fifth line marked while all four are in use replaces one of them, and the
-loads of the replaced line read it again. The loads of the hart in runahead and the other
-hart's loads ignore the mark.
+and the younger ones. A failed fill marks its line for the hart as if they still waited
+(see `Bus errors`_), in the period or after the exit. A load that took a fill's error
+before the entry and is then passed over in the period leaves the mark as well. So the
+loads that the hart runs again after the exit take cause 5 where they would have with
+runahead off, and the fault of the first of them ends the mark.
 
 On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not

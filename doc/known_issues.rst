@@ -477,15 +477,24 @@ Weaknesses found
   to succeed, where with runahead disabled that demand read is the first and fails. The
   interface (Bus errors) makes a prefetch error reach no instruction. Found by reasoning,
   not by a test.
-* The L1D holds four error marks of failed fills that detached loads waited on. A fifth
-  failed line replaces one of them in turn, and the loads of the replaced line then read it
-  again. No test fills the table.
-* An error mark lasts until the hart's next flush outside runahead. A detached load on a
-  wrong path whose fill failed leaves a mark, so a correct-path load of the line before the
-  next flush takes cause 5, where with runahead disabled it would read the line again and,
-  with a one-shot error, get the data. Found by reasoning, not by a test.
-* The jc_dc scoreboard checks that a load ends ERR only on a line whose failed fill a
-  detached load of its hart waited on since the hart's last flush outside runahead. It does
+* The L1D holds four error marks of failed fills. A fifth failed line replaces one of them
+  in turn, and the loads of the replaced line then read it again, so a hart whose mark was
+  replaced can commit data with runahead on where it takes cause 5 with runahead off, or
+  the reverse, when other failed fills come between. No test fills the table.
+* An error mark lasts until the hart's next flush outside runahead. A load on a wrong path
+  that waited at a failed fill's last beat, or that an entry detached from it, leaves a
+  mark, so a correct-path load of the line before the next flush takes cause 5 where a
+  second read would get the data of a one-shot error. With runahead disabled this holds
+  for the loads that waited at the last beat. For a detached load that the mispredict would
+  have killed before the last beat with runahead disabled, the fault appears only with
+  runahead enabled. Found by reasoning, not by a test.
+* No top-level test has a load of the hart that is older than the load served a fill's
+  error but looks the line up after the last beat (its address comes late). The rule of the
+  interface (Bus errors) gives it cause 5 with runahead on and off alike, which holds by the
+  design of the marks, not by a run.
+* The jc_dc scoreboard checks that a load ends ERR only on a line whose failed fill a load
+  of its hart waited on at the last beat or later, or lost at an entry, since the hart's
+  last flush outside runahead. It does
   not check that every such load ends ERR. ra_bus_err_young and ra_bus_err_near of make
   test-faults check that at the top level.
 * The lookup of the error marks adds a compare of the load's line with four table lines and

@@ -239,7 +239,8 @@ prefetch MSHRs are in use and none holds the line, and completes INV in every ca
 demand request that joins a prefetch MSHR turns it into a demand MSHR. ``ra_enter_i`` drops
 every waiting load of the hart in that cycle. jc_dc sends them no fill response, and jc_lsu
 completes them INV. A failed fill that they waited on leaves an error mark (see Error
-marks). ``ld_res_mshr_o`` names the MSHR of a MISS result (``ld_res_miss_o`` flags it), and
+marks), as does a failed fill that served its error to a waiter. ``ld_res_mshr_o`` names
+the MSHR of a MISS result (``ld_res_miss_o`` flags it), and
 ``fill_valid_o`` with ``fill_mshr_o`` pulses in the cycle after the last beat
 of every fill, installed or not, so that jc_ra can watch the blocking line. ``mshr_alloc_o``
 has one bit per MSHR that was allocated in the cycle before, ``mshr_alloc_pf_o`` tells
@@ -296,26 +297,32 @@ following cases settle it on one MSHR:
 Error marks
 -----------
 
-A load that ``ra_enter_i`` detaches would have taken the error of its fill with runahead off,
-so the error is kept for the loads that the hart runs after its exit. Each MSHR records the
-harts whose waiters it lost at an entry, including an error response in the response
-register that the entry withdraws. An MSHR whose error response waits in that register
-stays allocated until the response leaves, so that the entry can still name the line.
-When the MSHR's fill ends with an error response, or already has, the MSHR stays allocated
-after its waiters are served until the mark table takes its line and harts, one MSHR a
-cycle, lowest index first. From the cycle after the last beat, the MSHR and then the table
-answer the DA lookups.
+A failed demand fill leaves its error for the later loads of every hart that had a load
+waiting on it at the last beat or later, and of every hart whose waiting load ``ra_enter_i``
+detached, including an error response in the response register that the entry withdraws.
+A detached load would have taken the error with runahead off, and a load that took it may
+be passed over in a period and run again after the exit. Each MSHR records these harts: the
+detached ones at the entry, and the harts of its waiters and of its error response in the
+response register from the last beat of a failed fill on. An MSHR whose error response
+waits in that register stays allocated until the response leaves, so that an entry can
+still name the line. A failed fill with any recorded hart keeps its MSHR allocated after
+its waiters are served until the mark table takes its line and harts, one MSHR a cycle,
+lowest index first. From the cycle after the last beat, the MSHR and then the table answer
+the DA lookups.
 
 The table holds four lines, each with a bit per hart. A line already in the table gains
 the harts, a new line takes a free entry, and with none free it replaces the entries in
 turn. A hart flush while the hart is not in runahead (``flush_valid_i`` while
 ``ra_active_i`` of the hart is low) clears the hart's bits in the table and in every MSHR.
+In the cycle in which the table takes a line, such a flush clears the flushing hart's bit
+of the new entry, and the other hart keeps its own.
 
 In DA, a load that is not a runahead load and whose hart's bit is set for its line ends
 ERR, hit or miss, unless the forwarded bytes cover it or ``ld_fwd_stall_i`` is set. It does
 not touch the LRU or request an MSHR, and ``ld_lw_ok_o`` is low for it. The mark stays after
 the lookup, so a load that a later period detaches again takes the fault once more when it
-runs after that exit.
+runs after that exit. A load killed before the last beat is no waiter then and records
+nothing.
 
 Write-back buffer
 -----------------
