@@ -104,6 +104,11 @@ the target reports them and does not fail on them.
   The same holds on the tree before the error marks. The programs' own checks pass and the
   commit logs with runahead on and off are identical. The missing decision was not
   investigated further.
+* make test-bus-errs: ra_err_fence and ra_err_fence_smt2 (loads behind FENCE RW,RW on lines
+  whose first read alone fails, RA_CTRL of 1) fail for the same missing entry decision as
+  ra_bus_err_fence: no runahead period is entered (periods entered 0), so the check that
+  runahead was entered fails. The programs' own checks pass, and the commit traces with
+  runahead on and off are identical.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
