@@ -255,8 +255,9 @@ both harts at the same moment, when it is written to the L1D.
    leaving, so the loads that the fill served before are marked too. So two loads of one
    address never see new data and then old.
 4. FENCE, FENCE.TSO and AMOs, LR and SC with aq or rl wait at the ROB head until the
-   hart's committed stores have drained, and no younger memory operation of the hart
-   issues before they commit. A committed store has drained once it is written to the
+   hart's committed stores have drained. A younger memory operation of the hart that
+   issues before they commit is killed by the flush at their commit and issues again, so
+   none takes effect before them. A committed store has drained once it is written to the
    L1D, or once it is merged into an MSHR whose read has received its last beat (or
    ended with a bus error). Unless the fill failed, the L2 has then given the line to the
    core, so an agent that reads the line after a later I/O access of the hart gets the

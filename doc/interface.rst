@@ -1018,8 +1018,8 @@ nothing. If the load, fetched again, looks the line up while the killed load's f
 is still outstanding, it joins that read and takes cause 5. Otherwise it reads the line
 again. A FENCE flushes its hart when it commits, and the loads that follow it may issue
 before that, so the first read of a line by a load behind a FENCE can belong to a killed
-load. With an error on that read alone, the load that commits gets the data of the second
-read.
+load. With an error on that read alone, the load that commits takes cause 5 or gets the
+data of the second read, by when it looks the line up.
 
 Array errors
 ------------
