@@ -19,7 +19,10 @@ through the changed interface, architecture, jc_dc and protocol rule texts. Rows
 come from the protocol models when they were changed to those rules. Rows 46 to 50 come
 from a review of the store fill wait (a hart's stores count as drained only once their MSHR
 has its fill), which was made after that rule was built, from the changed architecture,
-interface, jc_dc, jc_lsu and jc_rob documents. The specification (the jc_core interface
+interface, jc_dc, jc_lsu and jc_rob documents. Row 51 and rows 52 to 59 come from two
+reviews made after the fence isolation changes and the error marks of failed fills were
+built, from the changed interface, architecture, jc_dc, jc_lsu and jc_ra documents. The
+specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
 
@@ -568,3 +571,70 @@ test-mem those of the memory rows.
        It failed before the fix (the reference model saw the old instruction at C) and
        passes. The jc_dc scoreboard accepts an older value only for a store of the other
        hart whose line had not arrived since the store when the clean started.
+   * - 52
+     - A failed fill marked its line only for harts whose loads a runahead entry had
+       detached. An older load of the hart whose address came late and that looked the line
+       up after the failed fill then took the mark with runahead on but read the line again
+       with runahead off, so the trap moved to another instruction.
+     - High
+     - Fixed. A failed fill marks its line for every hart that had a load waiting on it at
+       the last beat or later, and for every hart that lost one at an entry, with runahead
+       on and off alike.
+     - No top-level test has a load whose address comes late. The jc_dc scoreboard marks
+       the same harts.
+   * - 53
+     - A detached load on a wrong path left a mark when its fill failed. A mispredict kill
+       is not a hart flush, so the mark stayed until the hart's next flush, and a
+       correct-path load of the line took cause 5 where with runahead off it would have
+       read the line again.
+     - High
+     - Not fixed. Listed in the known issues. A load killed before the last beat marks
+       nothing, and one waiting at the last beat marks the line with runahead off too.
+     - No test.
+   * - 54
+     - A younger load whose failed fill ended before the runahead entry completed with
+       cause 5, was passed over by the period, which drops its exception, and read the line
+       again after the exit, so it committed data where with runahead off it traps.
+     - High
+     - Fixed by the rule of row 52, as the load was waiting at the last beat.
+     - ra_err_younger_before in make test-bus-errs, st1 and smt2: failed (the load
+       committed data) and passes.
+   * - 55
+     - The four error marks are shared by both harts and replaced in turn. A fifth failed
+       line of one hart, or marks of the other hart, replace a mark, and the loads of that
+       line then read it again, so the commit trace can differ from runahead off and one
+       hart disturbs the other.
+     - High
+     - Not fixed. Listed in the known issues.
+     - No test fills the table.
+   * - 56
+     - The commit trace cannot be the same with runahead on and off for an L2 whose error
+       comes on one read of a line only. A runahead prefetch can take the failing read, and
+       the exit's refetch can move a load's lookup from before the failed read's end to
+       after it.
+     - Medium
+     - Not fixed. Listed in the known issues.
+     - The one-shot runs of make test-bus-errs and make test-faults compare on and off
+       commit logs for programs whose timing leaves one outcome.
+   * - 57
+     - A hart's flush outside runahead in the cycle in which the mark table takes a line
+       for that hart had no stated outcome.
+     - Medium
+     - Fixed in the interface (Bus errors). The flush clears the mark of that cycle.
+     - The jc_dc scoreboard ends a hart's marks after the lookups of its flush cycle.
+   * - 58
+     - The interface said that a load behind a FENCE whose killed read failed commits the
+       data of a second read, but a load fetched again that looks the line up while that
+       read is outstanding joins it and takes cause 5. The architecture document said that
+       no younger memory operation issues before a FENCE commits.
+     - Low
+     - Fixed in both documents.
+     - ra_bus_err_fence in make test-faults and ra_err_fence in make test-bus-errs accept
+       either outcome and compare on and off commit logs.
+   * - 59
+     - The interface promises the physical line in POISON_TRAP for a walk, but jc_rob takes
+       the PTE's line from the hart's last poisoned walk and falls back to tval when that
+       walk was of another page.
+     - Low
+     - Not fixed. Listed in the known issues.
+     - No test.

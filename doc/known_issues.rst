@@ -492,12 +492,17 @@ Weaknesses found
   the value from before the reset and a write is not performed.
 * A runahead prefetch that takes a one-shot error leaves the later demand read of the line
   to succeed, where with runahead disabled that demand read is the first and fails. The
-  interface (Bus errors) makes a prefetch error reach no instruction. Found by reasoning,
-  not by a test.
+  interface (Bus errors) makes a prefetch error reach no instruction. Likewise, the exit's
+  refetch can move a load's lookup from before a one-shot failed read ends, where it joins
+  the read and takes cause 5, to after it, where it reads the line again (design review row
+  56). So for an L2 whose error comes on one read of a line only, the commit trace can
+  differ with runahead on and off. Found by reasoning, not by a test.
 * The L1D holds four error marks of failed fills. A fifth failed line replaces one of them
   in turn, and the loads of the replaced line then read it again, so a hart whose mark was
   replaced can commit data with runahead on where it takes cause 5 with runahead off, or
-  the reverse, when other failed fills come between. No test fills the table.
+  the reverse, when other failed fills come between. The other hart's marks replace them
+  too, so one hart's failed fills can change the other's trace (design review row 55). No
+  test fills the table.
 * An error mark lasts until the hart's next flush outside runahead. A load on a wrong path
   that waited at a failed fill's last beat, or that an entry detached from it, leaves a
   mark, so a correct-path load of the line before the next flush takes cause 5 where a
