@@ -11,7 +11,7 @@ the reference model checking every commit (fflags included) and an RVWMO checker
 load of shared data. `make cosim` matches Spike on list-walk and sgemm. The core is not finished:
 the smt2 share target is missed, no unit passes `make pnr` (eight are routed, and all of them
 miss setup on paths that cross unit boundaries), the whole core misses the clock in synthesis,
-and two top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
+and some top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
 it stands.
 
 ## Block diagram
@@ -50,9 +50,9 @@ it stands.
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
 | jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, FENCE.I clean, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make formal` (MSHRs) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays, cause 24 for a walk that reads a poisoned PTE | `make test-jc_mmu`, `make test-faults` |
-| jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make formal` (commit choice) |
+| jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, fences that wait for their own hart's drain before they claim the shared fence sequencer, POISON_TRAP with the physical line, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make test-fence-order`, `make test-fence-hold`, `make formal` (commit choice) |
 | jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters, one entry decision per blocking load across its exit, whose fill's bus error reaches the load | `make test-jc_ra`, `make test-faults`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
 | jc_biu | AXI4 master (16 data misses, both L1I misses and an I/O read in flight), write-back ordering, per-requester buffers, back-invalidate port, APB register map, APB outputs and err_irq_o that reset at a clock edge | `make test-jc_biu`, `make test-faults`, `make formal` (read IDs, write-back order) |
 | testbench | AXI4 L2 and memory model with error windows (one-shot too), held responses and a second agent, back-invalidate source that can take a line back after each fill or read, a store-order check at I/O marks, interrupt and timer source, APB driver, protocol and trace checkers, bound runahead, two-hart and FP checkers, reset in traffic | `make test-tb` (self-test) |
