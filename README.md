@@ -71,10 +71,10 @@ it stands.
 | runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
-| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark | st1 10 of 10 and smt2 10 of 10 pass | `make test-fence-order` |
-| one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load | smt2 5 of 5 pass, each in fewer than 100 cycles | `make test-fence-hold` |
-| bus errors on a blocking load in runahead, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, reset between clock edges with an APB read open | st1 13 of 13 and smt2 12 of 12 pass | `make test-faults` |
-| bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 15 of 19 and smt2 9 of 13 pass; the 8 listed failures are in the known issues (a younger load loses its one-shot bus error across a period, a load behind a fence reads its line early) | `make test-bus-errs` |
+| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 4 of 5 pass, iso_lat_st fails on a listed fault (one drain queue and no MSHR cap per hart) | `make test-fence-order` |
+| one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load, and a FENCE.I after the other hart's code store whose line install waits | smt2 6 of 6 pass, each fence in fewer than 100 cycles | `make test-fence-hold` |
+| bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, reset between clock edges with an APB read open | st1 15 of 16 and smt2 14 of 15 pass; ra_bus_err_fence fails on a listed cover check (no runahead entry behind a FENCE) | `make test-faults` |
+| bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 18 of 19 and smt2 12 of 13 pass; ra_err_fence fails on the same listed cover check | `make test-bus-errs` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
 | injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections, 17 pass | `make inject SEED=7` |
 | st1 against Spike | list-walk 49,222 commits and sgemm 36,968 commits, 0 differences | `make cosim VARIANT=st1 ELF0=...` |
@@ -82,15 +82,15 @@ it stands.
 | runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
 | smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 159,801 cycles in the same run | `make smt-share` |
-| line and branch coverage of the top-level runs (target 90%) | 98.0% of lines and 95.4% of branches (met), from the 246 top-level runs of `make test`; 107 of the 114 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
+| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.8% of branches (met), from the 328 top-level runs of `make test`; 119 of the 126 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 8 of 12 units routed with every net routed and no router violation, 7 of them proved equal to their RTL, every one with its control outputs known after reset; all 8 miss setup on port paths (WC, from jc_ra -531 ps to jc_rob -1,377 ps), and jc_dc also between registers (-219 ps). jc_mmu (36 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route, jc_lsu was not laid out. jc_dc was laid out from its RTL before the store fill wait | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
-| bash .ci/run on this 8-core machine | 24 minutes 55 seconds, 151 CPU-minutes | `bash .ci/run` |
-| disk that bash .ci/run uses at its peak, on a clean clone | 2,361 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,000 MB free | `bash .ci/run` |
+| bash .ci/run on this 8-core machine, clean clone, empty HOME | 24 minutes 42 seconds, 165 CPU-minutes | `bash .ci/run` |
+| disk that bash .ci/run uses at its peak, on a clean clone | 2,418 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,000 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
