@@ -11,14 +11,6 @@
 #define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
 #define FLIP (INJ_ARM_BIT | INJ_DOUBLE | INJ_TARGET(ARRAY_L1D_DATA) | INJ_BIT0(9) | INJ_BIT1(50))
 
-// Wait until the stores have drained into the L1D
-#define WAIT_DRAIN     \
-  fence rw, rw;        \
-  li t0, 400;          \
-9980:                  \
-  addi t0, t0, -1;     \
-  bnez t0, 9980b
-
   .option norvc
   .text
   .globl main

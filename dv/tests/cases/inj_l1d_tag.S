@@ -3,14 +3,6 @@
 
 // TAG_SINGLE, TAG_DOUBLE_DIRTY or TAG_DOUBLE_CLEAN picks the case
 #define VALUE_OLD 0x5555aaaa5555aaaa
-
-// Wait until a store has drained into the L1D, so that the next load reads the array
-#define WAIT_DRAIN     \
-  fence rw, rw;        \
-  li t0, 400;          \
-9980:                  \
-  addi t0, t0, -1;     \
-  bnez t0, 9980b
 #define VALUE_NEW 0x1234567887654321
 
   .text

@@ -11,14 +11,6 @@
   FAIL_IF_NE(TRAP_EPC, t5);      \
   FAIL_IF_NE(TRAP_TVAL, reg)
 
-// Wait until the stores have drained into the L1D
-#define WAIT_DRAIN     \
-  fence rw, rw;        \
-  li t0, 400;          \
-9980:                  \
-  addi t0, t0, -1;     \
-  bnez t0, 9980b
-
 #define POISON(b0, b1) (INJ_ARM_BIT | INJ_DOUBLE | INJ_TARGET(ARRAY_L1D_DATA) | INJ_BIT0(b0) | INJ_BIT1(b1))
 
   .text

@@ -98,4 +98,12 @@
   li t0, INJ_MAILBOX;                               \
   sd reg, INJ_MAILBOX_DATA(t0)
 
+// Wait until the stores have drained into the L1D
+#define WAIT_DRAIN     \
+  fence rw, rw;        \
+  li t0, 400;          \
+9980:                  \
+  addi t0, t0, -1;     \
+  bnez t0, 9980b
+
 #endif

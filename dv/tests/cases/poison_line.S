@@ -8,14 +8,6 @@
 #define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
 #define FLIP(b0, b1) (INJ_ARM_BIT | INJ_DOUBLE | INJ_TARGET(ARRAY_L1D_DATA) | INJ_BIT0(b0) | INJ_BIT1(b1))
 
-// Wait until the stores have drained into the L1D
-#define WAIT_DRAIN     \
-  fence rw, rw;        \
-  li t0, 400;          \
-9980:                  \
-  addi t0, t0, -1;     \
-  bnez t0, 9980b
-
 // Wait until the testbench has taken the last event out of ERR_LOG
 #define WAIT_LOG       \
   li t0, 2000;         \

@@ -9,14 +9,6 @@
 #define FLIP(b0, b1) (INJ_ARM_BIT | INJ_DOUBLE | INJ_TARGET(ARRAY_L1D_DATA) | INJ_BIT0(b0) | INJ_BIT1(b1))
 #define FLIP_ONE(b0) (INJ_ARM_BIT | INJ_TARGET(ARRAY_L1D_DATA) | INJ_BIT0(b0))
 
-// Wait until the stores have drained into the L1D
-#define WAIT_DRAIN     \
-  fence rw, rw;        \
-  li t0, 400;          \
-9980:                  \
-  addi t0, t0, -1;     \
-  bnez t0, 9980b
-
   .option norvc
   .text
   .globl main
