@@ -140,22 +140,11 @@ module jc_dc_waiters #(
     end
   end
 
-  // Waiters detached at runahead entry, by hart and MSHR, with a held error response
+  // Waiters by hart and MSHR, with a held error response, and those that a runahead entry
+  // of their hart detaches in this cycle
   wire fr_alive;
+  integer det_hart;
 
-  always @(*) begin
-    det_o = {(NUM_HARTS * MSHR_N) {1'b0}};
-    for (index = 0; index < LQ_N; index = index + 1) begin
-      if (valid_q[index] && live[index] && ra_enter_i[hart_q[index]]) begin
-        det_o[hart_q[index]*MSHR_N+mshr_q[index]] = 1'b1;
-      end
-    end
-    if (fr_alive && fl_err_o && ra_enter_i[fl_hart_q]) begin
-      det_o[fl_hart_q*MSHR_N+fl_mshr_q] = 1'b1;
-    end
-  end
-
-  // Waiters that stay, by hart and MSHR, with a held error response
   always @(*) begin
     wait_o = {(NUM_HARTS * MSHR_N) {1'b0}};
     for (index = 0; index < LQ_N; index = index + 1) begin
@@ -165,6 +154,10 @@ module jc_dc_waiters #(
     end
     if (fr_alive && fl_err_o) begin
       wait_o[fl_hart_q*MSHR_N+fl_mshr_q] = 1'b1;
+    end
+    for (det_hart = 0; det_hart < NUM_HARTS; det_hart = det_hart + 1) begin
+      det_o[det_hart*MSHR_N+:MSHR_N] =
+          ra_enter_i[det_hart] ? wait_o[det_hart*MSHR_N+:MSHR_N] : {MSHR_N{1'b0}};
     end
   end
 
