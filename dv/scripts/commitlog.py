@@ -215,7 +215,9 @@ class Spike:
     """Spike running one program, with its commit log read from a pipe."""
 
     def __init__(self, spike: str, isa: str, elf: str, hart_id: int = 0, copy_to: Optional[str] = None):
-        command = [spike, f"--isa={isa}", f"--hartids={hart_id}", "-l", "--log-commits", "--log=/dev/stdout", elf]
+        # Name the pipe by its descriptor: a machine whose /dev/stdout had been replaced by a plain
+        # file gave Spike's whole log to that file and none to the pipe
+        command = [spike, f"--isa={isa}", f"--hartids={hart_id}", "-l", "--log-commits", "--log=/proc/self/fd/1", elf]
         self.command = " ".join(command)
         try:
             self.process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True)
