@@ -20,8 +20,9 @@ synchronizer wrapper in rtl/common, so the core has exactly one reset domain. Ev
 unit resets its control state from the synchronized reset. RAM contents are never reset,
 and every RAM has flop valid bits in front of it.
 
-Every unit is timed alone with the same port budgets, which give half of the cycle left
-after the clock uncertainty to the driving unit and half to the receiving one. The physical
+Every unit is timed alone with the same port budgets, which give the cycle, less the clock
+uncertainty and the 420 ps share of the route between units, half to the driving unit and
+half to the receiving one. The physical
 design document gives the budgets and the unit-by-unit layout.
 
 Pipeline

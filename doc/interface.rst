@@ -885,9 +885,10 @@ L1I the fetch that started the miss, provided that its hart has not been flushed
 load served by it is marked and replays at its hart's ROB head unless it was already at the
 head, so it can read newer data. A committed store, LR or AMO never waits on such a fill. It
 waits until the fill is dropped and then reads the line again, and that read is issued after
-the response and installs. A read that the core has requested but not issued on AR at the
-acceptance is issued after the response handshake, before the core takes another
-back-invalidate of the line, and its fill is installed.
+the response and installs. An L1D read that the core has requested but not issued on AR at
+the acceptance is issued after the response handshake, before the core takes another
+back-invalidate of the line, and its fill is installed. An L1I miss outstanding at the
+acceptance serves its fetch and is not installed, whether its read was issued or not.
 
 An MSHR that holds a committed store, an LR or an AMO installs its fill although the
 back-invalidate met it. The store is merged into the line, the LR or AMO runs on the line,
@@ -924,8 +925,10 @@ write-back of the line with its B response, behind the write-backs issued before
    * - A write-back of the line waiting for its B response
      - The response waits for that B response.
    * - An MSHR or L1I miss for the line
-     - Loads, a page walk and the fetch that started an L1I miss are served by the fill,
-       which is not installed. An MSHR that holds a committed store, an LR or an AMO
+     - Loads, a page walk and the fetch that started an L1I miss are served by the fill.
+       The fill of an L1I miss is not installed, nor is that of an MSHR whose read was on
+       the bus at the acceptance. An MSHR whose read had not reached AR issues it after the
+       response and installs its fill. An MSHR that holds a committed store, an LR or an AMO
        installs its fill, the access is performed on the line, and the line then leaves
        as a clean or dirty line does. See above.
    * - A line reserved by LR
@@ -1748,8 +1751,9 @@ runahead off, and the fault of the first of them ends the mark.
 
 On an interrupt, the trap is taken with the blocking load's PC
 in mepc or sepc, and the load runs again after the handler. The other hart is not
-disturbed. Runahead changes only timing. For a program whose harts share no written data
-and that takes no asynchronous interrupt, the commit trace and the final memory contents
+disturbed. Runahead changes only timing. For a program whose harts share no written data,
+that takes no asynchronous interrupt and whose L2 answers every read of a line with the same
+response, OKAY or error, the commit trace and the final memory contents
 are the same with RA_CTRL.EN set or clear, apart from the values read from cycle, mcycle,
 time and mip.
 
