@@ -519,7 +519,6 @@ module jc_core #(
   wire [MEM_PIPES-1:0] lsu_mem_cmp_exc;
   wire [MEM_PIPES*CAUSE_W-1:0] lsu_mem_cmp_cause;
   wire [MEM_PIPES*XLEN-1:0] lsu_mem_cmp_tval;
-  wire [MEM_PIPES-1:0] lsu_mem_cmp_walk;
   wire [MEM_PIPES*LINE_ADDR_W-1:0] lsu_mem_cmp_line;
   wire [MEM_PIPES-1:0] lsu_mem_cmp_inv;
   wire [MEM_PIPES-1:0] lsu_mem_cmp_replay;
@@ -567,9 +566,7 @@ module jc_core #(
   wire dc_ptw_rsp_err;
   wire dc_ptw_rsp_miss;
   wire dc_ptw_rsp_poison;
-  wire [NUM_HARTS-1:0] mmu_walk_poison_valid;
-  wire [NUM_HARTS*VPN_W-1:0] mmu_walk_poison_vpn;
-  wire [NUM_HARTS*LINE_ADDR_W-1:0] mmu_walk_poison_line;
+  wire [NUM_HARTS*LINE_ADDR_W-1:0] fe_fault_line;
   wire dc_clean_done;
   wire dc_fill_valid;
   wire [MSHR_IDX_W-1:0] dc_fill_mshr;
@@ -611,11 +608,13 @@ module jc_core #(
   wire [ROB_ID_W-1:0] mmu_dans_rob_id;
   wire [ANS_W-1:0] mmu_dans_kind;
   wire [CAUSE_W-1:0] mmu_dans_cause;
+  wire [LINE_ADDR_W-1:0] mmu_dans_line;
   wire mmu_itw_req_ready;
   wire mmu_itw_rsp_valid;
   wire [HART_W-1:0] mmu_itw_rsp_hart;
   wire mmu_itw_rsp_fault;
   wire [CAUSE_W-1:0] mmu_itw_rsp_cause;
+  wire [LINE_ADDR_W-1:0] mmu_itw_rsp_line;
   wire mmu_itlb_fill_valid;
   wire [TE_DATA_W-1:0] mmu_itlb_fill_entry;
   wire [PMP_WORDS-1:0] mmu_fe_pmp_ok;
@@ -1008,6 +1007,8 @@ module jc_core #(
       .itw_rsp_hart_i(mmu_itw_rsp_hart),
       .itw_rsp_fault_i(mmu_itw_rsp_fault),
       .itw_rsp_cause_i(mmu_itw_rsp_cause),
+      .itw_rsp_line_i(mmu_itw_rsp_line),
+      .fault_line_o(fe_fault_line),
       .fe_pmp_hart_o(fe_pmp_hart),
       .fe_pmp_block_o(fe_pmp_block),
       .fe_pmp_ok_i(mmu_fe_pmp_ok)
@@ -1584,6 +1585,7 @@ module jc_core #(
       .dans_rob_id_i(mmu_dans_rob_id),
       .dans_kind_i(mmu_dans_kind),
       .dans_cause_i(mmu_dans_cause),
+      .dans_line_i(mmu_dans_line),
       .dc_tg_valid_o(lsu_dc_tg_valid),
       .dc_tg_hart_o(lsu_dc_tg_hart),
       .dc_tg_rob_id_o(lsu_dc_tg_rob_id),
@@ -1667,7 +1669,6 @@ module jc_core #(
       .mem_cmp_exc_o(lsu_mem_cmp_exc),
       .mem_cmp_cause_o(lsu_mem_cmp_cause),
       .mem_cmp_tval_o(lsu_mem_cmp_tval),
-      .mem_cmp_walk_o(lsu_mem_cmp_walk),
       .mem_cmp_line_o(lsu_mem_cmp_line),
       .mem_cmp_inv_o(lsu_mem_cmp_inv),
       .mem_cmp_replay_o(lsu_mem_cmp_replay),
@@ -1866,6 +1867,7 @@ module jc_core #(
       .dans_rob_id_o(mmu_dans_rob_id),
       .dans_kind_o(mmu_dans_kind),
       .dans_cause_o(mmu_dans_cause),
+      .dans_line_o(mmu_dans_line),
       .itw_req_valid_i(fe_itw_req_valid),
       .itw_req_ready_o(mmu_itw_req_ready),
       .itw_req_hart_i(fe_itw_req_hart),
@@ -1875,6 +1877,7 @@ module jc_core #(
       .itw_rsp_hart_o(mmu_itw_rsp_hart),
       .itw_rsp_fault_o(mmu_itw_rsp_fault),
       .itw_rsp_cause_o(mmu_itw_rsp_cause),
+      .itw_rsp_line_o(mmu_itw_rsp_line),
       .itlb_fill_valid_o(mmu_itlb_fill_valid),
       .itlb_fill_entry_o(mmu_itlb_fill_entry),
       .fe_pmp_hart_i(fe_pmp_hart),
@@ -1893,9 +1896,6 @@ module jc_core #(
       .ptw_rsp_err_i(dc_ptw_rsp_err),
       .ptw_rsp_miss_i(dc_ptw_rsp_miss),
       .ptw_rsp_poison_i(dc_ptw_rsp_poison),
-      .walk_poison_valid_o(mmu_walk_poison_valid),
-      .walk_poison_vpn_o(mmu_walk_poison_vpn),
-      .walk_poison_line_o(mmu_walk_poison_line),
       .err_evt_valid_o(mmu_err_evt_valid),
       .err_evt_code_o(mmu_err_evt_code),
       .err_evt_array_o(mmu_err_evt_array),
@@ -1951,7 +1951,6 @@ module jc_core #(
       .mem_cmp_exc_i(lsu_mem_cmp_exc),
       .mem_cmp_cause_i(lsu_mem_cmp_cause),
       .mem_cmp_tval_i(lsu_mem_cmp_tval),
-      .mem_cmp_walk_i(lsu_mem_cmp_walk),
       .mem_cmp_line_i(lsu_mem_cmp_line),
       .mem_cmp_inv_i(lsu_mem_cmp_inv),
       .mem_cmp_replay_i(lsu_mem_cmp_replay),
@@ -2055,9 +2054,7 @@ module jc_core #(
       .err_evt_array_o(rob_err_evt_array),
       .err_evt_hart_o(rob_err_evt_hart),
       .err_evt_addr_o(rob_err_evt_addr),
-      .walk_poison_valid_i(mmu_walk_poison_valid),
-      .walk_poison_vpn_i(mmu_walk_poison_vpn),
-      .walk_poison_line_i(mmu_walk_poison_line),
+      .fetch_fault_line_i(fe_fault_line),
       .ra_mode_i(ra_active),
       .ra_exit_req_i(ra_exit_req),
       .ra_exit_pc_i(ra_exit_pc),

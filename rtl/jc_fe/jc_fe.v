@@ -91,6 +91,8 @@ module jc_fe #(
     itw_rsp_hart_i,
     itw_rsp_fault_i,
     itw_rsp_cause_i,
+    itw_rsp_line_i,
+    fault_line_o,
     fe_pmp_hart_o,
     fe_pmp_block_o,
     fe_pmp_ok_i
@@ -214,6 +216,10 @@ module jc_fe #(
   input wire [HART_W-1:0] itw_rsp_hart_i;
   input wire itw_rsp_fault_i;
   input wire [CAUSE_W-1:0] itw_rsp_cause_i;
+  input wire [LINE_ADDR_W-1:0] itw_rsp_line_i;
+
+  // Line of the PTE that failed each hart's last fetch walk, for the trap's error record
+  output wire [NUM_HARTS*LINE_ADDR_W-1:0] fault_line_o;
 
   // Fetch PMP check in jc_mmu
   output wire [HART_W-1:0] fe_pmp_hart_o;
@@ -263,6 +269,7 @@ module jc_fe #(
   reg [NUM_HARTS-1:0] itw_dead_q;
   reg [NUM_HARTS-1:0] pend_fault_q;
   reg [CAUSE_W-1:0] pend_cause_q[0:NUM_HARTS-1];
+  reg [LINE_ADDR_W-1:0] pend_line_q[0:NUM_HARTS-1];
   reg [VPN_W-1:0] itw_vpn_q[0:NUM_HARTS-1];
 
   // ITLB, one lookup port in F1
@@ -400,9 +407,12 @@ module jc_fe #(
   wire f2_evt_valid;
   wire [EVT_ARRAY_W-1:0] f2_evt_array;
 
+  // A hart fetches nothing past a fault that it delivered until its next kill, so no younger
+  // walk of the hart replaces the line before the fault's trap reads it
   generate
     for (g = 0; g < NUM_HARTS; g = g + 1) begin : g_pend
       assign pend_cause[g*CAUSE_W+:CAUSE_W] = pend_cause_q[g];
+      assign fault_line_o[g*LINE_ADDR_W+:LINE_ADDR_W] = pend_line_q[g];
     end
   endgenerate
 
@@ -750,6 +760,7 @@ module jc_fe #(
       err_evt_addr_o <= {PADDR_W{1'b0}};
       for (h = 0; h < NUM_HARTS; h = h + 1) begin
         pend_cause_q[h] <= {CAUSE_W{1'b0}};
+        pend_line_q[h] <= {LINE_ADDR_W{1'b0}};
         itw_vpn_q[h] <= {VPN_W{1'b0}};
       end
     end else begin
@@ -791,6 +802,7 @@ module jc_fe #(
           if (itw_rsp_fault_i && !kill[h]) begin
             pend_fault_q[h] <= 1'b1;
             pend_cause_q[h] <= itw_rsp_cause_i;
+            pend_line_q[h]  <= itw_rsp_line_i;
           end
         end
 

@@ -73,6 +73,7 @@ module jc_lsu #(
     dans_rob_id_i,
     dans_kind_i,
     dans_cause_i,
+    dans_line_i,
     dc_tg_valid_o,
     dc_tg_hart_o,
     dc_tg_rob_id_o,
@@ -156,7 +157,6 @@ module jc_lsu #(
     mem_cmp_exc_o,
     mem_cmp_cause_o,
     mem_cmp_tval_o,
-    mem_cmp_walk_o,
     mem_cmp_line_o,
     mem_cmp_inv_o,
     mem_cmp_replay_o,
@@ -267,6 +267,7 @@ module jc_lsu #(
   input wire [ROB_ID_W-1:0] dans_rob_id_i;
   input wire [ANS_W-1:0] dans_kind_i;
   input wire [CAUSE_W-1:0] dans_cause_i;
+  input wire [LINE_ADDR_W-1:0] dans_line_i;
 
   // Load pipes of jc_dc: request in TG, forwarding in DA, early outcome in LW, result in RES
   output wire [P-1:0] dc_tg_valid_o;
@@ -364,7 +365,6 @@ module jc_lsu #(
   output wire [CMP_PORTS-1:0] mem_cmp_exc_o;
   output wire [CMP_PORTS*CAUSE_W-1:0] mem_cmp_cause_o;
   output wire [CMP_PORTS*XLEN-1:0] mem_cmp_tval_o;
-  output wire [CMP_PORTS-1:0] mem_cmp_walk_o;
   output wire [CMP_PORTS*LINE_ADDR_W-1:0] mem_cmp_line_o;
   output wire [CMP_PORTS-1:0] mem_cmp_inv_o;
   output wire [CMP_PORTS-1:0] mem_cmp_replay_o;
@@ -557,7 +557,6 @@ module jc_lsu #(
   wire [LQ_N-1:0] lq_cpend;
   wire [LQ_N-1:0] lq_cexc;
   wire [LQ_N*CAUSE_W-1:0] lq_ccause;
-  wire [LQ_N-1:0] lq_cwalk;
   wire [LQ_N-1:0] lq_cinv;
   wire [LQ_N-1:0] lq_mark;
   wire [LQ_N-1:0] lq_wpend;
@@ -589,7 +588,6 @@ module jc_lsu #(
   wire [SQ_N-1:0] sq_cpend;
   wire [SQ_N-1:0] sq_cexc;
   wire [SQ_N*CAUSE_W-1:0] sq_ccause;
-  wire [SQ_N-1:0] sq_cwalk;
   wire [SQ_N-1:0] sq_cinv;
   wire [SQ_N-1:0] sq_kill;
   wire [SQ_N-1:0] sq_rp_cand;
@@ -730,6 +728,7 @@ module jc_lsu #(
       .dans_rob_i      (dans_rob_id_i),
       .dans_kind_i     (dans_kind_i),
       .dans_cause_i    (dans_cause_i),
+      .dans_line_i     (dans_line_i),
       .fl_take_i       (fl_take),
       .fl_idx_i        (fl_lq_idx_i),
       .fl_err_i        (fl_err_i),
@@ -769,7 +768,6 @@ module jc_lsu #(
       .cpend_o         (lq_cpend),
       .cexc_o          (lq_cexc),
       .ccause_o        (lq_ccause),
-      .cwalk_o         (lq_cwalk),
       .cinv_o          (lq_cinv),
       .mark_o          (lq_mark),
       .wpend_o         (lq_wpend),
@@ -826,6 +824,7 @@ module jc_lsu #(
       .dans_rob_i      (dans_rob_id_i),
       .dans_kind_i     (dans_kind_i),
       .dans_cause_i    (dans_cause_i),
+      .dans_line_i     (dans_line_i),
       .en_done_i       (hd_sq_done),
       .en_idx_i        (hd_sq_idx),
       .en_exc_i        (hd_exc),
@@ -868,7 +867,6 @@ module jc_lsu #(
       .cpend_o         (sq_cpend),
       .cexc_o          (sq_cexc),
       .ccause_o        (sq_ccause),
-      .cwalk_o         (sq_cwalk),
       .cinv_o          (sq_cinv),
       .rp_cand_o       (sq_rp_cand),
       .at_cand_o       (sq_at_cand),
@@ -1349,7 +1347,6 @@ module jc_lsu #(
       .lq_cpend_i      (lq_cpend),
       .lq_cexc_i       (lq_cexc),
       .lq_ccause_i     (lq_ccause),
-      .lq_cwalk_i      (lq_cwalk),
       .lq_cinv_i       (lq_cinv),
       .lq_mark_i       (lq_mark),
       .lq_va_i         (lq_va),
@@ -1367,7 +1364,6 @@ module jc_lsu #(
       .sq_cpend_i      (sq_cpend),
       .sq_cexc_i       (sq_cexc),
       .sq_ccause_i     (sq_ccause),
-      .sq_cwalk_i      (sq_cwalk),
       .sq_cinv_i       (sq_cinv),
       .sq_va_i         (sq_va),
       .sq_pa_i         (sq_pa),
@@ -1401,7 +1397,6 @@ module jc_lsu #(
       .mem_cmp_exc_o   (mem_cmp_exc_o),
       .mem_cmp_cause_o (mem_cmp_cause_o),
       .mem_cmp_tval_o  (mem_cmp_tval_o),
-      .mem_cmp_walk_o  (mem_cmp_walk_o),
       .mem_cmp_line_o  (mem_cmp_line_o),
       .mem_cmp_inv_o   (mem_cmp_inv_o),
       .mem_cmp_replay_o(mem_cmp_replay_o),

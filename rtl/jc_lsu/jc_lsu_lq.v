@@ -64,6 +64,7 @@ module jc_lsu_lq #(
     dans_rob_i,
     dans_kind_i,
     dans_cause_i,
+    dans_line_i,
     fl_take_i,
     fl_idx_i,
     fl_err_i,
@@ -103,7 +104,6 @@ module jc_lsu_lq #(
     cpend_o,
     cexc_o,
     ccause_o,
-    cwalk_o,
     cinv_o,
     mark_o,
     wpend_o,
@@ -207,6 +207,7 @@ module jc_lsu_lq #(
   input wire [ROB_ID_W-1:0] dans_rob_i;
   input wire [ANS_W-1:0] dans_kind_i;
   input wire [CAUSE_W-1:0] dans_cause_i;
+  input wire [LINE_ADDR_W-1:0] dans_line_i;
 
   // Fill-served loads
   input wire fl_take_i;
@@ -258,7 +259,6 @@ module jc_lsu_lq #(
   output wire [N-1:0] cpend_o;
   output wire [N-1:0] cexc_o;
   output wire [N*CAUSE_W-1:0] ccause_o;
-  output wire [N-1:0] cwalk_o;
   output wire [N-1:0] cinv_o;
   output wire [N-1:0] mark_o;
   output wire [N-1:0] wpend_o;
@@ -318,7 +318,6 @@ module jc_lsu_lq #(
   reg [N*SQ_IDX_W-1:0] lq_widx_q;
   reg [N-1:0] lq_cexc_q;
   reg [N*CAUSE_W-1:0] lq_ccause_q;
-  reg [N-1:0] lq_cwalk_q;
   reg [N-1:0] lq_cinv_q;
 
   function [N-1:0] one_hot;
@@ -788,7 +787,6 @@ module jc_lsu_lq #(
           lq_widx_q[e*SQ_IDX_W+:SQ_IDX_W] <= tg_widx_i[p*SQ_IDX_W+:SQ_IDX_W];
           lq_cexc_q[e] <= (tg_out_i[p*TO_W+:TO_W] == TO_EXC);
           lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= tg_cause_i[p*CAUSE_W+:CAUSE_W];
-          lq_cwalk_q[e] <= 1'b0;
           lq_cinv_q[e] <= (tg_out_i[p*TO_W+:TO_W] == TO_INV);
         end
         if (res_hit[p*N+e]) begin
@@ -807,8 +805,11 @@ module jc_lsu_lq #(
       if (dans_hit[e]) begin
         lq_cexc_q[e] <= (dans_kind_i == ANS_FAULT);
         lq_ccause_q[e*CAUSE_W+:CAUSE_W] <= dans_cause_i;
-        lq_cwalk_q[e] <= 1'b1;
         lq_cinv_q[e] <= (dans_kind_i == ANS_INV);
+        // Name the failed PTE's line in place of the address that never translated
+        if (dans_kind_i == ANS_FAULT) begin
+          lq_pa_q[e*GRAN_W+:GRAN_W] <= {dans_line_i, {(LINE_OFF_W - 3) {1'b0}}};
+        end
       end
       if (fl_hit[e] && (lq_st_q[e*LS_W+:LS_W] == LS_MISS)) begin
         lq_cexc_q[e] <= fl_err_i || fl_poison_i;
@@ -849,7 +850,6 @@ module jc_lsu_lq #(
   assign cpend_o = lq_cpend_q;
   assign cexc_o = lq_cexc_q;
   assign ccause_o = lq_ccause_q;
-  assign cwalk_o = lq_cwalk_q;
   assign cinv_o = lq_cinv_q;
   assign mark_o = lq_mark_q;
   assign wpend_o = lq_wpend_q;

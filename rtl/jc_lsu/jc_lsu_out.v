@@ -13,7 +13,6 @@ module jc_lsu_out #(
     lq_cpend_i,
     lq_cexc_i,
     lq_ccause_i,
-    lq_cwalk_i,
     lq_cinv_i,
     lq_mark_i,
     lq_va_i,
@@ -31,7 +30,6 @@ module jc_lsu_out #(
     sq_cpend_i,
     sq_cexc_i,
     sq_ccause_i,
-    sq_cwalk_i,
     sq_cinv_i,
     sq_va_i,
     sq_pa_i,
@@ -65,7 +63,6 @@ module jc_lsu_out #(
     mem_cmp_exc_o,
     mem_cmp_cause_o,
     mem_cmp_tval_o,
-    mem_cmp_walk_o,
     mem_cmp_line_o,
     mem_cmp_inv_o,
     mem_cmp_replay_o,
@@ -97,7 +94,6 @@ module jc_lsu_out #(
   input wire [LQ_N-1:0] lq_cpend_i;
   input wire [LQ_N-1:0] lq_cexc_i;
   input wire [LQ_N*CAUSE_W-1:0] lq_ccause_i;
-  input wire [LQ_N-1:0] lq_cwalk_i;
   input wire [LQ_N-1:0] lq_cinv_i;
   input wire [LQ_N-1:0] lq_mark_i;
   input wire [LQ_N*XLEN-1:0] lq_va_i;
@@ -115,7 +111,6 @@ module jc_lsu_out #(
   input wire [SQ_N-1:0] sq_cpend_i;
   input wire [SQ_N-1:0] sq_cexc_i;
   input wire [SQ_N*CAUSE_W-1:0] sq_ccause_i;
-  input wire [SQ_N-1:0] sq_cwalk_i;
   input wire [SQ_N-1:0] sq_cinv_i;
   input wire [SQ_N*XLEN-1:0] sq_va_i;
   input wire [SQ_N*GRAN_W-1:0] sq_pa_i;
@@ -161,7 +156,6 @@ module jc_lsu_out #(
   output reg [C-1:0] mem_cmp_exc_o;
   output reg [C*CAUSE_W-1:0] mem_cmp_cause_o;
   output reg [C*XLEN-1:0] mem_cmp_tval_o;
-  output reg [C-1:0] mem_cmp_walk_o;
   output reg [C*LINE_ADDR_W-1:0] mem_cmp_line_o;
   output reg [C-1:0] mem_cmp_inv_o;
   output reg [C-1:0] mem_cmp_replay_o;
@@ -180,7 +174,6 @@ module jc_lsu_out #(
   wire [32*(CAUSE_W)-1:0] sq_ccause_i_pad = {{(8 * (CAUSE_W)) {1'b0}}, sq_ccause_i};
   wire [32*(1)-1:0] sq_cinv_i_pad = {{(8 * (1)) {1'b0}}, sq_cinv_i};
   wire [32*(XLEN)-1:0] sq_va_i_pad = {{(8 * (XLEN)) {1'b0}}, sq_va_i};
-  wire [32*(1)-1:0] sq_cwalk_i_pad = {{(8 * (1)) {1'b0}}, sq_cwalk_i};
   wire [32*(GRAN_W)-1:0] sq_pa_i_pad = {{(8 * (GRAN_W)) {1'b0}}, sq_pa_i};
 
 
@@ -327,7 +320,6 @@ module jc_lsu_out #(
   reg [C-1:0] o_exc;
   reg [C*CAUSE_W-1:0] o_cause;
   reg [C*XLEN-1:0] o_tval;
-  reg [C-1:0] o_walk;
   reg [C*LINE_ADDR_W-1:0] o_line;
   reg [C-1:0] o_inv;
   reg [C-1:0] o_replay;
@@ -346,7 +338,6 @@ module jc_lsu_out #(
         o_exc[oc] = !port_mark[oc] && lq_cexc_i[li];
         o_cause[oc*CAUSE_W+:CAUSE_W] = lq_ccause_i[li*CAUSE_W+:CAUSE_W];
         o_tval[oc*XLEN+:XLEN] = lq_va_i[li*XLEN+:XLEN];
-        o_walk[oc] = lq_cwalk_i[li];
         o_line[oc*LINE_ADDR_W+:LINE_ADDR_W] = lq_pa_i[li*GRAN_W+LINE_OFF_W-3+:LINE_ADDR_W];
         o_inv[oc] = !port_mark[oc] && lq_cinv_i[li];
         o_replay[oc] = port_mark[oc] || lq_mark_i[li];
@@ -356,7 +347,6 @@ module jc_lsu_out #(
         o_exc[oc] = sq_cexc_i_pad[si];
         o_cause[oc*CAUSE_W+:CAUSE_W] = sq_ccause_i_pad[si*CAUSE_W+:CAUSE_W];
         o_tval[oc*XLEN+:XLEN] = sq_va_i_pad[si*XLEN+:XLEN];
-        o_walk[oc] = sq_cwalk_i_pad[si];
         o_line[oc*LINE_ADDR_W+:LINE_ADDR_W] = sq_pa_i_pad[si*GRAN_W+LINE_OFF_W-3+:LINE_ADDR_W];
         o_inv[oc] = sq_cinv_i_pad[si];
         o_replay[oc] = 1'b0;
@@ -370,7 +360,6 @@ module jc_lsu_out #(
     mem_cmp_exc_o <= o_exc;
     mem_cmp_cause_o <= o_cause;
     mem_cmp_tval_o <= o_tval;
-    mem_cmp_walk_o <= o_walk;
     mem_cmp_line_o <= o_line;
     mem_cmp_inv_o <= o_inv;
     mem_cmp_replay_o <= o_replay;

@@ -43,6 +43,7 @@ module jc_lsu_sq #(
     dans_rob_i,
     dans_kind_i,
     dans_cause_i,
+    dans_line_i,
     en_done_i,
     en_idx_i,
     en_exc_i,
@@ -85,7 +86,6 @@ module jc_lsu_sq #(
     cpend_o,
     cexc_o,
     ccause_o,
-    cwalk_o,
     cinv_o,
     rp_cand_o,
     at_cand_o,
@@ -157,6 +157,7 @@ module jc_lsu_sq #(
   input wire [ROB_ID_W-1:0] dans_rob_i;
   input wire [ANS_W-1:0] dans_kind_i;
   input wire [CAUSE_W-1:0] dans_cause_i;
+  input wire [LINE_ADDR_W-1:0] dans_line_i;
 
   // Atomic performed by the head engine
   input wire en_done_i;
@@ -207,7 +208,6 @@ module jc_lsu_sq #(
   output wire [N-1:0] cpend_o;
   output wire [N-1:0] cexc_o;
   output wire [N*CAUSE_W-1:0] ccause_o;
-  output wire [N-1:0] cwalk_o;
   output wire [N-1:0] cinv_o;
 
   // Replay, atomic and drain candidates
@@ -258,7 +258,6 @@ module jc_lsu_sq #(
   reg [N*XLEN-1:0] sq_data_q;
   reg [N-1:0] sq_cexc_q;
   reg [N*CAUSE_W-1:0] sq_ccause_q;
-  reg [N-1:0] sq_cwalk_q;
   reg [N-1:0] sq_cinv_q;
   reg [N-1:0] sq_scok_q;
 
@@ -580,7 +579,6 @@ module jc_lsu_sq #(
         sq_io_q[pi] <= sta_io_i && (sta_out_i != TO_RPL);
         sq_cexc_q[pi] <= (sta_out_i == TO_EXC);
         sq_ccause_q[pi*CAUSE_W+:CAUSE_W] <= sta_cause_i;
-        sq_cwalk_q[pi] <= 1'b0;
         sq_cinv_q[pi] <= (sta_out_i == TO_INV);
         if ((sta_out_i == TO_CACHE) && sq_dv_q[pi] && sq_raw_q[pi]) begin
           sq_data_q[pi*XLEN+:XLEN] <= realigned;
@@ -592,8 +590,11 @@ module jc_lsu_sq #(
       if (dans_hit[pi]) begin
         sq_cexc_q[pi] <= (dans_kind_i == ANS_FAULT);
         sq_ccause_q[pi*CAUSE_W+:CAUSE_W] <= dans_cause_i;
-        sq_cwalk_q[pi] <= 1'b1;
         sq_cinv_q[pi] <= (dans_kind_i == ANS_INV);
+        // Name the failed PTE's line in place of the address that never translated
+        if (dans_kind_i == ANS_FAULT) begin
+          sq_pa_q[pi*GRAN_W+:GRAN_W] <= {dans_line_i, {(LINE_OFF_W - 3) {1'b0}}};
+        end
       end
       if (!sq_cdone_q[pi] && atom[pi] && ra_active_i_all[sq_hart_q[pi*HART_W+:HART_W]]) begin
         sq_cexc_q[pi] <= 1'b0;
@@ -602,7 +603,6 @@ module jc_lsu_sq #(
       if (en_done_i && (en_idx_i == pi[W-1:0])) begin
         sq_cexc_q[pi] <= en_exc_i;
         sq_ccause_q[pi*CAUSE_W+:CAUSE_W] <= en_cause_i;
-        sq_cwalk_q[pi] <= 1'b0;
         sq_data_q[pi*XLEN+:XLEN] <= en_data_i;
         sq_scok_q[pi] <= en_scok_i;
       end
@@ -664,7 +664,6 @@ module jc_lsu_sq #(
   assign cpend_o = sq_cpend_q;
   assign cexc_o = sq_cexc_q;
   assign ccause_o = sq_ccause_q;
-  assign cwalk_o = sq_cwalk_q;
   assign cinv_o = sq_cinv_q;
 
 endmodule

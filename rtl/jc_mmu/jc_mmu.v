@@ -51,6 +51,7 @@ module jc_mmu #(
     dans_rob_id_o,
     dans_kind_o,
     dans_cause_o,
+    dans_line_o,
     itw_req_valid_i,
     itw_req_ready_o,
     itw_req_hart_i,
@@ -60,6 +61,7 @@ module jc_mmu #(
     itw_rsp_hart_o,
     itw_rsp_fault_o,
     itw_rsp_cause_o,
+    itw_rsp_line_o,
     itlb_fill_valid_o,
     itlb_fill_entry_o,
     fe_pmp_hart_i,
@@ -78,9 +80,6 @@ module jc_mmu #(
     ptw_rsp_err_i,
     ptw_rsp_miss_i,
     ptw_rsp_poison_i,
-    walk_poison_valid_o,
-    walk_poison_vpn_o,
-    walk_poison_line_o,
     err_evt_valid_o,
     err_evt_code_o,
     err_evt_array_o,
@@ -166,6 +165,7 @@ module jc_mmu #(
   output wire [ROB_ID_W-1:0] dans_rob_id_o;
   output wire [ANS_W-1:0] dans_kind_o;
   output wire [CAUSE_W-1:0] dans_cause_o;
+  output wire [LINE_ADDR_W-1:0] dans_line_o;
 
   // ITLB misses and answers, jc_fe
   input wire itw_req_valid_i;
@@ -177,6 +177,7 @@ module jc_mmu #(
   output wire [HART_W-1:0] itw_rsp_hart_o;
   output wire itw_rsp_fault_o;
   output wire [CAUSE_W-1:0] itw_rsp_cause_o;
+  output wire [LINE_ADDR_W-1:0] itw_rsp_line_o;
   output wire itlb_fill_valid_o;
   output wire [TE_DATA_W-1:0] itlb_fill_entry_o;
 
@@ -199,11 +200,6 @@ module jc_mmu #(
   input wire ptw_rsp_err_i;
   input wire ptw_rsp_miss_i;
   input wire ptw_rsp_poison_i;
-
-  // Last walk of each hart that read a poisoned PTE, for the trap's error record
-  output wire [NUM_HARTS-1:0] walk_poison_valid_o;
-  output wire [NUM_HARTS*VPN_W-1:0] walk_poison_vpn_o;
-  output wire [NUM_HARTS*LINE_ADDR_W-1:0] walk_poison_line_o;
 
   // Error event to jc_biu
   output reg err_evt_valid_o;
@@ -401,6 +397,7 @@ module jc_mmu #(
   wire [WALKERS-1:0] wk_done;
   wire [WALKERS*FK_W-1:0] wk_fk;
   wire [WALKERS-1:0] wk_done_stale;
+  wire [WALKERS*LINE_ADDR_W-1:0] wk_line;
   wire [WALKERS-1:0] wk_live_fetch;
   wire lk_take = wt_lk_valid && wt_lk_ready;
   reg l2p_valid_q;
@@ -452,6 +449,7 @@ module jc_mmu #(
       .walker_done_i      (wk_done),
       .walker_fk_i        (wk_fk),
       .walker_stale_i     (wk_done_stale),
+      .walker_line_i      (wk_line),
       .walker_live_fetch_o(wk_live_fetch),
       .fill_dtlb_i        (dtlb_fill_go),
       .fill_idx_i         (dtlb_fill_idx),
@@ -461,10 +459,12 @@ module jc_mmu #(
       .ans_rob_id_o       (dans_rob_id_o),
       .ans_kind_o         (dans_kind_o),
       .ans_cause_o        (dans_cause_o),
+      .ans_line_o         (dans_line_o),
       .itw_rsp_valid_o    (itw_rsp_valid_o),
       .itw_rsp_hart_o     (itw_rsp_hart_o),
       .itw_rsp_fault_o    (itw_rsp_fault_o),
-      .itw_rsp_cause_o    (itw_rsp_cause_o)
+      .itw_rsp_cause_o    (itw_rsp_cause_o),
+      .itw_rsp_line_o     (itw_rsp_line_o)
   );
 
   // L2 TLB lookup pipe: the waiter and the hart's context at issue
@@ -652,9 +652,7 @@ module jc_mmu #(
       .done_o          (wk_done),
       .done_fk_o       (wk_fk),
       .done_stale_o    (wk_done_stale),
-      .poison_valid_o  (walk_poison_valid_o),
-      .poison_vpn_o    (walk_poison_vpn_o),
-      .poison_line_o   (walk_poison_line_o)
+      .done_line_o     (wk_line)
   );
 
   // Fills: an L2 hit first, then one walker, alternating

@@ -56,9 +56,7 @@ module jc_mmu_ptw #(
     done_o,
     done_fk_o,
     done_stale_o,
-    poison_valid_o,
-    poison_vpn_o,
-    poison_line_o
+    done_line_o
 );
 
   `include "jc_params.vh"
@@ -133,11 +131,7 @@ module jc_mmu_ptw #(
   output wire [WALKERS-1:0] done_o;
   output wire [WALKERS*FK_W-1:0] done_fk_o;
   output wire [WALKERS-1:0] done_stale_o;
-
-  // Last walk of each hart that read a poisoned PTE: its page and the PTE's line
-  output wire [NUM_HARTS-1:0] poison_valid_o;
-  output wire [NUM_HARTS*VPN_W-1:0] poison_vpn_o;
-  output wire [NUM_HARTS*LINE_ADDR_W-1:0] poison_line_o;
+  output wire [WALKERS*LINE_ADDR_W-1:0] done_line_o;
 
   wire [WALKERS-1:0] chk_req;
   wire [WALKERS-1:0] chk_grant;
@@ -296,44 +290,11 @@ module jc_mmu_ptw #(
       .sf_asid_i      (sf_asid_i)
   );
 
-  // Keep the poisoned PTE's line until a fence of the hart or a walk of the page that completes
-  reg [NUM_HARTS-1:0] psn_valid_q;
-  reg [VPN_W-1:0] psn_vpn_q[0:NUM_HARTS-1];
-  reg [LINE_ADDR_W-1:0] psn_line_q[0:NUM_HARTS-1];
-
-  always @(posedge clk_i or negedge rst_ni) begin : b_poison
-    integer h;
-    integer k;
-    if (!rst_ni) begin
-      psn_valid_q <= {NUM_HARTS{1'b0}};
-      for (h = 0; h < NUM_HARTS; h = h + 1) begin
-        psn_vpn_q[h]  <= {VPN_W{1'b0}};
-        psn_line_q[h] <= {LINE_ADDR_W{1'b0}};
-      end
-    end else begin
-      for (h = 0; h < NUM_HARTS; h = h + 1) begin
-        if (sf_valid_i && sf_hart_i == h[HART_W-1:0]) psn_valid_q[h] <= 1'b0;
-        for (k = 0; k < WALKERS; k = k + 1) begin
-          if (done_o[k] && !done_stale_o[k] && hart_o[k*HART_W+:HART_W] == h[HART_W-1:0]) begin
-            if (done_fk_o[k*FK_W+:FK_W] == FK_POISON) begin
-              psn_valid_q[h] <= 1'b1;
-              psn_vpn_q[h]   <= vpn_o[k*VPN_W+:VPN_W];
-              psn_line_q[h]  <= pte_addr[k*PADDR_W+LINE_OFF_W+:LINE_ADDR_W];
-            end else if (done_fk_o[k*FK_W+:FK_W] == FK_NONE && vpn_o[k*VPN_W+:VPN_W] == psn_vpn_q[h]) begin
-              psn_valid_q[h] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  genvar ph;
+  // Line of the PTE that each walker read last
+  genvar dl;
   generate
-    for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin : g_poison
-      assign poison_valid_o[ph] = psn_valid_q[ph];
-      assign poison_vpn_o[ph*VPN_W+:VPN_W] = psn_vpn_q[ph];
-      assign poison_line_o[ph*LINE_ADDR_W+:LINE_ADDR_W] = psn_line_q[ph];
+    for (dl = 0; dl < WALKERS; dl = dl + 1) begin : g_done_line
+      assign done_line_o[dl*LINE_ADDR_W+:LINE_ADDR_W] = pte_addr[dl*PADDR_W+LINE_OFF_W+:LINE_ADDR_W];
     end
   endgenerate
 

@@ -40,6 +40,7 @@ module jc_mmu_wait #(
     walker_done_i,
     walker_fk_i,
     walker_stale_i,
+    walker_line_i,
     walker_live_fetch_o,
     fill_dtlb_i,
     fill_idx_i,
@@ -49,10 +50,12 @@ module jc_mmu_wait #(
     ans_rob_id_o,
     ans_kind_o,
     ans_cause_o,
+    ans_line_o,
     itw_rsp_valid_o,
     itw_rsp_hart_o,
     itw_rsp_fault_o,
-    itw_rsp_cause_o
+    itw_rsp_cause_o,
+    itw_rsp_line_o
 );
 
   `include "jc_params.vh"
@@ -116,6 +119,7 @@ module jc_mmu_wait #(
   input wire [WALKERS-1:0] walker_done_i;
   input wire [WALKERS*FK_W-1:0] walker_fk_i;
   input wire [WALKERS-1:0] walker_stale_i;
+  input wire [WALKERS*LINE_ADDR_W-1:0] walker_line_i;
   output reg [WALKERS-1:0] walker_live_fetch_o;
 
   // DTLB fill of this cycle, and the entries that answered requesters have yet to use
@@ -129,12 +133,14 @@ module jc_mmu_wait #(
   output wire [ROB_ID_W-1:0] ans_rob_id_o;
   output wire [ANS_W-1:0] ans_kind_o;
   output wire [CAUSE_W-1:0] ans_cause_o;
+  output wire [LINE_ADDR_W-1:0] ans_line_o;
 
   // Answer to the front end
   output wire itw_rsp_valid_o;
   output wire [HART_W-1:0] itw_rsp_hart_o;
   output wire itw_rsp_fault_o;
   output wire [CAUSE_W-1:0] itw_rsp_cause_o;
+  output wire [LINE_ADDR_W-1:0] itw_rsp_line_o;
 
   reg [WAIT_N*WS_W-1:0] state_q;
   reg [WAIT_N*HART_W-1:0] hart_q;
@@ -145,6 +151,7 @@ module jc_mmu_wait #(
   reg [WAIT_N*WALKER_W-1:0] walker_q;
   reg [WAIT_N*ANS_W-1:0] kind_q;
   reg [WAIT_N*FK_W-1:0] fk_q;
+  reg [WAIT_N*LINE_ADDR_W-1:0] line_q;
   reg [WAIT_N-1:0] pin_q;
   reg [WAIT_N*L1_IDX_W-1:0] pin_idx_q;
   reg [WAIT_IDX_W-1:0] rr_q;
@@ -200,6 +207,7 @@ module jc_mmu_wait #(
   wire [SLOTS*ROB_ID_W-1:0] rob_all = {{PAD * ROB_ID_W{1'b0}}, rob_q};
   wire [SLOTS*ANS_W-1:0] kind_all = {{PAD * ANS_W{1'b0}}, kind_q};
   wire [SLOTS*FK_W-1:0] fk_all = {{PAD * FK_W{1'b0}}, fk_q};
+  wire [SLOTS*LINE_ADDR_W-1:0] line_all = {{PAD * LINE_ADDR_W{1'b0}}, line_q};
   wire [MAX_HARTS-1:0] ra_all = {{(MAX_HARTS - NUM_HARTS) {1'b0}}, ra_active_i};
 
   // Free data slots for the two TG ports, port 0 first
@@ -297,11 +305,13 @@ module jc_mmu_wait #(
   assign ans_rob_id_o = rob_all[ans_pick*ROB_ID_W+:ROB_ID_W];
   assign ans_kind_o = kind_all[ans_pick*ANS_W+:ANS_W];
   assign ans_cause_o = cause_of(1'b0, store_all[ans_pick], fk_all[ans_pick*FK_W+:FK_W]);
+  assign ans_line_o = line_all[ans_pick*LINE_ADDR_W+:LINE_ADDR_W];
 
   assign itw_rsp_valid_o = fa_found && !killed_all[fa_pick];
   assign itw_rsp_hart_o = hart_all[fa_pick*HART_W+:HART_W];
   assign itw_rsp_fault_o = (kind_all[fa_pick*ANS_W+:ANS_W] == ANS_FAULT);
   assign itw_rsp_cause_o = cause_of(1'b1, 1'b0, fk_all[fa_pick*FK_W+:FK_W]);
+  assign itw_rsp_line_o = line_all[fa_pick*LINE_ADDR_W+:LINE_ADDR_W];
 
   // Walkers with a live fetch waiter
   reg [WALKER_W-1:0] wk;
@@ -346,6 +356,7 @@ module jc_mmu_wait #(
   reg [WAIT_N*WS_W-1:0] state_d;
   reg [WAIT_N*ANS_W-1:0] kind_d;
   reg [WAIT_N*FK_W-1:0] fk_d;
+  reg [WAIT_N*LINE_ADDR_W-1:0] line_d;
   reg [WAIT_N*WALKER_W-1:0] walker_d;
   reg [WAIT_N-1:0] pin_d;
   reg [WAIT_N*L1_IDX_W-1:0] pin_idx_d;
@@ -357,6 +368,7 @@ module jc_mmu_wait #(
     state_d   = state_q;
     kind_d    = kind_q;
     fk_d      = fk_q;
+    line_d    = line_q;
     walker_d  = walker_q;
     pin_d     = pin_q;
     pin_idx_d = pin_idx_q;
@@ -391,6 +403,8 @@ module jc_mmu_wait #(
             end else begin
               kind_d[n*ANS_W+:ANS_W] = ANS_FAULT;
               fk_d[n*FK_W+:FK_W] = walker_fk_i[w*FK_W+:FK_W];
+              // Keep the line of the PTE that failed, for the trap's error record
+              line_d[n*LINE_ADDR_W+:LINE_ADDR_W] = walker_line_i[w*LINE_ADDR_W+:LINE_ADDR_W];
             end
             // A walk that ends without a fault or a fence fills in this very cycle
             if (n < WAIT_DATA_N && !walker_stale_i[w] && walker_fk_i[w*FK_W+:FK_W] == FK_NONE &&
@@ -438,6 +452,7 @@ module jc_mmu_wait #(
       walker_q <= {WAIT_N * WALKER_W{1'b0}};
       kind_q <= {WAIT_N * ANS_W{1'b0}};
       fk_q <= {WAIT_N * FK_W{1'b0}};
+      line_q <= {WAIT_N * LINE_ADDR_W{1'b0}};
       pin_q <= {WAIT_N{1'b0}};
       pin_idx_q <= {WAIT_N * L1_IDX_W{1'b0}};
       rr_q <= {WAIT_IDX_W{1'b0}};
@@ -445,6 +460,7 @@ module jc_mmu_wait #(
       state_q   <= state_d;
       kind_q    <= kind_d;
       fk_q      <= fk_d;
+      line_q    <= line_d;
       walker_q  <= walker_d;
       pin_q     <= pin_d;
       pin_idx_q <= pin_idx_d;

@@ -41,7 +41,6 @@ module jc_rob #(
     mem_cmp_exc_i,
     mem_cmp_cause_i,
     mem_cmp_tval_i,
-    mem_cmp_walk_i,
     mem_cmp_line_i,
     mem_cmp_inv_i,
     mem_cmp_replay_i,
@@ -145,9 +144,7 @@ module jc_rob #(
     err_evt_array_o,
     err_evt_hart_o,
     err_evt_addr_o,
-    walk_poison_valid_i,
-    walk_poison_vpn_i,
-    walk_poison_line_i,
+    fetch_fault_line_i,
     ra_mode_i,
     ra_exit_req_i,
     ra_exit_pc_i,
@@ -237,7 +234,6 @@ module jc_rob #(
   input wire [1:0] mem_cmp_exc_i;
   input wire [2*CAUSE_W-1:0] mem_cmp_cause_i;
   input wire [2*XLEN-1:0] mem_cmp_tval_i;
-  input wire [1:0] mem_cmp_walk_i;
   input wire [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
   input wire [1:0] mem_cmp_inv_i;
   input wire [1:0] mem_cmp_replay_i;
@@ -360,10 +356,8 @@ module jc_rob #(
   output wire [HART_W-1:0] err_evt_hart_o;
   output wire [PADDR_W-1:0] err_evt_addr_o;
 
-  // Last walk of each hart that read a poisoned PTE, from jc_mmu
-  input wire [NH-1:0] walk_poison_valid_i;
-  input wire [NH*VPN_W-1:0] walk_poison_vpn_i;
-  input wire [NH*LINE_ADDR_W-1:0] walk_poison_line_i;
+  // Line of the PTE that failed each hart's last fetch walk, from jc_fe
+  input wire [NH*LINE_ADDR_W-1:0] fetch_fault_line_i;
 
   // Runahead
   input wire [NH-1:0] ra_mode_i;
@@ -749,7 +743,6 @@ module jc_rob #(
 
   // Oldest memory exception of each hart
   wire [NH*XLEN-1:0] rec_tval;
-  wire [NH-1:0] rec_walk;
   wire [NH*LINE_ADDR_W-1:0] rec_line;
 
   jc_rob_exc #(
@@ -766,14 +759,12 @@ module jc_rob #(
       .mem_rob_id_i  (mem_cmp_rob_id_i),
       .mem_exc_i     (mem_cmp_exc_i),
       .mem_tval_i    (mem_cmp_tval_i),
-      .mem_walk_i    (mem_cmp_walk_i),
       .mem_line_i    (mem_cmp_line_i),
       .trunc_i       (trunc),
       .trunc_hart_i  (res_hart_i),
       .trunc_rob_id_i(res_rob_id_i),
       .flush_i       (fl_out),
       .rec_tval_o    (rec_tval),
-      .rec_walk_o    (rec_walk),
       .rec_line_o    (rec_line)
   );
 
@@ -1415,25 +1406,16 @@ module jc_rob #(
   reg [HART_W-1:0] evt_hart_q;
   reg [PADDR_W-1:0] evt_addr_q;
 
-  // A cause 24 from a fetch or from a walk names the PTE's line of the hart's last poisoned
-  // walk of the trap's page, and one from a data read the line that its completion gave
-  reg walk_poison_hit;
-  reg [LINE_ADDR_W-1:0] walk_poison_line;
-  reg data_poison;
-  reg [LINE_ADDR_W-1:0] data_poison_line;
+  // A cause 24 from a load, store or AMO names the line that its completion gave, the word's
+  // or its walk's PTE's, and one from a fetch the PTE's line that jc_fe kept for the hart
+  reg [LINE_ADDR_W-1:0] poison_line;
   integer wp;
   always @(*) begin
-    walk_poison_hit = 1'b0;
-    walk_poison_line = {LINE_ADDR_W{1'b0}};
-    data_poison = 1'b0;
-    data_poison_line = {LINE_ADDR_W{1'b0}};
+    poison_line = {LINE_ADDR_W{1'b0}};
     for (wp = 0; wp < NH; wp = wp + 1) begin
       if (trap_hart == wp[HART_W-1:0]) begin
-        walk_poison_hit = walk_poison_valid_i[wp] &&
-            (walk_poison_vpn_i[wp*VPN_W+:VPN_W] == trap_tval[PAGE_OFF_W+:VPN_W]);
-        walk_poison_line = walk_poison_line_i[wp*LINE_ADDR_W+:LINE_ADDR_W];
-        data_poison = trap_mem && !rec_walk[wp];
-        data_poison_line = rec_line[wp*LINE_ADDR_W+:LINE_ADDR_W];
+        poison_line = trap_mem ? rec_line[wp*LINE_ADDR_W+:LINE_ADDR_W] :
+            fetch_fault_line_i[wp*LINE_ADDR_W+:LINE_ADDR_W];
       end
     end
   end
@@ -1446,13 +1428,7 @@ module jc_rob #(
     end else begin
       evt_valid_q <= trap && !trap_intr && (trap_cause == CAUSE_LOAD_ECC);
       evt_hart_q  <= trap_hart;
-      if (data_poison) begin
-        evt_addr_q <= {data_poison_line, {LINE_OFF_W{1'b0}}};
-      end else if (walk_poison_hit) begin
-        evt_addr_q <= {walk_poison_line, {LINE_OFF_W{1'b0}}};
-      end else begin
-        evt_addr_q <= trap_tval[PADDR_W-1:0];
-      end
+      evt_addr_q  <= {poison_line, {LINE_OFF_W{1'b0}}};
     end
   end
 

@@ -14,14 +14,12 @@ module jc_rob_exc #(
     mem_rob_id_i,
     mem_exc_i,
     mem_tval_i,
-    mem_walk_i,
     mem_line_i,
     trunc_i,
     trunc_hart_i,
     trunc_rob_id_i,
     flush_i,
     rec_tval_o,
-    rec_walk_o,
     rec_line_o
 );
 
@@ -44,14 +42,12 @@ module jc_rob_exc #(
   input wire [MEM_N*ROB_ID_W-1:0] mem_rob_id_i;
   input wire [MEM_N-1:0] mem_exc_i;
   input wire [MEM_N*XLEN-1:0] mem_tval_i;
-  input wire [MEM_N-1:0] mem_walk_i;
   input wire [MEM_N*LINE_ADDR_W-1:0] mem_line_i;
   input wire trunc_i;
   input wire [HART_W-1:0] trunc_hart_i;
   input wire [ROB_ID_W-1:0] trunc_rob_id_i;
   input wire [NUM_HARTS-1:0] flush_i;
   output wire [NUM_HARTS*XLEN-1:0] rec_tval_o;
-  output wire [NUM_HARTS-1:0] rec_walk_o;
   output wire [NUM_HARTS*LINE_ADDR_W-1:0] rec_line_o;
 
   // Age of a slot within its hart's list
@@ -74,12 +70,10 @@ module jc_rob_exc #(
       reg valid_q;
       reg [ROB_ID_W-1:0] id_q;
       reg [XLEN-1:0] tval_q;
-      reg walk_q;
       reg [LINE_ADDR_W-1:0] line_q;
       reg valid_d;
       reg [ROB_ID_W-1:0] id_d;
       reg [XLEN-1:0] tval_d;
-      reg walk_d;
       reg [LINE_ADDR_W-1:0] line_d;
       reg [ROB_ROW_W-1:0] row;
       integer p;
@@ -89,7 +83,6 @@ module jc_rob_exc #(
         valid_d = valid_q;
         id_d = id_q;
         tval_d = tval_q;
-        walk_d = walk_q;
         line_d = line_q;
         for (p = 0; p < MEM_N; p = p + 1) begin
           row = mem_rob_id_i[p*ROB_ID_W+ROB_SLOT_W+:ROB_ROW_W];
@@ -103,7 +96,6 @@ module jc_rob_exc #(
             valid_d = 1'b1;
             id_d = mem_rob_id_i[p*ROB_ID_W+:ROB_ID_W];
             tval_d = mem_tval_i[p*XLEN+:XLEN];
-            walk_d = mem_walk_i[p];
             line_d = mem_line_i[p*LINE_ADDR_W+:LINE_ADDR_W];
           end
         end
@@ -127,12 +119,10 @@ module jc_rob_exc #(
       always @(posedge clk_i) begin
         id_q   <= id_d;
         tval_q <= tval_d;
-        walk_q <= walk_d;
         line_q <= line_d;
       end
 
       assign rec_tval_o[g*XLEN+:XLEN] = tval_q;
-      assign rec_walk_o[g] = walk_q;
       assign rec_line_o[g*LINE_ADDR_W+:LINE_ADDR_W] = line_q;
     end
   endgenerate

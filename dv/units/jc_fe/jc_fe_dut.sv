@@ -286,6 +286,8 @@ module jc_fe_dut #(
       .itw_rsp_hart_i    (itw_rsp_hart),
       .itw_rsp_fault_i   (1'b0),
       .itw_rsp_cause_i   ('0),
+      .itw_rsp_line_i    ('0),
+      .fault_line_o      (),
       .fe_pmp_hart_o     (pmp_hart),
       .fe_pmp_block_o    (pmp_block),
       .fe_pmp_ok_i       (pmp_ok)

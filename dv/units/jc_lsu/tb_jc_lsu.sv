@@ -77,6 +77,7 @@ module tb_jc_lsu #(
   logic [6:0] dans_rob_id_i;
   logic [1:0] dans_kind_i;
   logic [5:0] dans_cause_i;
+  logic [33:0] dans_line_i;
   logic [1:0] dc_tg_valid_o, dc_tg_unsigned_o, dc_tg_ra_o, dc_da_fwd_stall_o;
   logic [1:0] dc_tg_hart_o;
   logic [2*7-1:0] dc_tg_rob_id_o;
@@ -127,7 +128,6 @@ module tb_jc_lsu #(
   logic [ 2*7-1:0] mem_cmp_rob_id_o;
   logic [ 2*6-1:0] mem_cmp_cause_o;
   logic [2*64-1:0] mem_cmp_tval_o;
-  logic [1:0] mem_cmp_walk_o;
   logic [2*34-1:0] mem_cmp_line_o;
   logic [3:0] sq_lk_valid_i, sq_lk_store_o;
   logic [4*5-1:0] sq_lk_idx_i;
@@ -286,6 +286,7 @@ module tb_jc_lsu #(
     bit src_inv;
     bit dexc;
     bit wexc;
+    bit [33:0] wline;
     int dcause;
     int lw_ok_t;
     int lw_hit_t;
@@ -791,6 +792,7 @@ module tb_jc_lsu #(
     dc_lw_ok_i = 0;
     dc_lw_hit_i = 0;
     dans_valid_i = 0;
+    dans_line_i = '0;
     dc_res_valid_i = 0;
     fl_valid_i = 0;
     lev_valid_i = 0;
@@ -1071,9 +1073,12 @@ module tb_jc_lsu #(
         dans_rob_id_i = x.row * 4 + x.slot;
         dans_kind_i   = (walks[i].kind == 1 && ra[x.hart]) ? 2 : walks[i].kind;
         dans_cause_i  = walks[i].cause;
+        // Scramble the ID into a line, so that the random stream stays as it is
+        dans_line_i   = 34'((64'(walks[i].uid) * 64'h9e37_79b9_7f4a_7c15) >> 30);
         if (dans_kind_i == 1) begin
           x.exc = 1;
           x.wexc = 1;
+          x.wline = dans_line_i;
           x.cause = walks[i].cause;
           db[walks[i].uid] = x;
           n_pfault++;
@@ -1608,9 +1613,11 @@ module tb_jc_lsu #(
             x.dexc   = 1;
             x.dcause = mem_cmp_cause_o[k*6+:6];
             x.tval   = mem_cmp_tval_o[k*64+:64];
-            check(mem_cmp_walk_o[k] == x.wexc, $sformatf(
-                  "uid %0d: exception completion marks walk %0d, the walk answered a fault %0d", u,
-                  mem_cmp_walk_o[k], x.wexc));
+            // A fault that the walk answered names the line that the answer gave
+            if (x.wexc)
+              check(mem_cmp_line_o[k*34+:34] == x.wline, $sformatf(
+                    "uid %0d: walk fault completion names line %h, the answer gave %h", u,
+                    mem_cmp_line_o[k*34+:34], x.wline));
           end
           if (mem_cmp_inv_o[k]) x.inv = 1;
           if (mem_cmp_replay_o[k]) x.replay = 1;

@@ -72,6 +72,7 @@ module jc_mmu_bench #(
   logic [6:0] dans_rob;
   logic [1:0] dans_kind;
   logic [5:0] dans_cause;
+  logic [33:0] dans_line;
   logic itw_req_valid;
   logic itw_req_ready;
   logic itw_req_hart;
@@ -81,6 +82,7 @@ module jc_mmu_bench #(
   logic itw_rsp_hart;
   logic itw_rsp_fault;
   logic [5:0] itw_rsp_cause;
+  logic [33:0] itw_rsp_line;
   logic itlb_fill_valid;
   logic [81:0] itlb_fill_entry;
   logic fe_pmp_hart;
@@ -99,9 +101,6 @@ module jc_mmu_bench #(
   logic ptw_rsp_err;
   logic ptw_rsp_miss;
   logic ptw_rsp_poison;
-  logic [NUM_HARTS-1:0] wp_valid;
-  logic [NUM_HARTS*27-1:0] wp_vpn;
-  logic [NUM_HARTS*34-1:0] wp_line;
   logic err_valid;
   logic [3:0] err_code;
   logic [2:0] err_array;
@@ -178,6 +177,7 @@ module jc_mmu_bench #(
       .dans_rob_id_o      (dans_rob),
       .dans_kind_o        (dans_kind),
       .dans_cause_o       (dans_cause),
+      .dans_line_o        (dans_line),
       .itw_req_valid_i    (itw_req_valid),
       .itw_req_ready_o    (itw_req_ready),
       .itw_req_hart_i     (itw_req_hart),
@@ -187,6 +187,7 @@ module jc_mmu_bench #(
       .itw_rsp_hart_o     (itw_rsp_hart),
       .itw_rsp_fault_o    (itw_rsp_fault),
       .itw_rsp_cause_o    (itw_rsp_cause),
+      .itw_rsp_line_o     (itw_rsp_line),
       .itlb_fill_valid_o  (itlb_fill_valid),
       .itlb_fill_entry_o  (itlb_fill_entry),
       .fe_pmp_hart_i      (fe_pmp_hart),
@@ -205,9 +206,6 @@ module jc_mmu_bench #(
       .ptw_rsp_err_i      (ptw_rsp_err),
       .ptw_rsp_miss_i     (ptw_rsp_miss),
       .ptw_rsp_poison_i   (ptw_rsp_poison),
-      .walk_poison_valid_o(wp_valid),
-      .walk_poison_vpn_o  (wp_vpn),
-      .walk_poison_line_o (wp_line),
       .err_evt_valid_o    (err_valid),
       .err_evt_code_o     (err_code),
       .err_evt_array_o    (err_array),
@@ -269,6 +267,8 @@ module jc_mmu_bench #(
   pt_builder pt;
   ctx_t ctx[2];
   int cur_as[2];
+  bit [33:0] data_fault_line[2];
+  bit [33:0] fetch_fault_line[2];
   bit [15:0] asids[4];
   int gvpn2[2];
   bit ra[2];
@@ -918,6 +918,7 @@ module jc_mmu_bench #(
                cause
                ));
         end
+        data_fault_line[dops[i].hart] = dans_line;
         retire_op(i, DST_FAULT, ANS_FAULT, dans_cause, 0);
       end
       ANS_INV: begin
@@ -984,6 +985,7 @@ module jc_mmu_bench #(
              ));
         fops[f].st = F_IDLE;
         fops[f].cause = itw_rsp_cause;
+        fetch_fault_line[f] = itw_rsp_line;
         if (fops[f].directed) fops[f].result = 2;
       end else begin
         fetch_retry_n++;
@@ -1949,6 +1951,11 @@ module jc_mmu_bench #(
     end
   endtask
 
+  // Compare the line that a cause 24 answer named with the poisoned PTE's address
+  function automatic void expect_line(bit [33:0] line, longint unsigned pte, string name);
+    pass(line == pte[39:6], $sformatf("%s: answer names line %h, PTE at %h", name, line, pte));
+  endfunction
+
   task automatic expect_fetch(int h, bit [40:0] va, int want, string name);
     int result;
     bit perr;
@@ -2125,26 +2132,33 @@ module jc_mmu_bench #(
       pmp_open(h);
     end
 
-    // A poisoned PTE ends the walk with cause 24 for every access type and fills nothing
+    // A poisoned PTE ends the walk with cause 24 for every access type and fills nothing, and
+    // every answer names the line of that PTE
     begin
       longint unsigned path[$];
       ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
       pt.walk_path(h, pt.roots[h][a], va, path);
       mem.poison_word[path[2]>>3] = 1'b1;
+      data_fault_line[h] = '0;
       expect_data(h, va, 1'b0, 24, "load whose leaf PTE is poisoned");
+      expect_line(data_fault_line[h], path[2], "load whose leaf PTE is poisoned");
+      data_fault_line[h] = '0;
       expect_data(h, va, 1'b1, 24, "store whose leaf PTE is poisoned");
+      expect_line(data_fault_line[h], path[2], "store whose leaf PTE is poisoned");
+      fetch_fault_line[h] = '0;
       expect_fetch(h, va, 24, "fetch whose leaf PTE is poisoned");
-      pass(wp_valid[h] && wp_vpn[h*27+:27] == va[38:12] && wp_line[h*34+:34] == path[2] >> 6,
-           $sformatf("hart %0d: poisoned walk record %0b %h %h, expected page %h line %h", h,
-                     wp_valid[h], wp_vpn[h*27+:27], wp_line[h*34+:34], va[38:12], path[2] >> 6));
+      expect_line(fetch_fault_line[h], path[2], "fetch whose leaf PTE is poisoned");
       mem.poison_word.delete(path[2] >> 3);
       expect_data(h, va, 1'b0, 0, "load once the leaf PTE is written whole");
-      pass(!wp_valid[h], $sformatf("hart %0d: poisoned walk record kept after its page translated", h));
       ok &= custom_page(h, a, 0, PTE_VRWXAD, ppn, va);
       pt.walk_path(h, pt.roots[h][a], va, path);
       mem.poison_word[path[0]>>3] = 1'b1;
+      fetch_fault_line[h] = '0;
       expect_fetch(h, va, 24, "fetch whose root PTE is poisoned");
+      expect_line(fetch_fault_line[h], path[0], "fetch whose root PTE is poisoned");
+      data_fault_line[h] = '0;
       expect_data(h, va, 1'b1, 24, "store whose root PTE is poisoned");
+      expect_line(data_fault_line[h], path[0], "store whose root PTE is poisoned");
       mem.poison_word.delete(path[0] >> 3);
       expect_data(h, va, 1'b1, 0, "store once the root PTE is written whole");
     end

@@ -81,7 +81,8 @@ package tb_jc_rob_pkg;
     localparam int C_WIDE = 28;
     localparam int C_TRACE_FFLAGS = 29;
     localparam int C_POISON_LOG = 30;
-    localparam int C_N = 31;
+    localparam int C_POISON_FETCH = 31;
+    localparam int C_N = 32;
 
     // Script tags: the empty scene's mstatus write and its last instruction
     localparam int TAG_SCENE_CSR = 1;
@@ -130,8 +131,8 @@ package tb_jc_rob_pkg;
     logic [2*ROB_ID_W-1:0] mem_cmp_rob_id_i;
     logic [2*CAUSE_W-1:0] mem_cmp_cause_i;
     logic [2*XLEN-1:0] mem_cmp_tval_i;
-    logic [1:0] mem_cmp_walk_i;
     logic [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
+    logic [NH*LINE_ADDR_W-1:0] fetch_fault_line_i;
     logic [1:0] fp_cmp_valid_i;
     logic [1:0] fp_cmp_exc_i;
     logic [2*HART_W-1:0] fp_cmp_hart_i;
@@ -280,6 +281,15 @@ package tb_jc_rob_pkg;
       return rnd(1000) < permille;
     endfunction
 
+    // Second stream for the fetch poison stimulus, which leaves the draws of the first unchanged
+    longint unsigned side_rng;
+    function longint unsigned side_rnd64();
+      side_rng = side_rng ^ (side_rng << 13);
+      side_rng = side_rng ^ (side_rng >> 7);
+      side_rng = side_rng ^ (side_rng << 17);
+      return side_rng;
+    endfunction
+
     // ---------------------------------------------------------------- bookkeeping
     int errors;
     longint cyc;
@@ -345,7 +355,6 @@ package tb_jc_rob_pkg;
       bit exc;
       int cause;
       bit [63:0] tval;
-      bit walk;
       bit [63:0] line;
       bit replay;
       bit inv;
@@ -437,6 +446,7 @@ package tb_jc_rob_pkg;
     bit gen_wrong[NH];
     bit [40:0] gen_wrong_pc[NH];
     bit [40:0] gen_fault_pc[NH];
+    bit [63:0] fetch_line[NH];
     int spec_map[NH][2][32];
     int cmt_map[NH][2][32];
     int ckpt_map[NH][2][32];
@@ -1220,7 +1230,8 @@ package tb_jc_rob_pkg;
         K_FETCHF: begin
           x.fu = FU_NONE;
           x.exc = 1;
-          x.cause = (chance(500) || x.pc[40:39] == 2'b10) ? CAUSE_INSN_ACCESS : CAUSE_INSN_PAGE;
+          x.cause = (chance(500) || x.pc[40:39] == 2'b10) ? CAUSE_INSN_ACCESS :
+              (side_rnd64() % 10 < 3) ? CAUSE_LOAD_ECC : CAUSE_INSN_PAGE;
           x.rd = 0;
           // The front end puts the offset of the faulting half in the instruction field
           x.insn = chance(300) ? 32'd2 : 32'd0;
@@ -1235,7 +1246,6 @@ package tb_jc_rob_pkg;
         x.exc   = 1;
         x.cause = causes[rnd(9)];
         x.tval  = rnd64();
-        x.walk  = (x.cause == CAUSE_LOAD_ECC) && chance(300);
         x.line  = rnd64();
       end
       if ((x.kind == K_LOAD || x.kind == K_FPLD) && !x.exc && !scripted && chance(20)) x.replay = 1;
@@ -1325,8 +1335,9 @@ package tb_jc_rob_pkg;
       mem_cmp_exc_i = 0;
       mem_cmp_cause_i = '0;
       mem_cmp_tval_i = '0;
-      mem_cmp_walk_i = 0;
       mem_cmp_line_i = '0;
+      for (int h = 0; h < NH; h++)
+        fetch_fault_line_i[h*LINE_ADDR_W+:LINE_ADDR_W] = fetch_line[h][LINE_ADDR_W-1:0];
       mem_cmp_inv_i = 0;
       mem_cmp_replay_i = 0;
       fp_cmp_valid_i = 0;
@@ -1966,9 +1977,12 @@ package tb_jc_rob_pkg;
             fail($sformatf(
                  "uid %0d: trap cause %0d tval %0h, expected %0d %0h", e.uid, cause, tval, c, v));
           if (x.kind == K_CSR) count[C_CSR_ILL]++;
-          // No walk is poisoned here, so a walk's cause 24 logs tval
+          // A fetch's cause 24 logs the line that the front end gives for the hart, and a
+          // memory access's the line of its completion
+          if (cause == CAUSE_LOAD_ECC && x.kind == K_FETCHF) count[C_POISON_FETCH]++;
           if (cause == CAUSE_LOAD_ECC)
-            evt_expected.push_back({1'(h), x.walk ? tval[PADDR_W-1:0] :
+            evt_expected.push_back({1'(h), (x.kind == K_FETCHF) ?
+                                    {fetch_line[h][LINE_ADDR_W-1:0], {LINE_OFF_W{1'b0}}} :
                                     {x.line[LINE_ADDR_W-1:0], {LINE_OFF_W{1'b0}}}});
           if (uses_fp(x.kind) && !x.exc && !x.replay) count[C_FPF]++;
           if (trc_insn_o[j*INSN_W+:INSN_W] != ((x.kind == K_FETCHF) ? 32'd0 : x.insn))
@@ -2384,7 +2398,6 @@ package tb_jc_rob_pkg;
           end
           mem_cmp_cause_i[port*CAUSE_W+:CAUSE_W] = 6'(x.cause);
           mem_cmp_tval_i[port*XLEN+:XLEN] = x.tval;
-          mem_cmp_walk_i[port] = x.walk;
           mem_cmp_line_i[port*LINE_ADDR_W+:LINE_ADDR_W] = x.line[LINE_ADDR_W-1:0];
           mem_cmp_inv_i[port] = inv;
           mem_cmp_replay_i[port] = x.replay && !inv;
@@ -2749,6 +2762,7 @@ package tb_jc_rob_pkg;
         arch[h].next_pc = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         arch[h].next_full = {24'd0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         gen_fault_pc[h] = '1;
+        fetch_line[h] = side_rnd64();
         arch[h].mcycle_at = 0;
         gen_pc[h] = {1'b0, boot_addr_i[h*PADDR_W+:PADDR_W]};
         gen_wrong[h] = 0;
@@ -2862,10 +2876,12 @@ package tb_jc_rob_pkg;
           "traps taken to S mode",
           "traps at an address that no PC can hold",
           "FP commits that raise flags",
-          "POISON_TRAP events checked"
+          "POISON_TRAP events checked",
+          "fetch traps with cause 24"
       };
       rng = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) << 21) ^ 64'(seed);
       repeat (8) void'(rnd64());
+      side_rng = 64'hd1b5_4a32_d192_ed03 ^ (64'(seed) << 17) ^ 64'(seed);
       errors = 0;
       cyc = 0;
       uid_next = 0;
@@ -3163,8 +3179,8 @@ module tb_jc_rob #(
   logic [2*ROB_ID_W-1:0] mem_cmp_rob_id_i;
   logic [2*CAUSE_W-1:0] mem_cmp_cause_i;
   logic [2*XLEN-1:0] mem_cmp_tval_i;
-  logic [1:0] mem_cmp_walk_i;
   logic [2*LINE_ADDR_W-1:0] mem_cmp_line_i;
+  logic [NH*LINE_ADDR_W-1:0] fetch_fault_line_i;
   logic [1:0] fp_cmp_valid_i, fp_cmp_exc_i;
   logic [2*HART_W-1:0] fp_cmp_hart_i;
   logic [2*ROB_ID_W-1:0] fp_cmp_rob_id_i;
@@ -3291,13 +3307,10 @@ module tb_jc_rob #(
       .mem_cmp_exc_i(mem_cmp_exc_i),
       .mem_cmp_cause_i(mem_cmp_cause_i),
       .mem_cmp_tval_i(mem_cmp_tval_i),
-      .mem_cmp_walk_i(mem_cmp_walk_i),
       .mem_cmp_line_i(mem_cmp_line_i),
       .mem_cmp_inv_i(mem_cmp_inv_i),
       .mem_cmp_replay_i(mem_cmp_replay_i),
-      .walk_poison_valid_i('0),
-      .walk_poison_vpn_i('0),
-      .walk_poison_line_i('0),
+      .fetch_fault_line_i(fetch_fault_line_i),
       .fp_cmp_valid_i(fp_cmp_valid_i),
       .fp_cmp_hart_i(fp_cmp_hart_i),
       .fp_cmp_rob_id_i(fp_cmp_rob_id_i),
@@ -3578,7 +3591,7 @@ module tb_jc_rob #(
     mem_cmp_rob_id_i = env.mem_cmp_rob_id_i;
     mem_cmp_cause_i = env.mem_cmp_cause_i;
     mem_cmp_tval_i = env.mem_cmp_tval_i;
-    mem_cmp_walk_i = env.mem_cmp_walk_i;
+    fetch_fault_line_i = env.fetch_fault_line_i;
     mem_cmp_line_i = env.mem_cmp_line_i;
     fp_cmp_valid_i = env.fp_cmp_valid_i;
     fp_cmp_exc_i = env.fp_cmp_exc_i;
