@@ -544,6 +544,11 @@ Errors
    * - L1D double-bit data error, dirty line, consumed by a load, LR or AMO
      - jc_dc, jc_rob
      - Load marked, precise exception with cause 24 at commit.
+   * - L1D double-bit data error, dirty line, in a PTE that a walk reads
+     - jc_dc, jc_mmu, jc_rob
+     - Walk ends without a fill, precise exception with cause 24 at commit for the load,
+       store, AMO or fetch. The walk's answer carries the PTE's line to the access, and the
+       trap logs that line.
    * - L1D double-bit data error in a dirty line written back
      - jc_dc
      - err_irq and log. A partial store into the word keeps it poisoned.

@@ -191,6 +191,10 @@ page number and stops the hart until ``itw_rsp_valid_i`` names it. Exactly one
 answer must come for every request. ``jc_mmu`` fills the ITLB through
 ``itlb_fill_*`` before or with the answer. An answer with ``itw_rsp_fault_i``
 makes the hart's next ITLB miss deliver a fetch fault with ``itw_rsp_cause_i``.
+The hart keeps the answer's ``itw_rsp_line_i``, the line of the PTE that ended
+the walk, on ``fault_line_o`` for ``jc_rob``, which logs it with a cause 24
+trap. The hart fetches nothing after the fault until its next kill, so no
+younger walk of the hart replaces the line before the trap.
 
 A flush or mispredict of a waiting hart ends its wait at once, and the hart
 fetches from the new address in the next cycle. ``jc_mmu`` never answers a
@@ -435,6 +439,14 @@ of ``jc_fe_decode`` above.
      - in
      - 1, 1, 1, 6
      - Answer to an ITLB miss, one per request.
+   * - ``itw_rsp_line_i``
+     - in
+     - 34
+     - With a fault, the physical line of the PTE that ended the walk.
+   * - ``fault_line_o``
+     - out
+     - NUM_HARTS*34
+     - Per hart, the line of the last faulting answer. Flop.
    * - ``fe_pmp_hart_o``, ``fe_pmp_block_o``
      - out
      - 1, 36

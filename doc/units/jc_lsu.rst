@@ -56,11 +56,12 @@ INV completion or the head engine).
 The pipes claim their write ports from flops, and a kill of the RES cycle only drops the write.
 Fills, INV writes and the head engine take the ports that no pipe claims, in that order.
 
-Every completion also carries the physical line of the entry's address (``mem_cmp_line_o``) and
-whether its exception came from the walk answer (``mem_cmp_walk_o``), so that jc_rob logs
-POISON_TRAP with the line that found the error. A load that meets a poisoned word, and an LR or
-AMO whose locked read returns poison, gives the line of its own access. An access whose walk read
-a poisoned PTE has no physical address, so jc_rob takes the PTE's line from jc_mmu.
+Every completion also carries the physical line of the entry's address (``mem_cmp_line_o``), so
+that jc_rob logs POISON_TRAP with the line that found the error. A load that meets a poisoned
+word, and an LR or AMO whose locked read returns poison, gives the line of its own access. An
+access whose walk ended in a fault has no physical address, so the entry takes the line of the
+failed PTE from the walk answer (``dans_line_i``) in its place, and its completion carries that
+line.
 
 Loads with an INV source
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -350,6 +351,10 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - in
      - 2, 6
      - retry, fault or INV, and cause
+   * - dans_line_i
+     - in
+     - 34
+     - with a fault, the physical line of the PTE that ended the walk
    * - dc_tg_valid_o .. dc_tg_ra_o
      - out
      - per pipe

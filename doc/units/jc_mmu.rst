@@ -99,11 +99,9 @@ word, whether the requester is a load, a store, an AMO or a fetch. jc_lsu and jc
 cause on unchanged, so the access traps with cause 24 at commit, tval holds its virtual
 address (for a fetch, the address of the instruction part whose walk failed), and the trap
 logs POISON_TRAP as a poisoned load does. The address of that record is the physical line
-of the PTE, the access that found the error: jc_mmu keeps, per hart, the page and the PTE
-line of the last walk that read a poisoned PTE on ``walk_poison_*``. jc_rob takes that line
-for a fetch with cause 24, and for a data access whose completion jc_lsu marks as coming from
-the walk, when tval lies in that page. The record is cleared by an SFENCE.VMA of the hart and
-by a walk of the page that ends without a fault.
+of the PTE, the access that found the error. Each waiting requester keeps the line of the
+PTE that ended its walk with a fault, and the answer carries it (``dans_line_o`` to jc_lsu,
+``itw_rsp_line_o`` to jc_fe), so every access brings the line of its own walk to its trap.
 
 PMA and PMP
 -----------
@@ -490,6 +488,10 @@ bits.
      - out
      - 2, 6
      - Kind of the answer and its cause (see `Walks, kills and answers`_).
+   * - dans_line_o
+     - out
+     - 34
+     - With FAULT, the physical line of the PTE that ended the walk.
 
 .. list-table:: ITLB and fetch checks, from and to jc_fe
    :header-rows: 1
@@ -519,6 +521,10 @@ bits.
      - out
      - 1, 6
      - The walk faulted, with cause 1, 12 or 24. Without a fault, look the ITLB up again.
+   * - itw_rsp_line_o
+     - out
+     - 34
+     - With a fault, the physical line of the PTE that ended the walk.
    * - itlb_fill_valid_o, itlb_fill_entry_o
      - out
      - 1, 82
@@ -592,23 +598,6 @@ bits.
      - out
      - 1
      - The armed injection was applied at this edge, combinational.
-
-.. list-table:: Poisoned walks, to jc_rob
-   :header-rows: 1
-   :widths: 24 6 10 60
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - walk_poison_valid_o
-     - out
-     - NUM_HARTS
-     - The hart's last walk that read a poisoned PTE is recorded. Flop.
-   * - walk_poison_vpn_o, walk_poison_line_o
-     - out
-     - 27, 34 per hart
-     - Its virtual page (address bits 38:12) and the physical line of the poisoned PTE.
 
 The L1 TLB module
 -----------------
@@ -713,9 +702,8 @@ MPRV with MPP of S, U and M, aligned and misaligned 2 MiB and 1 GiB pages, leave
 pointers above bit 39 of the physical address (a page fault still comes first), a satp root
 above it, PTE reads that PMP denies (access faults for loads, stores and fetches), a leaf
 page that PMP lets S mode read only, addresses that are not canonical, and poisoned PTEs
-(a leaf and a root pointer, cause 24 for loads, stores and fetches, the hart's record of the
-poisoned walk with its page and PTE line, and a translation, which clears the record, once
-the word is written whole).
+(a leaf and a root pointer, cause 24 for loads, stores and fetches, each answer naming the
+poisoned PTE's line, and a translation once the word is written whole).
 
 Four further directed sequences check the forward-progress and error rules. In the DTLB
 thrash, the harts (one in st1) keep 16 loads in flight over 48 fresh 4 KiB pages, more than

@@ -42,8 +42,7 @@ to rename.
        branch commits
    * - oldest memory exception of each hart
      - flops
-     - ROB ID, the trap value (virtual address), the walk flag and the physical line from the
-       LSU
+     - ROB ID, the trap value (virtual address) and the physical line from the LSU
 
 Every copy of the payload RAM is written at dispatch and read at its hart's head row every
 cycle, so both head rows are available in the cycle after the commit decision. The trap
@@ -52,12 +51,11 @@ newer completion replaces it only if it is older in program order, and a kill th
 it drops it.
 
 A trap with cause 24 sends POISON_TRAP to jc_biu with the physical line that found the
-error. For a load, LR or AMO that consumed a poisoned word, this is the line that the LSU
-gave with the completion (``mem_cmp_line_i``, with ``mem_cmp_walk_i`` low). For a fetch, and
-for a load, store or AMO whose walk read a poisoned PTE (``mem_cmp_walk_i`` high), it is the
-PTE's line from jc_mmu's record of the hart's last poisoned walk (``walk_poison_*``), taken
-when the record is valid and its page is the page of tval. If a later poisoned walk of
-another page of the hart has replaced the record, the event holds tval instead.
+error. For a load, store, LR or AMO, this is the line that the LSU gave with the completion
+(``mem_cmp_line_i``): the poisoned word's line, or the PTE's line when its walk read a
+poisoned PTE. It is kept with the oldest memory exception of the hart, so a younger access
+never replaces it. For a fetch, it is the PTE's line that jc_fe keeps for the hart
+(``fetch_fault_line_i``).
 
 Commit pipeline
 ---------------
@@ -590,11 +588,11 @@ Ports
      - 2, 2*6, 2*64
      - exception, cause and virtual address
      - W
-   * - ``mem_cmp_walk_i``, ``mem_cmp_line_i``
+   * - ``mem_cmp_line_i``
      - in
-     - 2, 2*34
-     - the exception came from the page walk; physical line of the access (read only for a
-       cause 24 that did not come from the walk)
+     - 2*34
+     - physical line of the access, or of the PTE whose walk failed (read only for a cause
+       24)
      - W
    * - ``mem_cmp_inv_i``, ``mem_cmp_replay_i``
      - in
@@ -825,11 +823,10 @@ Ports
      - a trap with cause 24 was taken: event POISON_TRAP of array L1D data, with the hart and
        the physical line that found the error, for jc_biu's error source 3
      - from flops, the cycle after the trap
-   * - ``walk_poison_valid_i``, ``walk_poison_vpn_i``, ``walk_poison_line_i``
+   * - ``fetch_fault_line_i``
      - in
-     - H, H*27, H*34
-     - jc_mmu's record of each hart's last walk that read a poisoned PTE: valid, virtual page
-       and the PTE's physical line
+     - H*34
+     - line of the PTE that failed each hart's last fetch walk, from jc_fe
      - level
    * - ``ra_mode_i``, ``ra_exit_req_i``, ``ra_exit_pc_i``
      - in
@@ -907,10 +904,12 @@ model also checks the PMP CSR writes on ``pmp_wr_*`` against committed values, a
 ``pmp_rd_*`` from what was written, and compares the mode, MPRV, MPP, SUM, MXR and satp
 outputs with its own state at every commit. Instructions of these sequences that a flush kills are fetched again.
 One phase raises the rate of memory exceptions so that an older one often completes after a
-younger one. A memory exception with cause 24 carries a random physical line and, three times
-in ten, the walk flag, and every POISON_TRAP event on ``err_evt_*`` must name the trap's hart
-and that line, or tval for a walk, since the testbench records no poisoned walk. The report
-counts each of these, and the run fails if any count is zero.
+younger one. A memory exception with cause 24 carries a random physical line, three in ten of
+the fetch faults that would be page faults take cause 24, and ``fetch_fault_line_i`` holds a
+random line per hart. Every
+POISON_TRAP event on ``err_evt_*`` must name the trap's hart and the completion's line, or the
+hart's fetch line for a fetch. The report counts each of these, and the run fails if any count
+is zero.
 
 Measured on the shared build host (8 cores, load average 11 to 20 from other work):
 
