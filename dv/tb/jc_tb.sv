@@ -820,7 +820,8 @@ module tb
   endtask
 
   // Requests of the program through the mailbox: offset 0 arms ERR_INJ, 8 names an event that
-  // must be logged (code in bits 51:48, array in 54:52, address below), 24 is a command of the L2
+  // must be logged (code in bits 51:48, array in 54:52, address below, bit 55 set to name it in
+  // order), 24 is a command of the L2
   // and its second agent (operation in bits 63:56, flags in 55:48, address below) with its data
   // at 32, and 16 answers with the number of arms and commands served
   localparam int MBOX_ARM = 0;
@@ -980,6 +981,43 @@ module tb
     end
   endtask
 
+  // Events named in order (bit 55 of the mailbox word) are the first logged events of their
+  // code, one for one, so each names the access that raised it and no later one
+  task automatic err_order_check();
+    int taken[16];
+    foreach (taken[c]) taken[c] = 0;
+    foreach (err_expected[i])
+    if (err_expected[i][55]) begin
+      int code;
+      int array;
+      int seen;
+      int index;
+      code  = int'(err_expected[i][51:48]);
+      array = int'(err_expected[i][54:52]);
+      seen = 0;
+      index = -1;
+      foreach (err_events[k])
+      if (err_events[k].code == code) begin
+        if (seen == taken[code]) index = k;
+        seen++;
+      end
+      taken[code]++;
+      if (index < 0) begin
+        $error("tb: expected %s number %0d at array %0d address %h, only %0d logged", err_event_name(code),
+               taken[code], array, err_expected[i][PADDR_W-1:0], seen);
+        errors++;
+      end else if (err_events[index].array != array ||
+                   line_of(err_events[index].addr) != line_of(err_expected[i][PADDR_W-1:0])) begin
+        $error("tb: %s number %0d named array %0d address %h at cycle %0d, expected array %0d line %h",
+               err_event_name(code), taken[code], err_events[index].array, err_events[index].addr,
+               err_events[index].cycle, array, longint'(line_of(err_expected[i][PADDR_W-1:0])) << LINE_OFF_W);
+        errors++;
+      end else
+        $display("tb: %s number %0d names array %0d address %h as expected", err_event_name(code), taken[code],
+                 array, err_events[index].addr);
+    end
+  endtask
+
   // Every named event was logged, and every POISON_TRAP names the line of a load that took cause 24
   task automatic err_final_check();
     longint unsigned poison_events;
@@ -1005,6 +1043,7 @@ module tb
         errors++;
       end
     end
+    err_order_check();
     foreach (err_events[k])
     if (err_events[k].code == APB_ERR_EVT_POISON_TRAP && !u_trace.poison_line.exists(
             longint'(line_of(err_events[k].addr))) && !u_trace.walk_poison_line.exists(

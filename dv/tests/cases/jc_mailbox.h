@@ -66,6 +66,13 @@
   or t1, t1, reg;                                    \
   sd t1, INJ_MAILBOX_EXPECT(t0)
 
+// Name the next event of its code that the testbench must find in ERR_LOG, in the order named
+#define INJ_EXPECT_NEXT(code, array, reg)                      \
+  li t0, INJ_MAILBOX;                                          \
+  li t1, ((code) << 48) | ((array) << 52) | (1 << 55);         \
+  or t1, t1, reg;                                              \
+  sd t1, INJ_MAILBOX_EXPECT(t0)
+
 // Send a command for the address in reg with flags and wait for its answer (t0 to t2 are used)
 #define MBOX_CMD(op, flags, reg)                    \
   li t0, INJ_MAILBOX;                               \
