@@ -1599,6 +1599,10 @@ Cover points
    * - cp_walk_poison_fetch, cp_walk_poison_load, cp_walk_poison_store
      - POISON_TRAP logged with the PTE line of a fetch, load or store walk that took cause
        24 (reference model and ERR_LOG).
+   * - cp_walk_poison_two
+     - Two PTE reads of one hart return poisoned data for different lines with no hart flush
+       of that hart between them, so both walks read their poisoned PTEs before the first
+       trap committed (ports of jc_mmu, jc_walk_monitor.sv).
    * - cp_reset_hold_apb_irq
      - rst_ni falls between two edges while PREADY of an APB read and err_irq_o are high.
    * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io

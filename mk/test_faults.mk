@@ -3,8 +3,8 @@
 
 # The monitor of their cover points is bound inside jc_core in every top-level model. The
 # model's rule is read before this file, so the monitor joins its prerequisites here.
-TB_EXTRA += dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
-$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
+TB_EXTRA += dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv dv/tb/jc_walk_monitor.sv
+$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv dv/tb/jc_walk_monitor.sv
 
 FAULTS_DIR := dv/tests/cases
 FAULTS_BUILD = $(BUILD)/faults
