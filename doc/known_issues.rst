@@ -102,6 +102,18 @@ the target reports them and does not fail on them.
   ra_bus_err_fence: no runahead period is entered (periods entered 0), so the check that
   runahead was entered fails. The programs' own checks pass, and the commit traces with
   runahead on and off are identical.
+* make test-faults: walk_poison_two, walk_poison_two_swap and walk_poison_two_fetch, on st1
+  and on smt2 (hart 0). Two walks of the hart read poisoned PTEs in two lines before the first
+  trap commits (cp_walk_poison_two is hit). Both accesses take cause 24 with the right tval,
+  but the first POISON_TRAP names the first load's virtual address, not the PTE line of its
+  walk. On st1, walk_poison_two (seed 25) logs 0x8900_0018 at cycle 8,353 where 0x8f00_2000
+  is expected, walk_poison_two_swap (seed 26) 0x8920_0018 where 0x8f00_3000 is expected, and
+  walk_poison_two_fetch (seed 29) 0x8900_0018 at cycle 9,041 where 0x8f00_2000 is expected.
+  On smt2 (seeds 27, 28 and 30) the same addresses are logged, at cycles 8,073, 8,073 and
+  8,785. The second trap names its PTE line. The line of a trap from a walk comes from jc_mmu's
+  record of the hart's last poisoned walk, one per hart, which the younger walk, a fetch walk
+  in the fetch variant, overwrites before the older trap commits, and the trap then logs its
+  tval.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -482,11 +494,6 @@ Weaknesses found
   of sv39_store_burst (make test-faults). Its st1 forms, and sv39_burst on both variants, fill
   the DTLB waiter table but never leave all eight waiters parked behind younger stores (at
   most 6 entries pinned on st1), so no st1 test would catch a return of that fault.
-* The POISON_TRAP record of a cause 24 trap from a walk takes the PTE's line from jc_mmu's
-  record of the hart's last poisoned walk, one per hart. If a younger access of the hart walks
-  another page and reads a poisoned PTE before the older trap commits, the record holds the
-  younger walk's page and the older trap logs its tval, a virtual address, instead of a line.
-  Found by reading the RTL, not by a test.
 * The L1I marks every outstanding miss of a back-invalidated line not to install, also one
   whose read has not yet reached AR, where the rule marks only reads on the bus. That fill
   still serves its fetch, so only one more read of the line results.
