@@ -805,6 +805,9 @@ Weaknesses found
     testbench takes the point.
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
+  * cp_walk_poison_two: the walk_poison_two runs of make test-faults hit it, as their logs
+    show, but they fail on the line of the first POISON_TRAP (see Failing tests), and a run
+    that fails writes no coverage data.
   * No run takes a bus error on the fill of an SC, which the core never reads for an SC
     (see Weaknesses found). make test-bus-errs takes them on LR and AMO fills
     (cp_bus_err_atomic for the AMOs).
