@@ -102,15 +102,16 @@ the target reports them and does not fail on them.
   ra_bus_err_fence: no runahead period is entered (periods entered 0), so the check that
   runahead was entered fails. The programs' own checks pass, and the commit traces with
   runahead on and off are identical.
-* make test-faults: walk_poison_two, walk_poison_two_swap and walk_poison_two_fetch, on st1
-  and on smt2 (hart 0). Two walks of the hart read poisoned PTEs in two lines before the first
+* make test-faults: walk_poison_two, walk_poison_two_swap, walk_poison_two_fetch and
+  walk_poison_two_store, on st1 and on smt2 (hart 0). Two walks of the hart read poisoned PTEs in two lines before the first
   trap commits (cp_walk_poison_two is hit). Both accesses take cause 24 with the right tval,
   but the first POISON_TRAP names the first load's virtual address, not the PTE line of its
   walk. On st1, walk_poison_two (seed 25) logs 0x8900_0018 at cycle 8,353 where 0x8f00_2000
   is expected, walk_poison_two_swap (seed 26) 0x8920_0018 where 0x8f00_3000 is expected, and
-  walk_poison_two_fetch (seed 29) 0x8900_0018 at cycle 9,041 where 0x8f00_2000 is expected.
-  On smt2 (seeds 27, 28 and 30) the same addresses are logged, at cycles 8,073, 8,073 and
-  8,785. The second trap names its PTE line. The line of a trap from a walk comes from jc_mmu's
+  walk_poison_two_fetch (seed 29) 0x8900_0018 at cycle 9,041 where 0x8f00_2000 is expected,
+  and walk_poison_two_store (seed 31) 0x8900_0018 at cycle 8,353. On smt2 (seeds 27, 28, 30
+  and 33) the same addresses are logged, at cycles 8,073, 8,073, 8,785 and 8,073. The second
+  trap names its PTE line. The line of a trap from a walk comes from jc_mmu's
   record of the hart's last poisoned walk, one per hart, which the younger walk, a fetch walk
   in the fetch variant, overwrites before the older trap commits, and the trap then logs its
   tval.

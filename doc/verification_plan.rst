@@ -280,8 +280,8 @@ run, and a run passes only on the testbench's PASS line.
        translated bursts with random back-invalidates, walks that read a poisoned or a
        corrected PTE, the line that POISON_TRAP names for a poisoned word under
        translation, after a poisoned walk of its page and after two poisoned walks, and
-       resets between clock edges while an APB read ends with err_irq_o high, 19 cases in
-       24 runs on st1 and 18 cases in 23 runs on smt2.
+       resets between clock edges while an APB read ends with err_irq_o high, 20 cases in
+       25 runs on st1 and 19 cases in 24 runs on smt2.
    * - make test-bus-errs
      - st1 and smt2
      - The bus error and error log cases below: younger loads and blocking loads whose line
@@ -695,14 +695,16 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
        walk.
      - Both loads take cause 24 with the page's address in tval. POISON_TRAP names the PTE's
        line for the walk and the data line for the second load.
-   * - walk_poison_two, walk_poison_two_swap, walk_poison_two_fetch, and each on smt2
+   * - walk_poison_two, walk_poison_two_swap, walk_poison_two_fetch,
+       walk_poison_two_store, and each on smt2
      - Sv39 with the leaf PTEs of 0x8900_0000 and 0x8920_0000 at 0x8f00_2000 and
        0x8f00_3000, each poisoned with a double flip in its dirty line (bits 9 and 50, then
        10 and 50). From M mode with MPRV and MPP of S, two back-to-back loads at offset 0x18
-       of the two pages, the first at 0x8900_0000 (0x8920_0000 in the swap variant). In the
-       fetch variant a load at offset 0x18 of 0x8900_0000 is the last word of an S-mode code
-       page at 0x891f_f000, so the fetch runs on into 0x8920_0000. The handler waits until
-       the log has been read and steps over each load. On smt2 hart 1 touches no data memory.
+       of the two pages, the first at 0x8900_0000 (0x8920_0000 in the swap variant). The
+       store variant stores instead of the second load. In the fetch variant a load at
+       offset 0x18 of 0x8900_0000 is the last word of an S-mode code page at 0x891f_f000, so
+       the fetch runs on into 0x8920_0000. The handler waits until the log has been read and
+       steps over each access. On smt2 hart 1 touches no data memory.
      - Both accesses take cause 24 in order, each with its own virtual address in tval and
        its own PC in the epc. The first POISON_TRAP logged names the PTE line of the first
        load's walk and the second that of the second access (ordered mailbox expectations).

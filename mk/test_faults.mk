@@ -35,6 +35,8 @@ FAULTS_SRC_walk_poison_two_swap := walk_poison_two
 FAULTS_CFLAGS_walk_poison_two_swap := -DWALK_SWAP
 FAULTS_SRC_walk_poison_two_fetch := walk_poison_two
 FAULTS_CFLAGS_walk_poison_two_fetch := -DWALK_FETCH_LOAD
+FAULTS_SRC_walk_poison_two_store := walk_poison_two
+FAULTS_CFLAGS_walk_poison_two_store := -DWALK_STORE_SECOND
 FAULTS_SRC_poison_line_va := poison_line
 FAULTS_SRC_poison_line_walk := poison_line
 FAULTS_CFLAGS_poison_line_walk := -DLINE_WALK
@@ -124,6 +126,7 @@ FAULTS_ST1_CASES = \
   walk_poison_two,$(call faults_h0,walk_poison_two),25,$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_swap,$(call faults_h0,walk_poison_two_swap),26,$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_fetch,$(call faults_h0,walk_poison_two_fetch),29,$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_store,$(call faults_h0,walk_poison_two_store),31,$(FAULTS_POISON),@cover=cp_walk_poison_two \
   reset_hold,$(call faults_h0,reset_hold),8,$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # On smt2 both harts run each program, except that hart 1 stays off data memory beside the
@@ -146,17 +149,19 @@ FAULTS_SMT2_CASES = \
   walk_poison_two_smt2,$(call faults_h0,walk_poison_two),27,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_swap_smt2,$(call faults_h0,walk_poison_two_swap),28,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_fetch_smt2,$(call faults_h0,walk_poison_two_fetch),30,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_store_smt2,$(call faults_h0,walk_poison_two_store),33,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_fence and
 # its smt2 form: the load behind the fence waits about 300 cycles at the head on its second
 # read, yet no entry decision is taken, so the check that runahead was entered fails. The
 # program's own checks pass and the commit logs with runahead on and off match. walk_poison_two
-# and its swap and fetch variants, on both variants: the first trap's POISON_TRAP names its
+# and its swap, fetch and store variants, on both variants: the first trap's POISON_TRAP names its
 # virtual address instead of the PTE line of its walk, because a younger walk of the hart read
 # another poisoned PTE before that trap committed.
 FAULTS_KNOWN ?= ra_bus_err_fence ra_bus_err_fence_smt2 walk_poison_two walk_poison_two_swap \
-  walk_poison_two_fetch walk_poison_two_smt2 walk_poison_two_swap_smt2 walk_poison_two_fetch_smt2
+  walk_poison_two_fetch walk_poison_two_store walk_poison_two_smt2 walk_poison_two_swap_smt2 \
+  walk_poison_two_fetch_smt2 walk_poison_two_store_smt2
 
 faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 

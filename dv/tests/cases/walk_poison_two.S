@@ -111,7 +111,8 @@ fetch_back:
   FAIL_IF_NE(TRAP_TVAL, s3)
   FAIL_IF_NE(TRAP_EPC, s3)
 #else
-  // Two back-to-back loads from M mode with MPRV and MPP of S, each walking to a poisoned PTE
+  // Two back-to-back loads, or a load and a store, from M mode with MPRV and MPP of S, each
+  // walking to a poisoned PTE
   li TESTNUM, 2
   li t0, MSTATUS_MPP
   csrc mstatus, t0
@@ -120,7 +121,11 @@ fetch_back:
 load_first:
   ld a0, LOAD_OFFSET(s2)
 load_second:
+#ifdef WALK_STORE_SECOND
+  sd a2, LOAD_OFFSET(s3)
+#else
   ld a1, LOAD_OFFSET(s3)
+#endif
   li t0, MSTATUS_MPRV
   csrc mstatus, t0
 
