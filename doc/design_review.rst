@@ -636,5 +636,7 @@ test-mem those of the memory rows.
        the PTE's line from the hart's last poisoned walk and falls back to tval when that
        walk was of another page.
      - Low
-     - Not fixed. Listed in the known issues.
-     - No test.
+     - Fixed. The walk's answer carries the PTE's line to the load, store, AMO or fetch, and
+       the trap logs the line that its access brought.
+     - walk_poison_two and its swap, fetch and store variants in make test-faults, st1 and
+       smt2. make test-jc_mmu checks the line of every cause 24 answer.

@@ -102,19 +102,6 @@ the target reports them and does not fail on them.
   ra_bus_err_fence: no runahead period is entered (periods entered 0), so the check that
   runahead was entered fails. The programs' own checks pass, and the commit traces with
   runahead on and off are identical.
-* make test-faults: walk_poison_two, walk_poison_two_swap, walk_poison_two_fetch and
-  walk_poison_two_store, on st1 and on smt2 (hart 0). Two walks of the hart read poisoned PTEs in two lines before the first
-  trap commits (cp_walk_poison_two is hit). Both accesses take cause 24 with the right tval,
-  but the first POISON_TRAP names the first load's virtual address, not the PTE line of its
-  walk. On st1, walk_poison_two (seed 25) logs 0x8900_0018 at cycle 8,353 where 0x8f00_2000
-  is expected, walk_poison_two_swap (seed 26) 0x8920_0018 where 0x8f00_3000 is expected, and
-  walk_poison_two_fetch (seed 29) 0x8900_0018 at cycle 9,041 where 0x8f00_2000 is expected,
-  and walk_poison_two_store (seed 31) 0x8900_0018 at cycle 8,353. On smt2 (seeds 27, 28, 30
-  and 33) the same addresses are logged, at cycles 8,073, 8,073, 8,785 and 8,073. The second
-  trap names its PTE line. The line of a trap from a walk comes from jc_mmu's
-  record of the hart's last poisoned walk, one per hart, which the younger walk, a fetch walk
-  in the fetch variant, overwrites before the older trap commits, and the trap then logs its
-  tval.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.
@@ -806,9 +793,6 @@ Weaknesses found
     testbench takes the point.
   * cp_apb_slverr: no top-level run reads or writes an unmapped APB address. The jc_biu unit
     bench checks PSLVERR on unmapped addresses.
-  * cp_walk_poison_two: the walk_poison_two runs of make test-faults hit it, as their logs
-    show, but they fail on the line of the first POISON_TRAP (see Failing tests), and a run
-    that fails writes no coverage data.
   * No run takes a bus error on the fill of an SC, which the core never reads for an SC
     (see Weaknesses found). make test-bus-errs takes them on LR and AMO fills
     (cp_bus_err_atomic for the AMOs).

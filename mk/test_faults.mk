@@ -155,13 +155,8 @@ FAULTS_SMT2_CASES = \
 # Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_fence and
 # its smt2 form: the load behind the fence waits about 300 cycles at the head on its second
 # read, yet no entry decision is taken, so the check that runahead was entered fails. The
-# program's own checks pass and the commit logs with runahead on and off match. walk_poison_two
-# and its swap, fetch and store variants, on both variants: the first trap's POISON_TRAP names its
-# virtual address instead of the PTE line of its walk, because a younger walk of the hart read
-# another poisoned PTE before that trap committed.
-FAULTS_KNOWN ?= ra_bus_err_fence ra_bus_err_fence_smt2 walk_poison_two walk_poison_two_swap \
-  walk_poison_two_fetch walk_poison_two_store walk_poison_two_smt2 walk_poison_two_swap_smt2 \
-  walk_poison_two_fetch_smt2 walk_poison_two_store_smt2
+# program's own checks pass and the commit logs with runahead on and off match.
+FAULTS_KNOWN ?= ra_bus_err_fence ra_bus_err_fence_smt2
 
 faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
