@@ -115,8 +115,10 @@ module jc_lsu_res #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       da_v_q <= 1'b0;
+      da_stall_q <= 1'b0;
     end else begin
       da_v_q <= tg_valid_i;
+      if (tg_any_i) da_stall_q <= !tg_own_i;
     end
   end
 
@@ -129,7 +131,6 @@ module jc_lsu_res #(
       da_lq_q <= tg_lq_i;
       da_fwd_mask_q <= tg_fwd_mask_i;
       da_fwd_data_q <= tg_fwd_data_i;
-      da_stall_q <= !tg_own_i;
     end
   end
 
