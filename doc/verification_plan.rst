@@ -1617,6 +1617,10 @@ Cover points
      - Two PTE reads of one hart return poisoned data for different lines with no hart flush
        of that hart between them, so both walks read their poisoned PTEs before the first
        trap committed (ports of jc_mmu, jc_walk_monitor.sv).
+   * - cp_walk_poison_harts_h1, cp_walk_poison_harts_h0
+     - A PTE read of hart 1 (hart 0) returns poisoned data for its line while the other hart
+       has read a poisoned PTE of another line and had no hart flush since, so its trap is
+       still pending (ports of jc_mmu, jc_walk_monitor.sv).
    * - cp_reset_hold_apb_irq
      - rst_ni falls between two edges while PREADY of an APB read and err_irq_o are high.
    * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io

@@ -982,39 +982,45 @@ module tb
   endtask
 
   // Events named in order (bit 55 of the mailbox word) are the first logged events of their
-  // code, one for one, so each names the access that raised it and no later one
+  // code, one for one, so each names the access that raised it and no later one. With bit 56
+  // set they are counted among the events of the hart in bit 57 alone, whose HART must match.
   task automatic err_order_check();
-    int taken[16];
-    foreach (taken[c]) taken[c] = 0;
+    int taken[16][3];
+    foreach (taken[c, h]) taken[c][h] = 0;
     foreach (err_expected[i])
     if (err_expected[i][55]) begin
       int code;
       int array;
+      int hart;
       int seen;
       int index;
       code  = int'(err_expected[i][51:48]);
       array = int'(err_expected[i][54:52]);
+      hart  = err_expected[i][56] ? int'(err_expected[i][57]) : 2;
       seen = 0;
       index = -1;
       foreach (err_events[k])
-      if (err_events[k].code == code) begin
-        if (seen == taken[code]) index = k;
+      if (err_events[k].code == code && (hart == 2 || err_events[k].hart == hart)) begin
+        if (seen == taken[code][hart]) index = k;
         seen++;
       end
-      taken[code]++;
+      taken[code][hart]++;
       if (index < 0) begin
-        $error("tb: expected %s number %0d at array %0d address %h, only %0d logged", err_event_name(code),
-               taken[code], array, err_expected[i][PADDR_W-1:0], seen);
+        $error("tb: expected %s number %0d%s at array %0d address %h, only %0d logged (%0d overflows)",
+               err_event_name(code), taken[code][hart], hart == 2 ? "" : $sformatf(" of hart %0d", hart), array,
+               err_expected[i][PADDR_W-1:0], seen, err_overflows);
         errors++;
       end else if (err_events[index].array != array ||
                    line_of(err_events[index].addr) != line_of(err_expected[i][PADDR_W-1:0])) begin
-        $error("tb: %s number %0d named array %0d address %h at cycle %0d, expected array %0d line %h",
-               err_event_name(code), taken[code], err_events[index].array, err_events[index].addr,
-               err_events[index].cycle, array, longint'(line_of(err_expected[i][PADDR_W-1:0])) << LINE_OFF_W);
+        $error("tb: %s number %0d%s named array %0d hart %0d address %h at cycle %0d, expected array %0d line %h",
+               err_event_name(code), taken[code][hart], hart == 2 ? "" : $sformatf(" of hart %0d", hart),
+               err_events[index].array, err_events[index].hart, err_events[index].addr, err_events[index].cycle,
+               array, longint'(line_of(err_expected[i][PADDR_W-1:0])) << LINE_OFF_W);
         errors++;
       end else
-        $display("tb: %s number %0d names array %0d address %h as expected", err_event_name(code), taken[code],
-                 array, err_events[index].addr);
+        $display("tb: %s number %0d%s names array %0d hart %0d address %h as expected", err_event_name(code),
+                 taken[code][hart], hart == 2 ? "" : $sformatf(" of hart %0d", hart), array, err_events[index].hart,
+                 err_events[index].addr);
     end
   endtask
 
@@ -1031,6 +1037,7 @@ module tb
       found = 1'b0;
       foreach (err_events[k])
       if (err_events[k].code == code && err_events[k].array == array &&
+          (!err_expected[i][56] || err_events[k].hart == int'(err_expected[i][57])) &&
           (array >= APB_ARRAY_ITLB && array <= APB_ARRAY_L2TLB ?
            err_events[k].addr[38:12] == err_expected[i][38:12] :
            line_of(err_events[k].addr) == line_of(err_expected[i][PADDR_W-1:0])))

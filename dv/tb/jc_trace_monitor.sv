@@ -409,8 +409,8 @@ module jc_trace_monitor
       walk_kind = jc_ref_last_walk_poison(pte);
       if (walk_kind != 0) walk_poison_line[longint'(line_of(PADDR_W'(pte)))] = walk_kind;
       poison_traps++;
-      $display("jc_trace_monitor: cause 24 at pc %h tval %h, physical address %h, cycle %0d",
-               trc_pc_i[64*s+:64], trc_tval_i[64*s+:64], paddr, cycle);
+      $display("jc_trace_monitor: cause 24 at pc %h tval %h, physical address %h, hart %0d, cycle %0d",
+               trc_pc_i[64*s+:64], trc_tval_i[64*s+:64], paddr, h, cycle);
     end
     last_pc[h] = trc_pc_i[64*s+:64];
     if (trc_trap_i[s]) begin

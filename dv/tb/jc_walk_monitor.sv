@@ -28,8 +28,10 @@ module jc_walk_monitor #(
   bit [1:0] poisoned[NUM_HARTS];
   logic [PADDR_W-1:0] first_line[NUM_HARTS];
   bit two_poisoned;
+  bit [1:0] behind_other;
   longint unsigned poisoned_reads = 0;
   longint unsigned two_poisoned_count = 0;
+  longint unsigned behind_other_count = 0;
 
   // A trap commits with a hart flush, so a second poisoned line of a hart before its next
   // flush was read before the trap of the first walk committed
@@ -37,16 +39,25 @@ module jc_walk_monitor #(
     if (!rst_ni) begin
       for (int h = 0; h < NUM_HARTS; h++) poisoned[h] = '0;
       two_poisoned = 1'b0;
+      behind_other = '0;
     end else begin
       int h;
       logic [PADDR_W-1:0] line;
       two_poisoned = 1'b0;
+      behind_other = '0;
 
       // Take the poisoned response before the flush of this edge
       if (ptw_rsp_valid_i && ptw_rsp_poison_i) begin
         h = int'(read_hart[ptw_rsp_id_i]) % NUM_HARTS;
         line = read_line[ptw_rsp_id_i];
         poisoned_reads++;
+        // Mark a poisoned read of a hart while the other hart's poisoned walk awaits its trap
+        if (NUM_HARTS == 2 && poisoned[1-h] != 0 && first_line[1-h] != line) begin
+          behind_other[h] = 1'b1;
+          behind_other_count++;
+          $display("jc_walk_monitor: hart %0d read poisoned PTE line %h while hart %0d's poisoned line %h awaits its flush",
+                   h, line, 1 - h, first_line[1-h]);
+        end
         if (poisoned[h] == 0) begin
           poisoned[h] = 2'd1;
           first_line[h] = line;
@@ -70,9 +81,16 @@ module jc_walk_monitor #(
   cp_walk_poison_two :
   cover property (@(posedge clk_i) disable iff (!rst_ni) two_poisoned);
 
+  // A walk of hart 1, or of hart 0, reads a poisoned PTE while the other hart's trap is pending
+  cp_walk_poison_harts_h1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) behind_other[1]);
+
+  cp_walk_poison_harts_h0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) behind_other[0]);
+
   final
-    $display("jc_walk_monitor: %0d poisoned PTE reads, %0d times a second poisoned line of a hart before its flush",
-             poisoned_reads, two_poisoned_count);
+    $display("jc_walk_monitor: %0d poisoned PTE reads, %0d times a second poisoned line of a hart before its flush, %0d times behind the other hart's",
+             poisoned_reads, two_poisoned_count, behind_other_count);
 
 endmodule
 

@@ -73,6 +73,14 @@
   or t1, t1, reg;                                              \
   sd t1, INJ_MAILBOX_EXPECT(t0)
 
+// Name the next event of its code that this hart's accesses must log, in the order named among
+// this hart's events, with this hart in ERR_LOG.HART
+#define INJ_EXPECT_HART_NEXT(code, array, reg)                                   \
+  li t0, INJ_MAILBOX;                                                            \
+  li t1, ((code) << 48) | ((array) << 52) | (1 << 55) | (1 << 56) | (JC_HART << 57); \
+  or t1, t1, reg;                                                                \
+  sd t1, INJ_MAILBOX_EXPECT(t0)
+
 // Send a command for the address in reg with flags and wait for its answer (t0 to t2 are used)
 #define MBOX_CMD(op, flags, reg)                    \
   li t0, INJ_MAILBOX;                               \
