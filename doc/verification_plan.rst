@@ -279,9 +279,9 @@ run, and a run passes only on the testbench's PASS line.
      - The fault cases below: loads whose line read fails while runahead is enabled,
        translated bursts with random back-invalidates, walks that read a poisoned or a
        corrected PTE, the line that POISON_TRAP names for a poisoned word under
-       translation, after a poisoned walk of its page and after two poisoned walks, and
-       resets between clock edges while an APB read ends with err_irq_o high, 20 cases in
-       25 runs on st1 and 19 cases in 24 runs on smt2.
+       translation, after a poisoned walk of its page and after two poisoned walks of
+       one hart or of both harts, and resets between clock edges while an APB read ends with
+       err_irq_o high, 20 cases in 25 runs on st1 and 21 cases in 26 runs on smt2.
    * - make test-bus-errs
      - st1 and smt2
      - The bus error and error log cases below: younger loads and blocking loads whose line
@@ -709,6 +709,22 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
        its own PC in the epc. The first POISON_TRAP logged names the PTE line of the first
        load's walk and the second that of the second access (ordered mailbox expectations).
        cp_walk_poison_two.
+   * - walk_poison_harts_smt2, walk_poison_harts_rev_smt2
+     - Each hart maps 0x8900_0000 (hart 0) or 0x8920_0000 (hart 1) through its own tables,
+       with its leaf PTE at 0x8f00_2000 or 0x8f10_2000, and poisons it with a double flip in
+       its dirty line, hart 0 first, while the other hart reads only I/O. With runahead off,
+       the slow hart (hart 0, hart 1 in the rev variant) loads a line that the L2 answers
+       after 1,500 cycles and then, from M mode with MPRV and MPP of S, loads at offset 0x18
+       of its page. The other hart waits for the slow hart's I/O flag and about 200 cycles,
+       then makes the same load of its own page. The handler waits until the log has been read.
+     - Each load takes cause 24 with its own virtual address in tval and its own PC in the
+       epc. Each hart's POISON_TRAP is logged, with the hart in ERR_LOG.HART and the hart's
+       own PTE line in ERR_ADDR (mailbox expectations ordered per hart). The two traps commit
+       hundreds of cycles apart (890 and 607 cycles at seeds 35 and 36) and the testbench
+       takes each event out of the log within about 30 cycles, so the log must capture each
+       of them. cp_walk_poison_harts_h1 (hart 1's walk
+       reads its poisoned PTE while hart 0's trap is pending), cp_walk_poison_harts_h0 in the
+       rev variant.
    * - reset_hold, reset_hold_smt2
      - An I/O store into a write error window raises err_irq_o. While it is high, an APB
        read of ERR_STATUS reaches its access phase, and in a cycle in which PREADY is high

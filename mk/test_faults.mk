@@ -37,6 +37,8 @@ FAULTS_SRC_walk_poison_two_fetch := walk_poison_two
 FAULTS_CFLAGS_walk_poison_two_fetch := -DWALK_FETCH_LOAD
 FAULTS_SRC_walk_poison_two_store := walk_poison_two
 FAULTS_CFLAGS_walk_poison_two_store := -DWALK_STORE_SECOND
+FAULTS_SRC_walk_poison_harts_rev := walk_poison_harts
+FAULTS_CFLAGS_walk_poison_harts_rev := -DSLOW_HART=1
 FAULTS_SRC_poison_line_va := poison_line
 FAULTS_SRC_poison_line_walk := poison_line
 FAULTS_CFLAGS_poison_line_walk := -DLINE_WALK
@@ -103,6 +105,13 @@ FAULTS_STORE_BURST := $(FAULTS_BURST),@cover=cp_wait_refused_parked
 FAULTS_MAILBOX := +inj_mailbox=0200e000,+err_clear
 FAULTS_POISON := $(FAULTS_MAILBOX),+poison_ok
 
+# Each hart's walk reads its own poisoned PTE. The slow hart's load waits at the head for 1,500
+# cycles on the line of slow_word, with runahead off so that no period re-runs the younger load,
+# while the other hart's walk reads its poisoned PTE.
+FAULTS_HARTS := $(FAULTS_POISON),+ra_ctrl=0,+axi_lat=1500
+FAULTS_HARTS_SLOW0 := $(FAULTS_HARTS),+axi_lat_lo=addr:slow_word,+axi_lat_hi=addr:slow_end
+FAULTS_HARTS_SLOW1 := $(FAULTS_HARTS),+axi_lat_lo=addr1:slow_word,+axi_lat_hi=addr1:slow_end
+
 # Three resets between edges with an APB read ending and err_irq_o high, raised by an I/O store
 # into a write error window
 FAULTS_HOLD := +reset_hold=3,+axi_ready_in_reset,+axi_wr_slverr_lo=02010000,+axi_wr_slverr_hi=02011000,+err_irq_ok
@@ -130,7 +139,8 @@ FAULTS_ST1_CASES = \
   reset_hold,$(call faults_h0,reset_hold),8,$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # On smt2 both harts run each program, except that hart 1 stays off data memory beside the
-# poisoned PTE, so that the armed flip lands in hart 0's table
+# poisoned PTE, so that the armed flip lands in hart 0's table. In walk_poison_harts each hart
+# poisons its own PTE in turn, the other reading only I/O meanwhile.
 FAULTS_SMT2_CASES = \
   ra_bus_err_persist_smt2,$(call faults_h0,ra_bus_err),11,+elf1=$(call faults_h1,ra_bus_err),$(FAULTS_PERSIST),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
   ra_bus_err_once_smt2,$(call faults_h0,ra_bus_err_once),12,+elf1=$(call faults_h1,ra_bus_err_once),$(FAULTS_ONCE),$(FAULTS_BLOCK1),+ra_block_periods_max=4,$(FAULTS_RA_CHECKS) \
@@ -150,6 +160,8 @@ FAULTS_SMT2_CASES = \
   walk_poison_two_swap_smt2,$(call faults_h0,walk_poison_two_swap),28,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_fetch_smt2,$(call faults_h0,walk_poison_two_fetch),30,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   walk_poison_two_store_smt2,$(call faults_h0,walk_poison_two_store),33,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_harts_smt2,$(call faults_h0,walk_poison_harts),35,+elf1=$(call faults_h1,walk_poison_harts),$(FAULTS_HARTS_SLOW0),@cover=cp_walk_poison_harts_h1 \
+  walk_poison_harts_rev_smt2,$(call faults_h0,walk_poison_harts_rev),36,+elf1=$(call faults_h1,walk_poison_harts_rev),$(FAULTS_HARTS_SLOW1),@cover=cp_walk_poison_harts_h0 \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_fence and
