@@ -11,7 +11,7 @@ module jc_dc_checker #(
     input logic [5:0] ld_res_status_o,
     input logic fl_valid_o,
     input logic dr_valid_i,
-    input logic dr_ready_o,
+    input logic [NUM_HARTS-1:0] dr_ready_o,
     input logic dr_hart_i,
     input logic [4:0] dr_sq_idx_i,
     input logic [39:3] dr_paddr_i,
@@ -43,6 +43,7 @@ module jc_dc_checker #(
     input logic err_evt_valid_o,
     input logic [3:0] err_evt_code_o,
     input logic [4:0] mshr_busy_o,
+    input logic [NUM_HARTS-1:0] mshr_kept_o,
     input logic [4:0] pf_busy_o,
     input logic [15:0] mshr_alloc_o,
     input logic fill_valid_o,
@@ -65,7 +66,20 @@ module jc_dc_checker #(
     input logic [2:0] lock_way,
     input logic mp2_drain_write,
     input logic [5:0] mp2_set,
-    input logic [2:0] mp2_way
+    input logic [2:0] mp2_way,
+    input logic mm_valid,
+    input logic [1:0] mm_kind,
+    input logic mm_hart,
+    input logic mm_lock,
+    input logic [1:0] mreq_valid,
+    input logic [3:0] mreq_kind,
+    input logic [1:0] mreq_hart,
+    input logic [5:0] m_outcome,
+    input logic [4:0] mshr_free,
+    input logic [9:0] mshr_held,
+    input logic [1:0] mshr_guard,
+    input logic rpt_drain_done,
+    input logic mp_cross_pair
 );
 
   `define JC_DC_ASSERT(NAME, PROP, MSG) \
@@ -176,33 +190,42 @@ module jc_dc_checker #(
   `JC_DC_ASSERT(a_miss1, ld_res_miss_o[1] == (ld_res_valid_o[1] && ld_res_status_o[5:3] == 3'd1),
                 "miss flag differs from the status")
 
-  // Stores complete once each, in the order of acceptance
-  logic [4:0] dq_idx_q[$];
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) dq_idx_q.delete();
-    else begin
-      if (dr_done_valid_o && dq_idx_q.size() != 0) void'(dq_idx_q.pop_front());
-      if (dr_valid_i && dr_ready_o) dq_idx_q.push_back(dr_sq_idx_i);
+  // Stores complete once each, in the order of acceptance of their hart
+  logic [4:0] dq_idx_q[2][$];
+  logic [33:0] dq_line_q[2][$];
+  logic dq_found;
+  logic st_hart;
+  logic [33:0] st_line;
+
+  always_comb begin
+    dq_found = 1'b0;
+    st_hart = 1'b0;
+    st_line = '0;
+    for (int h = 0; h < NUM_HARTS; h++)
+    if (!dq_found && dq_idx_q[h].size() != 0 && dq_idx_q[h][0] == dr_done_sq_idx_o) begin
+      dq_found = 1'b1;
+      st_hart = h[0];
+      st_line = dq_line_q[h][0];
     end
   end
 
-  `JC_DC_ASSERT(a_dr_done_any, dr_done_valid_o |-> dq_idx_q.size() != 0,
-                "store completion without a store")
-  `JC_DC_ASSERT(a_dr_done_order,
-                dr_done_valid_o && dq_idx_q.size() != 0 |-> dr_done_sq_idx_o == dq_idx_q[0],
-                "stores completed out of order")
-  // Four stores in the queue and one whose completion pulse is still to come
-  `JC_DC_ASSERT(a_dr_room, dr_valid_i && dr_ready_o |-> dq_idx_q.size() < 5,
-                "drain queue took a store beyond its four entries")
+  `JC_DC_ASSERT(a_dr_done_order, dr_done_valid_o |-> dq_found,
+                "store completed that is not the oldest of its hart")
+  // Every completion pulse follows a drain's MP2 report by one cycle, so at most one a cycle
+  `JC_DC_ASSERT(a_dr_done_time, dr_done_valid_o == $past(rpt_drain_done),
+                "store completion not one cycle after its drain's MP2 report")
+  c_cross_pair : cover property (@(posedge clk_i) disable iff (!rst_ni) mp_cross_pair ##1 dr_done_valid_o);
+  // Four stores of the hart in its queue and one whose completion pulse is still to come
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_dr_room
+    `JC_DC_ASSERT(a_dr_room, dr_valid_i && dr_hart_i == h && dr_ready_o[h] |-> dq_idx_q[h].size() < 5,
+                  "drain queue of a hart took a store beyond its four entries")
+  end
 
   // A store completed while a read of its line is in flight sits in that read's MSHR, so its
   // hart's fences wait until the last beat of that read
-  logic dq_hart_q[$];
-  logic [33:0] dq_line_q[$];
   logic [15:0] st_wait_q[NUM_HARTS];
   logic [15:0] st_match;
   logic [15:0] st_last;
-  logic st_hart;
   logic [NUM_HARTS-1:0] st_wait_any;
   int st_wait_seen;
 
@@ -210,36 +233,36 @@ module jc_dc_checker #(
     st_match = '0;
     st_last = '0;
     if (dc_fill_valid_i && dc_fill_last_i) st_last[dc_fill_mshr_i] = 1'b1;
-    st_hart = (dq_hart_q.size() != 0) ? dq_hart_q[0] : 1'b0;
-    for (int m = 0; m < 16; m++)
-    if (dq_line_q.size() != 0 && rd_fly_q[m] && rd_line_q[m] == dq_line_q[0]) st_match[m] = 1'b1;
+    for (int m = 0; m < 16; m++) if (dq_found && rd_fly_q[m] && rd_line_q[m] == st_line) st_match[m] = 1'b1;
     for (int h = 0; h < NUM_HARTS; h++) st_wait_any[h] = |st_wait_q[h];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dq_hart_q.delete();
-      dq_line_q.delete();
+      for (int h = 0; h < 2; h++) begin
+        dq_idx_q[h].delete();
+        dq_line_q[h].delete();
+      end
       for (int h = 0; h < NUM_HARTS; h++) st_wait_q[h] <= '0;
       st_wait_seen <= 0;
     end else begin
       for (int h = 0; h < NUM_HARTS; h++) begin
-        if (dr_done_valid_o && dq_hart_q.size() != 0 && st_hart == h[0]) begin
+        if (dr_done_valid_o && dq_found && st_hart == h[0]) begin
           st_wait_q[h] <= (st_wait_q[h] | st_match) & ~st_last;
         end else begin
           st_wait_q[h] <= st_wait_q[h] & ~st_last;
         end
       end
-      if (dr_done_valid_o && dq_hart_q.size() != 0) begin
+      if (dr_done_valid_o && dq_found) begin
         if (|st_match) begin
           st_wait_seen <= st_wait_seen + 1;
         end
-        void'(dq_hart_q.pop_front());
-        void'(dq_line_q.pop_front());
+        void'(dq_idx_q[st_hart].pop_front());
+        void'(dq_line_q[st_hart].pop_front());
       end
-      if (dr_valid_i && dr_ready_o) begin
-        dq_hart_q.push_back(dr_hart_i);
-        dq_line_q.push_back(dr_paddr_i[39:6]);
+      if (dr_valid_i && dr_ready_o[dr_hart_i]) begin
+        dq_idx_q[dr_hart_i].push_back(dr_sq_idx_i);
+        dq_line_q[dr_hart_i].push_back(dr_paddr_i[39:6]);
       end
     end
   end
@@ -254,6 +277,41 @@ module jc_dc_checker #(
 
   final $display("jc_dc_checker: %0d stores completed while the read of their line was in flight",
                  st_wait_seen);
+
+  // MSHR share of smt2: the free MSHRs cover what each hart needs to hold two, a store or locked
+  // read of a hart that holds fewer than two always finds one, and nothing is kept while none is free
+  function automatic logic [4:0] need_of(input logic [4:0] held);
+    return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
+  endfunction
+
+  logic mm_writer;
+  logic [4:0] held_self;
+  always_comb begin
+    mm_writer = mm_valid && (mm_kind == 2'd3 || (mm_kind == 2'd2 && mm_lock));
+    held_self = mshr_held[5*int'(mm_hart)+:5];
+  end
+
+  if (NUM_HARTS == 2) begin : g_share
+    `JC_DC_ASSERT(a_share_room, mshr_free >= need_of(mshr_held[4:0]) + need_of(mshr_held[9:5]),
+                  "free MSHRs below the two harts' shares")
+    `JC_DC_ASSERT(a_share_writer, mm_writer && held_self < 5'd2 |-> m_outcome[1:0] != 2'd2,
+                  "store or locked read refused an MSHR while its hart holds fewer than two")
+    `JC_DC_ASSERT(a_share_held, mshr_held[4:0] + mshr_held[9:5] == mshr_busy_o,
+                  "MSHRs held by the harts differ from the busy count")
+    `JC_DC_ASSERT(a_kept_free, (|mshr_kept_o) |-> mshr_free != 5'd0, "MSHRs kept while none is free")
+    `JC_DC_ASSERT(a_kept_one, !(|mshr_guard) |-> !(&mshr_kept_o),
+                  "free MSHRs kept from both harts with no store or locked read waiting")
+    for (genvar h = 0; h < 2; h++) begin : g_kept
+      c_kept_ra : cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_kept_o[h] && ra_active_i[h]);
+    end
+    c_share_refused :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    mreq_valid[0] && mreq_kind[1:0] == 2'd0 && m_outcome[3:2] == 2'd2 && mshr_free != 5'd0 &&
+                    !mshr_guard[mreq_hart[0]]);
+    c_guard_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    mreq_valid[0] && m_outcome[3:2] == 2'd2 && mshr_guard[mreq_hart[0]]);
+  end
 
   // Line event slots keep their kinds
   `JC_DC_ASSERT(a_lev_kind, lev_kind_o == 2'b10, "line event slot with the wrong kind")

@@ -88,6 +88,7 @@ module jc_dc #(
     mshr_alloc_o,
     mshr_alloc_pf_o,
     mshr_busy_o,
+    mshr_kept_o,
     pf_busy_o,
     evt_pf_issued_o,
     evt_pf_dropped_o,
@@ -196,7 +197,7 @@ module jc_dc #(
 
   // Committed stores
   input wire dr_valid_i;
-  output wire dr_ready_o;
+  output wire [NUM_HARTS-1:0] dr_ready_o;
   input wire [HART_W-1:0] dr_hart_i;
   input wire [SQ_IDX_W-1:0] dr_sq_idx_i;
   input wire [PADDR_W-1:3] dr_paddr_i;
@@ -247,6 +248,7 @@ module jc_dc #(
   output wire [MSHR_N-1:0] mshr_alloc_o;
   output wire [NUM_HARTS*MSHR_N-1:0] mshr_alloc_pf_o;
   output wire [CNT_W-1:0] mshr_busy_o;
+  output wire [NUM_HARTS-1:0] mshr_kept_o;
   output wire [CNT_W-1:0] pf_busy_o;
   output wire [NUM_HARTS*2-1:0] evt_pf_issued_o;
   output wire [NUM_HARTS*2-1:0] evt_pf_dropped_o;
@@ -684,6 +686,19 @@ module jc_dc #(
 
   assign em_hit = em_table_hit | em_mshr_hit;
 
+  // Drains performed, by hart, and harts whose drains wait for an MSHR
+  wire [HART_W-1:0] rpt_dr_hart = rpt_ref[DC_DQ_IDX_W+:HART_W];
+  wire [NUM_HARTS-1:0] dr_park;
+  reg [NUM_HARTS-1:0] dr_prog;
+  integer prog_h;
+
+  always @(*) begin
+    for (prog_h = 0; prog_h < NUM_HARTS; prog_h = prog_h + 1) begin
+      dr_prog[prog_h] = rpt_valid && (rpt_op == DC_OP_DRAIN) && (rpt_outcome != DC_OC_RETRY) &&
+          (rpt_dr_hart == prog_h[HART_W-1:0]);
+    end
+  end
+
   wire [1:0] ins_valid;
   assign ins_valid[0] = mreq_valid[0] && (mreq_kind[0+:DC_MK_W] == DC_MK_LOAD) &&
       (m_outcome[DC_MO_W+:DC_MO_W] == DC_MO_OK);
@@ -701,7 +716,7 @@ module jc_dc #(
       .req_hart_i       ({mreq_hart, mm_hart}),
       .req_ra_i         (mm_ra),
       .req_lock_i       (mm_lock),
-      .dr_prog_i        (rpt_valid && (rpt_op == DC_OP_DRAIN) && (rpt_outcome != DC_OC_RETRY)),
+      .dr_prog_i        (dr_prog),
       .lk_prog_i        (rpt_valid && (rpt_op == DC_OP_LOCKRD) && (rpt_outcome != DC_OC_RETRY)),
       .st_word_i        (mm_word),
       .st_mask_i        (mm_mask),
@@ -764,6 +779,8 @@ module jc_dc #(
       .done_err_vec_o   (done_err_vec),
       .done_bi_vec_o    (done_bi_vec),
       .busy_count_o     (mshr_busy_o),
+      .kept_o           (mshr_kept_o),
+      .park_o           (dr_park),
       .pf_busy_o        (pf_busy_o),
       .alloc_vec_o      (mshr_alloc_o),
       .alloc_pf_o       (mshr_alloc_pf_o),
@@ -1126,7 +1143,9 @@ module jc_dc #(
       .rpt_outcome_i(rpt_outcome)
   );
 
-  jc_dc_drainq u_drainq (
+  jc_dc_drainq #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_drainq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .st_valid_i      (dr_valid_i),
@@ -1145,6 +1164,8 @@ module jc_dc #(
       .grant_i         (grant[DC_OP_DRAIN]),
       .rpt_valid_i     (rpt_valid && (rpt_op == DC_OP_DRAIN)),
       .rpt_retry_i     (rpt_outcome == DC_OC_RETRY),
+      .rpt_hart_i      (rpt_dr_hart),
+      .park_i          (dr_park),
       .st_done_valid_o (dr_done_valid_o),
       .st_done_sq_idx_o(dr_done_sq_idx_o)
   );

@@ -51,6 +51,9 @@ localparam [1:0] DC_MO_BUSY = 2'd1;
 localparam [1:0] DC_MO_FULL = 2'd2;
 localparam [1:0] DC_MO_DUP = 2'd3;
 
+// MSHRs each hart keeps for itself in smt2
+localparam [4:0] DC_MSHR_RSV = 5'd2;
+
 // MSHR states
 localparam DC_MS_W = 3;
 localparam [2:0] DC_MS_FREE = 3'd0;

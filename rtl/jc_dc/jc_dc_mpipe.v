@@ -529,7 +529,7 @@ module jc_dc_mpipe (
       g_line = dr_addr_i[PADDR_W-1:LINE_OFF_W];
       g_set  = dr_set;
       g_bank = dr_bank;
-      g_ref  = {{(REF_W - DC_DQ_IDX_W) {1'b0}}, dr_idx_i};
+      g_ref  = {{(REF_W - HART_W - DC_DQ_IDX_W) {1'b0}}, dr_hart_i, dr_idx_i};
       g_hart = dr_hart_i;
       g_mask = dr_mask_i;
       g_data = dr_data_i;
@@ -646,11 +646,12 @@ module jc_dc_mpipe (
   assign rd_banks_o = mp1_v ? mp1_rd : NO_BANKS;
   assign rd_row_o = {mp1_set, mp1_way};
 
-  // Defer a miss drain behind a drain that may retry in this cycle: a hit, whose word check comes
-  // too late, or a retry or a failed merge. Merged bytes would show to loads before the older store.
+  // Defer a miss drain behind a drain of its hart that may retry in this cycle: a hit, whose word
+  // check comes too late, or a retry or a failed merge. Merged bytes would show to loads before the
+  // older store. The harts' stores need no order between them.
   wire mp2_drain_unsure = mp2_v && (mp2_op == DC_OP_DRAIN) && !mp2_cancel &&
       (mp2_hit || mp2_retry || (mp2_m_outcome != DC_MO_OK));
-  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_unsure;
+  wire mp1_defer = (mp1_op == DC_OP_DRAIN) && mp1_miss_mshr && mp2_drain_unsure && (mp1_hart == mp2_hart);
 
   assign m_valid_o = mp1_v && mp1_miss_mshr && !mp1_retry && !mp1_cancel && !mp1_defer;
   assign m_kind_o  = (mp1_op == DC_OP_DRAIN) ? DC_MK_STORE : DC_MK_TOUCH;
@@ -734,7 +735,7 @@ module jc_dc_mpipe (
   wire grant_any = |grant_o;
   wire g_is_drain = grant_o[DC_OP_DRAIN];
 
-  // A drain retry cancels every younger drain in the pipe
+  // A drain retry cancels every younger drain of its hart in the pipe
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mp0_v <= 1'b0;
@@ -759,9 +760,9 @@ module jc_dc_mpipe (
       mp0_op <= g_op;
       mp1_op <= mp0_op;
       mp2_op <= mp1_op;
-      mp0_cancel <= g_is_drain && drain_retry;
-      mp1_cancel <= mp0_cancel || ((mp0_op == DC_OP_DRAIN) && drain_retry);
-      mp2_cancel <= mp1_cancel || ((mp1_op == DC_OP_DRAIN) && drain_retry);
+      mp0_cancel <= g_is_drain && drain_retry && (g_hart == mp2_hart);
+      mp1_cancel <= mp0_cancel || ((mp0_op == DC_OP_DRAIN) && drain_retry && (mp0_hart == mp2_hart));
+      mp2_cancel <= mp1_cancel || ((mp1_op == DC_OP_DRAIN) && drain_retry && (mp1_hart == mp2_hart));
       mp0_set <= g_set;
       mp1_set <= mp0_set;
       mp0_wr_res <= grant_any ? g_wr : NO_BANKS;

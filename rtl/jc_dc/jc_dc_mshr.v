@@ -74,6 +74,8 @@ module jc_dc_mshr #(
     done_err_vec_o,
     done_bi_vec_o,
     busy_count_o,
+    kept_o,
+    park_o,
     pf_busy_o,
     alloc_vec_o,
     alloc_pf_o,
@@ -108,7 +110,7 @@ module jc_dc_mshr #(
   input wire [REQ_N*HART_W-1:0] req_hart_i;
   input wire req_ra_i;
   input wire req_lock_i;
-  input wire dr_prog_i;
+  input wire [NUM_HARTS-1:0] dr_prog_i;
   input wire lk_prog_i;
   input wire [L1D_BANK_W-1:0] st_word_i;
   input wire [DC_WORD_BYTES-1:0] st_mask_i;
@@ -193,6 +195,8 @@ module jc_dc_mshr #(
 
   // Counters and events
   output wire [CNT_W-1:0] busy_count_o;
+  output reg [NUM_HARTS-1:0] kept_o;
+  output reg [NUM_HARTS-1:0] park_o;
   output wire [CNT_W-1:0] pf_busy_o;
   output reg [MSHR_N-1:0] alloc_vec_o;
   output reg [NUM_HARTS*MSHR_N-1:0] alloc_pf_o;
@@ -288,8 +292,34 @@ module jc_dc_mshr #(
   assign bi_served_o = |bi_served;
 
   wire [CNT_W-1:0] pf_count = popcount(pf_q & ~free);
+  wire [CNT_W-1:0] free_count = popcount(free);
   assign busy_count_o = popcount(~free);
   assign pf_busy_o = pf_count;
+
+  // MSHRs held by each hart, counted by the hart that allocated them
+  reg [MAX_HARTS*CNT_W-1:0] held;
+  reg [MSHR_N-1:0] held_vec;
+  integer held_h;
+  integer held_m;
+
+  always @(*) begin
+    held = {(MAX_HARTS * CNT_W) {1'b0}};
+    held_vec = {MSHR_N{1'b0}};
+    for (held_h = 0; held_h < NUM_HARTS; held_h = held_h + 1) begin
+      for (held_m = 0; held_m < MSHR_N; held_m = held_m + 1) begin
+        held_vec[held_m] = !free[held_m] && (hart_q[held_m] == held_h[HART_W-1:0]);
+      end
+      held[held_h*CNT_W+:CNT_W] = popcount(held_vec);
+    end
+  end
+
+  // Free MSHRs that a hart must leave for the other hart to hold its share
+  function [CNT_W-1:0] need_of;
+    input [CNT_W-1:0] held_count;
+    begin
+      need_of = (held_count >= DC_MSHR_RSV) ? {CNT_W{1'b0}} : (DC_MSHR_RSV - held_count);
+    end
+  endfunction
 
   // Lowest set bit
   function [MSHR_N-1:0] lowest;
@@ -318,13 +348,31 @@ module jc_dc_mshr #(
   wire [MSHR_N-1:0] free2 = lowest(free & ~free0 & ~free1);
 
   // ---------------------------------------------------------------- requests
-  // Line of a committed store and of a locked access that wait for a marked MSHR to be freed.
-  // No other request allocates an MSHR of that line meanwhile, so the waiting access takes the
-  // next MSHR of the line and no back-invalidate can mark it.
-  reg wt_st_q;
-  reg [LINE_ADDR_W-1:0] wt_st_line_q;
+  // Line of a committed store of each hart and of a locked access that wait for a marked MSHR
+  // to be freed. No load or walk allocates an MSHR of that line meanwhile, so the waiting access
+  // takes the next MSHR of the line, or joins one that a store or locked access allocated, and
+  // no back-invalidate can mark it.
+  reg [MAX_HARTS-1:0] wt_st_q;
+  reg [MAX_HARTS*LINE_ADDR_W-1:0] wt_st_line_q;
   reg wt_lk_q;
   reg [LINE_ADDR_W-1:0] wt_lk_line_q;
+
+  // Harts whose committed store or locked access found no MSHR that it may take. Until it is
+  // performed, no other request of the hart allocates one, so it takes the next one of the share.
+  reg [MAX_HARTS-1:0] st_wait_q;
+  reg [MAX_HARTS*LINE_ADDR_W-1:0] st_wait_line_q;
+  reg lk_wait_q;
+  reg [HART_W-1:0] lk_wait_hart_q;
+  reg [MAX_HARTS-1:0] guard;
+  integer guard_h;
+
+  always @(*) begin
+    guard = {MAX_HARTS{1'b0}};
+    for (guard_h = 0; guard_h < NUM_HARTS; guard_h = guard_h + 1) begin
+      guard[guard_h] = (NUM_HARTS > 1) &&
+          (st_wait_q[guard_h] || (lk_wait_q && (lk_wait_hart_q == guard_h[HART_W-1:0])));
+    end
+  end
 
   reg [REQ_N-1:0] req_alloc;
   reg [REQ_N*MSHR_N-1:0] req_alloc_vec;
@@ -350,6 +398,12 @@ module jc_dc_mshr #(
     reg [MSHR_IDX_W-1:0] idx;
     reg writer;
     reg waited;
+    reg [HART_W-1:0] owner;
+    reg [HART_W-1:0] other;
+    reg [CNT_W-1:0] frees;
+    reg [MAX_HARTS*CNT_W-1:0] holds;
+    reg share_ok;
+    reg guard_ok;
 
     req_alloc = {REQ_N{1'b0}};
     req_alloc_vec = {(REQ_N * MSHR_N) {1'b0}};
@@ -362,6 +416,8 @@ module jc_dc_mshr #(
     pf_alloc = {MSHR_N{1'b0}};
     allocs = 2'd0;
     pfs = pf_count;
+    frees = free_count;
+    holds = held;
 
     for (req = 0; req < REQ_N; req = req + 1) begin
       line = req_line_i[req*LINE_ADDR_W+:LINE_ADDR_W];
@@ -386,7 +442,16 @@ module jc_dc_mshr #(
       // A store or locked access retries in the cycle in which a back-invalidate of its line arrives
       writer = (kind == DC_MK_STORE) || ((req == 0) && (kind == DC_MK_TOUCH) && req_lock_i);
 
-      waited = (wt_st_q && (wt_st_line_q == line)) || (wt_lk_q && (wt_lk_line_q == line));
+      waited = (wt_lk_q && (wt_lk_line_q == line)) ||
+          (wt_st_q[0] && (wt_st_line_q[0+:LINE_ADDR_W] == line)) ||
+          (wt_st_q[1] && (wt_st_line_q[LINE_ADDR_W+:LINE_ADDR_W] == line));
+
+      // Leave the other hart free MSHRs for its share, and let a waiting store or locked access
+      // of the hart go first
+      owner = req_hart_i[req*HART_W+:HART_W];
+      other = ~owner;
+      share_ok = (NUM_HARTS == 1) || (frees > need_of(holds[other*CNT_W+:CNT_W]));
+      guard_ok = !guard[owner] || ((req == 0) && writer);
 
       if (!followed && writer && bi_valid_i && (bi_line_i == line)) begin
         outcome = DC_MO_BUSY;
@@ -410,13 +475,15 @@ module jc_dc_mshr #(
             2'd1: pick = free1;
             default: pick = free2;
           endcase
-          if ((|pick) && ((kind != DC_MK_PF) || (pfs < pf_cap_i))) begin
+          if ((|pick) && ((kind != DC_MK_PF) || (pfs < pf_cap_i)) && share_ok && guard_ok) begin
             outcome = DC_MO_OK;
             idx = encode(pick);
             if (req_valid_i[req]) begin
               req_alloc[req] = 1'b1;
               req_alloc_vec[req*MSHR_N+:MSHR_N] = pick;
               allocs = allocs + 2'd1;
+              frees = frees - {{(CNT_W - 1) {1'b0}}, 1'b1};
+              holds[owner*CNT_W+:CNT_W] = holds[owner*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, 1'b1};
               if (kind == DC_MK_PF) begin
                 pfs = pfs + {{(CNT_W - 1) {1'b0}}, 1'b1};
                 pf_alloc = pf_alloc | pick;
@@ -462,21 +529,37 @@ module jc_dc_mshr #(
   end
 
   wire req0_marked = (rsp_outcome_o[0+:DC_MO_W] == DC_MO_BUSY) && (|(active & noinst_q & line_match0));
+  wire req0_full = (rsp_outcome_o[0+:DC_MO_W] == DC_MO_FULL);
+  wire [HART_W-1:0] req0_hart = req_hart_i[0+:HART_W];
+
+  // Each hart's drains are performed in order and one locked access runs at a time, so the
+  // next one of the hart performed or answered is the one that waited
+  integer wt_h;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wt_st_q <= 1'b0;
-      wt_st_line_q <= {LINE_ADDR_W{1'b0}};
+      wt_st_q <= {MAX_HARTS{1'b0}};
+      wt_st_line_q <= {(MAX_HARTS * LINE_ADDR_W) {1'b0}};
+      st_wait_q <= {MAX_HARTS{1'b0}};
+      st_wait_line_q <= {(MAX_HARTS * LINE_ADDR_W) {1'b0}};
       wt_lk_q <= 1'b0;
       wt_lk_line_q <= {LINE_ADDR_W{1'b0}};
+      lk_wait_q <= 1'b0;
+      lk_wait_hart_q <= {HART_W{1'b0}};
     end else begin
-      // Drains are performed in order and one locked access runs at a time, so the next one
-      // performed or answered is the one that waited
-      if (req0_store && req0_marked) begin
-        wt_st_q <= 1'b1;
-        wt_st_line_q <= req0_line;
-      end else if (dr_prog_i) begin
-        wt_st_q <= 1'b0;
+      for (wt_h = 0; wt_h < NUM_HARTS; wt_h = wt_h + 1) begin
+        if (req0_store && (req0_hart == wt_h[HART_W-1:0]) && req0_marked) begin
+          wt_st_q[wt_h] <= 1'b1;
+          wt_st_line_q[wt_h*LINE_ADDR_W+:LINE_ADDR_W] <= req0_line;
+        end else if (dr_prog_i[wt_h]) begin
+          wt_st_q[wt_h] <= 1'b0;
+        end
+        if (req0_store && (req0_hart == wt_h[HART_W-1:0]) && req0_full) begin
+          st_wait_q[wt_h] <= 1'b1;
+          st_wait_line_q[wt_h*LINE_ADDR_W+:LINE_ADDR_W] <= req0_line;
+        end else if (dr_prog_i[wt_h]) begin
+          st_wait_q[wt_h] <= 1'b0;
+        end
       end
       if (req0_lock && req0_marked) begin
         wt_lk_q <= 1'b1;
@@ -484,6 +567,43 @@ module jc_dc_mshr #(
       end else if (lk_prog_i) begin
         wt_lk_q <= 1'b0;
       end
+      if (req0_lock && req0_full) begin
+        lk_wait_q <= 1'b1;
+        lk_wait_hart_q <= req0_hart;
+      end else if (lk_prog_i) begin
+        lk_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Drains that wait need not ask the main pipe again until an MSHR of their line is in use,
+  // the marked one has ended, or the share lets the hart take a free one
+  reg [MSHR_N-1:0] park_match;
+  integer park_h;
+  integer park_m;
+
+  always @(*) begin
+    park_match = {MSHR_N{1'b0}};
+    for (park_h = 0; park_h < NUM_HARTS; park_h = park_h + 1) begin
+      for (park_m = 0; park_m < MSHR_N; park_m = park_m + 1) begin
+        park_match[park_m] = active[park_m] &&
+            (line_q[park_m] == (st_wait_q[park_h] ? st_wait_line_q[park_h*LINE_ADDR_W+:LINE_ADDR_W] :
+                                wt_st_line_q[park_h*LINE_ADDR_W+:LINE_ADDR_W]));
+      end
+      park_o[park_h] = (NUM_HARTS > 1) &&
+          ((st_wait_q[park_h] && !(|park_match) &&
+            (free_count <= need_of(held[(park_h ^ 1)*CNT_W+:CNT_W]))) ||
+           (wt_st_q[park_h] && (|(park_match & noinst_q))));
+    end
+  end
+
+  // Harts that may take no free MSHR for a prefetch, for jc_ra
+  integer kept_h;
+
+  always @(*) begin
+    for (kept_h = 0; kept_h < NUM_HARTS; kept_h = kept_h + 1) begin
+      kept_o[kept_h] = (NUM_HARTS > 1) && (free_count != {CNT_W{1'b0}}) &&
+          ((free_count <= need_of(held[(kept_h ^ 1)*CNT_W+:CNT_W])) || guard[kept_h]);
     end
   end
 
@@ -550,11 +670,19 @@ module jc_dc_mshr #(
   end
 
   // ---------------------------------------------------------------- install candidate
+  // An MSHR of a line that a store or locked access waits on is installed only once that
+  // access has joined it. A writer of the other hart may have allocated it, and a
+  // back-invalidate after the install would make the waiting access read the line a third time.
   reg [MSHR_N-1:0] inst_cand;
+  reg [MSHR_N-1:0] inst_hold;
 
   always @(*) begin
     for (index = 0; index < MSHR_N; index = index + 1) begin
-      inst_cand[index] = (state_q[index] == DC_MS_FILLED) && !has_waiter_i[index] && !bi_hit[index];
+      inst_hold[index] = (wt_lk_q && (line_q[index] == wt_lk_line_q)) ||
+          (wt_st_q[0] && (line_q[index] == wt_st_line_q[0+:LINE_ADDR_W])) ||
+          (wt_st_q[1] && (line_q[index] == wt_st_line_q[LINE_ADDR_W+:LINE_ADDR_W]));
+      inst_cand[index] = (state_q[index] == DC_MS_FILLED) && !has_waiter_i[index] && !bi_hit[index] &&
+          !inst_hold[index];
     end
   end
 

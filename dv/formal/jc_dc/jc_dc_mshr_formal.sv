@@ -8,7 +8,7 @@ module jc_dc_mshr_formal (
     input logic [2:0] req_hart_i,
     input logic req_ra_i,
     input logic req_lock_i,
-    input logic dr_prog_i,
+    input logic [1:0] dr_prog_i,
     input logic lk_prog_i,
     input logic [2:0] st_word_i,
     input logic [7:0] st_mask_i,
@@ -87,6 +87,7 @@ module jc_dc_mshr_formal (
   logic [15:0] done_vec;
   logic [15:0] done_err_vec;
   logic [4:0] busy_count;
+  logic [1:0] kept;
   logic [4:0] pf_busy;
   logic [15:0] alloc_vec;
   logic [31:0] alloc_pf;
@@ -172,6 +173,7 @@ module jc_dc_mshr_formal (
       .done_vec_o(done_vec),
       .done_err_vec_o(done_err_vec),
       .busy_count_o(busy_count),
+      .kept_o(kept),
       .pf_busy_o(pf_busy),
       .alloc_vec_o(alloc_vec),
       .alloc_pf_o(alloc_pf),
@@ -184,6 +186,25 @@ module jc_dc_mshr_formal (
       .fevt_hart_o(fevt_hart),
       .fevt_line_o(fevt_line)
   );
+
+  // MSHRs free and held by each hart, and what a hart needs to hold two
+  localparam logic [1:0] O_FULL = 2'd2;
+  function automatic logic [4:0] need(input logic [4:0] held);
+    return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
+  endfunction
+  logic [4:0] free_n;
+  logic [4:0] held_n[2];
+  logic req_writer;
+  always_comb begin
+    free_n = '0;
+    held_n[0] = '0;
+    held_n[1] = '0;
+    for (int m = 0; m < N; m++) begin
+      if (u_mshr.state_q[m] == S_FREE) free_n = free_n + 5'd1;
+      else held_n[u_mshr.hart_q[m]] = held_n[u_mshr.hart_q[m]] + 5'd1;
+    end
+    req_writer = req_kind_i[1:0] == K_STORE || (req_kind_i[1:0] == 2'd2 && req_lock_i);
+  end
 
   // Entry states read from the unit
   logic [2:0] st[N];
@@ -297,6 +318,11 @@ module jc_dc_mshr_formal (
         assert (!(u_mshr.noinst_q[i] && has_store[i]));
         assert (!(st[i] == S_FREE && (rpt_q[i] || out_q[i])));
       end
+      // The free MSHRs cover what each hart needs to hold two, and a store or locked read of a
+      // hart that holds fewer than two is never refused for want of an MSHR
+      assert (free_n >= need(held_n[0]) + need(held_n[1]));
+      assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && rsp_outcome[1:0] == O_FULL));
+      assert (!(kept[0] && kept[1]) || u_mshr.guard != 2'b00);
       // A pending read names an MSHR that waits for it, with its line
       assert (!rd_valid || (st[rd_mshr] == S_REQ && rd_line == ln[rd_mshr]));
       assert (!dc_fill_valid_i || st[dc_fill_mshr_i] == S_OUT);
@@ -321,6 +347,9 @@ module jc_dc_mshr_formal (
       cover (ok_q[1] && st[ok_idx_q[1]] == S_OUT && !alloc_vec[ok_idx_q[1]]);
       cover (done_vec != '0);
       cover (bi_except != '0);
+      // A load refused by the other hart's share while MSHRs are free
+      cover (req_valid_i[1] && req_kind_i[3:2] == 2'd0 && rsp_outcome[3:2] == O_FULL && free_n != 5'd0 &&
+             u_mshr.guard == 2'b00);
     end
   end
 

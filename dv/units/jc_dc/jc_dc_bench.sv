@@ -124,6 +124,7 @@ module jc_dc_bench
   logic [3:0] smt_ra_yield;
   logic [4:0] smt_pf_cap;
   logic [4:0] mshr_busy;
+  logic [NUM_HARTS-1:0] mshr_kept;
   logic [4:0] pf_busy;
   logic [15:0] mshr_alloc;
   logic [NUM_HARTS*2-1:0] ev_pf_issued;
@@ -183,7 +184,7 @@ module jc_dc_bench
   logic [1:0] lev_hart;
   logic [67:0] lev_line;
   logic dr_valid;
-  logic dr_ready;
+  logic [NUM_HARTS-1:0] dr_ready;
   logic dr_hart;
   logic [4:0] dr_sq;
   logic [39:0] dr_paddr;
@@ -323,6 +324,7 @@ module jc_dc_bench
       .fill_mshr_o       (fill_mshr),
       .mshr_alloc_o      (mshr_alloc),
       .mshr_busy_o       (mshr_busy),
+      .mshr_kept_o       (mshr_kept),
       .pf_busy_o         (pf_busy),
       .evt_pf_issued_o   (ev_pf_issued),
       .evt_pf_dropped_o  (ev_pf_dropped),
@@ -693,6 +695,7 @@ module jc_dc_bench
       .inj_double_i     (inj_double),
       .inj_target_i     (inj_target),
       .mshr_busy_i      (mshr_busy),
+      .mshr_kept_i      (mshr_kept),
       .pf_busy_i        (pf_busy),
       .pf_cap_i         (smt_pf_cap),
       .checks_o         (sb_checks),

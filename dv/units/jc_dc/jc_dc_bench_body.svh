@@ -654,7 +654,7 @@ task automatic drive();
   fl_ready <= !fl_hold && (!rand_on || chance(80));
 
   // Committed stores
-  if (!dr_valid || dr_ready) begin
+  if (!dr_valid || dr_ready[dr_hart]) begin
     dr_valid <= 1'b0;
     if (dir_st_q.size() != 0 || (rand_on && chance(p_store))) begin
       st_req_t s;
@@ -1200,12 +1200,35 @@ task automatic protocol_cases();
   expect_true(fill_reads.exists(longint'(l)) && fill_reads[longint'(l)] == 1,
               $sformatf("two misses of one line made %0d reads", fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0));
 
-  // All 16 MSHRs busy, and a load that finds none free replays
+  // In smt2 one hart alone takes at most 14 MSHRs, and a store of the other hart that misses
+  // beside them takes one of the two left and completes without waiting for a fill
+  if (NUM_HARTS == 2) begin
+    longint unsigned t0;
+    set_latency(300, 300);
+    mshr_peak = 0;
+    for (int i = 0; i < 16; i++) begin
+      ld_req_t r;
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {spare(10 + i / 6, 31 + i % 6), 6'h00};
+      dir_ld_q.push_back(r);
+    end
+    tick(60);
+    expect_true(mshr_peak == 14, $sformatf("MSHRs of one hart peaked at %0d, expected 14", mshr_peak));
+    t0 = cyc;
+    do_store(1, {spare(0, 53), 6'h08}, 8'hFF, 64'h5151_0000_5151_0001);
+    expect_true(cyc - t0 < 60, $sformatf("store miss of hart 1 took %0d cycles beside 14 reads of hart 0", cyc - t0));
+    wait_quiet("MSHR share");
+    expect_true(mshr_peak == 15, $sformatf("MSHRs in use peaked at %0d, expected 15", mshr_peak));
+  end
+
+  // All 16 MSHRs busy, and a load that finds none free replays. In smt2 the last two are
+  // loads of hart 1, as hart 0 leaves them for hart 1's share.
   set_latency(300, 300);
   mshr_peak = 0;
   for (int i = 0; i < 18; i++) begin
     ld_req_t r;
-    r.hart = 0;
+    r.hart = (NUM_HARTS == 2 && i >= 14) ? 1'b1 : 1'b0;
     r.size = 2'd3;
     r.addr = {spare(1 + i / 6, 31 + i % 6), 6'h00};
     dir_ld_q.push_back(r);

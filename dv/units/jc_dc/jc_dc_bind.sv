@@ -71,5 +71,12 @@ bind jc_dc jc_dc_checker #(
     .mp2_drain_write(|wr_banks && (u_mpipe.mp2_op == 3'd6)),
     .mp2_set        (u_mpipe.mp2_set),
     .mp2_way        (u_mpipe.mp2_way),
+    .mshr_free      (u_mshr.free_count),
+    .mshr_held      (u_mshr.held),
+    .mshr_guard     (u_mshr.guard),
+    .rpt_drain_done (rpt_valid && (rpt_op == 3'd6) && (rpt_outcome != 3'd1)),
+    .mp_cross_pair  (u_mpipe.mp2_v && (u_mpipe.mp2_op == 3'd6) && u_mpipe.mp2_hit && !u_mpipe.mp2_cancel &&
+                     u_mpipe.mp1_v && (u_mpipe.mp1_op == 3'd6) && u_mpipe.mp1_miss_mshr && !u_mpipe.mp1_cancel &&
+                     (u_mpipe.mp1_hart != u_mpipe.mp2_hart)),
     .*
 );

@@ -50,7 +50,7 @@ module jc_dc_scoreboard #(
 
     // Stores and line events
     input logic dr_valid_i,
-    input logic dr_ready_i,
+    input logic [NUM_HARTS-1:0] dr_ready_i,
     input logic dr_hart_i,
     input logic [4:0] dr_sq_idx_i,
     input logic [39:0] dr_paddr_i,
@@ -133,6 +133,7 @@ module jc_dc_scoreboard #(
     input logic inj_double_i,
     input logic [2:0] inj_target_i,
     input logic [4:0] mshr_busy_i,
+    input logic [NUM_HARTS-1:0] mshr_kept_i,
     input logic [4:0] pf_busy_i,
     input logic [4:0] pf_cap_i,
 
@@ -347,6 +348,7 @@ module jc_dc_scoreboard #(
     bit uns;
     bit ra;
     bit ra_hart;
+    bit ra_da;
     logic [7:0] fwd_mask;
     logic [63:0] fwd_data;
     bit fwd_stall;
@@ -490,8 +492,11 @@ module jc_dc_scoreboard #(
     logic [39:0] addr;
     logic [7:0] mask;
     logic [63:0] data;
+    longint unsigned t0;
   } st_t;
-  st_t stq[$];
+  st_t stq[2][$];
+  int n_passed = 0;
+  int n_kept = 0;
 
   bit lk_busy = 1'b0;
   bit lk_wr_due = 1'b0;
@@ -548,7 +553,8 @@ module jc_dc_scoreboard #(
     base.delete();
     image.delete();
     waiters.delete();
-    stq.delete();
+    stq[0].delete();
+    stq[1].delete();
     fill_err_t.delete();
     bi_arrive_t.delete();
     bi_done_t.delete();
@@ -802,6 +808,9 @@ module jc_dc_scoreboard #(
     end
     if (mshr_busy_i > 5'd16 || pf_busy_i > mshr_busy_i)
       fail($sformatf("MSHR counts %0d busy, %0d prefetch", mshr_busy_i, pf_busy_i));
+    // MSHRs are kept from a hart only while some are free
+    if ((|mshr_kept_i) && mshr_busy_i == 5'd16) fail("MSHRs kept from a hart while none is free");
+    if (|mshr_kept_i) n_kept++;
     // A new prefetch MSHR only while fewer than the cap are in use
     if (pf_busy_i > pf_busy_q && pf_busy_i > pf_cap_q)
       fail($sformatf("prefetch MSHRs rose to %0d over the cap of %0d", pf_busy_i, pf_cap_q));
@@ -883,7 +892,7 @@ module jc_dc_scoreboard #(
             S_ERR: begin
               longint l = longint'(r.addr[39:6]);
               n_err++;
-              if (ra_like) fail($sformatf("pipe %0d: ERR for runahead load of 0x%010h", p, r.addr));
+              if (r.ra || r.ra_da) fail($sformatf("pipe %0d: ERR for runahead load of 0x%010h", p, r.addr));
               else if (!det_lines[r.hart].exists(l) || !fill_err_t.exists(l))
                 fail($sformatf("pipe %0d: ERR for 0x%010h of hart %0d with no failed fill that a load of the hart waited on",
                                p, r.addr, r.hart));
@@ -919,6 +928,7 @@ module jc_dc_scoreboard #(
           $display("%s trace %0d: load TG pipe %0d hart %0d ra %0b active %0b", NAME, cyc, p, ld_hart_i[p], ld_ra_i[p],
                    ra_active_i[ld_hart_i[p]]);
         n.ra_hart = 1'b0;
+        n.ra_da = 1'b0;
         n.fwd_mask = '0;
         n.fwd_data = '0;
         n.fwd_stall = 1'b0;
@@ -941,6 +951,8 @@ module jc_dc_scoreboard #(
           if (ra_active_i[stage[p][s].hart] || ra_enter_i[stage[p][s].hart]) stage[p][s].ra_hart = 1'b1;
           // A load whose hart is in runahead or enters it in DA, where a miss allocates, is a runahead load
           if (s == 1 && stage[p][s].ra_hart) ra_touch_t[longint'(stage[p][s].addr[39:6])] = cyc;
+          // Only the DA cycle decides whether an error mark ends the load ERR
+          if (s == 1 && (ra_active_i[stage[p][s].hart] || ra_enter_i[stage[p][s].hart])) stage[p][s].ra_da = 1'b1;
           stage[p][s].mask = resolve(stage[p][s].mask);
         end
     end
@@ -986,16 +998,21 @@ module jc_dc_scoreboard #(
       end else if (waiters[key].t_gone + 2 < cyc) waiters.delete(key);
   endtask
 
-  // Committed stores: performed in order, visible from the cycle after their write
+  // Committed stores: performed in order per hart, visible from the cycle after their write
   task automatic observe_stores();
     if (dr_done_valid_i) begin
-      if (stq.size() == 0) fail("store done with no store handed over");
+      int h = -1;
+      for (int k = 0; k < NUM_HARTS; k++)
+        if (h < 0 && stq[k].size() != 0 && stq[k][0].sq == dr_done_sq_idx_i) h = k;
+      if (stq[0].size() == 0 && stq[1].size() == 0) fail("store done with no store handed over");
+      else if (h < 0)
+        fail($sformatf("store done for SQ %0d, which is the oldest store of neither hart", dr_done_sq_idx_i));
       else begin
-        st_t s = stq.pop_front();
+        st_t s = stq[h].pop_front();
+        // Count stores that passed an older store of the other hart
+        if (NUM_HARTS == 2 && stq[1-h].size() != 0 && stq[1-h][0].t0 < s.t0) n_passed++;
         if (longint'(s.addr[39:6]) == trace_line)
           $display("%s trace %0d: store of hart %0d at %010h mask %02h data %016h done", NAME, cyc, s.hart, s.addr, s.mask, s.data);
-        if (dr_done_sq_idx_i != s.sq)
-          fail($sformatf("store done for SQ %0d, the oldest handed over is SQ %0d", dr_done_sq_idx_i, s.sq));
         for (int i = 0; i < 8; i++)
           if (s.mask[i]) add_write(longint'({s.addr[39:3], 3'd0}) + i, s.data[8*i+:8], cyc - 1, cyc, int'(s.hart));
         for (int h = 0; h < NUM_HARTS; h++) if (h != s.hart) disturb(h, s.addr[39:6]);
@@ -1003,14 +1020,15 @@ module jc_dc_scoreboard #(
         pass();
       end
     end
-    if (dr_valid_i && dr_ready_i) begin
+    if (dr_valid_i && dr_ready_i[dr_hart_i]) begin
       st_t s;
+      s.t0 = cyc;
       s.hart = dr_hart_i;
       s.sq = dr_sq_idx_i;
       s.addr = dr_paddr_i;
       s.mask = dr_mask_i;
       s.data = dr_data_i;
-      stq.push_back(s);
+      stq[dr_hart_i].push_back(s);
     end
   endtask
 
@@ -1216,7 +1234,8 @@ module jc_dc_scoreboard #(
     foreach (waiters[key]) if (waiters[key].t_gone == FAR) lost++;
     if (lost != 0) fail($sformatf("%0d waiting loads never served", lost));
     else pass();
-    if (stq.size() != 0) fail($sformatf("%0d stores never performed", stq.size()));
+    if (stq[0].size() + stq[1].size() != 0)
+      fail($sformatf("%0d stores never performed", stq[0].size() + stq[1].size()));
     if (walk_busy[0] || walk_busy[1]) fail("a walk never answered");
     foreach (hist[a]) begin
       bit known;
@@ -1235,6 +1254,8 @@ module jc_dc_scoreboard #(
              NAME, n_stores, n_locked, n_sc_ok, n_walks, n_fills, n_wb, n_bi, n_cleans);
     $display("%s scoreboard: %0d reads requested after a demand load joined their MSHR", NAME, n_demand_reads);
     $display("%s scoreboard: %0d loads shown as a hit in LW", NAME, n_lw_hit);
+    $display("%s scoreboard: %0d stores performed before an older store of the other hart, %0d cycles with free MSHRs kept from a hart",
+             NAME, n_passed, n_kept);
     $display("%s scoreboard: %0d unmarked loads marked by a later line event", NAME, n_unmarked_cover);
     if (n_lw_hit == 0) fail("no load was shown as a hit in LW");
     $display("%s scoreboard: %0d bytes undecided, %0d bytes differ at the end, %0d checks, %0d failed",
