@@ -20,9 +20,11 @@ module jc_lsu_checker #(
     input logic [24*24-1:0] sq_old,
     input logic [23:0] sq_hart,
     input logic dr_valid_o,
-    input logic dr_ready_i,
+    input logic [NUM_HARTS-1:0] dr_ready_i,
     input logic [4:0] dr_sq_idx_o,
     input logic [0:0] dr_hart_o,
+    input logic [NUM_HARTS-1:0] dr_staged,
+    input logic [NUM_HARTS*5-1:0] dr_staged_idx,
     input logic io_wr_req_valid_o,
     input logic io_wr_req_ready_i,
     input logic [NUM_HARTS-1:0] ra_active_i,
@@ -109,8 +111,25 @@ module jc_lsu_checker #(
       dr_sq_idx_o, sq_v, sq_sent, sq_old
   ));
   a_drain_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_valid_o && !dr_ready_i |=> dr_valid_o && $stable(dr_sq_idx_o) && $stable(dr_hart_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_valid_o && !dr_ready_i[dr_hart_o] |=> dr_valid_o);
+
+  // Each hart's staged store stays until taken, and a hart that jc_dc would take is not kept
+  // waiting behind the other hart's store
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_stage
+    a_stage_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_staged[h] && !(dr_valid_o && dr_ready_i[h] && dr_hart_o == h) |=>
+        dr_staged[h] && $stable(dr_staged_idx[h*5+:5]));
+    a_stage_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_valid_o && dr_hart_o == h |-> dr_staged[h] && dr_sq_idx_o == dr_staged_idx[h*5+:5]);
+    a_stage_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_staged[h] && dr_ready_i[h] |-> dr_valid_o && dr_ready_i[dr_hart_o]);
+    c_stage_pass :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      NUM_HARTS == 2 && dr_staged[h] && !dr_ready_i[h] && dr_valid_o && dr_hart_o != h && dr_ready_i[dr_hart_o]);
+  end
   a_iow_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     io_wr_req_valid_o && !io_wr_req_ready_i |=> io_wr_req_valid_o);
@@ -136,7 +155,8 @@ endmodule
 // Store queue drain in program order, the concurrent form of the store queue proof
 module jc_lsu_sq_checker #(
     parameter int N = 24,
-    parameter int LANES = 4
+    parameter int LANES = 4,
+    parameter int NUM_HARTS = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -148,12 +168,13 @@ module jc_lsu_sq_checker #(
     input logic [N-1:0] sq_cm,
     input logic [N-1:0] sq_atom,
     input logic [N*N-1:0] sq_old,
-    input logic d_stage,
-    input logic [4:0] d_idx,
+    input logic [NUM_HARTS-1:0] d_stage,
+    input logic [NUM_HARTS*5-1:0] d_idx,
     input logic i_stage,
     input logic [4:0] i_idx,
     input logic dr_valid_o,
-    input logic dr_ready_i,
+    input logic [NUM_HARTS-1:0] dr_ready_i,
+    input logic [0:0] dr_hart_o,
     input logic [4:0] dr_sq_idx_o,
     input logic io_wr_req_valid_o,
     input logic io_wr_req_ready_i,
@@ -190,14 +211,19 @@ module jc_lsu_sq_checker #(
   logic [N-1:0] sent_q;
   logic d_go;
   logic i_go;
-  assign d_go = dr_valid_o && dr_ready_i;
+  logic [N-1:0] d_staged_now;
+  assign d_go = dr_valid_o && dr_ready_i[dr_hart_o];
   assign i_go = io_wr_req_valid_o && io_wr_req_ready_i;
+  always_comb begin
+    d_staged_now = '0;
+    for (int h = 0; h < NUM_HARTS; h++) if (d_stage[h]) d_staged_now[d_idx[h*5+:5]] = 1'b1;
+  end
   always_ff @(posedge clk_i or negedge rst_ni)
     if (!rst_ni) begin
       staged_q <= '0;
       sent_q   <= '0;
     end else begin
-      staged_q <= (staged_q & ~al_any) | (d_stage ? N'(1) << d_idx : '0) | (i_stage ? N'(1) << i_idx : '0);
+      staged_q <= (staged_q & ~al_any) | d_staged_now | (i_stage ? N'(1) << i_idx : '0);
       sent_q <= (sent_q & ~al_any) | (d_go ? N'(1) << dr_sq_idx_o : '0) | (i_go ? N'(1) << io_idx : '0);
     end
 
@@ -214,16 +240,19 @@ module jc_lsu_sq_checker #(
     NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) PROP) \
     else $error("jc_lsu_sq_checker: %s", MSG);
 
-  `JC_SQ_ASSERT(a_stage_order, d_stage |-> !older_unstaged[d_idx],
-                $sformatf("SQ entry %0d staged before an older store of its hart", d_idx))
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_hart
+    `JC_SQ_ASSERT(a_stage_order, d_stage[h] |-> !older_unstaged[d_idx[h*5+:5]],
+                  $sformatf("SQ entry %0d staged before an older store of its hart", d_idx[h*5+:5]))
+    `JC_SQ_ASSERT(a_stage_once, d_stage[h] |-> !staged_q[d_idx[h*5+:5]] && sq_v[d_idx[h*5+:5]] &&
+                  sq_cm[d_idx[h*5+:5]] && !sq_atom[d_idx[h*5+:5]] && sq_hart[d_idx[h*5+:5]] == h,
+                  $sformatf("SQ entry %0d staged twice, uncommitted or for the other hart", d_idx[h*5+:5]))
+  end
   `JC_SQ_ASSERT(a_stage_order_io, i_stage |-> !older_unstaged[i_idx],
                 $sformatf("I/O store of SQ entry %0d staged before an older store of its hart", i_idx))
   `JC_SQ_ASSERT(a_send_order, d_go |-> !older_unsent[dr_sq_idx_o],
                 $sformatf("SQ entry %0d drained before an older store of its hart", dr_sq_idx_o))
   `JC_SQ_ASSERT(a_send_order_io, i_go |-> !older_unsent[io_idx],
                 $sformatf("I/O store of SQ entry %0d written before an older store of its hart", io_idx))
-  `JC_SQ_ASSERT(a_stage_once, d_stage |-> !staged_q[d_idx] && sq_v[d_idx] && sq_cm[d_idx] && !sq_atom[d_idx],
-                $sformatf("SQ entry %0d staged twice or uncommitted", d_idx))
   `JC_SQ_ASSERT(a_stage_once_io, i_stage |-> !staged_q[i_idx] && sq_v[i_idx] && sq_cm[i_idx] && !sq_atom[i_idx],
                 $sformatf("I/O store of SQ entry %0d staged twice or uncommitted", i_idx))
   `JC_SQ_ASSERT(a_send_once, d_go |-> !sent_q[dr_sq_idx_o], $sformatf("SQ entry %0d drained twice", dr_sq_idx_o))

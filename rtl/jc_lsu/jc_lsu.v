@@ -304,7 +304,7 @@ module jc_lsu #(
 
   // Store drain port of jc_dc
   output wire dr_valid_o;
-  input wire dr_ready_i;
+  input wire [NH-1:0] dr_ready_i;
   output wire [HART_W-1:0] dr_hart_o;
   output wire [SQ_IDX_W-1:0] dr_sq_idx_o;
   output wire [GRAN_W-1:0] dr_paddr_o;

@@ -124,7 +124,7 @@ module jc_lsu_sq_formal (
   input logic [N-1:0] cm_free_i;
   input logic [COMMIT_W-1:0] lk_valid_i;
   input logic [COMMIT_W*W-1:0] lk_idx_i;
-  input logic dr_ready_i;
+  input logic [NH-1:0] dr_ready_i;
   input logic dr_done_valid_i;
   input logic [SQ_IDX_W-1:0] dr_done_sq_idx_i;
   input logic io_wr_req_ready_i;
@@ -378,18 +378,18 @@ module jc_lsu_sq_formal (
     if (io_wr_rsp_valid_i) assume (io_wait_q[io_wr_rsp_hart_i] != 4'd0);
   end
 
-  // Drain events
-  logic d_stage;
+  // Drain events, with one cached stage per hart
+  logic [NH-1:0] d_stage;
   logic i_stage;
-  logic [W-1:0] d_idx;
+  logic [NH*W-1:0] d_idx;
   logic [W-1:0] i_idx;
   logic d_go;
   logic i_go;
-  assign d_stage = u_drain.d_free && u_drain.d_found;
+  assign d_stage = u_drain.d_load;
   assign i_stage = u_drain.i_free && u_drain.i_found;
-  assign d_idx = u_drain.d_idx;
+  assign d_idx = u_drain.c_idx;
   assign i_idx = u_drain.i_idx;
-  assign d_go = dr_valid_o && dr_ready_i;
+  assign d_go = dr_valid_o && dr_ready_i[dr_hart_o];
   assign i_go = io_wr_req_valid_o && io_wr_req_ready_i;
 
   // Entries staged and handed over since their allocation
@@ -406,7 +406,7 @@ module jc_lsu_sq_formal (
           staged_q[i] <= 1'b0;
           sent_q[i] <= 1'b0;
         end
-        if (d_stage && d_idx == i) staged_q[i] <= 1'b1;
+        for (int h = 0; h < NH; h++) if (d_stage[h] && d_idx[h*W+:W] == i) staged_q[i] <= 1'b1;
         if (i_stage && i_idx == i) staged_q[i] <= 1'b1;
         if (d_go && dr_sq_idx_o == i) begin
           sent_q[i] <= 1'b1;
@@ -444,12 +444,13 @@ module jc_lsu_sq_formal (
       for (int i = 0; i < N; i++) begin
         // Stores leave in program order: none is staged or handed over while an older
         // store of its hart is still waiting in the queue
-        if (d_stage && d_idx == i) assert ((ref_old[i] & v_o & ~staged_q) == '0);
+        for (int h = 0; h < NH; h++) if (d_stage[h] && d_idx[h*W+:W] == i) assert ((ref_old[i] & v_o & ~staged_q) == '0);
         if (i_stage && i_idx == i) assert ((ref_old[i] & v_o & ~staged_q) == '0);
         if (d_go && dr_sq_idx_o == i) assert ((ref_old[i] & v_o & ~sent_q) == '0);
         if (i_go && u_drain.iq_idx_q == i) assert ((ref_old[i] & v_o & ~sent_q) == '0);
         // Each store is staged and handed over once, and only when committed
-        if (d_stage && d_idx == i) assert (!staged_q[i] && v_o[i] && cm_q[i] && !atom_o[i]);
+        for (int h = 0; h < NH; h++)
+          if (d_stage[h] && d_idx[h*W+:W] == i) assert (!staged_q[i] && v_o[i] && cm_q[i] && !atom_o[i] && hart_o[i] == h);
         if (i_stage && i_idx == i) assert (!staged_q[i] && v_o[i] && cm_q[i] && !atom_o[i]);
         if (d_go && dr_sq_idx_o == i) assert (!sent_q[i] && staged_q[i]);
         if (i_go && u_drain.iq_idx_q == i) assert (!sent_q[i] && staged_q[i]);
@@ -486,9 +487,16 @@ module jc_lsu_sq_formal (
       if (io_wr_req_valid_o) assert (staged_q[u_drain.iq_idx_q] && !sent_q[u_drain.iq_idx_q] && u_drain.iq_idx_q < N &&
                                      v_o[u_drain.iq_idx_q]);
       for (int h = 0; h < NH; h++) assert (io_wait_q[h] == u_drain.ioc_q[h*4+:4]);
-      assert (!(dr_valid_o && io_wr_req_valid_o && dr_sq_idx_o == u_drain.iq_idx_q));
       // A hart has at most one staged store not yet taken, so the channels keep its order
-      assert (!(dr_valid_o && io_wr_req_valid_o && dr_hart_o == io_wr_req_hart_o));
+      for (int h = 0; h < NH; h++) begin
+        if (u_drain.dq_v_q[h]) begin
+          assert (staged_q[u_drain.dq_idx_q[h*W+:W]] && !sent_q[u_drain.dq_idx_q[h*W+:W]] &&
+                  u_drain.dq_idx_q[h*W+:W] < N && v_o[u_drain.dq_idx_q[h*W+:W]]);
+          assert (hart_o[u_drain.dq_idx_q[h*W+:W]] == h);
+          assert (!(io_wr_req_valid_o && io_wr_req_hart_o == h));
+        end
+      end
+      if (dr_valid_o) assert (u_drain.dq_v_q[dr_hart_o] && dr_sq_idx_o == u_drain.dq_idx_q[dr_hart_o*W+:W]);
       if (dr_valid_o) assert (dr_hart_o == hart_o[dr_sq_idx_o]);
       if (io_wr_req_valid_o) assert (io_wr_req_hart_o == hart_o[u_drain.iq_idx_q]);
     end

@@ -23,6 +23,8 @@ bind jc_lsu jc_lsu_checker #(
     .dr_ready_i       (dr_ready_i),
     .dr_sq_idx_o      (dr_sq_idx_o),
     .dr_hart_o        (dr_hart_o),
+    .dr_staged        (u_drain.dq_v_q),
+    .dr_staged_idx    (u_drain.dq_idx_q),
     .io_wr_req_valid_o(io_wr_req_valid_o),
     .io_wr_req_ready_i(io_wr_req_ready_i),
     .ra_active_i      (ra_active_i),

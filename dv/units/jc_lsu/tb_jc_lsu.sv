@@ -94,7 +94,9 @@ module tb_jc_lsu #(
   logic [63:0] fl_data_i;
   logic [1:0] lev_valid_i, lev_kind_i, lev_hart_i;
   logic [2*34-1:0] lev_line_i;
-  logic dr_valid_o, dr_ready_i, dr_done_valid_i;
+  logic dr_valid_o, dr_done_valid_i;
+  logic [NH-1:0] dr_ready_i;
+  int dr_stall[NH];
   logic [0:0] dr_hart_o;
   logic [4:0] dr_sq_idx_o, dr_done_sq_idx_i;
   logic [36:0] dr_paddr_o;
@@ -170,6 +172,7 @@ module tb_jc_lsu #(
       n_io_ld,
       n_io_st,
       n_drain,
+      n_drain_pass,
       n_ra,
       n_rac_hit,
       n_ra_wake,
@@ -1286,7 +1289,12 @@ module tb_jc_lsu #(
       if (lk.kind == 0) lk.v = 0;
     end
     // Readies
-    dr_ready_i = ($urandom_range(0, 9) < 7);
+    // Each hart's drain queue in jc_dc fills up now and then for a while
+    for (int h = 0; h < NH; h++) begin
+      if (dr_stall[h] > 0) dr_stall[h]--;
+      else if ($urandom_range(0, 999) < 4) dr_stall[h] = $urandom_range(20, 120);
+      dr_ready_i[h] = dr_stall[h] == 0 && ($urandom_range(0, 9) < 7);
+    end
     io_wr_req_ready_i = ($urandom_range(0, 9) < 6);
     io_rd_req_ready_i = !iord.v && ($urandom_range(0, 9) < 6);
     lk_req_ready_i = !lk.v && ($urandom_range(0, 9) < 6);
@@ -1773,9 +1781,10 @@ module tb_jc_lsu #(
       end
     end
     // Drain handshake: the oldest unsent committed store of its hart
-    if (dr_valid_o && dr_ready_i) begin
+    if (dr_valid_o && dr_ready_i[dr_hart_o]) begin
       int h = dr_hart_o;
       int j = -1;
+      if (NH == 2 && dr_stall[1-h] > 0) n_drain_pass++;
       foreach (cst[h][i]) if (!cst[h][i].sent && j < 0) j = i;
       check(
           j >= 0 && !cst[h][j].io && (cst[h][j].addr >> 3) == 64'(dr_paddr_o) && cst[h][j].m == dr_mask_o &&
@@ -2083,7 +2092,8 @@ module tb_jc_lsu #(
     hold_ack_i = '0;
     dr_fill_wait_i = '0;
     ra_active_i = '0;
-    dr_ready_i = 0;
+    dr_ready_i = '0;
+    for (int h = 0; h < NH; h++) dr_stall[h] = 0;
     io_wr_req_ready_i = 0;
     io_rd_req_ready_i = 0;
     lk_req_ready_i = 0;
@@ -2173,7 +2183,7 @@ module tb_jc_lsu #(
           n_fill > 0 && n_noinst > 0 && n_pfault > 0 && n_twait > 0 && n_cancel > 0 && n_ra > 0 && n_mark > 0 &&
           n_sc_ok > 0 && n_late > 0 && n_err_mark > 0 && n_src_inv > 0 && n_fwd_must > 0 && n_ord_newer > 0 && n_mark_owed > 0 &&
           n_fwd_size[0] > 0 && n_fwd_size[1] > 0 && n_fwd_size[2] > 0 && n_fwd_size[3] > 0 &&
-          n_shared > 0 && n_ra_wake > 0 && n_head_exempt > 0,
+          n_shared > 0 && n_ra_wake > 0 && n_head_exempt > 0 && (NH == 1 || n_drain_pass > 0),
         "every scenario occurred");
     $display(
         "tb_jc_lsu: loads %0d stores %0d full forwards %0d (B %0d H %0d W %0d D %0d) forward stalls %0d",
@@ -2194,6 +2204,7 @@ module tb_jc_lsu #(
         "tb_jc_lsu: runahead periods %0d, runahead loads that missed an older store %0d, shared loads %0d",
         n_ra, n_rac_hit, n_shared);
     $display("tb_jc_lsu: runahead loads that kept their wakeup %0d", n_ra_wake);
+    $display("tb_jc_lsu: drains while the other hart's drain queue was full %0d", n_drain_pass);
     $display("tb_jc_lsu: runahead loads owed a store that left the SQ one or two cycles before TG %0d",
              n_rac_near);
     $display("tb_jc_lsu: data errors after a promised outcome %0d, INV-source micro-ops %0d", n_late, n_src_inv);
