@@ -22,6 +22,7 @@ module jc_ra_checker #(
     input logic flush_ra_exit_i,
     input logic [CAP_W-1:0] smt_pf_cap_i,
     input logic [CAP_W-1:0] pf_busy_i,
+    input logic [NUM_HARTS-1:0] mshr_kept_i,
     input logic [COMMIT_N-1:0] cm_valid_i,
     input logic [COMMIT_N*HART_W-1:0] cm_hart_i,
     input logic [COMMIT_N-1:0] cm_ra_i,
@@ -53,7 +54,7 @@ module jc_ra_checker #(
   logic [NUM_HARTS-1:0] active_hist[HIST+1];
   logic [NUM_HARTS-1:0] exit_d1;
   logic [NUM_HARTS*PC_W-1:0] exit_pc_d1;
-  logic capped_d1;
+  logic [NUM_HARTS-1:0] capped_d1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,14 +62,14 @@ module jc_ra_checker #(
       for (int d = 1; d <= HIST; d++) active_hist[d] <= '0;
       exit_d1 <= '0;
       exit_pc_d1 <= '0;
-      capped_d1 <= 1'b0;
+      capped_d1 <= '0;
     end else begin
       if (since_reset < 1000) since_reset <= since_reset + 1;
       active_hist[1] <= ra_active_o;
       for (int d = 2; d <= HIST; d++) active_hist[d] <= active_hist[d-1];
       exit_d1 <= ra_exit_o;
       exit_pc_d1 <= ra_exit_pc_o;
-      capped_d1 <= (pf_busy_i >= smt_pf_cap_i);
+      capped_d1 <= {NUM_HARTS{pf_busy_i >= smt_pf_cap_i}} | mshr_kept_i;
     end
   end
 
@@ -161,7 +162,7 @@ module jc_ra_checker #(
     // Fetch stop and yield belong to a period
     a_stop_at_cap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fetch_stop_o[h] == (ra_active_o[h] && capped_d1));
+        fetch_stop_o[h] == (ra_active_o[h] && capped_d1[h]));
     a_yield_in_period :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hart_yield_o[h] |-> ra_active_o[h]);
 

@@ -37,6 +37,7 @@ module jc_ra (
     dc_fill_last_i,
     dc_fill_err_i,
     mshr_busy_i,
+    mshr_kept_i,
     pf_busy_i,
     pf_issued_i,
     pf_dropped_i,
@@ -113,6 +114,7 @@ module jc_ra (
   input wire fill_valid_i;
   input wire [MSHR_IDX_W-1:0] fill_mshr_i;
   input wire [RA_CAP_W-1:0] mshr_busy_i;
+  input wire [H-1:0] mshr_kept_i;
 
   // L1D fill beats from jc_biu, for the error of the last beat
   input wire dc_fill_valid_i;
@@ -200,9 +202,10 @@ module jc_ra (
     end
   end
 
-  // Room for a prefetch, and the cap that stops fetch
-  wire pf_room = (mshr_busy_i < RA_MSHR_ALL) && (pf_busy_i < smt_pf_cap_i);
-  wire pf_capped = (pf_busy_i >= smt_pf_cap_i);
+  // Room for a prefetch of each hart, and the cap that stops its fetch. MSHRs that jc_dc keeps
+  // for the other hart's share, or for a store or locked read of the hart, leave no room.
+  wire [H-1:0] pf_room = {H{(mshr_busy_i < RA_MSHR_ALL) && (pf_busy_i < smt_pf_cap_i)}} & ~mshr_kept_i;
+  wire [H-1:0] pf_capped = {H{pf_busy_i >= smt_pf_cap_i}} | mshr_kept_i;
 
   // Yield window of RA_YIELD cycles, whose first cycle does not yield
   reg [RA_YIELD_W-1:0] yield_pos_q;
@@ -259,8 +262,8 @@ module jc_ra (
           .fill_mshr_i    (fill_mshr_i),
           .fill_err_i     (fill_err_q),
           .pf_issued_i    (pf_issued_i[g*RA_PF_EVT_W+:RA_PF_EVT_W]),
-          .pf_room_i      (pf_room),
-          .pf_capped_i    (pf_capped),
+          .pf_room_i      (pf_room[g]),
+          .pf_capped_i    (pf_capped[g]),
           .yield_slot_i   (yield_slot),
           .dec_set_o      (dec_set[g]),
           .dec_lq_o       (dec_lq[g*LQ_IDX_W+:LQ_IDX_W]),

@@ -12,6 +12,7 @@ bind jc_ra_harness jc_ra_checker #(
     .flush_ra_exit_i     (flush_ra_exit_i),
     .smt_pf_cap_i        (smt_pf_cap_i),
     .pf_busy_i           (pf_busy_i),
+    .mshr_kept_i         (mshr_kept_i),
     .cm_valid_i          (cm_valid_i),
     .cm_hart_i           (cm_hart_i),
     .cm_ra_i             (cm_ra_i),

@@ -89,6 +89,8 @@ module jc_ra_harness #(
   logic [MSHR_IDX_W-1:0] fill_mshr_i;
   logic dc_fill_valid_i, dc_fill_last_i, dc_fill_err_i;
   logic [CAP_W-1:0] mshr_busy_i, pf_busy_i;
+  logic [H-1:0] mshr_kept_i;
+  int kept_left[H];
   logic [H*EVT_W-1:0] pf_issued_i, pf_dropped_i;
   wire [H-1:0] ra_enter_o, ra_active_o, ra_exit_o, ra_dst_valid_o, ra_dst_fp_o;
   wire [H*PREG_W-1:0] ra_dst_preg_o;
@@ -147,6 +149,7 @@ module jc_ra_harness #(
       .dc_fill_last_i      (dc_fill_last_i),
       .dc_fill_err_i       (dc_fill_err_i),
       .mshr_busy_i         (mshr_busy_i),
+      .mshr_kept_i         (mshr_kept_i),
       .pf_busy_i           (pf_busy_i),
       .pf_issued_i         (pf_issued_i),
       .pf_dropped_i        (pf_dropped_i),
@@ -193,6 +196,16 @@ module jc_ra_harness #(
     fstate = fstate ^ (fstate >> 7);
     fstate = fstate ^ (fstate << 17);
     return (fstate[42:11] % 1000) < 32'(permille);
+  endfunction
+
+  // A third generator for MSHRs kept from a hart
+  longint unsigned kstate;
+
+  function automatic int kchance_len(int permille, int n);
+    kstate = kstate ^ (kstate << 13);
+    kstate = kstate ^ (kstate >> 7);
+    kstate = kstate ^ (kstate << 17);
+    return ((kstate[42:11] % 1000) < 32'(permille)) ? 1 + int'(kstate[63:44] % 32'(n)) : 0;
   endfunction
 
   // Probability in tenths of a percent
@@ -244,7 +257,9 @@ module jc_ra_harness #(
   localparam int CV_OVL_LATE = 32;
   localparam int CV_BLK_REALLOC = 33;
   localparam int CV_BLK_FILL_IRQ = 34;
-  localparam int CV_N = 35;
+  localparam int CV_KEPT_STOP = 35;
+  localparam int CV_USE_KEPT = 36;
+  localparam int CV_N = 37;
   int seen[CV_N];
   string seen_name[CV_N];
   int seen_need[CV_N];
@@ -367,7 +382,7 @@ module jc_ra_harness #(
   int ms_mode[H];
   int pr_blk[H], pr_idx[H], pr_ret[H];
   longint pr_pc[H];
-  bit pr_pf[H], pr_room[H];
+  bit pr_pf[H], pr_room[H], pr_kept[H];
   bit ov_mark[H][MSHR_N];
   bit ov_pf[H][MSHR_N];
   int ut_ctr[H][64], ut_blk[H][64];
@@ -647,13 +662,17 @@ module jc_ra_harness #(
           pr_ret[h] = 0;
           pr_pf[h] = 0;
           pr_room[h] = 0;
+          pr_kept[h] = 0;
         end
       end else begin
         bit blk_fill;
         bit marked;
         pr_ret[h] = sat(pr_ret[h] + lanes_of(h, 1));
         if (pfi(h) != 0) pr_pf[h] = 1;
-        if (ms_mode[h] == 1 && mshr_busy_i < 16 && pf_busy_i < smt_pf_cap_i) pr_room[h] = 1;
+        if (ms_mode[h] == 1 && mshr_busy_i < 16 && pf_busy_i < smt_pf_cap_i) begin
+          if (mshr_kept_i[h]) pr_kept[h] = 1;
+          else pr_room[h] = 1;
+        end
         blk_fill = fill_valid_i && int'(fill_mshr_i) == pr_blk[h];
         if (ms_mode[h] == 1) begin
           bit cause;
@@ -695,12 +714,14 @@ module jc_ra_harness #(
             seen[CV_USE_DOWN]++;
           end else begin
             seen[CV_USE_NO_ROOM]++;
+            if (pr_kept[h]) seen[CV_USE_KEPT]++;
           end
         end
       end
       if (mode_next != 0 && ms_mode[h] == 0) ra_since[h] = cyc + 1;
       ms_mode[h] = mode_next;
-      x_stop[h]  = (mode_next != 0) && (pf_busy_i >= smt_pf_cap_i);
+      x_stop[h]  = (mode_next != 0) && (pf_busy_i >= smt_pf_cap_i || mshr_kept_i[h]);
+      if (x_stop[h] && pf_busy_i < smt_pf_cap_i) seen[CV_KEPT_STOP]++;
       x_yield[h] = (mode_next != 0) && (ypos_next != 0);
     end
     ypos = ypos_next;
@@ -1020,6 +1041,12 @@ module jc_ra_harness #(
       end
       mshr_busy_i = CAP_W'(busy);
       pf_busy_i   = CAP_W'(pfb);
+      // Keep free MSHRs from a hart now and then, as jc_dc does for the other hart's share
+      for (int h = 0; h < H; h++) begin
+        if (kept_left[h] > 0) kept_left[h]--;
+        else if (H == 2) kept_left[h] = kchance_len(4, 300);
+        mshr_kept_i[h] = (H == 2) && kept_left[h] > 0 && busy < MSHR_N && !(kept_left[1-h] > 0);
+      end
     end
     for (int h = 0; h < H; h++) begin
       pf_issued_i[h*EVT_W+:EVT_W] = EVT_W'(pf_next[h]);
@@ -1464,6 +1491,7 @@ module jc_ra_harness #(
 
   // ---------------------------------------------------------------- reset of the world
   task automatic world_reset();
+    for (int h = 0; h < H; h++) kept_left[h] = 0;
     for (int m = 0; m < MSHR_N; m++) begin
       ms_state[m] = MS_FREE;
       ms_pf[m] = 0;
@@ -1858,6 +1886,7 @@ module jc_ra_harness #(
     debug  = $test$plusargs("debug");
     rstate = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 1_000_003 ^ longint'(SEED) << 20;
     fstate = rstate ^ 64'h5851_F42D_4C95_7F2D;
+    kstate = rstate ^ 64'h2545_F491_4F6C_DD1D;
     for (int i = 0; i < CV_N; i++) begin
       seen[i] = 0;
       seen_need[i] = 1;
@@ -1897,11 +1926,15 @@ module jc_ra_harness #(
     seen_name[CV_OVL_LATE] = "decisions on a late prefetch, unmarked";
     seen_name[CV_BLK_REALLOC] = "blocking fill with its MSHR allocated again";
     seen_name[CV_BLK_FILL_IRQ] = "blocking fill with an interrupt or EN clear";
+    seen_name[CV_KEPT_STOP] = "cycles of fetch stop below the cap, MSHRs kept";
+    seen_name[CV_USE_KEPT] = "period whose only room was kept, counter kept";
     // Not driven on purpose yet, so only counted
     seen_need[CV_BLK_FILL_IRQ] = 0;
     if (H == 1) begin
       seen_need[CV_BOTH_ACTIVE] = 0;
       seen_need[CV_BOTH_FULL]   = 0;
+      seen_need[CV_KEPT_STOP]   = 0;
+      seen_need[CV_USE_KEPT]    = 0;
     end
     for (int h = 0; h < H; h++) begin
       sp_head[h] = 0;
