@@ -107,9 +107,8 @@ FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)
   $(call fiso_case,iso_irq_st,st,4,irq,$(FISO_LAT)$(comma)$(FISO_IRQ)) \
   $(call fiso_case,iso_lat_idle,idle,5,all,$(FISO_LAT))
 
-# Runs that fail, named in the known issues: single fences of hart 1 wait about as long as one
-# of hart 0's fills although hart 0 runs no fence (iso_lat_st)
-FISO_KNOWN ?= iso_lat_st
+# Runs that fail on a fault of the core, named in the known issues. None fails now.
+FISO_KNOWN ?=
 
 COVERAGE_RUNS += fence-iso-runs
 COVERAGE_DATA += $(FISO_BUILD)/smt2

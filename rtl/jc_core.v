@@ -550,7 +550,7 @@ module jc_core #(
   wire [1:0] dc_lev_kind;
   wire [2*HART_W-1:0] dc_lev_hart;
   wire [2*LINE_ADDR_W-1:0] dc_lev_line;
-  wire dc_dr_ready;
+  wire [NUM_HARTS-1:0] dc_dr_ready;
   wire dc_dr_done_valid;
   wire [SQ_IDX_W-1:0] dc_dr_done_sq_idx;
   wire [NUM_HARTS-1:0] dc_dr_fill_wait;
@@ -576,6 +576,7 @@ module jc_core #(
   wire [MSHR_N-1:0] dc_mshr_alloc;
   wire [NUM_HARTS*MSHR_N-1:0] dc_mshr_alloc_pf;
   wire [MSHR_CNT_W-1:0] dc_mshr_busy;
+  wire [NUM_HARTS-1:0] dc_mshr_kept;
   wire [MSHR_CNT_W-1:0] dc_pf_busy;
   wire [NUM_HARTS*2-1:0] dc_evt_pf_issued;
   wire [NUM_HARTS*2-1:0] dc_evt_pf_dropped;
@@ -1772,6 +1773,7 @@ module jc_core #(
       .mshr_alloc_o(dc_mshr_alloc),
       .mshr_alloc_pf_o(dc_mshr_alloc_pf),
       .mshr_busy_o(dc_mshr_busy),
+      .mshr_kept_o(dc_mshr_kept),
       .pf_busy_o(dc_pf_busy),
       .evt_pf_issued_o(dc_evt_pf_issued),
       .evt_pf_dropped_o(dc_evt_pf_dropped),
@@ -2128,6 +2130,7 @@ module jc_core #(
       .dc_fill_last_i(biu_dc_fill_last),
       .dc_fill_err_i(biu_dc_fill_err),
       .mshr_busy_i(dc_mshr_busy),
+      .mshr_kept_i(dc_mshr_kept),
       .pf_busy_i(dc_pf_busy),
       .pf_issued_i(dc_evt_pf_issued),
       .pf_dropped_i(dc_evt_pf_dropped),

@@ -105,6 +105,7 @@ bind jc_core jc_ra_inv_checker #(
     .fill_valid_i(dc_fill_valid),
     .fill_mshr_i(dc_fill_mshr),
     .mshr_busy_i(dc_mshr_busy),
+    .mshr_kept_i(dc_mshr_kept),
     .pf_busy_i(dc_pf_busy),
     .rd_req_valid_i(dc_rd_req_valid),
     .rd_req_ready_i(biu_dc_rd_req_ready),

@@ -81,7 +81,7 @@ module jc_ra_inv_checker #(
 
     // jc_lsu to jc_dc and jc_biu
     input logic dr_valid_i,
-    input logic dr_ready_i,
+    input logic [NUM_HARTS-1:0] dr_ready_i,
     input logic dr_hart_i,
     input logic [4:0] dr_sq_idx_i,
     input logic dr_done_valid_i,
@@ -113,6 +113,7 @@ module jc_ra_inv_checker #(
     input logic fill_valid_i,
     input logic [3:0] fill_mshr_i,
     input logic [4:0] mshr_busy_i,
+    input logic [NUM_HARTS-1:0] mshr_kept_i,
     input logic [4:0] pf_busy_i,
     input logic rd_req_valid_i,
     input logic rd_req_ready_i,
@@ -351,7 +352,7 @@ module jc_ra_inv_checker #(
           blk_bi[h] <= 1'b0;
           detach_reused[h] <= 1'b0;
         end
-        if (ra_active_i[h] && !cause_seen[h] && mshr_busy_i < 5'd16 && pf_busy_i < pf_cap_i)
+        if (ra_active_i[h] && !cause_seen[h] && mshr_busy_i < 5'd16 && pf_busy_i < pf_cap_i && !mshr_kept_i[h])
           free_seen[h] <= 1'b1;
         if (ra_active_i[h] && bi_valid_i && bi_line_i == mshr_line[blk_now[h]]) blk_bi[h] <= 1'b1;
         if (now_fill[h] || now_irq[h] || now_disable[h]) begin
@@ -659,7 +660,7 @@ module jc_ra_inv_checker #(
         if (cm_valid_i[l] && !cm_ra_i[l] && cm_hart_i[l] != h[0]) other_commit = 1'b1;
         if (cm_valid_i[l] && cm_ra_i[l] && cm_sq_i[l] && cm_hart_i[l] == h[0]) mine_ra_store = 1'b1;
       end
-      watch_drain[h] = ra_active_i[h] && dr_valid_i && dr_ready_i;
+      watch_drain[h] = ra_active_i[h] && dr_valid_i && dr_ready_i[dr_hart_i];
       watch_store[h] = ra_active_i[h] && mine_ra_store;
       watch_locked[h] = ra_active_i[h] && ((lk_req_valid_i && lk_req_ready_i && lk_req_hart_i != h[0]) ||
                                            mine_ds_amo);
@@ -673,7 +674,7 @@ module jc_ra_inv_checker #(
       watch_commit[h] = ra_active_i[h] && other_commit;
       watch_fence[h] = ra_active_i[h] && mine_ds_fence;
       br_late[h] = br_valid_i && br_hart_i == h[0] && br_killed[h][br_rob_id_i];
-      pf_capped[h] = ra_active_i[h] && pf_busy_i >= pf_cap_i;
+      pf_capped[h] = ra_active_i[h] && (pf_busy_i >= pf_cap_i || mshr_kept_i[h]);
       bi_resv_ra[h] = ra_active_i[h] && bi_valid_i && resv_valid[h] && bi_line_i == resv_line[h];
       irq_with_fill[h] = ra_active_i[h] && !cause_seen[h] && now_fill[h] && irq_pending_i[h];
       amo_other_resv[h] = ra_active_i[h] && mine_ds_amo && NUM_HARTS == 2 && resv_valid[NUM_HARTS-1-h];
@@ -748,7 +749,7 @@ module jc_ra_inv_checker #(
     // No memory write, locked access or I/O access of its own
     a_ra_no_drain :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dr_valid_i && dr_ready_i && dr_hart_i == h |-> sq_pend[dr_sq_idx_i] && sq_hart[dr_sq_idx_i] == h)
+        dr_valid_i && dr_ready_i[dr_hart_i] && dr_hart_i == h |-> sq_pend[dr_sq_idx_i] && sq_hart[dr_sq_idx_i] == h)
     else begin
       $error("jc_ra_inv_checker: hart %0d drained SQ entry %0d, which has no committed store", h, dr_sq_idx_i);
       jc_sva_pkg::failures++;
