@@ -314,7 +314,7 @@ module jc_dc_mshr #(
   end
 
   // Free MSHRs that a hart must leave for the other hart to hold its share
-  function [CNT_W-1:0] need_of;
+  function automatic [CNT_W-1:0] need_of;
     input [CNT_W-1:0] held_count;
     begin
       need_of = (held_count >= DC_MSHR_RSV) ? {CNT_W{1'b0}} : (DC_MSHR_RSV - held_count);
