@@ -265,7 +265,10 @@ both harts at the same moment, when it is written to the L1D.
    err_irq_o (BUS_ST_FILL). Loads of the hart still take the store's bytes from the MSHR
    before the last beat. Rules 5 to 7 wait for the same condition. A fence (rules 4 to 6)
    claims the fence sequencer that both harts share only once its own hart's stores have
-   drained, so it never waits for the fills of the other hart's stores.
+   drained. Each hart's stores drain through a queue of their own in jc_dc, and a store
+   that misses never waits for an MSHR that the other hart holds (see L1D), so the drain and
+   the fence never wait for the other hart's stores or fills, except the fill of a line that
+   the hart stores to itself.
 5. SFENCE.VMA and satp writes wait at the ROB head for the hart's stores to drain, so
    walks read the new PTEs. They then invalidate the hart's TLB and walk cache entries
    and advance the hart's translation generation. Every walk carries the generation it
@@ -316,8 +319,9 @@ the line dirty must never drop the line's data without a trace. Valid and dirty 
 the pseudo-LRU state are flops outside the tag arrays.
 
 Committed stores drain oldest first per hart as a two-cycle read, merge, encode and
-write of one 72-bit word. A fill never evicts a line between the read and the write of a
-drain into it. A committed store that misses allocates an MSHR, and its fill is installed
+write of one 72-bit word. Each hart has a 4-entry drain queue of its own, and a drain that
+retries sends back only the younger drains of its hart. A fill never evicts a line between
+the read and the write of a drain into it. A committed store that misses allocates an MSHR, and its fill is installed
 dirty with the store's bytes merged. A victim is read in one cycle into the write-back
 buffer through the SECDED corrector.
 
@@ -325,6 +329,14 @@ The 16 MSHRs merge misses to one line, so at most one L1D read of a line is in f
 Each MSHR keeps a list of waiting loads and a no-install flag that a back-invalidate
 sets when it meets the MSHR's read on the bus and the MSHR holds no committed store and no
 locked access.
+
+In smt2 each hart keeps a share of two MSHRs. A hart takes a free MSHR only if the other
+hart can still hold two afterwards, counting the ones it already holds, so a hart that
+holds fewer than two always finds one. While a committed store or an LR or AMO of a hart
+finds no MSHR that it may take, the loads, prefetches and walks of that hart take none, so
+the store or locked access gets the next one. One hart alone holds at most 14 MSHRs while
+the other holds none, so with the other hart in WFI or not started a hart of smt2 has 14
+data misses in flight, and both harts together have 16.
 
 Write-back buffer
 -----------------
@@ -420,8 +432,8 @@ first that blocks is counted:
   that every eighth blocked decision of an entry runs a period, so that the counter can
   recover. The counter resets to 2. It rises when a period started by that entry issued a
   prefetch, and falls when a period issued none although the prefetch cap and the MSHRs
-  allowed a prefetch in at least one of its cycles. A period in which no MSHR was ever
-  free leaves the counter unchanged.
+  that the hart may take (see L1D) allowed a prefetch in at least one of its cycles. A
+  period in which no MSHR was ever free for the hart leaves the counter unchanged.
 
 If the blocking fill is installed in the decision cycle, the hart does not enter.
 
@@ -453,9 +465,10 @@ and recovers as usual.
 
 A runahead load that hits the L1D, the runahead cache or an older store returns data. A
 load that finds only some of its bytes in the runahead cache, or an INV byte, returns
-INV. A load that misses allocates an MSHR as a prefetch if the prefetch cap leaves one
-and no MSHR holds the line, and returns INV without waiting. The cap keeps MSHRs free for
-demand misses, and a hart in runahead stops fetching while the cap is reached. A runahead
+INV. A load that misses allocates an MSHR as a prefetch if the prefetch cap and the
+hart's share leave one and no MSHR holds the line, and returns INV without waiting. The
+cap keeps MSHRs free for demand misses, and a hart in runahead stops fetching while the
+cap is reached or while an MSHR is free but the hart may take none. A runahead
 load that misses the DTLB waits only for a walk whose PTE reads hit the L1D. Otherwise it
 completes INV and the walk goes on.
 
@@ -503,15 +516,15 @@ snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB
 15, 15, 18 and 15 entries of the queues A, B, memory and FP, 24 of 32 LQ entries, 18 of 24
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
-default) is shared by both harts. A hart in WFI holds no resources beyond its committed
+default) is shared by both harts, and each hart keeps a share of two MSHRs (see L1D). A hart in WFI holds no resources beyond its committed
 state. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
 until it wakes, so nothing is fetched or dispatched for it in between.
 
 The issue queues select the oldest ready entry whatever its hart, and the load pipes and
 MSHRs serve loads without regard to hart, in the pipe order of the jc_dc document. A
 runahead load never waits for an MSHR and never replays for want of one. It allocates a prefetch MSHR only under the
-prefetch cap and otherwise completes INV at once, so the prefetch cap is what keeps MSHRs
-free for a hart that is not in runahead.
+prefetch cap and otherwise completes INV at once, so the prefetch cap and the share keep
+MSHRs free for a hart that is not in runahead.
 
 Errors
 ======

@@ -21,7 +21,9 @@ from a review of the store fill wait (a hart's stores count as drained only once
 has its fill), which was made after that rule was built, from the changed architecture,
 interface, jc_dc, jc_lsu and jc_rob documents. Row 51 and rows 52 to 59 come from two
 reviews made after the fence isolation changes and the error marks of failed fills were
-built, from the changed interface, architecture, jc_dc, jc_lsu and jc_ra documents. The
+built, from the changed interface, architecture, jc_dc, jc_lsu and jc_ra documents. Rows 60
+to 69 come from a review of the plan for per-hart drain queues and the MSHR share, made from
+the plan and the documents while it was being built. The
 specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
@@ -638,3 +640,74 @@ test-mem those of the memory rows.
      - Low
      - Not fixed. Listed in the known issues.
      - No test.
+   * - 60
+     - A store of hart 0 waits for a marked MSHR of its line. A store of hart 1 allocates the
+       line, a back-invalidate meets that read and waits for its install, and hart 0's
+       drain gets no main-pipe slot before the install, so the back-invalidate takes the
+       line and hart 0's store needs a third read.
+     - High
+     - Fixed in jc_dc. An MSHR of a line that a drain or locked access waits on requests its
+       install only after that access has joined it.
+     - make test-jc_dc, make test-bi-progress and make test-fence-order (bi runs) pass. No run
+       was seen to reach the case.
+   * - 61
+     - With per-hart queues a hit drain of one hart in MP2 and a miss drain of the other in MP1
+       were said to complete in one cycle.
+     - Low
+     - No fault. Every drain completes in the cycle after its MP2 cycle. The jc_dc document
+       said otherwise for misses and was corrected.
+     - a_dr_done_time and c_cross_pair in jc_dc_checker, make test-jc_dc.
+   * - 62
+     - An LR of a hart holding 14 MSHRs waits for the hart's own fills, and an AMO of the other
+       hart waits for it at the one locked path.
+     - Medium
+     - The interface sentence was limited to the drain, fences and satp writes. An LR, SC or
+       AMO can wait for one locked access of the other hart. A reserve for the locked
+       path would leave 16 busy MSHRs unreachable in runahead.
+     - No test.
+   * - 63
+     - The clearing of the wait flags of a locked read was not defined, and a flag that stays
+       set would stop the hart's loads for good.
+     - Medium
+     - No fault. Every report of the locked read other than RETRY clears them, the WAIT of its
+       allocation included. The jc_dc document now says so.
+     - make test-jc_dc, make test-smt-litmus.
+   * - 64
+     - A drain refused by the share retries every cycle and takes main-pipe slots from the
+       other hart's drains and from walks, and refused walks of one hart hold both page
+       walkers.
+     - Medium
+     - Fixed for drains: a hart's drain queue issues nothing while its store waits for an MSHR
+       that it cannot take yet. The walkers are not changed and are listed in the known
+       issues.
+     - make test-jc_dc, make test-fence-order.
+   * - 65
+     - A hart holding fewer than two MSHRs can still be refused while its store or locked
+       access waits.
+     - Low
+     - Fixed in the documents. The store or locked access itself is never refused then.
+     - a_share_writer in jc_dc_checker and formal-jc_dc.
+   * - 66
+     - A store miss of one hart can share an ARID with a read of the other hart once all 16 IDs
+       are busy.
+     - Medium
+     - The interface claim was limited. Listed in the known issues.
+     - No test.
+   * - 67
+     - st1 was said to be unchanged without a required check.
+     - Medium
+     - The st1 benches of jc_dc and jc_ra were compared before and after. jc_lsu and the
+       top level were not, which the known issues list.
+     - test-jc_dc and test-jc_ra, st1, same results before and after.
+   * - 68
+     - With the other hart in WFI or not started, one hart of smt2 has 14 data misses in
+       flight, not 16.
+     - Medium
+     - Not fixed. Stated in the architecture document and listed in the known issues.
+     - make test-jc_dc checks the 14.
+   * - 69
+     - The fetch stop, rule 4 of memory ordering, the jc_dc completion order and the jc_lsu
+       port table were worded wrongly.
+     - Low
+     - Fixed in the documents, and jc_lsu_checker checks the stage of each hart.
+     - make test-jc_lsu.

@@ -798,7 +798,8 @@ IDs and outstanding requests
 ----------------------------
 
 At most 19 reads are outstanding: 16 L1D line reads (one per MSHR), one L1I line read
-per hart and one I/O read. The core picks each ARID from all 16 values and several
+per hart and one I/O read. In smt2 one hart holds at most 14 of the 16 L1D line reads
+while the other holds none. The core picks each ARID from all 16 values and several
 outstanding reads may share one. It relies on the AXI rule that reads with the same ID
 return in the order in which they were issued. R beats of different IDs may interleave.
 Do not rely on any particular ARID assignment.
@@ -828,7 +829,12 @@ Ordering kept by the core
   core a line that the hart has written, except a line whose read failed. The store into
   such a line is dropped and reported by err_irq_o (BUS_ST_FILL). Only the hart's own
   stores count, so a read whose line holds only stores of the other hart does not hold these
-  instructions back, unless they access that line themselves.
+  instructions back, unless they access that line themselves. In smt2 a hart takes an L1D
+  MSHR only while the other hart can still hold two, so the hart's store drain and the
+  fences and satp writes above never wait for a read of the other hart, except one of a line
+  that the hart stores to itself, or one whose ARID the hart's own read shares (see IDs and
+  outstanding requests). An LR, SC or AMO can also wait for one LR, SC or AMO of the other
+  hart, which may wait for an MSHR that its own hart frees.
 * After a FENCE.I, the hart's fetches see every store that its loads could see before it,
   the other hart's included.
 
@@ -1676,7 +1682,7 @@ arrive later are added to the written value.
      - MSHRs allocated by runahead loads of the hart.
    * - PF_DROPPED
      - Runahead loads of the hart that missed and issued no prefetch because the prefetch
-       cap was reached or no MSHR was free (a miss on a line that an MSHR already holds is
+       cap was reached or no MSHR was free for the hart (a miss on a line that an MSHR already holds is
        not counted), and prefetch fills of the hart that ended with an error response.
 
 Changes while the core runs

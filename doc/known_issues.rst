@@ -46,47 +46,6 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-fence-order: iso_lat_st (smt2, seed 1, see the verification plan, Fence isolation
-  between harts), listed in FISO_KNOWN. Hart 1's fences are timed with two reads of cycle,
-  first while hart 0 waits and then while hart 0 stores to lines whose reads take 1,500 cycles.
-  The bound is 300 cycles of growth for each median and each longest wait. Every value that
-  the run checks is right. The program fails with code 0x1c04, with these figures from make
-  test-fence-order:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Fence of hart 1
-       - Median, hart 0 waiting and storing
-       - Longest, hart 0 waiting and storing
-     * - FENCE
-       - 22 and 27
-       - 128 and 51
-     * - FENCE RW,RW
-       - 23 and 24
-       - 114 and 29
-     * - FENCE.I
-       - 117 and 424
-       - 949 and 1,573
-     * - SFENCE.VMA
-       - 33 and 38
-       - 41 and 1,417
-     * - satp write
-       - 24 and 24
-       - 108 and 1,424
-
-  Hart 0 runs no fence and hart 1 has only stores that hit outstanding, yet single FENCE.I,
-  SFENCE.VMA and satp writes of hart 1 wait about as long as one of hart 0's fills, and the
-  FENCE.I median grows by 307 cycles. The cause was found in the RTL of jc_dc. The drains of
-  both harts share one queue, in order, in which a drain that retries sends every younger
-  drain back, one ready signal to jc_lsu serves both harts, and no hart has an MSHR cap, so
-  hart 0's store fills can hold all 16 MSHRs and hart 1's drain waits for one of them. A queue
-  per hart with a cap of 12 MSHRs per hart made the run pass, but a review of that change
-  after it was built showed faults in it (two drain completions due in one cycle on a
-  one-pulse port, a waiting store that other allocations can pass so that the bound of two
-  reads of its line no longer holds, and a runahead useless filter and fetch stop that the
-  cap defeats), so it is not in this tree. iso_lat_mp, iso_wb_mp, iso_irq_st and the control
-  iso_lat_idle pass.
 * make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
   RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
   fence's commit flush kills the load after its read was sent. The hart then fetches nothing
@@ -466,6 +425,24 @@ Mutants
 
 Weaknesses found
 ================
+
+* In smt2 a hart takes an L1D MSHR only while the other hart can still hold two (jc_dc
+  document, MSHR share), so a hart whose partner is in WFI or not started has 14 data misses
+  in flight, not the 16 of the requirements. Both harts together, and st1, have 16.
+* That st1 is unchanged cycle for cycle by the per-hart drain queues and the MSHR share
+  was checked only on the st1 instances of the jc_dc and jc_ra unit benches (verification
+  plan, jc_dc unit test). jc_lsu's st1 drain and the top level were not compared before and
+  after.
+* The two page walkers of jc_mmu serve both harts. When one hart holds 14 or more MSHRs,
+  its walks whose PTE reads miss are refused by the MSHR share and keep their walkers until
+  one of the hart's own fills ends, so a TLB miss of the other hart can wait for a walker that
+  long, although two MSHRs are kept for it. Found by reasoning in a review, not seen in a run.
+  Fences and store drains do not wait for walkers.
+* jc_biu lets a read share an ARID with an outstanding read once all 16 IDs are busy
+  (interface, IDs and outstanding requests), and reads of one ID return in order. With 14 L1D
+  reads, an L1I miss and an I/O read of one hart outstanding, a store miss of the other hart
+  can get an ID whose read is the first hart's, and the fences of the other hart then wait
+  for that read's return. Found by reasoning in a review, not seen in a run.
 
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does

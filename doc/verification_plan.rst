@@ -1317,6 +1317,12 @@ jc_lsu unit test
        reported its completion. A line that leaves (kind 0) does not mark the load that
        ``head_id_i`` showed as its hart's ROB head in the event's cycle, and the run counts
        the loads that this exemption let commit unmarked.
+   * - Drain queues per hart
+     - jc_dc's ready of each hart falls now and then for 20 to 120 cycles. With two harts
+       the other hart's stores must drain meanwhile (the run counts them and fails at none).
+       jc_lsu_checker asserts that a hart's staged store stays until taken, that the port
+       presents the staged store of the hart it names, and that a staged store whose hart
+       is ready is never kept waiting behind the other hart's store.
 
 Two deliberate test bugs were planted in copies of the testbench and run for 4,000 cycles in
 the simulator. With the outside agent's line events withheld from the unit, the order check
@@ -1372,6 +1378,26 @@ follow a runahead access of its line within 400 cycles: a load with ``ld_ra_i``,
 whose hart has ``ra_active_i`` or ``ra_enter_i`` set in its TG or DA cycle, or a walk with
 ``ptw_req_ra_i``. A read requested three or more cycles after a demand load joined its MSHR,
 with no fill of the MSHR between them, must have the flag low.
+
+In smt2 the stores of each hart must complete in the order in which that hart handed them
+over, and the scoreboard counts the stores that completed before an older store of the
+other hart. A directed case gives hart 0 sixteen line reads of 300 cycles: hart 0 must hold
+exactly 14 MSHRs, a store miss of hart 1 must then complete within 60 cycles, and the
+MSHRs in use must peak at 15. In the next case 14 loads of hart 0 and 4 of hart 1 fill all
+16 MSHRs. jc_dc_checker asserts that the free MSHRs always cover what each hart needs to
+hold two, that a drain or locked read of a hart holding fewer than two never gets FULL,
+that ``mshr_kept_o`` is high only while an MSHR is free and for both harts only while a drain
+or locked read waits, and that every ``dr_done_valid_o`` pulse follows a drain's MP2
+report by one cycle. It covers a refusal by the share, a refusal while a drain or locked
+read of the hart waits, ``mshr_kept_o`` of a hart in runahead, and a hit drain of one hart
+in MP2 beside a miss drain of the other in MP1.
+
+The per-hart drain queues and the MSHR share are meant to leave st1 unchanged cycle for
+cycle. The st1 instances of the jc_dc and jc_ra benches get the same stimulus as before
+these changes, and their Verilator runs with seed 1 before and after give the same cycle
+at the end of every phase, the same check counts and the same statistics. The st1 jc_lsu
+bench now draws its drain backpressure differently, and no top-level st1 trace was
+compared (see the known issues).
 
 Reset tests
 ===========
@@ -1766,13 +1792,16 @@ the tasks of one target running side by side. That run of make formal took 36 mi
        bit before its fill pulse, and each allocation ends once. A request answered OK (a
        merged load, store or walk, or an allocation) is held by the MSHR it names in the
        next cycle, an MSHR with a waiting load is not freed, and merged store bytes end only
-       with an install or a failed fill.
-     - k-induction, depth 4, proved, 16 minutes
+       with an install or a failed fill. The free MSHRs cover what each hart needs to hold
+       two, a drain or locked read of a hart that holds fewer than two never gets FULL, and
+       MSHRs are kept from both harts only while a drain or locked read waits.
+     - k-induction, depth 4, proved, 4 minutes
    * - formal-jc_dc, reach
      - the same
-     - A load merges into a read in flight, a miss ends, and a line is read again for its
-       merged stores in the cycle of its fill pulse.
-     - cover, 12 steps, reached at steps 4 and 5, 2 minutes
+     - A load merges into a read in flight, a miss ends, a line is read again for its
+       merged stores in the cycle of its fill pulse, and a load is refused by the other
+       hart's share while MSHRs are free.
+     - cover, 12 steps, reached at steps 4 to 6, 1 minute
    * - formal-jc_biu, rid
      - jc_biu_rid, 16 IDs
      - No ID holds more than two reads, a read finds an ID while fewer than 19 are
@@ -1800,17 +1829,18 @@ the tasks of one target running side by side. That run of make formal took 36 mi
    * - formal-jc_lsu, prove
      - jc_lsu_sq with jc_lsu_drain, both harts, 24 entries of which dispatch allocates the
        first four
-     - A store is staged for the L1D or the I/O channel, and handed over, only when it has
-       committed and every older store of its hart still in the SQ has been, so stores leave
-       in program order. Each store is staged and handed over once. A committed store leaves
+     - A store is staged for the L1D (in its hart's stage) or the I/O channel, and handed
+       over, only when it has committed and every older store of its hart still in the SQ
+       has been, so stores leave in program order. The drain port presents a hart's staged
+       store, and a hart never has a staged store on both channels. Each store is staged and handed over once. A committed store leaves
        the SQ only after it was handed over. The unit's age matrix agrees with the
        allocation order.
-     - k-induction, depth 2, proved, 4 minutes
+     - k-induction, depth 2, proved, 2 minutes
    * - formal-jc_lsu, reach
      - the same
      - A store is drained behind an older store of its hart that waits for its answer, an I/O
        write is taken, and a drained store is freed by its answer.
-     - cover, 12 steps, reached at steps 4 and 5, 8 minutes
+     - cover, 12 steps, reached at steps 4 and 5, 4 minutes
 
 The environment of each proof, from the specification:
 
@@ -1852,7 +1882,9 @@ in the CI run of this landing, with the snapshot cap checker below.
    * - jc_dc_mshr_checker (dv/sva/jc_dc_checker.sv)
      - jc_dc_mshr
      - a_line_once, a_read_waits, a_one_read, a_out_state, a_fill_busy, a_fill_reported,
-       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept
+       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept, and in
+       jc_dc_checker, bound to jc_dc, the MSHR share: a_share_room, a_share_writer,
+       a_kept_one
    * - jc_biu_rid_checker and jc_biu_order_checker (dv/sva/jc_biu_checker.sv)
      - jc_biu_rid and jc_biu
      - a_two_per_id, a_id_found, a_valid_is_out, a_pop_out, a_in_order, a_wb_read_order

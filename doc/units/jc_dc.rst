@@ -170,17 +170,25 @@ Store drain
 
 jc_lsu hands over one committed store a cycle (``dr_valid_i`` and ``dr_ready_o``) with its
 hart, SQ entry, word address, byte mask and data in the lanes of the 8-byte word, oldest
-first per hart.
-A 4-entry queue holds the stores in order and issues one a cycle to the main pipe. A drain
+first per hart. ``dr_ready_o`` has one bit per hart, and a store is taken when the bit of
+its hart is high.
+Each hart has a 4-entry queue that holds its stores in order, and one store a cycle is
+issued to the main pipe. When both queues hold a store not yet issued, the hart not granted
+last goes first. A drain
 that hits reads its word in MP1 and, in MP2, corrects it, merges the bytes, encodes it and
 writes it back, so it holds its bank for two cycles and two drains into one bank follow
 each other with one cycle between them. A drain that misses merges its bytes into the MSHR
 of the line in MP1, allocating one if none holds the line. The line is later installed
 dirty with the bytes merged into the fill.
 
-Stores complete in order. A drain that must retry sends every younger drain in the pipe back
-with it. ``dr_done_valid_o`` pulses once per store with its SQ entry, in the order of
-acceptance, in the cycle after its write or merge. A load that enters TG in that cycle or
+The stores of a hart complete in order, and the stores of the two harts in any order. A
+drain that must retry sends every younger drain of its hart in the pipe back with it, and
+the other hart's drains go on. A drain that misses in MP1 waits a cycle when the drain of
+its hart ahead of it in MP2 may still retry, so that its bytes never show to loads before
+that older store. ``dr_done_valid_o`` pulses once per store with its SQ entry, in the order
+of acceptance within the hart, in the cycle after the drain's MP2 cycle. That is the cycle
+after the write of a hit and two cycles after the merge of a miss. The main pipe reports at
+most one drain a cycle, so at most one store completes in a cycle. A load that enters TG in that cycle or
 later sees the store in the cache or in the MSHR, so jc_lsu must keep forwarding a store
 until ``dr_done_valid_o`` reports it.
 
@@ -211,11 +219,43 @@ ends in this cycle (last fill beat, install under way or a back-invalidate that 
 answers BUSY to them, and they retry. A drain or locked access also retries on an MSHR that
 a back-invalidate marked not to install, and in the cycle in which a back-invalidate of its
 line reaches jc_dc. While a drain or a locked access waits for a marked MSHR in this way, no
-load or walk allocates an MSHR of its line (they replay or retry), until the next drain or
-locked read is performed, so the waiting access allocates the next MSHR of the line itself.
+load or walk allocates an MSHR of its line (they replay or retry), until that drain or locked
+read is performed (it writes, merges, allocates or joins), so the waiting access allocates the next
+MSHR of the line itself, or joins one that a drain or locked access of either hart
+allocated, which a back-invalidate does not mark. Such an MSHR requests its install only
+once the waiting access has joined it, so a back-invalidate after the install cannot send
+that access to read the line a third time.
 When no MSHR holds the line, a free one is allocated. Up to three
 allocations happen in one cycle, the main pipe first, then P4, then P5, and requests for one
 line in one cycle share one MSHR. At most one MSHR reads a line at a time.
+
+MSHR share
+----------
+
+In smt2 an MSHR counts as held by the hart whose request allocated it until it is freed.
+A request of a hart (load, prefetch, drain, walk or locked read) may allocate a free MSHR
+only if the free MSHRs left after it still let the other hart hold two, that is, at least
+two less the number the other hart holds. The three requests of a cycle are taken in
+order, each against the counts that the earlier ones leave. Joining an MSHR of the line
+is never limited. A request refused in this way gets FULL as when no MSHR is free: a load
+replays, a runahead load completes INV and counts in PF_DROPPED, and a drain, walk or
+locked read retries.
+
+The free MSHRs therefore always cover what each hart needs to reach two, so a hart that
+holds fewer than two always finds one, unless a drain or locked read of that hart waits as
+described below, which then takes it. One hart alone holds at most 14 while the other holds
+none, and both harts together can still fill all 16.
+
+When a drain or a locked read of a hart gets FULL, jc_dc notes it, and until that drain or
+locked read is performed, no load, prefetch or walk of the same hart allocates an MSHR.
+Every report of the locked read other than RETRY ends its wait, the WAIT of its allocation
+included, and nothing else does. The hart's MSHRs then only end, and once it holds fewer
+than two the waiting access takes the next one. It never waits for the other hart's
+reads. Meanwhile the hart's drain queue issues nothing until an MSHR of the store's line is
+in use or the share lets the hart take a free MSHR, and a drain that waits for a marked
+MSHR issues nothing until that MSHR's miss has ended, so that retries do not take the main
+pipe from the other hart's drains and from walks. ``mshr_kept_o`` tells jc_ra,
+per hart, that some MSHR is free but none that a prefetch of the hart may take.
 
 An MSHR requests its line from jc_biu only when the write-back buffer holds no write-back of
 the line, sent or not. The read of a line whose write-back waits for its B response is
@@ -514,7 +554,8 @@ Counters
 
 ``mshr_busy_o`` gives the number of MSHRs in use, for MSHR_OCC and MSHR_FULL.
 ``evt_pf_issued_o`` counts the prefetch MSHRs allocated in the cycle per hart, and
-``evt_pf_dropped_o`` the runahead loads that found the cap reached or no MSHR free plus the
+``evt_pf_dropped_o`` the runahead loads that found the cap reached or no MSHR free for the
+hart plus the
 prefetch fills and runahead PTE reads that failed. jc_ra passes both to jc_biu.
 
 Where requests meet
@@ -777,9 +818,9 @@ valid and ready are both high, and a valid is held with its payload until then.
      - Meaning and timing
    * - dr_valid_i, dr_ready_o
      - in, out
-     - 1, 1
-     - Committed store. Ready is high while the 4-entry drain queue has room, from a flop,
-       and does not depend on valid.
+     - 1, H
+     - Committed store. Ready has one bit per hart, high while the hart's 4-entry drain
+       queue has room, from flops, and does not depend on valid.
    * - dr_hart_i, dr_sq_idx_i
      - in
      - 1, 5
@@ -793,7 +834,8 @@ valid and ready are both high, and a valid is held with its payload until then.
      - out
      - 1, 5
      - The store is performed: written to its line or merged into its MSHR. One pulse per
-       store, in the order of acceptance, the cycle after the write or merge.
+       store, in the order of acceptance within its hart, the cycle after the drain's MP2
+       cycle.
    * - dr_fill_wait_o
      - out
      - H
@@ -926,6 +968,12 @@ valid and ready are both high, and a valid is held with its payload until then.
      - out
      - 5
      - MSHRs in use, 0 to 16. jc_biu takes it too, for MSHR_OCC and MSHR_FULL.
+   * - mshr_kept_o
+     - out
+     - H
+     - Some MSHR is free, but a prefetch of the hart may take none of them (the other
+       hart's share, or a drain or locked read of the hart that waits for an MSHR). From
+       flops. Always low in st1.
    * - pf_busy_o
      - out
      - 5

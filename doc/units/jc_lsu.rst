@@ -157,10 +157,14 @@ cleared every 32,768 cycles.
 Head operations and drain
 -------------------------
 
-Committed stores drain oldest first per hart, one store a cycle into jc_dc, alternating between the
-harts. I/O stores go to the I/O write channel in the same per-hart order. Each channel has an output
-register that holds a store and its payload until it is accepted, and a hart whose staged store is
-not accepted stages no other, so the two channels keep the hart's order. At most eight I/O writes
+Committed stores drain oldest first per hart, one store a cycle into jc_dc. I/O stores go to the I/O
+write channel in the same per-hart order, alternating between the harts. Each hart has an output
+register for jc_dc, and the I/O write channel has one, each holding a store and its payload until it
+is accepted. A hart whose staged store is not accepted stages no other, so the two channels keep the
+hart's order. jc_dc has a ready per hart (``dr_ready_i``). The drain port presents the staged store
+of a hart whose ready is high, alternating between the harts when both are, and otherwise the
+staged store of the hart whose turn it is, so a hart whose drain queue in jc_dc is full never holds
+back the other hart's stores. At most eight I/O writes
 of a hart wait for their responses. ``drain_done_o`` of a hart is high while it holds no committed
 store, no I/O write waits for its response and ``dr_fill_wait_i`` from jc_dc is low for the hart, that
 is, no MSHR that holds a store of the hart still waits for its fill. FENCE, SFENCE.VMA, satp
@@ -394,8 +398,9 @@ Pipe 0 is P4 and pipe 1 is P5. Inputs are sampled at the rising edge of ``clk_i`
      - line events: eviction or store of a hart
    * - dr_valid_o, dr_ready_i, dr_hart_o
      - out/in
-     - 1, 1, 1
-     - committed store to jc_dc's drain port, from flops, held until ready
+     - 1, H, 1
+     - committed store to jc_dc's drain port, from the harts' stage flops, the hart chosen by
+       the ready of each hart; each hart's staged store is held until taken
    * - dr_sq_idx_o, dr_paddr_o, dr_mask_o, dr_data_o
      - out
      - 5, 37, 8, 64

@@ -167,8 +167,9 @@ blocked decision of the entry, and the count returns to 0.
 The entry that started a period is trained at its exit. The counter rises (up to 3) when a
 prefetch was reported in any cycle of the period. Otherwise it falls (down to 0) when, in at
 least one cycle from the entry cycle up to the cycle in which the exit cause was seen, an
-MSHR was free (``mshr_busy_i`` below 16) and ``pf_busy_i`` was below PF_CAP. A period that
-never had such a cycle leaves the counter unchanged. Training happens whether or not the
+MSHR was free for the hart (``mshr_busy_i`` below 16 and ``mshr_kept_i`` of the hart low) and
+``pf_busy_i`` was below PF_CAP. A period that never had such a cycle leaves the counter
+unchanged. Training happens whether or not the
 filter is enabled, so the table keeps learning while software has the filter off.
 
 Period
@@ -229,7 +230,8 @@ Fetch stop and yield
 --------------------
 
 ``fetch_stop_o`` of a hart in runahead is high in a cycle when ``pf_busy_i`` was at or
-above ``smt_pf_cap_i`` in the cycle before. A hart that is not in runahead never stops.
+above ``smt_pf_cap_i``, or ``mshr_kept_i`` of the hart was high, in the cycle before. A hart
+that is not in runahead never stops.
 
 A window counter runs from 0 to RA_YIELD-1 and wraps, with RA_YIELD read every cycle and 0
 taken as 1. ``hart_yield_o`` of a hart in runahead is high in every cycle in which the
@@ -331,10 +333,10 @@ asserts those that its ports show.
    * - ra_enter_o, ra_exit_o
      - jc_bp ``ra_checkpoint_i``, ``ra_restore_i``, and jc_lsu ``ra_enter_i``, ``ra_exit_i``.
    * - ld_res_*_i, mshr_alloc_i, mshr_alloc_pf_i, fill_valid_i, fill_mshr_i, mshr_busy_i,
-       pf_busy_i
+       mshr_kept_i, pf_busy_i
      - jc_dc ``ld_res_valid_o``, ``ld_res_miss_o``, ``ld_res_hart_o``, ``ld_res_lq_idx_o``,
        ``ld_res_mshr_o``, ``mshr_alloc_o``, ``mshr_alloc_pf_o``, ``fill_valid_o``,
-       ``fill_mshr_o``, ``mshr_busy_o``, ``pf_busy_o``. jc_dc's allocation bits come one
+       ``fill_mshr_o``, ``mshr_busy_o``, ``mshr_kept_o``, ``pf_busy_o``. jc_dc's allocation bits come one
        cycle after the allocation, so the ages that jc_ra keeps are one cycle short of the
        MSHR's true age.
    * - dc_fill_valid_i, dc_fill_last_i, dc_fill_err_i
@@ -477,6 +479,11 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - in
      - 5
      - MSHRs in use, 0 to 16.
+   * - mshr_kept_i
+     - in
+     - H
+     - Some MSHR is free, but none that a prefetch of the hart may take (jc_dc, MSHR
+       share).
    * - pf_busy_i
      - in
      - 5
@@ -555,7 +562,7 @@ H is ``NUM_HARTS``. Per-hart vectors hold hart h in slice h. All ports are synch
      - out
      - H
      - To jc_fe ``ra_fetch_stop_i``, the hart in runahead stops fetching because the
-       prefetch cap is reached.
+       prefetch cap is reached or an MSHR is free but the hart may take none.
    * - hart_yield_o
      - out
      - H

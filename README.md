@@ -49,8 +49,8 @@ it stands.
 | jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), one issue module per queue with age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
-| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
+| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain with a stage per hart, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs with two kept for each hart in smt2, a 4-entry drain queue per hart, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays, cause 24 for a walk that reads a poisoned PTE | `make test-jc_mmu`, `make test-faults` |
 | jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, fences that wait for their own hart's drain before they claim the shared fence sequencer, POISON_TRAP with the physical line, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make test-fence-order`, `make test-fence-hold`, `make formal` (commit choice) |
 | jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters, one entry decision per blocking load across its exit, whose fill's bus error reaches the load | `make test-jc_ra`, `make test-faults`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
