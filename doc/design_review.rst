@@ -646,8 +646,9 @@ test-mem those of the memory rows.
        drain gets no main-pipe slot before the install, so the back-invalidate takes the
        line and hart 0's store needs a third read.
      - High
-     - Fixed in jc_dc. An MSHR of a line that a drain or locked access waits on requests its
-       install only after that access has joined it.
+     - Fixed in jc_dc. An MSHR of a line that a drain or locked access waits on requests
+       its install only after that access has joined it. The interface's bound on the
+       back-invalidate response names that wait.
      - make test-jc_dc, make test-bi-progress and make test-fence-order (bi runs) pass. No run
        was seen to reach the case.
    * - 61

@@ -912,7 +912,8 @@ write-back involves, I/O lines included, is answered without AXI traffic.
 
 After the last beat of the last read of the line that was on the bus at the acceptance, the
 response waits at most for the serving of the requests that wait on those fills, one a
-cycle, one install, which may wait for a free write-back buffer entry, a protection of the
+cycle, one install, which may wait for a free write-back buffer entry and for a committed
+store or an LR or AMO that waits on the line to join that read's MSHR, a protection of the
 line for at most 64 cycles from the later of the acceptance and that install, plus the
 duration of one LR, SC or AMO of the other hart (including its own miss), and the
 write-back of the line with its B response, behind the write-backs issued before it.
