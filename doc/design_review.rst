@@ -697,9 +697,10 @@ test-mem those of the memory rows.
    * - 67
      - st1 was said to be unchanged without a required check.
      - Medium
-     - The st1 benches of jc_dc and jc_ra were compared before and after. jc_lsu and the
-       top level were not, which the known issues list.
-     - test-jc_dc and test-jc_ra, st1, same results before and after.
+     - The st1 benches of jc_dc and jc_ra and the st1 runs of make test-core were compared
+       before and after. Commit traces were not compared entry by entry, which the known
+       issues list.
+     - test-jc_dc, test-jc_ra and test-core on st1: same results before and after.
    * - 68
      - With the other hart in WFI or not started, one hart of smt2 has 14 data misses in
        flight, not 16.

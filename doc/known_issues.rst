@@ -430,9 +430,9 @@ Weaknesses found
   document, MSHR share), so a hart whose partner is in WFI or not started has 14 data misses
   in flight, not the 16 of the requirements. Both harts together, and st1, have 16.
 * That st1 is unchanged cycle for cycle by the per-hart drain queues and the MSHR share
-  was checked only on the st1 instances of the jc_dc and jc_ra unit benches (verification
-  plan, jc_dc unit test). jc_lsu's st1 drain and the top level were not compared before and
-  after.
+  was checked on the st1 instances of the jc_dc and jc_ra unit benches and on the end cycle,
+  instruction count and counters of the 34 runs of make test-core (verification plan, jc_dc
+  unit test), not on each commit's cycle and not by an equivalence proof.
 * The two page walkers of jc_mmu serve both harts. When one hart holds 14 or more MSHRs,
   its walks whose PTE reads miss are refused by the MSHR share and keep their walkers until
   one of the hart's own fills ends, so a TLB miss of the other hart can wait for a walker that

@@ -1396,8 +1396,11 @@ The per-hart drain queues and the MSHR share are meant to leave st1 unchanged cy
 cycle. The st1 instances of the jc_dc and jc_ra benches get the same stimulus as before
 these changes, and their Verilator runs with seed 1 before and after give the same cycle
 at the end of every phase, the same check counts and the same statistics. The st1 jc_lsu
-bench now draws its drain backpressure differently, and no top-level st1 trace was
-compared (see the known issues).
+bench now draws its drain backpressure differently, so it was not compared. make test-core
+on st1 was run on the trees before and after: each of its 34 run logs is the same but for
+the simulator's own wall time and speed, so every run ends in the same cycle with the same
+instruction count, IPC and counters. The commit traces were not compared entry by entry
+(see the known issues).
 
 Reset tests
 ===========
