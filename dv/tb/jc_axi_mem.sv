@@ -84,6 +84,7 @@ module jc_axi_mem
   logic [PADDR_W-1:0] fixlat_lo = PADDR_W'(plus_hex("axi_lat_lo", 0));
   logic [PADDR_W-1:0] fixlat_hi = PADDR_W'(plus_hex("axi_lat_hi", 0));
   longint unsigned fixlat = plus_dec("axi_lat", plus_dec("memlat", 300));
+  logic [PADDR_W-1:0] fixlat_count_addr = PADDR_W'(plus_hex("axi_lat_count", 0));
   logic [PADDR_W-1:0] b_hold_lo = PADDR_W'(plus_hex("axi_b_hold_lo", 0));
   logic [PADDR_W-1:0] b_hold_hi = PADDR_W'(plus_hex("axi_b_hold_hi", 0));
   longint unsigned b_hold = plus_dec("axi_b_hold", 0);
@@ -362,6 +363,10 @@ module jc_axi_mem
     for (int i = 0; i <= t.len; i++) begin
       if (t.resp != AXI_RESP_OKAY) begin
         t.data.push_back({rng.next(), rng.next()});
+      end else if (fixlat_count_addr != 0 && is_io(t.addr) && (t.addr & ~PADDR_W'(7)) == fixlat_count_addr) begin
+
+        // Reads of the count word see the reads of the fixed-latency region open at this AR
+        t.data.push_back({2{64'(fixlat_open)}});
       end else if (t.addr >= io_count_lo && t.addr < io_count_hi) begin
         logic [AXI_DATA_W-1:0] d;
 

@@ -54,6 +54,9 @@ module jc_fence_iso
   longint unsigned expect_kinds = plus_hex("fiso_expect_kinds", 0);
   longint unsigned irq_bound = plus_dec("fiso_irq_bound", 0);
   longint unsigned expect_irq = plus_dec("fiso_expect_irq", 0);
+  longint unsigned expect_clear = plus_dec("fiso_expect_clear", 0);
+  bit wait_bounded = $test$plusargs("fiso_wait_bound=");
+  longint unsigned wait_bound = plus_dec("fiso_wait_bound", 0);
 
   // Lines that the storing hart committed a store to, and the data reads open per line
   bit stored[longint unsigned];
@@ -68,6 +71,8 @@ module jc_fence_iso
   longint unsigned met[KINDS];
   longint unsigned waits_met[KINDS][$];
   longint unsigned waits_clear[KINDS][$];
+  longint unsigned longest_met[KINDS];
+  longint unsigned longest_clear[KINDS];
   logic [KINDS-1:0] met_pulse;
 
   // Timer pulses of the fencing hart and the trap slots that took them
@@ -150,6 +155,8 @@ module jc_fence_iso
     for (int k = 0; k < KINDS; k++) begin
       fences[k] = 0;
       met[k] = 0;
+      longest_met[k] = 0;
+      longest_clear[k] = 0;
     end
     clear_state();
     if (on)
@@ -244,8 +251,10 @@ module jc_fence_iso
               met[k]++;
               met_now[k] = 1'b1;
               waits_met[k].push_back(cycle - last_commit);
+              if (cycle - last_commit > longest_met[k]) longest_met[k] = cycle - last_commit;
             end else begin
               waits_clear[k].push_back(cycle - last_commit);
+              if (cycle - last_commit > longest_clear[k]) longest_clear[k] = cycle - last_commit;
             end
             if (waits_met[k].size() > MAX_SAMPLES) void'(waits_met[k].pop_front());
             if (waits_clear[k].size() > MAX_SAMPLES) void'(waits_clear[k].pop_front());
@@ -273,8 +282,9 @@ module jc_fence_iso
     if (!on) return;
     for (int k = 0; k < KINDS; k++)
     if (fences[k] != 0)
-      $display("jc_fence_iso: hart %0d %s: %0d fences, %0d with a store fill of hart %0d open, trace wait median %0d with it and %0d without",
-               fence_hart, kind_name(k), fences[k], met[k], store_hart, median(waits_met[k]), median(waits_clear[k]));
+      $display("jc_fence_iso: hart %0d %s: %0d fences, %0d with a store fill of hart %0d open, trace wait median %0d with it and %0d without, longest %0d with it and %0d without",
+               fence_hart, kind_name(k), fences[k], met[k], store_hart, median(waits_met[k]), median(waits_clear[k]),
+               longest_met[k], longest_clear[k]);
     if (irq_bound != 0)
       $display("jc_fence_iso: hart %0d timer interrupts: %0d taken, longest %0d cycles, %0d over %0d, %0d missed, %0d pulses across a FENCE.I with a fill open",
                fence_hart, irq_taken, irq_max, irq_late, irq_bound, irq_missed, irq_in_fence_i);
@@ -285,6 +295,14 @@ module jc_fence_iso
     int failed;
     failed = 0;
     if (!on) return 0;
+
+    // Longest wait beside the fills against the longest without them, judged first
+    for (int k = 0; k < KINDS; k++)
+    if (wait_bounded && expect_kinds[k] && longest_met[k] > longest_clear[k] + wait_bound) begin
+      $error("jc_fence_iso: longest %s wait of hart %0d is %0d cycles with a store fill of hart %0d open and %0d without, bound %0d more",
+             kind_name(k), fence_hart, longest_met[k], store_hart, longest_clear[k], wait_bound);
+      failed++;
+    end
     if (irq_late != 0 || irq_missed != 0) begin
       $error("jc_fence_iso: %0d timer interrupts of hart %0d later than %0d cycles and %0d not taken within their pulse",
              irq_late, fence_hart, irq_bound, irq_missed);
@@ -294,6 +312,12 @@ module jc_fence_iso
     if (expect_kinds[k] && met[k] < expect_met) begin
       $error("jc_fence_iso: %0d %s fences of hart %0d met a store fill of hart %0d, expected at least %0d",
              met[k], kind_name(k), fence_hart, store_hart, expect_met);
+      failed++;
+    end
+    for (int k = 0; k < KINDS; k++)
+    if (expect_kinds[k] && fences[k] - met[k] < expect_clear) begin
+      $error("jc_fence_iso: %0d %s fences of hart %0d met no store fill of hart %0d, expected at least %0d",
+             fences[k] - met[k], kind_name(k), fence_hart, store_hart, expect_clear);
       failed++;
     end
     if (irq_taken < expect_irq) begin
