@@ -87,6 +87,14 @@ the target reports them and does not fail on them.
   reads of its line no longer holds, and a runahead useless filter and fetch stop that the
   cap defeats), so it is not in this tree. iso_lat_mp, iso_wb_mp, iso_irq_st and the control
   iso_lat_idle pass.
+* make test-fence-order: mshr_fence_rw, mshr_fence_i and mshr_sfence (smt2, seeds 6, 7
+  and 8, see the verification plan, Fences beside a full set of MSHRs), listed in FISO_KNOWN.
+  While hart 0's store misses hold all 16 MSHRs, hart 1's FENCE RW,RW, FENCE.I and
+  SFENCE.VMA after a store that hits its own line wait for hart 0's fills. Longest trace
+  waits from make test-fence-order, with hart 0 spinning and beside its store misses:
+  FENCE RW,RW 12 and 2,974 cycles, FENCE.I 28 and 3,242, SFENCE.VMA 14 and 1,452, against
+  bounds of 50, 150 and 50 cycles. Fewer than 24 fences of each kind meet hart 0's fills,
+  because the waits outlast them. The values that the runs check are right.
 * make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
   RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
   fence's commit flush kills the load after its read was sent. The hart then fetches nothing
@@ -466,6 +474,12 @@ Mutants
 
 Weaknesses found
 ================
+
+* The jc_core interface states no rule on whether one hart's I/O stores, or the drain of its
+  cacheable stores, may wait for the other hart's store fills. Ordering kept by the core
+  frees only the FENCE, FENCE.I, SFENCE.VMA, satp write, LR, SC and AMO from them, and the
+  memory map gives I/O stores program order and no latency. So make test-fence-order has no
+  I/O store form of mshr_fence_rw, because no result of it could be judged.
 
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does

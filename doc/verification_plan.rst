@@ -250,8 +250,10 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - A store to a cold line, an ordering instruction and an I/O store, with the line taken
        back after each read and with a slow read of it (see `Store order before an I/O
-       write`_), and four smt2 runs of one hart's fences and interrupts beside the other
-       hart's slow store fills (see `Fence isolation between harts`_).
+       write`_), five smt2 runs of one hart's fences and interrupts beside the other
+       hart's slow store fills (see `Fence isolation between harts`_) and three of its
+       fences beside the other hart's store misses in every MSHR (see `Fences beside a
+       full set of MSHRs`_).
    * - make test-fence-hold
      - smt2
      - One hart's fence latency while the other hart's store waits for a slow line (see
@@ -949,6 +951,48 @@ write-back and the commit, which is why the run takes 96 pulses.
      - The control: hart 1 as in iso_lat_st, hart 0 waiting through both phases. Seed 5.
      - As iso_lat_st, without the cover points. It shows that the two phases differ by
        less than the bound when hart 0 stores nothing.
+
+Fences beside a full set of MSHRs
+---------------------------------
+
+A fence of one hart must not wait while the other hart's store misses hold every MSHR, since
+only the hart's own stores count (jc_core interface, Ordering kept by the core).
+make test-fence-order runs fence_mshr.S (dv/tests/cases) on smt2 for this, with every APB
+register at its reset value, no back-invalidates and no backpressure. Reads of the 1 MiB
+region at 0x8a000000 take 1,500 cycles (+axi_lat) and every other read 10 cycles. Hart 1
+first makes a line of its own held with a store and a FENCE. It then runs 24 rounds of an
+``sd`` to that line (a hit), the fence under test, 12 ``addi`` and a loop branch, while hart
+0 spins on an I/O flag. Hart 1 then sets the flag, and hart 0 stores to 64 cold lines of the
+slow region, 4,160 bytes apart (one per L1D set), and exits. Hart 1 reads the count of open
+reads of the slow region (+axi_lat_count) until it is 16, so all 16 MSHRs hold hart 0's
+store misses, and runs the 24 rounds again. It fails with code 3 when its line does not
+hold the last value.
+
+The testbench takes the wait of each fence from the trace, as the fence's commit cycle less
+that of the hart's previous commit, and sorts it by whether a read of a line that hart 0
+stored to was open in any cycle of the wait (see the testbench guide). The longest wait
+with such a read open may exceed the longest without by 50 cycles (FMSHR_BOUND), and by 150
+cycles for FENCE.I (FMSHR_BOUND_FENCE_I). Hart 1 holds no store in hart 0's lines, so what
+hart 0 can cost its fence is the shared issue slots, L1D banks and drain path, and the
+installs of hart 0's fills, which take the banks first, one cycle for each of at most 16
+lines, since the 24 rounds take 1,000 to 2,000 cycles and can meet the first 16 fills.
+50 cycles covers these, and is under four 10-cycle line reads of four beats. FENCE.I also
+writes back every dirty line, so that hart 1's fetches see hart 0's installed stores
+(Ordering kept by the core), here up to 16 of hart 0's lines, 64 W beats and their B
+responses, so its bound adds 100 cycles. Both are far below one 1,500-cycle fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - mshr_fence_rw, mshr_fence_i, mshr_sfence
+     - Hart 1's fence is FENCE RW,RW, FENCE.I or SFENCE.VMA. Seeds 6, 7 and 8.
+     - At least 24 fences of the kind meet a read of hart 0's lines, at least 24 meet none,
+       and the longest wait of the first exceeds that of the second by at most 50 cycles
+       (150 for FENCE.I). The wait bound is judged first.
 
 Fences of one hart beside the other hart's stores
 -------------------------------------------------

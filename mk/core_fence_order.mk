@@ -107,9 +107,40 @@ FISO_CASES = $(call fiso_case,iso_lat_st,st,1,all,$(FISO_LAT)$(comma)$(FISO_MET)
   $(call fiso_case,iso_irq_st,st,4,irq,$(FISO_LAT)$(comma)$(FISO_IRQ)) \
   $(call fiso_case,iso_lat_idle,idle,5,all,$(FISO_LAT))
 
+# Fences of hart 1 while hart 0's store misses hold all 16 MSHRs. Hart 1 runs 24 rounds of a
+# store to its own held line, the fence and 12 addi, first with hart 0 spinning on an I/O flag,
+# then once hart 0's stores to 64 cold lines of the slow region have 16 reads open, which an
+# I/O word of the L2 model counts (+axi_lat_count). Other reads take 10 cycles. The longest
+# wait of the fence beside the misses may exceed the longest with hart 0 spinning by
+# FMSHR_BOUND, and by FMSHR_BOUND_FENCE_I for FENCE.I, which also writes back the lines that
+# hart 0's first fills make dirty (see the verification plan, Fences beside a full set of
+# MSHRs). Each kind is NAME:KIND:TRACE_KIND_MASK:BOUND.
+FMSHR_BOUND := 50
+FMSHR_BOUND_FENCE_I := 150
+FMSHR_KINDS := fence_rw:1:2:$(FMSHR_BOUND) fence_i:2:4:$(FMSHR_BOUND_FENCE_I) sfence:3:8:$(FMSHR_BOUND)
+fmshr_name = $(word 1,$(subst :, ,$(1)))
+fmshr_elf = $(FISO_BUILD)/hart$(2)/fence_mshr_$(1).elf
+
+$(call fmshr_elf,stores,0): $(FO_SRC)/fence_mshr.S $$(CASES_DEPS)
+	@mkdir -p $(@D) && $(call smt_link,0) -o $@ $(CASES_START) $<
+$(foreach k,$(FMSHR_KINDS),$(eval \
+$(call fmshr_elf,$(call fmshr_name,$(k)),1): $(FO_SRC)/fence_mshr.S $$$$(CASES_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call smt_link,1) -DKIND=$(word 2,$(subst :, ,$(k))) -o $$@ $$(CASES_START) $$<))
+
+FISO_ELFS += $(call fmshr_elf,stores,0) $(foreach k,$(FMSHR_KINDS),$(call fmshr_elf,$(call fmshr_name,$(k)),1))
+
+FMSHR_ARGS := +fiso,+fiso_hart=1,+memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,+axi_lat_lo=8a000000 \
+  +axi_lat_hi=8a100000,+axi_lat=$(FISO_FILL),+axi_lat_count=0200c040,+fiso_expect_met=24,+fiso_expect_clear=24
+fmshr_case = mshr_$(call fmshr_name,$(1)),$(call fmshr_elf,stores,0),$(2),+elf1=$(call fmshr_elf,$(call \
+  fmshr_name,$(1)),1),$(subst $(space),$(comma),$(FMSHR_ARGS)),+fiso_expect_kinds=$(word 3,$(subst :, ,$(1))),+fiso_wait_bound=$(word \
+  4,$(subst :, ,$(1)))
+FISO_CASES += $(call fmshr_case,$(word 1,$(FMSHR_KINDS)),6) $(call fmshr_case,$(word 2,$(FMSHR_KINDS)),7) \
+  $(call fmshr_case,$(word 3,$(FMSHR_KINDS)),8)
+
 # Runs that fail, named in the known issues: single fences of hart 1 wait about as long as one
-# of hart 0's fills although hart 0 runs no fence (iso_lat_st)
-FISO_KNOWN ?= iso_lat_st
+# of hart 0's fills although hart 0 runs no fence (iso_lat_st), and hart 1's fences wait for
+# hart 0's fills while hart 0's store misses hold every MSHR (mshr_*)
+FISO_KNOWN ?= iso_lat_st mshr_fence_rw mshr_fence_i mshr_sfence
 
 COVERAGE_RUNS += fence-iso-runs
 COVERAGE_DATA += $(FISO_BUILD)/smt2
