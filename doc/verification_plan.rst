@@ -965,7 +965,9 @@ first makes a line of its own held with a store and a FENCE. It then runs 24 rou
 0 spins on an I/O flag. Hart 1 then sets the flag, and hart 0 stores to 64 cold lines of the
 slow region, 4,160 bytes apart (one per L1D set), and exits. Hart 1 reads the count of open
 reads of the slow region (+axi_lat_count) until it is 16, so all 16 MSHRs hold hart 0's
-store misses, and runs the 24 rounds again. It fails with code 3 when its line does not
+store misses, or until eight reads in a row see the same nonzero count, about 200 cycles, so
+that a core that keeps MSHRs from a hart does not hang the run. It then runs the 24 rounds
+again. It fails with code 3 when its line does not
 hold the last value.
 
 The testbench takes the wait of each fence from the trace, as the fence's commit cycle less

@@ -20,6 +20,9 @@
 #define OPEN_COUNT 0x0200c040
 #define MSHRS 16
 
+// Reads of the count in a row that end the wait when they see the same nonzero count
+#define STEADY_READS 8
+
 // Rounds of store and fence
 #define ROUNDS 24
 
@@ -56,15 +59,29 @@ main:
   li TESTNUM, 1
   call rounds
 
-  // Release hart 0 and wait until its store misses take every MSHR
+  // Release hart 0 and wait until its store misses take every MSHR, or as many as it gets.
+  // Eight equal reads take about 200 cycles, far less than a fill.
   li t0, GO_FLAG
   li t1, 1
   sd t1, 0(t0)
   li t0, OPEN_COUNT
   li t2, MSHRS
+  li t4, 0
+  li t5, 0
+  li t6, STEADY_READS
 1:
   ld t1, 0(t0)
-  bltu t1, t2, 1b
+  bgeu t1, t2, 3f
+  beqz t1, 2f
+  bne t1, t4, 2f
+  addi t5, t5, 1
+  bgeu t5, t6, 3f
+  j 1b
+2:
+  mv t4, t1
+  li t5, 1
+  j 1b
+3:
 
   // Time them again beside hart 0's store misses
   li TESTNUM, 2
