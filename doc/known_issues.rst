@@ -92,10 +92,8 @@ the target reports them and does not fail on them.
   While hart 0's store misses hold all 16 MSHRs, hart 1's code waits for hart 0's fills.
   Longest trace waits from make test-fence-order, with hart 0 spinning and beside its store
   misses: FENCE RW,RW 12 and 4,532 cycles, SFENCE.VMA 14 and 5,910, against a bound of 50
-  cycles of growth. FENCE.I waits 24 and 158 cycles, within its bound of 150 more, but the
-  instruction after it commits about 1,350 cycles later, when hart 0's next fills arrive,
-  and so does the first instruction of a code line that the last FENCE.I left unfetched.
-  mshr_fence_i therefore fails because only 4 of its 24 FENCE.I meet hart 0's fills. The
+  cycles of growth. FENCE.I itself waits 24 and 158 cycles, within its bound of 150 more, but
+  the commit after it waits 58 and 1,377 cycles, until hart 0's next fills arrive. The
   values that the runs check are right.
 * make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
   RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The

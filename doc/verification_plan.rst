@@ -972,9 +972,12 @@ hold the last value.
 
 The testbench takes the wait of each fence from the trace, as the fence's commit cycle less
 that of the hart's previous commit, and sorts it by whether a read of a line that hart 0
-stored to was open in any cycle of the wait (see the testbench guide). The longest wait
-with such a read open may exceed the longest without by 50 cycles (FMSHR_BOUND), and by 150
-cycles for FENCE.I (FMSHR_BOUND_FENCE_I). Hart 1 holds no store in hart 0's lines, so what
+stored to was open in any cycle of the wait (see the testbench guide). It takes the wait of
+the hart's next commit after each fence the same way, because after a FENCE.I the hart
+refetches, and a delay of that fetch falls on the instruction after the FENCE.I. The
+longest wait with such a read open may exceed the longest without by 50 cycles
+(FMSHR_BOUND), and by 150 cycles for FENCE.I (FMSHR_BOUND_FENCE_I), both for the fence and
+for the commit after it. Hart 1 holds no store in hart 0's lines, so what
 hart 0 can cost its fence is the shared issue slots, L1D banks and drain path, and the
 installs of hart 0's fills, which take the banks first, one cycle for each of at most 16
 lines, since the 24 rounds take 1,000 to 2,000 cycles and can meet the first 16 fills.
@@ -994,7 +997,8 @@ responses, so its bound adds 100 cycles. Both are far below one 1,500-cycle fill
      - Hart 1's fence is FENCE RW,RW, FENCE.I or SFENCE.VMA. Seeds 6, 7 and 8.
      - At least 24 fences of the kind meet a read of hart 0's lines, at least 24 meet none,
        and the longest wait of the first exceeds that of the second by at most 50 cycles
-       (150 for FENCE.I). The wait bound is judged first.
+       (150 for FENCE.I), for the fence and for the commit after it. The wait bounds are
+       judged first.
 
 Fences of one hart beside the other hart's stores
 -------------------------------------------------

@@ -73,6 +73,11 @@ module jc_fence_iso
   longint unsigned waits_clear[KINDS][$];
   longint unsigned longest_met[KINDS];
   longint unsigned longest_clear[KINDS];
+
+  // Longest waits of the hart's next commit after each kind, which holds a FENCE.I's refetch
+  int after_kind;
+  longint unsigned after_met[KINDS];
+  longint unsigned after_clear[KINDS];
   logic [KINDS-1:0] met_pulse;
 
   // Timer pulses of the fencing hart and the trap slots that took them
@@ -139,6 +144,7 @@ module jc_fence_iso
     for (int id = 0; id < AXI_IDS; id++) rd_line[id].delete();
     open_reads.delete();
     met_since_commit = 1'b0;
+    after_kind = -1;
     pulse_open = 1'b0;
     pulse_seen = 1'b0;
   endfunction
@@ -157,6 +163,8 @@ module jc_fence_iso
       met[k] = 0;
       longest_met[k] = 0;
       longest_clear[k] = 0;
+      after_met[k] = 0;
+      after_clear[k] = 0;
     end
     clear_state();
     if (on)
@@ -242,9 +250,17 @@ module jc_fence_iso
                      cycle, h, latency, irq_bound);
           end
         end
+        if (h == fence_hart && trc_trap_i[s]) after_kind = -1;
         if (h == fence_hart && !trc_trap_i[s]) begin
           int k;
           k = fence_kind(trc_insn_i[32*s+:32]);
+
+          // Wait of the commit after a fence
+          if (after_kind >= 0 && met_since_commit && cycle - last_commit > after_met[after_kind])
+            after_met[after_kind] = cycle - last_commit;
+          if (after_kind >= 0 && !met_since_commit && cycle - last_commit > after_clear[after_kind])
+            after_clear[after_kind] = cycle - last_commit;
+          after_kind = k;
           if (k >= 0) begin
             fences[k]++;
             if (met_since_commit) begin
@@ -285,6 +301,10 @@ module jc_fence_iso
       $display("jc_fence_iso: hart %0d %s: %0d fences, %0d with a store fill of hart %0d open, trace wait median %0d with it and %0d without, longest %0d with it and %0d without",
                fence_hart, kind_name(k), fences[k], met[k], store_hart, median(waits_met[k]), median(waits_clear[k]),
                longest_met[k], longest_clear[k]);
+    for (int k = 0; k < KINDS; k++)
+    if (fences[k] != 0)
+      $display("jc_fence_iso: hart %0d after %s: longest wait of the next commit %0d with a store fill of hart %0d open and %0d without",
+               fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k]);
     if (irq_bound != 0)
       $display("jc_fence_iso: hart %0d timer interrupts: %0d taken, longest %0d cycles, %0d over %0d, %0d missed, %0d pulses across a FENCE.I with a fill open",
                fence_hart, irq_taken, irq_max, irq_late, irq_bound, irq_missed, irq_in_fence_i);
@@ -301,6 +321,12 @@ module jc_fence_iso
     if (wait_bounded && expect_kinds[k] && longest_met[k] > longest_clear[k] + wait_bound) begin
       $error("jc_fence_iso: longest %s wait of hart %0d is %0d cycles with a store fill of hart %0d open and %0d without, bound %0d more",
              kind_name(k), fence_hart, longest_met[k], store_hart, longest_clear[k], wait_bound);
+      failed++;
+    end
+    for (int k = 0; k < KINDS; k++)
+    if (wait_bounded && expect_kinds[k] && after_met[k] > after_clear[k] + wait_bound) begin
+      $error("jc_fence_iso: longest wait of hart %0d's commit after a %s is %0d cycles with a store fill of hart %0d open and %0d without, bound %0d more",
+             fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k], wait_bound);
       failed++;
     end
     if (irq_late != 0 || irq_missed != 0) begin
