@@ -89,12 +89,16 @@ the target reports them and does not fail on them.
   iso_lat_idle pass.
 * make test-fence-order: mshr_fence_rw, mshr_fence_i and mshr_sfence (smt2, seeds 6, 7
   and 8, see the verification plan, Fences beside a full set of MSHRs), listed in FISO_KNOWN.
-  While hart 0's store misses hold all 16 MSHRs, hart 1's code waits for hart 0's fills.
-  Longest trace waits from make test-fence-order, with hart 0 spinning and beside its store
-  misses: FENCE RW,RW 12 and 4,532 cycles, SFENCE.VMA 14 and 5,910, against a bound of 50
-  cycles of growth. FENCE.I itself waits 24 and 158 cycles, within its bound of 150 more, but
-  the commit after it waits 58 and 1,377 cycles, until hart 0's next fills arrive. The
-  values that the runs check are right.
+  While hart 0's store misses hold all 16 MSHRs, hart 1's FENCE RW,RW and SFENCE.VMA after a
+  store that hits its own line wait for hart 0's fills. Longest trace waits from make
+  test-fence-order, with hart 0 spinning and beside its store misses: FENCE RW,RW 12 and
+  4,532 cycles, SFENCE.VMA 14 and 5,910, against a bound of 50 cycles of growth. In
+  mshr_fence_i the FENCE.I itself waits 24 and 158 cycles, within its bound of 150 more, but
+  the refetch after each FENCE.I is a read that shares its ARID with one of hart 0's slow
+  reads and waits about 1,350 cycles for it, as the interface allows. The loop therefore
+  outlasts hart 0's fills, only 4 of its 24 FENCE.I meet them, and the run fails on that
+  count, so it does not show whether FENCE.I waits for hart 0's fills. The values that the
+  runs check are right.
 * make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2 (ra_bus_err with a FENCE
   RW,RW before each load and only the first read of each line failing, RA_CTRL of 1). The
   fence's commit flush kills the load after its read was sent. The hart then fetches nothing
@@ -474,6 +478,11 @@ Mutants
 
 Weaknesses found
 ================
+
+* mshr_fence_i (make test-fence-order) needs hart 0's fills to stay open for all 24 of hart
+  1's FENCE.I rounds. A core that gives the refetch after a FENCE.I the ARID of one of hart
+  0's slow reads makes each round wait for that read, as on this tree, and the run then
+  fails on its count of FENCE.I that met a fill without judging the FENCE.I's wait.
 
 * The jc_core interface states no rule on whether one hart's I/O stores, or the drain of its
   cacheable stores, may wait for the other hart's store fills. Ordering kept by the core

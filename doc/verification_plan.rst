@@ -974,7 +974,10 @@ The testbench takes the wait of each fence from the trace, as the fence's commit
 that of the hart's previous commit, and sorts it by whether a read of a line that hart 0
 stored to was open in any cycle of the wait (see the testbench guide). It takes the wait of
 the hart's next commit after each fence the same way, because after a FENCE.I the hart
-refetches, and a delay of that fetch falls on the instruction after the FENCE.I. The
+refetches, and a delay of that fetch falls on the instruction after the FENCE.I. A wait of
+that commit in which an instruction read waited behind an older read of its ARID is not
+judged, because AXI returns reads of one ID in order and the core may give a fetch the ARID
+of one of hart 0's slow reads (jc_core interface, IDs and outstanding requests). The
 longest wait with such a read open may exceed the longest without by 50 cycles
 (FMSHR_BOUND), and by 150 cycles for FENCE.I (FMSHR_BOUND_FENCE_I), both for the fence and
 for the commit after it. Hart 1 holds no store in hart 0's lines, so what

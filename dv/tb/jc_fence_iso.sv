@@ -61,7 +61,14 @@ module jc_fence_iso
   // Lines that the storing hart committed a store to, and the data reads open per line
   bit stored[longint unsigned];
   int open_reads[longint unsigned];
+  localparam longint unsigned NO_LINE = '1;
   longint unsigned rd_line[AXI_IDS][$];
+
+  // Instruction reads accepted while an older read of their ARID was open, which AXI makes
+  // wait for that read, and whether one was open in the wait of the fencing hart's commit
+  bit rd_behind[AXI_IDS][$];
+  int insn_behind_open;
+  bit behind_since_commit;
 
   // Fence waits of the fencing hart: from its last commit to the fence's commit
   longint unsigned cycle;
@@ -78,6 +85,7 @@ module jc_fence_iso
   int after_kind;
   longint unsigned after_met[KINDS];
   longint unsigned after_clear[KINDS];
+  longint unsigned after_behind[KINDS];
   logic [KINDS-1:0] met_pulse;
 
   // Timer pulses of the fencing hart and the trap slots that took them
@@ -141,7 +149,12 @@ module jc_fence_iso
   endfunction
 
   function automatic void clear_state();
-    for (int id = 0; id < AXI_IDS; id++) rd_line[id].delete();
+    for (int id = 0; id < AXI_IDS; id++) begin
+      rd_line[id].delete();
+      rd_behind[id].delete();
+    end
+    insn_behind_open = 0;
+    behind_since_commit = 1'b0;
     open_reads.delete();
     met_since_commit = 1'b0;
     after_kind = -1;
@@ -165,6 +178,7 @@ module jc_fence_iso
       longest_clear[k] = 0;
       after_met[k] = 0;
       after_clear[k] = 0;
+      after_behind[k] = 0;
     end
     clear_state();
     if (on)
@@ -184,22 +198,31 @@ module jc_fence_iso
       fence_i_now = 1'b0;
       cycle++;
 
-      // Reads: open at the AR handshake, closed at the last beat
-      if (axi_arvalid_i && axi_arready_i && !is_io(axi_araddr_i) && !axi_arprot_i[2]) begin
+      // Reads of every kind in ARID order: open at the AR handshake, closed at the last beat
+      if (axi_arvalid_i && axi_arready_i) begin
         longint unsigned line;
-        line = longint'(line_of(axi_araddr_i));
+        bit behind;
+        line = NO_LINE;
+        behind = axi_arprot_i[2] && rd_line[axi_arid_i].size() != 0;
+        if (!is_io(axi_araddr_i) && !axi_arprot_i[2]) begin
+          line = longint'(line_of(axi_araddr_i));
+          open_reads[line] = open_reads.exists(line) ? open_reads[line] + 1 : 1;
+        end
         rd_line[axi_arid_i].push_back(line);
-        open_reads[line] = open_reads.exists(line) ? open_reads[line] + 1 : 1;
+        rd_behind[axi_arid_i].push_back(behind);
+        if (behind) insn_behind_open++;
       end
       if (axi_rvalid_i && axi_rready_i && axi_rlast_i && rd_line[axi_rid_i].size() != 0) begin
         longint unsigned line;
         line = rd_line[axi_rid_i].pop_front();
-        if (open_reads.exists(line)) begin
+        if (rd_behind[axi_rid_i].pop_front()) insn_behind_open--;
+        if (line != NO_LINE && open_reads.exists(line)) begin
           open_reads[line] = open_reads[line] - 1;
           if (open_reads[line] <= 0) open_reads.delete(line);
         end
       end
       if (fill_open()) met_since_commit = 1'b1;
+      if (insn_behind_open > 0) behind_since_commit = 1'b1;
 
       // Timer pulse of the fencing hart
       if (irq_mtip_i[fence_hart] && !pulse_open && !ended) begin
@@ -255,10 +278,13 @@ module jc_fence_iso
           int k;
           k = fence_kind(trc_insn_i[32*s+:32]);
 
-          // Wait of the commit after a fence
-          if (after_kind >= 0 && met_since_commit && cycle - last_commit > after_met[after_kind])
+          // Wait of the commit after a fence, unless a fetch waited behind a read of its ARID
+          if (after_kind >= 0 && behind_since_commit) after_behind[after_kind]++;
+          if (after_kind >= 0 && !behind_since_commit && met_since_commit &&
+              cycle - last_commit > after_met[after_kind])
             after_met[after_kind] = cycle - last_commit;
-          if (after_kind >= 0 && !met_since_commit && cycle - last_commit > after_clear[after_kind])
+          if (after_kind >= 0 && !behind_since_commit && !met_since_commit &&
+              cycle - last_commit > after_clear[after_kind])
             after_clear[after_kind] = cycle - last_commit;
           after_kind = k;
           if (k >= 0) begin
@@ -286,6 +312,7 @@ module jc_fence_iso
           end
           last_commit = cycle;
           met_since_commit = fill_open();
+          behind_since_commit = insn_behind_open > 0;
         end
       end
       met_pulse <= met_now;
@@ -303,8 +330,8 @@ module jc_fence_iso
                longest_met[k], longest_clear[k]);
     for (int k = 0; k < KINDS; k++)
     if (fences[k] != 0)
-      $display("jc_fence_iso: hart %0d after %s: longest wait of the next commit %0d with a store fill of hart %0d open and %0d without",
-               fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k]);
+      $display("jc_fence_iso: hart %0d after %s: longest wait of the next commit %0d with a store fill of hart %0d open and %0d without, %0d not judged because an instruction read waited behind an older read of its ARID",
+               fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k], after_behind[k]);
     if (irq_bound != 0)
       $display("jc_fence_iso: hart %0d timer interrupts: %0d taken, longest %0d cycles, %0d over %0d, %0d missed, %0d pulses across a FENCE.I with a fill open",
                fence_hart, irq_taken, irq_max, irq_late, irq_bound, irq_missed, irq_in_fence_i);
