@@ -444,6 +444,17 @@ Weaknesses found
   can get an ID whose read is the first hart's, and the fences of the other hart then wait
   for that read's return. Found by reasoning in a review, not seen in a run.
 
+* mshr_fence_i (make test-fence-order) needs hart 0's fills to stay open for all 24 of hart
+  1's FENCE.I rounds. A core that gives the refetch after a FENCE.I the ARID of one of hart
+  0's slow reads makes each round wait for that read, and the run then fails on its count of
+  FENCE.I that met a fill without judging the FENCE.I's wait.
+
+* The jc_core interface states no rule on whether one hart's I/O stores may wait for the
+  other hart's store fills. Ordering kept by the core frees the hart's cacheable store drain,
+  its fences and satp writes from them, and the memory map gives I/O stores program order and
+  no latency. So make test-fence-order has no I/O store form of mshr_fence_rw, because no
+  result of it could be judged.
+
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does
   not tell whether the satp write failed. The report window that the testbench prints does.

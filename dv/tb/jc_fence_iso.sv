@@ -54,11 +54,21 @@ module jc_fence_iso
   longint unsigned expect_kinds = plus_hex("fiso_expect_kinds", 0);
   longint unsigned irq_bound = plus_dec("fiso_irq_bound", 0);
   longint unsigned expect_irq = plus_dec("fiso_expect_irq", 0);
+  longint unsigned expect_clear = plus_dec("fiso_expect_clear", 0);
+  bit wait_bounded = $test$plusargs("fiso_wait_bound=");
+  longint unsigned wait_bound = plus_dec("fiso_wait_bound", 0);
 
   // Lines that the storing hart committed a store to, and the data reads open per line
   bit stored[longint unsigned];
   int open_reads[longint unsigned];
+  localparam longint unsigned NO_LINE = '1;
   longint unsigned rd_line[AXI_IDS][$];
+
+  // Instruction reads accepted while an older read of their ARID was open, which AXI makes
+  // wait for that read, and whether one was open in the wait of the fencing hart's commit
+  bit rd_behind[AXI_IDS][$];
+  int insn_behind_open;
+  bit behind_since_commit;
 
   // Fence waits of the fencing hart: from its last commit to the fence's commit
   longint unsigned cycle;
@@ -68,6 +78,14 @@ module jc_fence_iso
   longint unsigned met[KINDS];
   longint unsigned waits_met[KINDS][$];
   longint unsigned waits_clear[KINDS][$];
+  longint unsigned longest_met[KINDS];
+  longint unsigned longest_clear[KINDS];
+
+  // Longest waits of the hart's next commit after each kind, which holds a FENCE.I's refetch
+  int after_kind;
+  longint unsigned after_met[KINDS];
+  longint unsigned after_clear[KINDS];
+  longint unsigned after_behind[KINDS];
   logic [KINDS-1:0] met_pulse;
 
   // Timer pulses of the fencing hart and the trap slots that took them
@@ -131,9 +149,15 @@ module jc_fence_iso
   endfunction
 
   function automatic void clear_state();
-    for (int id = 0; id < AXI_IDS; id++) rd_line[id].delete();
+    for (int id = 0; id < AXI_IDS; id++) begin
+      rd_line[id].delete();
+      rd_behind[id].delete();
+    end
+    insn_behind_open = 0;
+    behind_since_commit = 1'b0;
     open_reads.delete();
     met_since_commit = 1'b0;
+    after_kind = -1;
     pulse_open = 1'b0;
     pulse_seen = 1'b0;
   endfunction
@@ -150,6 +174,11 @@ module jc_fence_iso
     for (int k = 0; k < KINDS; k++) begin
       fences[k] = 0;
       met[k] = 0;
+      longest_met[k] = 0;
+      longest_clear[k] = 0;
+      after_met[k] = 0;
+      after_clear[k] = 0;
+      after_behind[k] = 0;
     end
     clear_state();
     if (on)
@@ -169,22 +198,31 @@ module jc_fence_iso
       fence_i_now = 1'b0;
       cycle++;
 
-      // Reads: open at the AR handshake, closed at the last beat
-      if (axi_arvalid_i && axi_arready_i && !is_io(axi_araddr_i) && !axi_arprot_i[2]) begin
+      // Reads of every kind in ARID order: open at the AR handshake, closed at the last beat
+      if (axi_arvalid_i && axi_arready_i) begin
         longint unsigned line;
-        line = longint'(line_of(axi_araddr_i));
+        bit behind;
+        line = NO_LINE;
+        behind = axi_arprot_i[2] && rd_line[axi_arid_i].size() != 0;
+        if (!is_io(axi_araddr_i) && !axi_arprot_i[2]) begin
+          line = longint'(line_of(axi_araddr_i));
+          open_reads[line] = open_reads.exists(line) ? open_reads[line] + 1 : 1;
+        end
         rd_line[axi_arid_i].push_back(line);
-        open_reads[line] = open_reads.exists(line) ? open_reads[line] + 1 : 1;
+        rd_behind[axi_arid_i].push_back(behind);
+        if (behind) insn_behind_open++;
       end
       if (axi_rvalid_i && axi_rready_i && axi_rlast_i && rd_line[axi_rid_i].size() != 0) begin
         longint unsigned line;
         line = rd_line[axi_rid_i].pop_front();
-        if (open_reads.exists(line)) begin
+        if (rd_behind[axi_rid_i].pop_front()) insn_behind_open--;
+        if (line != NO_LINE && open_reads.exists(line)) begin
           open_reads[line] = open_reads[line] - 1;
           if (open_reads[line] <= 0) open_reads.delete(line);
         end
       end
       if (fill_open()) met_since_commit = 1'b1;
+      if (insn_behind_open > 0) behind_since_commit = 1'b1;
 
       // Timer pulse of the fencing hart
       if (irq_mtip_i[fence_hart] && !pulse_open && !ended) begin
@@ -235,17 +273,30 @@ module jc_fence_iso
                      cycle, h, latency, irq_bound);
           end
         end
+        if (h == fence_hart && trc_trap_i[s]) after_kind = -1;
         if (h == fence_hart && !trc_trap_i[s]) begin
           int k;
           k = fence_kind(trc_insn_i[32*s+:32]);
+
+          // Wait of the commit after a fence, unless a fetch waited behind a read of its ARID
+          if (after_kind >= 0 && behind_since_commit) after_behind[after_kind]++;
+          if (after_kind >= 0 && !behind_since_commit && met_since_commit &&
+              cycle - last_commit > after_met[after_kind])
+            after_met[after_kind] = cycle - last_commit;
+          if (after_kind >= 0 && !behind_since_commit && !met_since_commit &&
+              cycle - last_commit > after_clear[after_kind])
+            after_clear[after_kind] = cycle - last_commit;
+          after_kind = k;
           if (k >= 0) begin
             fences[k]++;
             if (met_since_commit) begin
               met[k]++;
               met_now[k] = 1'b1;
               waits_met[k].push_back(cycle - last_commit);
+              if (cycle - last_commit > longest_met[k]) longest_met[k] = cycle - last_commit;
             end else begin
               waits_clear[k].push_back(cycle - last_commit);
+              if (cycle - last_commit > longest_clear[k]) longest_clear[k] = cycle - last_commit;
             end
             if (waits_met[k].size() > MAX_SAMPLES) void'(waits_met[k].pop_front());
             if (waits_clear[k].size() > MAX_SAMPLES) void'(waits_clear[k].pop_front());
@@ -261,6 +312,7 @@ module jc_fence_iso
           end
           last_commit = cycle;
           met_since_commit = fill_open();
+          behind_since_commit = insn_behind_open > 0;
         end
       end
       met_pulse <= met_now;
@@ -273,8 +325,13 @@ module jc_fence_iso
     if (!on) return;
     for (int k = 0; k < KINDS; k++)
     if (fences[k] != 0)
-      $display("jc_fence_iso: hart %0d %s: %0d fences, %0d with a store fill of hart %0d open, trace wait median %0d with it and %0d without",
-               fence_hart, kind_name(k), fences[k], met[k], store_hart, median(waits_met[k]), median(waits_clear[k]));
+      $display("jc_fence_iso: hart %0d %s: %0d fences, %0d with a store fill of hart %0d open, trace wait median %0d with it and %0d without, longest %0d with it and %0d without",
+               fence_hart, kind_name(k), fences[k], met[k], store_hart, median(waits_met[k]), median(waits_clear[k]),
+               longest_met[k], longest_clear[k]);
+    for (int k = 0; k < KINDS; k++)
+    if (fences[k] != 0)
+      $display("jc_fence_iso: hart %0d after %s: longest wait of the next commit %0d with a store fill of hart %0d open and %0d without, %0d not judged because an instruction read waited behind an older read of its ARID",
+               fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k], after_behind[k]);
     if (irq_bound != 0)
       $display("jc_fence_iso: hart %0d timer interrupts: %0d taken, longest %0d cycles, %0d over %0d, %0d missed, %0d pulses across a FENCE.I with a fill open",
                fence_hart, irq_taken, irq_max, irq_late, irq_bound, irq_missed, irq_in_fence_i);
@@ -285,6 +342,20 @@ module jc_fence_iso
     int failed;
     failed = 0;
     if (!on) return 0;
+
+    // Longest wait beside the fills against the longest without them, judged first
+    for (int k = 0; k < KINDS; k++)
+    if (wait_bounded && expect_kinds[k] && longest_met[k] > longest_clear[k] + wait_bound) begin
+      $error("jc_fence_iso: longest %s wait of hart %0d is %0d cycles with a store fill of hart %0d open and %0d without, bound %0d more",
+             kind_name(k), fence_hart, longest_met[k], store_hart, longest_clear[k], wait_bound);
+      failed++;
+    end
+    for (int k = 0; k < KINDS; k++)
+    if (wait_bounded && expect_kinds[k] && after_met[k] > after_clear[k] + wait_bound) begin
+      $error("jc_fence_iso: longest wait of hart %0d's commit after a %s is %0d cycles with a store fill of hart %0d open and %0d without, bound %0d more",
+             fence_hart, kind_name(k), after_met[k], store_hart, after_clear[k], wait_bound);
+      failed++;
+    end
     if (irq_late != 0 || irq_missed != 0) begin
       $error("jc_fence_iso: %0d timer interrupts of hart %0d later than %0d cycles and %0d not taken within their pulse",
              irq_late, fence_hart, irq_bound, irq_missed);
@@ -294,6 +365,12 @@ module jc_fence_iso
     if (expect_kinds[k] && met[k] < expect_met) begin
       $error("jc_fence_iso: %0d %s fences of hart %0d met a store fill of hart %0d, expected at least %0d",
              met[k], kind_name(k), fence_hart, store_hart, expect_met);
+      failed++;
+    end
+    for (int k = 0; k < KINDS; k++)
+    if (expect_kinds[k] && fences[k] - met[k] < expect_clear) begin
+      $error("jc_fence_iso: %0d %s fences of hart %0d met no store fill of hart %0d, expected at least %0d",
+             fences[k] - met[k], kind_name(k), fence_hart, store_hart, expect_clear);
       failed++;
     end
     if (irq_taken < expect_irq) begin
