@@ -71,7 +71,7 @@ it stands.
 | runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
-| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 5 of 5 pass | `make test-fence-order` |
+| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 8 of 8 pass, three of them with every MSHR but the other hart's share holding hart 0's store misses | `make test-fence-order` |
 | one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load, and a FENCE.I after the other hart's code store whose line install waits | smt2 6 of 6 pass, each fence in fewer than 100 cycles | `make test-fence-hold` |
 | bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, also after two poisoned walks of one hart or while the other hart's poisoned walk awaits its trap, reset between clock edges with an APB read open | st1 19 of 20 and smt2 20 of 21 pass; ra_bus_err_fence fails on a listed cover check (no runahead entry behind a FENCE) | `make test-faults` |
 | bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 18 of 19 and smt2 12 of 13 pass; ra_err_fence fails on the same listed cover check | `make test-bus-errs` |
