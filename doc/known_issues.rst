@@ -467,6 +467,20 @@ Mutants
 Weaknesses found
 ================
 
+* make test-drain-share bounds no store drain of one hart beside the other hart's store
+  fills, because the jc_core interface document gives no such bound. In bip_store_beside
+  (smt2, seed 1) hart 1's store, committed at about cycle 2,500, reaches the first write-back
+  of its line at cycle 6,858, after all 64 of hart 0's 1,500-cycle fills. Its line is still
+  read once, within the bound of two. The fences that wait behind such a drain are judged by
+  iso_lat_st (see Failing tests).
+* The useless filter is checked by counts in programs whose periods never prefetch
+  (ra_useless_beside_st, ra_nouseless_beside_st). Whether a period had a cycle with a free
+  MSHR is not judged decision by decision, and no run makes a period that never sees a free
+  MSHR beside the other hart's stores: ra_nouseless_beside_st takes the allowance away with
+  PF_CAP 0 instead. The fetch stop at the prefetch cap is checked on the ports of jc_ra and
+  jc_fe (runahead stop checker), not at jc_core's ports, where an L1I read does not name its
+  hart. Neither checker was shown to fail on a planted fault.
+
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does
   not tell whether the satp write failed. The report window that the testbench prints does.

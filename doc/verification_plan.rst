@@ -256,6 +256,11 @@ run, and a run passes only on the testbench's PASS line.
      - smt2
      - One hart's fence latency while the other hart's store waits for a slow line (see
        `Fences of one hart beside the other hart's stores`_).
+   * - make test-drain-share
+     - st1 and smt2
+     - Store, AMO and LR/SC bounds, progress of both harts, runahead filters and the prefetch
+       cap beside store misses that hold many MSHRs, and st1 store misses with fences and
+       LR/SC (see `Drains of both harts beside store misses`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -294,7 +299,8 @@ run, and a run passes only on the testbench's PASS line.
 
 Each of these targets keeps a list of known failures (CORE_KNOWN, CD_KNOWN, SMT2_KNOWN,
 FP_CORE_KNOWN with FP_SMT2_KNOWN, SMT_KNOWN, MEM_KNOWN, MEM_SMT2_KNOWN, FAULTS_KNOWN,
-BUSERR_KNOWN, BIP_KNOWN with BIP_SMT2_KNOWN, FO_KNOWN with FO_SMT2_KNOWN and FISO_KNOWN). A listed run is still run and
+BUSERR_KNOWN, BIP_KNOWN with BIP_SMT2_KNOWN, FO_KNOWN with FO_SMT2_KNOWN, FISO_KNOWN, and DS_KNOWN
+with DS_SMT2_KNOWN). A listed run is still run and
 reported, but does not fail the target. Every entry names its fault in a comment and in the
 known issues.
 
@@ -984,6 +990,74 @@ cycles after hart 0's store.
        waits past hart 0's FENCE.I. Runahead is off (+ra_ctrl=0).
      - C returns the new value, and the reference model agrees with each commit.
 
+Drains of both harts beside store misses
+----------------------------------------
+
+The two harts share jc_dc's drain path and its 16 MSHRs. make test-drain-share checks, while
+one or both harts' store misses hold many MSHRs, the rules that sharing must keep: the bound
+of two reads of a line for a store, an LR or an AMO (jc_core interface document,
+Back-invalidate), progress of both harts and the final memory, a FENCE's wait for its own
+hart's store fills (Ordering kept by the core), and the prefetch cap, the runahead fetch stop
+and the useless filter (architecture document, Runahead and SMT policy). drain_flood.S
+(dv/tests/cases) stores one doubleword to each of many cold lines 4,160 bytes apart in a
+region whose reads take 1,500 cycles (+axi_lat), runs FENCE IORW,IORW, writes the hart's I/O
+mark and reads every word back. Hart 1's lines lie 0x80000 above hart 0's. The runs have no
+random back-invalidates and no backpressure, and go through dv/scripts/ra_test.py so that a
+run fails when a cover point that it names is not hit. The cover points come from the drain
+cover checker (see `Cover points`_), which counts the data reads of each hart's store region
+open at the ports (+drain_cover<h>).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Run
+     - Stimulus
+     - Check
+   * - bip_store_beside, bip_amo_beside, bip_lrsc_beside (smt2, seeds 1 to 3), and the same
+       with the harts swapped, bip_store_beside_h0, bip_amo_beside_h0, bip_lrsc_beside_h0
+       (seeds 11 to 13)
+     - Hart 0 stores to 64 slow lines from reset. Hart 1 runs bi_progress.S (sd, amoadd.d or
+       the lr.d/sc.d loop) from cycle 2,500 on its own line, which the L2 takes back in the
+       cycle after each of its first 40 reads (+bi_read_line1), at a 100-cycle miss.
+     - At most 2 reads of the accessing hart's line up to its mark, for the store up to the
+       line's first write-back (+bi_read_bound 2), and the checks of make test-bi-progress.
+       The storing hart's mark check (+fence_check) on its last line. The access is offered
+       while at least 12 of the other hart's store reads are open (cp_drain_other_most,
+       cp_drain_other_most_locked).
+   * - drain_both, drain_both_shared (smt2, seeds 4 and 5)
+     - Both harts store to 64 slow lines each from reset, in regions of their own, or to word
+       0 (hart 0) and word 1 (hart 1) of the same 64 lines.
+     - Both programs end within 40,000 cycles (+max_cycles), about three times the 12,000
+       cycles of 128 fills 16 at a time. Each hart's read-back and mark check on its last
+       line, and the final memory check. drain_both offers a drain while at least 12 store
+       reads of both harts are open (cp_drain_both_most), drain_both_shared offers drains of
+       one line from both harts while its read is open (cp_drain_merge_harts).
+   * - ra_useless_beside_st (smt2, seed 6)
+     - Hart 0 stores to 96 slow lines with a FENCE after every 8 stores, so it holds at most
+       8 MSHRs, and reads nothing back. Hart 1 runs 40 steps of ra_chase, whose periods issue
+       no prefetch, with only the useless filter on (+ra_ctrl=9), at a 300-cycle miss.
+     - MSHRs are free in every period of hart 1, so its first decision and every eighth enter
+       and the rest are blocked as useless (ra_test.py's useless check). cp_ra_flt_useless,
+       cp_drain_ra_beside_stores.
+   * - ra_nouseless_beside_st (smt2, seed 7)
+     - As ra_useless_beside_st, hart 0's 96 stores without fences, PF_CAP 0.
+     - The cap allows no prefetch, so no decision is blocked as useless and at least two
+       enter. cp_drain_ra_beside_stores.
+   * - ra_cap_beside_st (smt2, seed 8)
+     - Hart 0 as in ra_useless_beside_st. Hart 1 runs 40 steps of ra_mlp at PF_CAP 4.
+     - Hart 1 enters runahead. a_pf_cap (jc_dc checker), a_ra_stop_at_cap, a_ra_stop_only_at_cap
+       and a_fe_stopped (runahead stop checker) hold. cp_pf_cap_reached, cp_ra_drop_at_cap,
+       cp_ra_fetch_stop, cp_drain_ra_beside_stores.
+   * - st1_flood_lrsc, st1_flood_batch4 (st1, seeds 9 and 10)
+     - 64 slow store misses, or 24 with FENCE RW,RW after every 4, then the mark, an
+       lr.d/sc.d loop and an amoadd.d on a line of the program.
+     - Mark check on the last line, the LR's and AMO's old values, the read-back and the final
+       memory check.
+
+A run also fails on the watchdog (+max_cycles 400,000 unless the run sets it), on 40,000
+cycles without a commit (+stall_cycles), and on any checker or reference model error.
+
 Corner cases
 ------------
 
@@ -1553,6 +1627,23 @@ Cover points
    * - cp_ra_drop_no_mshr, cp_ra_drop_at_cap
      - A runahead load dropped (completed INV) by jc_dc while all 16 MSHRs were in use, and
        while the prefetch cap was reached with an MSHR free.
+   * - cp_ra_fetch_stop
+     - jc_ra stops a hart's fetch at the prefetch cap. Taken on jc_ra's ports.
+   * - cp_drain_other_full, cp_drain_other_most
+     - A store drain of one hart offered to jc_dc while all 16, or at least 12, L1D reads
+       open at the ports are store misses of the other hart (reads of that hart's store
+       region, +drain_cover<h>).
+   * - cp_drain_other_most_locked, cp_drain_other_most_io
+     - An LR, SC or AMO, or an I/O write, of one hart offered while at least 12 reads of the
+       other hart's store region are open.
+   * - cp_drain_both_most
+     - At least 12 reads of the two harts' store regions open, some of each, with a drain
+       offered.
+   * - cp_drain_ra_beside_stores
+     - A hart in runahead while at least 8 reads of the other hart's store region are open.
+   * - cp_drain_merge_harts
+     - A drain of one hart offered while the read of its line is open, after a drain of the
+       same line offered by the other hart from 64 cycles before that read's AR handshake on.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill

@@ -1,7 +1,7 @@
 // One access to a cold line that the L2 takes back after each read: a committed store, an AMO,
 // an LR/SC loop, a call into the line, or an S-mode load whose level-0 PTE lies in the line.
 // An I/O store to the hart's mark address follows the access, and the testbench counts the
-// reads of the line up to it.
+// reads of the line up to it. With ACCESS_AT the access waits for that cycle.
 #include "jc_test.h"
 
 #define ACCESS_STORE 1
@@ -45,6 +45,13 @@
   .globl main
 main:
   li TESTNUM, 1
+#ifdef ACCESS_AT
+  // Wait until the cycle counter reaches ACCESS_AT, so that the other hart's misses come first
+  li t0, ACCESS_AT
+1:
+  csrr t1, cycle
+  bltu t1, t0, 1b
+#endif
   li s0, TAKEN_BASE
   li s1, VALUE_ADD
 

@@ -1,0 +1,195 @@
+// Cover points of drains beside store misses
+
+// Bound inside jc_core on its AXI read ports and on the nets between jc_lsu, jc_dc and jc_ra.
+// The test names each hart's store region (+drain_cover<h>=LO:HI, hexadecimal, upper bound
+// excluded), lines that only that hart's stores touch, so every data read of the region open
+// at the ports is the MSHR of one of its store misses. In the shared form both harts name one
+// region.
+module jc_drain_cover_checker #(
+    parameter int NUM_HARTS = 2,
+    parameter int LINE_W = 34
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI reads at the ports
+    input logic axi_arvalid_i,
+    input logic axi_arready_i,
+    input logic [3:0] axi_arid_i,
+    input logic [39:0] axi_araddr_i,
+    input logic [3:0] axi_arcache_i,
+    input logic [2:0] axi_arprot_i,
+    input logic axi_rvalid_i,
+    input logic axi_rready_i,
+    input logic axi_rlast_i,
+    input logic [3:0] axi_rid_i,
+
+    // Store drains, locked requests and I/O writes offered by jc_lsu, and runahead
+    input logic dr_valid_i,
+    input logic dr_hart_i,
+    input logic [36:0] dr_paddr_i,
+    input logic lk_req_valid_i,
+    input logic lk_req_hart_i,
+    input logic io_wr_valid_i,
+    input logic io_wr_hart_i,
+    input logic [NUM_HARTS-1:0] ra_active_i
+);
+
+  localparam int LINE_LSB = 6;
+  localparam int MSHRS = 16;
+  localparam int MOST = 12;
+
+  // Each hart's store region, as lines
+  logic [LINE_W-1:0] region_lo[2];
+  logic [LINE_W-1:0] region_hi[2];
+  bit region_set[2];
+  initial begin
+    for (int h = 0; h < 2; h++) begin
+      string text;
+      longint unsigned lo;
+      longint unsigned hi;
+      region_set[h] = 1'b0;
+      region_lo[h] = '0;
+      region_hi[h] = '0;
+      if ($value$plusargs($sformatf("drain_cover%0d=%%s", h), text)) begin
+        if ($sscanf(text, "%h:%h", lo, hi) == 2) begin
+          region_lo[h] = LINE_W'(lo >> LINE_LSB);
+          region_hi[h] = LINE_W'(hi >> LINE_LSB);
+          region_set[h] = 1'b1;
+        end else begin
+          $error("jc_drain_cover_checker: +drain_cover%0d=%s is not LO:HI", h, text);
+          jc_sva_pkg::failures++;
+        end
+      end
+    end
+  end
+
+  function automatic bit in_region(int h, logic [LINE_W-1:0] line);
+    return region_set[h] && line >= region_lo[h] && line < region_hi[h];
+  endfunction
+
+  wire ar_fire = axi_arvalid_i && axi_arready_i;
+  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
+
+  // Data reads of each region open at the ports, by ID, the cycle of the AR handshake of each
+  // open read of a region line, and the last cycle in which each hart offered a drain of a line
+  localparam longint unsigned MERGE_WINDOW = 64;
+  longint unsigned cycle;
+  int unsigned open_reads[2];
+  logic [LINE_W-1:0] read_line[16][$];
+  bit read_data[16][$];
+  longint unsigned read_start[logic [LINE_W-1:0]];
+  longint unsigned drain_seen[2][logic [LINE_W-1:0]];
+
+  bit cov_other_full;
+  bit cov_other_most;
+  bit cov_other_locked;
+  bit cov_other_io;
+  bit cov_ra_beside;
+  bit cov_both_most;
+  bit cov_merge;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < 2; h++) open_reads[h] = 0;
+      for (int id = 0; id < 16; id++) begin
+        read_line[id].delete();
+        read_data[id].delete();
+      end
+      cycle = 0;
+      read_start.delete();
+      for (int h = 0; h < 2; h++) drain_seen[h].delete();
+      cov_other_full = 1'b0;
+      cov_other_most = 1'b0;
+      cov_other_locked = 1'b0;
+      cov_other_io = 1'b0;
+      cov_ra_beside = 1'b0;
+      cov_both_most = 1'b0;
+      cov_merge = 1'b0;
+    end else begin
+      logic [LINE_W-1:0] dr_line;
+      dr_line = dr_paddr_i[36:LINE_LSB-3];
+      cycle++;
+
+      // Judge this cycle against the reads open before its edge
+      cov_other_full = 1'b0;
+      cov_other_most = 1'b0;
+      cov_other_locked = 1'b0;
+      cov_other_io = 1'b0;
+      cov_ra_beside = 1'b0;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        int other;
+        other = NUM_HARTS - 1 - h;
+        // In the shared form the region's reads are both harts' misses
+        if (other == h || (region_set[other] && region_lo[other] == region_lo[h])) continue;
+        if (open_reads[h] == MSHRS && dr_valid_i && int'(dr_hart_i) == other) cov_other_full = 1'b1;
+        if (open_reads[h] >= MOST && dr_valid_i && int'(dr_hart_i) == other) cov_other_most = 1'b1;
+        if (open_reads[h] >= MOST && lk_req_valid_i && int'(lk_req_hart_i) == other) cov_other_locked = 1'b1;
+        if (open_reads[h] >= MOST && io_wr_valid_i && int'(io_wr_hart_i) == other) cov_other_io = 1'b1;
+        if (open_reads[h] >= MSHRS / 2 && ra_active_i[other]) cov_ra_beside = 1'b1;
+      end
+      cov_both_most = NUM_HARTS == 2 && region_set[0] && region_set[1] && region_lo[0] != region_lo[1] &&
+          open_reads[0] > 0 && open_reads[1] > 0 && open_reads[0] + open_reads[1] >= MOST && dr_valid_i;
+      // A drain of a line with its read open, whose read the other hart's drain started or
+      // met: that hart offered a drain of the line from shortly before the AR handshake on
+      cov_merge = 1'b0;
+      if (dr_valid_i && NUM_HARTS == 2 && read_start.exists(dr_line)) begin
+        int other;
+        other = 1 - int'(dr_hart_i);
+        cov_merge = drain_seen[other].exists(dr_line) &&
+            drain_seen[other][dr_line] + MERGE_WINDOW >= read_start[dr_line];
+      end
+      if (dr_valid_i && (in_region(0, dr_line) || in_region(1, dr_line))) drain_seen[dr_hart_i][dr_line] = cycle;
+
+      // Track the data reads of the regions and their last beats
+      if (ar_fire) begin
+        logic [LINE_W-1:0] line;
+        line = axi_araddr_i[39:LINE_LSB];
+        read_line[axi_arid_i].push_back(line);
+        read_data[axi_arid_i].push_back(data_read);
+        if (data_read) begin
+          for (int h = 0; h < 2; h++) if (in_region(h, line)) open_reads[h]++;
+          if (in_region(0, line) || in_region(1, line)) read_start[line] = cycle;
+        end
+      end
+      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_line[axi_rid_i].size() != 0) begin
+        logic [LINE_W-1:0] line;
+        bit data;
+        line = read_line[axi_rid_i].pop_front();
+        data = read_data[axi_rid_i].pop_front();
+        if (data) begin
+          for (int h = 0; h < 2; h++) if (in_region(h, line) && open_reads[h] > 0) open_reads[h]--;
+          if (read_start.exists(line)) read_start.delete(line);
+        end
+      end
+    end
+  end
+
+  // All 16, or at least 12, MSHRs hold one hart's store misses while the other hart offers
+  // a store drain, an LR, SC or AMO, or an I/O write
+  cp_drain_other_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_other_full);
+
+  cp_drain_other_most :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_other_most);
+
+  cp_drain_other_most_locked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_other_locked);
+
+  cp_drain_other_most_io :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_other_io);
+
+  // A hart runs ahead while at least 8 MSHRs hold the other hart's store misses
+  cp_drain_ra_beside_stores :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_ra_beside);
+
+  // At least 12 MSHRs hold store misses of both harts, with a drain offered
+  cp_drain_both_most :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_both_most);
+
+  // A drain offered while the line's read is open, after the other hart's drain of that line
+  // from 64 cycles before the read's AR handshake on
+  cp_drain_merge_harts :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_merge);
+
+endmodule

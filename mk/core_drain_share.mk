@@ -1,0 +1,111 @@
+# Drains of both harts beside store misses: the read bound, progress, runahead and st1
+
+DS_BUILD = $(BUILD)/drain_share
+DS_SRC := dv/tests/cases
+
+# Cover points of drains beside store misses and the runahead fetch stop at the prefetch cap,
+# bound in every top-level build
+TB_EXTRA += dv/sva/jc_drain_cover_checker.sv dv/sva/jc_drain_cover_bind.sv \
+  dv/sva/jc_ra_stop_checker.sv dv/sva/jc_ra_stop_bind.sv
+
+# Store programs (drain_flood.S): lines 4,160 bytes apart in a region whose reads take
+# DS_FILL cycles, hart 1's lines 0x80000 above hart 0's unless shared
+DS_BASE := 8a000000
+DS_STRIDE := 4160
+DS_FILL := 1500
+DS_SLOW := +axi_lat_lo=$(DS_BASE),+axi_lat_hi=8a400000,+axi_lat=$(DS_FILL)
+DS_FLOODS := flood64:-DFLOOD_LINES=64 shared64:-DFLOOD_LINES=64,-DFLOOD_SHARED \
+  batch8:-DFLOOD_LINES=96,-DFLOOD_BATCH=8,-DFLOOD_NO_READBACK long:-DFLOOD_LINES=96,-DFLOOD_NO_READBACK \
+  lrsc64:-DFLOOD_LINES=64,-DFLOOD_LRSC batch4:-DFLOOD_LINES=24,-DFLOOD_BATCH=4,-DFLOOD_LRSC
+ds_flood = $(DS_BUILD)/hart$(2)/drain_flood_$(1).elf
+ds_link = $(RISCV_PREFIX)gcc $(CD_CFLAGS) -UJC_HART -DJC_HART=$(1) -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$(1))
+
+$(foreach v,$(DS_FLOODS),$(foreach h,0 1,$(eval \
+$(call ds_flood,$(word 1,$(subst :, ,$(v))),$(h)): $(DS_SRC)/drain_flood.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,$(h)) $(subst $(comma), ,$(word 2,$(subst :, ,$(v)))) -o $$@ $$(CD_START) $$<)))
+
+# The mark check of each hart's flood: at its I/O mark after FENCE IORW,IORW the L2 must
+# count the hart's last line as held by the core, or memory must hold its store
+ds_hex = $(shell printf '%x' $$(($(1))))
+ds_last = $(call ds_hex,0x$(DS_BASE) + $(if $(3),0,0x80000 * $(2)) + ($(1) - 1) * $(DS_STRIDE) + $(if $(3),8 * $(2),0))
+ds_value = $(call ds_hex,0x5a00000000000000 + 0x0100000000000000 * $(2) + $(1) - 1)
+ds_mark = +fence_check$(2)=$(call ds_last,$(1),$(2),$(3)):$(call ds_value,$(1),$(2)):$(call \
+  ds_hex,0x0200f000 + 8 * $(2)):$(call ds_hex,0x0200f008 + 8 * $(2))
+ds_region = +drain_cover$(1)=$(call ds_hex,0x$(DS_BASE) + 0x80000 * $(1)):$(call ds_hex,0x$(DS_BASE) + 0x80000 * $(1) + 0x80000)
+
+# The bound of two reads of a line for a store, AMO or LR/SC of one hart (bi_progress.S) that
+# starts at cycle DS_ACCESS_AT, while the other hart's 64 store misses hold the MSHRs: hart 1's
+# access beside hart 0's stores, and hart 0's beside hart 1's (_h0). The L2 takes the line
+# back in the cycle after each of its first 40 reads.
+DS_ACCESS_AT := 2500
+DS_BIP_KINDS := store:1 amo:2 lrsc:3
+ds_bip = $(DS_BUILD)/hart$(2)/bi_progress_$(1)_late.elf
+$(foreach k,$(DS_BIP_KINDS),$(foreach h,0 1,$(eval \
+$(call ds_bip,$(word 1,$(subst :, ,$(k))),$(h)): $(BIP_SRC)/bi_progress.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call bip_link,$(h)) -DACCESS=$(word 2,$(subst :, ,$(k))) -DACCESS_AT=$(DS_ACCESS_AT) \
+	  -o $$@ $$(CD_START) $$<)))
+DS_BIP_ARGS := +memlat=100,+bi_rate=0,+bi_read_count=40,+bi_read_bound=$(BIP_BOUND),$(DS_SLOW)
+ds_bip_cover = $(if $(filter store,$(1)),+bi_read_at_wb$(comma)@cover=cp_drain_other_most,@cover=cp_drain_other_most_locked)
+ds_bip_case = bip_$(1)_beside,$(call ds_flood,flood64,0),$(2),+elf1=$(call ds_bip,$(1),1),$(DS_BIP_ARGS),$(call \
+  bip_read_hart,$(1),1),$(call ds_mark,64,0),$(call ds_region,0),$(call ds_bip_cover,$(1))
+ds_bip_case_h0 = bip_$(1)_beside_h0,$(call ds_bip,$(1),0),$(2),+elf1=$(call ds_flood,flood64,1),$(DS_BIP_ARGS),$(call \
+  bip_read_hart,$(1),0),$(call ds_mark,64,1),$(call ds_region,1),$(call ds_bip_cover,$(1))
+DS_BIP_CASES = $(call ds_bip_case,store,1) $(call ds_bip_case,amo,2) $(call ds_bip_case,lrsc,3) \
+  $(call ds_bip_case_h0,store,11) $(call ds_bip_case_h0,amo,12) $(call ds_bip_case_h0,lrsc,13)
+
+# Both harts store to 64 cold lines each at once, in regions of their own or to two words of
+# the same lines. 128 fills, 16 at a time, take about 12,000 cycles.
+DS_BOTH_CYCLES := 40000
+DS_BOTH_ARGS := +memlat=100,+bi_rate=0,$(DS_SLOW),+max_cycles=$(DS_BOTH_CYCLES)
+DS_BOTH_CASES = drain_both,$(call ds_flood,flood64,0),4,+elf1=$(call ds_flood,flood64,1),$(DS_BOTH_ARGS),$(call \
+    ds_mark,64,0),$(call ds_mark,64,1),$(call ds_region,0),$(call ds_region,1),@cover=cp_drain_both_most \
+  drain_both_shared,$(call ds_flood,shared64,0),5,+elf1=$(call ds_flood,shared64,1),$(DS_BOTH_ARGS),$(call \
+    ds_mark,64,0,s),$(call ds_mark,64,1,s),$(call ds_region,0),+drain_cover1=$(DS_BASE):$(call \
+    ds_hex,0x$(DS_BASE) + 0x80000),@cover=cp_drain_merge_harts
+
+# Runahead of hart 1 beside hart 0's 96 store misses, at a 300-cycle miss, with 40 steps of
+# ra_chase, whose periods issue no prefetch, or of ra_mlp. Beside 8 store misses at most
+# (batch8) MSHRs are free in every period, so the useless filter lets the first decision and
+# every eighth enter. At PF_CAP 0 beside the unbatched stores (long) no period may prefetch,
+# so none counts as useless. ra_mlp prefetches up to PF_CAP 4 beside 8 store misses.
+RA_SRC_ra_chase_mini := ra_chase
+RA_CFLAGS_ra_chase_mini := -DRA_STEPS=40
+RA_SRC_ra_mlp_mini := ra_mlp
+RA_CFLAGS_ra_mlp_mini := -DRA_STEPS=40
+DS_RA_ARGS := +memlat=300,+axi_l2_lat=14,+bi_rate=0,$(DS_SLOW),$(call ds_region,0)
+DS_RA_CASES = ra_useless_beside_st,$(call ds_flood,batch8,0),6,+elf1=$(call ra_h1,ra_chase_mini),$(DS_RA_ARGS),+ra_ctrl=9,@useless=1,@cover=cp_drain_ra_beside_stores,@cover=cp_ra_flt_useless \
+  ra_nouseless_beside_st,$(call ds_flood,long,0),7,+elf1=$(call ra_h1,ra_chase_mini),$(DS_RA_ARGS),+ra_ctrl=9,$(RA_SMT_CAP0),@nouseless=1,@cover=cp_drain_ra_beside_stores \
+  ra_cap_beside_st,$(call ds_flood,batch8,0),8,+elf1=$(call ra_h1,ra_mlp_mini),$(DS_RA_ARGS),+apbw0=010:040f,@enter=1,@cover=cp_drain_ra_beside_stores,@cover=cp_pf_cap_reached,@cover=cp_ra_drop_at_cap,@cover=cp_ra_fetch_stop
+
+# st1: 64 store misses, or 24 with a FENCE after every 4, then FENCE IORW,IORW and the mark,
+# LR/SC and an AMO
+DS_ST1_CASES = st1_flood_lrsc,$(call ds_flood,lrsc64,0),9,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,64,0) \
+  st1_flood_batch4,$(call ds_flood,batch4,0),10,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,24,0)
+
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES)
+
+# Runs that fail on a fault of the core, named in the known issues
+DS_KNOWN ?=
+DS_SMT2_KNOWN ?=
+
+TESTS += test-drain-share
+COVERAGE_RUNS += drain-share-runs drain-share-smt2-runs
+COVERAGE_DATA += $(DS_BUILD)/st1 $(DS_BUILD)/smt2
+
+.PHONY: test-drain-share drain-share-runs drain-share-smt2-runs drain-share-programs
+drain-share-programs: $$(call ra_elfs,$$(DS_SMT2_CASES) $$(DS_ST1_CASES))
+
+ds_run = $(PYTHON) dv/scripts/ra_test.py --name test-drain-share-$(1) --bin $(2) --work $(DS_BUILD)/$(1) \
+  --jobs $(CORE_JOBS) --timeout $(CORE_TIMEOUT) --nm $(RISCV_PREFIX)nm --plusarg=+max_cycles=400000 \
+  --plusarg=+stall_cycles=40000 $(addprefix --known=,$(3)) $(4)
+
+drain-share-runs: core-model $$(call ra_elfs,$$(DS_ST1_CASES))
+	@rm -rf $(DS_BUILD)/st1
+	@$(call ds_run,st1,$(CORE_BIN),$(DS_KNOWN),$(DS_ST1_CASES)); echo $$? > $(DS_BUILD)/status.st1
+
+drain-share-smt2-runs: core-model-smt2 $$(call ra_elfs,$$(DS_SMT2_CASES))
+	@rm -rf $(DS_BUILD)/smt2
+	@$(call ds_run,smt2,$(SMT2_BIN),$(DS_SMT2_KNOWN),$(DS_SMT2_CASES)); echo $$? > $(DS_BUILD)/status.smt2
+
+test-drain-share: drain-share-runs drain-share-smt2-runs
+	@test "$$(cat $(DS_BUILD)/status.st1)" = 0 && test "$$(cat $(DS_BUILD)/status.smt2)" = 0
