@@ -477,9 +477,12 @@ Weaknesses found
   (ra_useless_beside_st, ra_nouseless_beside_st). Whether a period had a cycle with a free
   MSHR is not judged decision by decision, and no run makes a period that never sees a free
   MSHR beside the other hart's stores: ra_nouseless_beside_st takes the allowance away with
-  PF_CAP 0 instead. The fetch stop at the prefetch cap is checked on the ports of jc_ra and
-  jc_fe (runahead stop checker), not at jc_core's ports, where an L1I read does not name its
-  hart. Neither checker was shown to fail on a planted fault.
+  PF_CAP 0 instead. The fetch stop is checked on the ports of jc_ra and jc_fe (runahead
+  stop checker), not at jc_core's ports, where an L1I read does not name its hart. The
+  checker counts each hart's MSHRs from the data reads at the AXI ports, from 32 cycles
+  before a read's AR to 96 cycles after its last beat, so a stop that the share did not
+  cause but that falls within that tolerance passes. It does not check that a hart stops
+  when the share alone leaves it no MSHR, which needs one hart to hold 14 and no run does.
 
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does

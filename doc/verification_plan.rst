@@ -1037,7 +1037,8 @@ open at the ports (+drain_cover<h>).
      - Hart 0 stores to 96 slow lines with a FENCE after every 8 stores, so it holds at most
        8 MSHRs, and reads nothing back. Hart 1 runs 40 steps of ra_chase, whose periods issue
        no prefetch, with only the useless filter on (+ra_ctrl=9), at a 300-cycle miss.
-     - MSHRs are free in every period of hart 1, so its first decision and every eighth enter
+     - MSHRs are free for hart 1 in every period, since hart 0 holds more than its share of
+       two, so its first decision and every eighth enter
        and the rest are blocked as useless (ra_test.py's useless check). cp_ra_flt_useless,
        cp_drain_ra_beside_stores.
    * - ra_nouseless_beside_st (smt2, seed 7)
@@ -1046,8 +1047,9 @@ open at the ports (+drain_cover<h>).
        enter. cp_drain_ra_beside_stores.
    * - ra_cap_beside_st (smt2, seed 8)
      - Hart 0 as in ra_useless_beside_st. Hart 1 runs 40 steps of ra_mlp at PF_CAP 4.
-     - Hart 1 enters runahead. a_pf_cap (jc_dc checker), a_ra_stop_at_cap, a_ra_stop_only_at_cap
-       and a_fe_stopped (runahead stop checker) hold. cp_pf_cap_reached, cp_ra_drop_at_cap,
+     - Hart 1 enters runahead. a_pf_cap (jc_dc checker), a_ra_stop_at_cap,
+       a_ra_stop_only_at_cap_or_share and a_fe_stopped (runahead stop checker) hold, with
+       each data read given its hart by the harts' regions (+ra_stop_regions<h>). cp_pf_cap_reached, cp_ra_drop_at_cap,
        cp_ra_fetch_stop, cp_drain_ra_beside_stores.
    * - st1_flood_lrsc, st1_flood_batch4 (st1, seeds 9 and 10)
      - 64 slow store misses, or 24 with FENCE RW,RW after every 4, then the mark, an
@@ -1628,7 +1630,10 @@ Cover points
      - A runahead load dropped (completed INV) by jc_dc while all 16 MSHRs were in use, and
        while the prefetch cap was reached with an MSHR free.
    * - cp_ra_fetch_stop
-     - jc_ra stops a hart's fetch at the prefetch cap. Taken on jc_ra's ports.
+     - jc_ra stops a hart's fetch. Taken on jc_ra's ports.
+   * - cp_ra_fetch_stop_kept
+     - A hart in runahead stopped below the prefetch cap, by the MSHR share or a store or
+       locked access of the hart that waits for an MSHR (runahead stop checker).
    * - cp_drain_other_full, cp_drain_other_most
      - A store drain of one hart offered to jc_dc while all 16, or at least 12, L1D reads
        open at the ports are store misses of the other hart (reads of that hart's store

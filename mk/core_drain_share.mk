@@ -65,14 +65,18 @@ DS_BOTH_CASES = drain_both,$(call ds_flood,flood64,0),4,+elf1=$(call ds_flood,fl
 
 # Runahead of hart 1 beside hart 0's 96 store misses, at a 300-cycle miss, with 40 steps of
 # ra_chase, whose periods issue no prefetch, or of ra_mlp. Beside 8 store misses at most
-# (batch8) MSHRs are free in every period, so the useless filter lets the first decision and
+# (batch8) MSHRs are free for hart 1 in every period, hart 0 being above its share, so the useless filter lets the first decision and
 # every eighth enter. At PF_CAP 0 beside the unbatched stores (long) no period may prefetch,
 # so none counts as useless. ra_mlp prefetches up to PF_CAP 4 beside 8 store misses.
 RA_SRC_ra_chase_mini := ra_chase
 RA_CFLAGS_ra_chase_mini := -DRA_STEPS=40
 RA_SRC_ra_mlp_mini := ra_mlp
 RA_CFLAGS_ra_mlp_mini := -DRA_STEPS=40
-DS_RA_ARGS := +memlat=300,+axi_l2_lat=14,+bi_rate=0,$(DS_SLOW),$(call ds_region,0)
+# Each hart's program image (16 MiB from its boot address) and its store lines, which the
+# runahead stop checker uses to give each data read at the ports its hart
+ds_stop_regions = +ra_stop_regions$(1)=$(call ds_hex,0x80000000 + 0x1000000 * $(1)):$(call \
+  ds_hex,0x81000000 + 0x1000000 * $(1))/$(call ds_hex,0x$(DS_BASE) + 0x80000 * $(1)):$(call ds_hex,0x$(DS_BASE) + 0x80000 * $(1) + 0x80000)
+DS_RA_ARGS := +memlat=300,+axi_l2_lat=14,+bi_rate=0,$(DS_SLOW),$(call ds_region,0),$(call ds_stop_regions,0),$(call ds_stop_regions,1)
 DS_RA_CASES = ra_useless_beside_st,$(call ds_flood,batch8,0),6,+elf1=$(call ra_h1,ra_chase_mini),$(DS_RA_ARGS),+ra_ctrl=9,@useless=1,@cover=cp_drain_ra_beside_stores,@cover=cp_ra_flt_useless \
   ra_nouseless_beside_st,$(call ds_flood,long,0),7,+elf1=$(call ra_h1,ra_chase_mini),$(DS_RA_ARGS),+ra_ctrl=9,$(RA_SMT_CAP0),@nouseless=1,@cover=cp_drain_ra_beside_stores \
   ra_cap_beside_st,$(call ds_flood,batch8,0),8,+elf1=$(call ra_h1,ra_mlp_mini),$(DS_RA_ARGS),+apbw0=010:040f,@enter=1,@cover=cp_drain_ra_beside_stores,@cover=cp_pf_cap_reached,@cover=cp_ra_drop_at_cap,@cover=cp_ra_fetch_stop
