@@ -455,6 +455,21 @@ Weaknesses found
   no latency. So make test-fence-order has no I/O store form of mshr_fence_rw, because no
   result of it could be judged.
 
+* make test-drain-share does not time one hart's store drain beside the other hart's store
+  fills, which Ordering kept by the core frees from them. The fence runs of make
+  test-fence-order (iso_lat_st, mshr_fence_rw, mshr_fence_i, mshr_sfence) judge the waits
+  that such a drain would cause.
+* The useless filter is checked by counts in programs whose periods never prefetch
+  (ra_useless_beside_st, ra_nouseless_beside_st). Whether a period had a cycle with a free
+  MSHR is not judged decision by decision, and no run makes a period that never sees a free
+  MSHR beside the other hart's stores: ra_nouseless_beside_st takes the allowance away with
+  PF_CAP 0 instead. The fetch stop is checked on the ports of jc_ra and jc_fe (runahead
+  stop checker), not at jc_core's ports, where an L1I read does not name its hart. The
+  checker counts each hart's MSHRs from the data reads at the AXI ports, from 32 cycles
+  before a read's AR to 96 cycles after its last beat, so a stop that the share did not
+  cause but that falls within that tolerance passes. It does not check that a hart stops
+  when the share alone leaves it no MSHR, which needs one hart to hold 14 and no run does.
+
 * The exit code of fence_iso.c (make test-fence-order) sets bit 12 both for any failure and
   for the longest wait of the satp write (bit 8 plus kind 4). The code alone therefore does
   not tell whether the satp write failed. The report window that the testbench prints does.
