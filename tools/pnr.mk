@@ -15,7 +15,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 pnr-synth-%:
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "pnr: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
 	@echo "pnr: $* synthesis"
-	@rm -rf $(call pnr_dir,$*)/syn && mkdir -p $(call pnr_dir,$*)/syn
+	@rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/syn
 	@SYN_STAGES=$(call pnr_dir,$*)/syn/stages SYN_REFERENCE=$(call pnr_dir,$*)/syn/ref.v \
 	  $(GATESYN) tools/synth.tcl $* $(call unit_flist,$*) $(call pnr_param,$*) $(SYN_SDC) \
 	  $(call pnr_dir,$*)/syn $(PNR_CORES) '$(SYN_DONT_USE_CELLS)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
@@ -27,7 +27,7 @@ pnr-synth-%:
 pnr-layout-%:
 	@echo "pnr: $* layout, log in $(call pnr_dir,$*)/flow.log"
 	@test -s $(call pnr_dir,$*)/$*.v || { echo "pnr: $* has no netlist, run pnr-synth-$*"; exit 1; }
-	@rm -rf $(addprefix $(call pnr_dir,$*)/,results logs reports objects)
+	@rm -rf $(addprefix $(call pnr_dir,$*)/,results logs reports objects eq xstart)
 	@$(PNR_FLOW) DESIGN_NAME=$* WORK_HOME=$(call pnr_dir,$*) finish > $(call pnr_dir,$*)/flow.log 2>&1 \
 	  || { tail -20 $(call pnr_dir,$*)/flow.log; echo "pnr: $* layout failed"; exit 1; }
 	@echo "pnr: $* layout done"
@@ -72,5 +72,6 @@ pnr-xstart-%:
 	  status=$$?; echo $$status > $(call pnr_dir,$*)/xstart/status; grep 'xstart:' $(call pnr_dir,$*)/xstart/sim.log | tail -5; \
 	  test $$status = 0 || { echo "pnr: $* leaves reset with control outputs unknown (exit $$status)"; exit 1; }
 
+# The four in turn, going on past a failed step so that the reset check runs without a proof
 pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$* pnr-eq-$* pnr-xstart-$*
+	@$(MAKE) --no-print-directory -k pnr-synth-$* pnr-layout-$* pnr-eq-$* pnr-xstart-$*
