@@ -32,30 +32,47 @@ pnr-layout-%:
 	  || { tail -20 $(call pnr_dir,$*)/flow.log; echo "pnr: $* layout failed"; exit 1; }
 	@echo "pnr: $* layout done"
 
-# The routed netlist against the unit's RTL, macros at their pins
+# One proof: $(call pnr_eq_run,UNIT,FOLDER,GOLDEN,CANDIDATE,COARSE,HINTS), inputs under FOLDER/in
+define pnr_eq_run
+{ echo "input_paths:"; \
+  echo "  - ['in/$(3)', 'in/ref.v.boxes']"; \
+  echo "  - ['in/$(4)', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),'$(l)'))]"; \
+  echo "report_json: eq.json"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: $(5)"; \
+  echo "clock: ['clk_i']"; \
+  $(if $(6),echo "hints: ['in/$(6)']";) \
+  echo "threads: $(PNR_CORES)"; \
+  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; } > $(2)/job.yaml; \
+cd $(2) && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
+status=$$?; echo $$status > $(2)/status; \
+test $$status = 0 || tail -20 eq.log
+endef
+
+# The routed netlist against the unit's RTL, macros at their pins, in two proofs: the
+# synthesized netlist against the RTL, guided by the inner stages, then the routed netlist
+# against the synthesized one. Each proves that every power-up of its candidate acts as one of
+# its golden, so the two together prove it of the routed netlist and the RTL.
 pnr-eq-%:
-	@echo "pnr: $* equivalence of the routed netlist"
-	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
-	@cp $(call pnr_dir,$*)/syn/ref.v $(call pnr_dir,$*)/syn/ref.v.boxes $(call pnr_dir,$*)/eq/in/
-	@cp $(call pnr_dir,$*)/results/asap7/$*/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
-	@cp -r $(call pnr_dir,$*)/syn/stages $(call pnr_dir,$*)/eq/in/stages
-	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$*'"; \
-	   echo "verilog_design2_top: '$*'"; \
-	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),'$(l)'))]"; \
-	   echo "report_json: eq.json"; \
-	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
-	   echo "coarse_cells: true"; \
-	   echo "clock: ['clk_i']"; \
-	   echo "hints: ['in/stages']"; \
-	   echo "threads: $(PNR_CORES)"; \
-	   echo "budget_wall_s: $(PNR_EQ_BUDGET)"; } > $(call pnr_dir,$*)/eq/job.yaml
-	@cd $(call pnr_dir,$*)/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
-	  status=$$?; echo $$status > $(call pnr_dir,$*)/eq/status; \
-	  test $$status = 0 || { tail -20 eq.log; echo "pnr: $* is not proved equal (exit $$status)"; exit 1; }
+	@echo "pnr: $* equivalence of the routed netlist, through the synthesized netlist"
+	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/rtl/in $(call pnr_dir,$*)/eq/layout/in
+	@cp $(call pnr_dir,$*)/syn/ref.v $(call pnr_dir,$*)/syn/ref.v.boxes $(call pnr_dir,$*)/eq/rtl/in/
+	@cp $(call pnr_dir,$*)/$*.v $(call pnr_dir,$*)/eq/rtl/in/syn.v
+	@cp -r $(call pnr_dir,$*)/syn/stages $(call pnr_dir,$*)/eq/rtl/in/stages
+	@cp $(call pnr_dir,$*)/syn/ref.v.boxes $(call pnr_dir,$*)/eq/layout/in/
+	@cp $(call pnr_dir,$*)/$*.v $(call pnr_dir,$*)/eq/layout/in/syn.v
+	@cp $(call pnr_dir,$*)/results/asap7/$*/base/6_final.v $(call pnr_dir,$*)/eq/layout/in/net.v
+	@echo "pnr: $* synthesized netlist against the RTL"
+	@$(call pnr_eq_run,$*,$(call pnr_dir,$*)/eq/rtl,ref.v,syn.v,true,stages)
+	@echo "pnr: $* routed netlist against the synthesized netlist"
+	@$(call pnr_eq_run,$*,$(call pnr_dir,$*)/eq/layout,syn.v,net.v,false,)
+	@first=$$(cat $(call pnr_dir,$*)/eq/rtl/status); second=$$(cat $(call pnr_dir,$*)/eq/layout/status); \
+	  status=$$first; test $$first = 0 && status=$$second; echo $$status > $(call pnr_dir,$*)/eq/status; \
+	  test $$status = 0 || { echo "pnr: $* is not proved equal (exits $$first and $$second)"; exit 1; }
 	@echo "pnr: $* routed netlist proved equal to its RTL"
 
 # The routed netlist from unknown state through reset, with the platform's cell models
