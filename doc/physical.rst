@@ -15,7 +15,8 @@ laid out inside jc_fe.
 #. Floorplan, placement, clock tree, routing and the final report in the stock
    OpenROAD-flow-scripts on the ASAP7 platform, at the WC and BC corners.
 #. An equivalence check of the routed netlist against the unit's RTL, with the memory
-   macros compared at their pins.
+   macros compared at their pins. It is made of two proofs, the synthesized netlist against
+   the RTL and the routed netlist against the synthesized one, and passes only when both do.
 #. A simulation of the routed netlist with the platform's cell models, started from unknown
    values, which holds every input at zero, asserts the reset for four cycles, and checks two
    cycles after its release that every control output is known. A control output is one
