@@ -20,8 +20,9 @@ synchronizer wrapper in rtl/common, so the core has exactly one reset domain. Ev
 unit resets its control state from the synchronized reset. RAM contents are never reset,
 and every RAM has flop valid bits in front of it.
 
-Every unit is timed alone with the same port budgets, which give half of the cycle left
-after the clock uncertainty to the driving unit and half to the receiving one. The physical
+Every unit is timed alone with the same port budgets, which give the cycle, less the clock
+uncertainty and the 420 ps share of the route between units, half to the driving unit and
+half to the receiving one. The physical
 design document gives the budgets and the unit-by-unit layout.
 
 Pipeline
@@ -544,6 +545,11 @@ Errors
    * - L1D double-bit data error, dirty line, consumed by a load, LR or AMO
      - jc_dc, jc_rob
      - Load marked, precise exception with cause 24 at commit.
+   * - L1D double-bit data error, dirty line, in a PTE that a walk reads
+     - jc_dc, jc_mmu, jc_rob
+     - Walk ends without a fill, precise exception with cause 24 at commit for the load,
+       store, AMO or fetch. The walk's answer carries the PTE's line to the access, and the
+       trap logs that line.
    * - L1D double-bit data error in a dirty line written back
      - jc_dc
      - err_irq and log. A partial store into the word keeps it poisoned.

@@ -3,8 +3,8 @@
 
 # The monitor of their cover points is bound inside jc_core in every top-level model. The
 # model's rule is read before this file, so the monitor joins its prerequisites here.
-TB_EXTRA += dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
-$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv
+TB_EXTRA += dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv dv/tb/jc_walk_monitor.sv
+$(TB_SIM_BIN): dv/tb/jc_fault_monitor.sv dv/tb/jc_wait_monitor.sv dv/tb/jc_walk_monitor.sv
 
 FAULTS_DIR := dv/tests/cases
 FAULTS_BUILD = $(BUILD)/faults
@@ -31,6 +31,12 @@ FAULTS_SRC_walk_single := walk_poison
 FAULTS_CFLAGS_walk_single := -DWALK_SINGLE
 FAULTS_SRC_walk_idle := walk_poison
 FAULTS_CFLAGS_walk_idle := -DWALK_IDLE
+FAULTS_SRC_walk_poison_two_swap := walk_poison_two
+FAULTS_CFLAGS_walk_poison_two_swap := -DWALK_SWAP
+FAULTS_SRC_walk_poison_two_fetch := walk_poison_two
+FAULTS_CFLAGS_walk_poison_two_fetch := -DWALK_FETCH_LOAD
+FAULTS_SRC_walk_poison_two_store := walk_poison_two
+FAULTS_CFLAGS_walk_poison_two_store := -DWALK_STORE_SECOND
 FAULTS_SRC_poison_line_va := poison_line
 FAULTS_SRC_poison_line_walk := poison_line
 FAULTS_CFLAGS_poison_line_walk := -DLINE_WALK
@@ -117,6 +123,10 @@ FAULTS_ST1_CASES = \
   walk_single,$(call faults_h0,walk_single),7,$(FAULTS_MAILBOX),@cover=cp_ecc_single \
   poison_line_va,$(call faults_h0,poison_line_va),9,$(FAULTS_POISON) \
   poison_line_walk,$(call faults_h0,poison_line_walk),10,$(FAULTS_POISON) \
+  walk_poison_two,$(call faults_h0,walk_poison_two),25,$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_swap,$(call faults_h0,walk_poison_two_swap),26,$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_fetch,$(call faults_h0,walk_poison_two_fetch),29,$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_store,$(call faults_h0,walk_poison_two_store),31,$(FAULTS_POISON),@cover=cp_walk_poison_two \
   reset_hold,$(call faults_h0,reset_hold),8,$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # On smt2 both harts run each program, except that hart 1 stays off data memory beside the
@@ -136,6 +146,10 @@ FAULTS_SMT2_CASES = \
   walk_poison_fetch_smt2,$(call faults_h0,walk_poison_fetch),16,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_fetch \
   poison_line_va_smt2,$(call faults_h0,poison_line_va),18,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON) \
   poison_line_walk_smt2,$(call faults_h0,poison_line_walk),19,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON) \
+  walk_poison_two_smt2,$(call faults_h0,walk_poison_two),27,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_swap_smt2,$(call faults_h0,walk_poison_two_swap),28,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_fetch_smt2,$(call faults_h0,walk_poison_two_fetch),30,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
+  walk_poison_two_store_smt2,$(call faults_h0,walk_poison_two_store),33,+elf1=$(call faults_h1,walk_idle),$(FAULTS_POISON),@cover=cp_walk_poison_two \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
 # Runs that fail on faults of the core, each listed in the known issues. ra_bus_err_fence and
