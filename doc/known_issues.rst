@@ -140,17 +140,21 @@ Targets not met
      - No unit passes. jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu and jc_fe are routed
        with every net routed and no router violation, the routed netlist proved equal and
        the control outputs known after reset, but setup fails at both corners on boundary
-       paths (worst at WC: jc_ra -531 ps, jc_fp -702 ps, jc_ex -731 ps, jc_biu -780 ps,
-       jc_fe -804 ps, jc_ren -1,108 ps, jc_rob -1,377 ps), while paths between registers
-       meet. Hold is met at both corners but in jc_ren, which misses it at BC by 1.5 ps
-       (laid out without the hold repair margin). jc_mmu ends routing with 36 violations
-       and jc_bp with 1,714, at the pins of their fakeregfile_128x64 macros, so neither has
-       timing figures. Both are proved equal and known after reset. jc_iq did not route:
-       2,293,901 violations after the first detailed routing pass, with 351,718 gcell edges
-       over capacity, and the run was stopped for time. jc_dc is routed with no violation
-       and hold met, but misses setup by 975 ps at WC, and by 219 ps at WC between
+       paths (worst at WC: jc_ra -530.8 ps, jc_fp -701.5 ps, jc_ex -731.1 ps, jc_biu
+       -779.5 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_rob -1,445.6 ps; at BC from
+       jc_ra -475.1 ps to jc_rob -933.4 ps). Paths between registers meet at both corners
+       but in jc_rob, which misses by 1.1 ps at WC on hart 0's mcycle counter. Hold is met
+       at both corners but in jc_ren, which misses it at BC by 1.5 ps (laid out without the
+       hold repair margin). jc_mmu ends routing with 26 violations and jc_bp with 1,714, at
+       the pins of their fakeregfile_128x64 macros, so neither has timing figures. Both are
+       proved equal and known after reset. jc_iq did not route: 2,293,901 violations after
+       the first detailed routing pass, with 351,718 gcell edges over capacity, and the run
+       was stopped for time. jc_dc, laid out from older RTL, is routed with no violation and
+       hold met, but misses setup by 974.7 ps at WC, and by 218.8 ps at WC between
        registers. Its control outputs are known after reset, and its equivalence check did
-       not finish in the time of the run. jc_lsu was not laid out, for lack of time.
+       not finish in the time of its run. jc_lsu is not laid out on the RTL of this tree.
+       The physical design document (Results) gives each unit's figures and the commit it
+       was laid out from.
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 62.6% (compute 104,710 cycles beside hash-probe against 65,565 alone, IPC 1.088
@@ -584,11 +588,12 @@ Weaknesses found
   below zero. The tool's own estimate moves by about 2% (about 55 ps) with small changes
   to the text.
 * The hold budgets of the unit SDC count on a clock tree latency of 100 ps at both ends of a
-  boundary. The routed units have trees from 111 ps (jc_ra) to 357 ps (jc_ren), and up to
-  605 ps with 304 ps of skew in jc_dc (203 ps to 423 ps in jc_rob), the two routed units
-  with memory macros (make pnr-layout-UNIT, clock tree step). A boundary between units of unlike trees has
-  less hold margin, or less setup margin, than the SDC assumes, so the unit results hold
-  for the core only with its trees balanced to about 100 ps or the budgets adjusted.
+  boundary. The routed units without memory macros have trees from 111 ps (jc_ra) to 357 ps
+  (jc_ren). Those with macros reach further: 605 ps with 304 ps of skew in jc_dc, 179 ps to
+  447 ps in jc_rob and 211 ps to 438 ps in jc_fe (make pnr-layout-UNIT, clock tree step). A
+  boundary between units of unlike trees has less hold margin, or less setup margin, than
+  the SDC assumes, so the unit results hold for the core only with its trees balanced to
+  about 100 ps or the budgets adjusted.
 * jc_iq.v has 1,513 lines after the per-queue fold, because the unit top has about 230
   ports: 455 lines of port list and declarations, 470 lines of instance connections, 212
   wire declarations and about 270 lines of assignments and processes.

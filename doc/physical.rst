@@ -235,9 +235,10 @@ synthesis tool's layout estimate (make synth-units). jc_fe_decode meets it with 
 spare. The port groups come from the list that make synth-units writes to
 ``build/syn/ports.txt``, whose slacks are those of the tool's plain timing report and run
 somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
-jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the merged RTL, the synthesis step of the
-layout (make pnr-synth-UNIT) misses by 525 ps in jc_ra, 748 ps in jc_biu, 1,271 ps in
-jc_mmu, 693 ps in jc_fe and 554 ps in jc_dc. jc_lsu was not synthesized again.
+jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the RTL that `Results`_ gives for each
+unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 525 ps in jc_ra,
+748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob and 554 ps in
+jc_dc. jc_lsu was not synthesized again on the RTL of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -339,15 +340,17 @@ Results
 =======
 
 These are the figures of ``make pnr-unit-UNIT`` (synthesis, layout, equivalence and the
-reset check) on the RTL of this tree with the port budgets above, run one unit at a time
-with ``PNR_CORES=3``, and printed by ``make pnr-table``. Setup and hold are the worst slack
-and the total negative slack in ps after routing, with parasitics extracted by the flow. DRC
-is the router's count of violations after its last pass.
+reset check) with the port budgets above, run with ``PNR_CORES=3`` and at most two units at
+a time, and printed by ``make pnr-table``. The column "Laid out from" gives the commit whose
+RTL each unit was laid out from. Setup and hold are the worst slack and the total negative
+slack in ps after routing, with parasitics extracted by the flow. DRC is the router's count
+of violations after its last pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Laid out from
      - Cells
      - Area (square um)
      - Macros
@@ -361,6 +364,7 @@ is the router's count of violations after its last pass.
      - Reset from unknown
      - Setup WNS between registers, WC / BC (ps)
    * - jc_ex
+     - 8be0cc6
      - 26,035
      - 3,231
      - 0
@@ -374,6 +378,7 @@ is the router's count of violations after its last pass.
      - yes
      - 207.8 / 1,506.5
    * - jc_fp
+     - 8be0cc6
      - 26,222
      - 3,280
      - 0
@@ -387,19 +392,21 @@ is the router's count of violations after its last pass.
      - yes
      - 309.8 / 1,541.8
    * - jc_rob
-     - 84,302
-     - 12,678
+     - 07b2625
+     - 89,869
+     - 13,170
      - 23
-     - -1,376.6 / -600,174
-     - 12.5 / 0
-     - -899.8 / -484,965
-     - 0.5 / 0
+     - -1,445.6 / -637,394
+     - 15.4 / 0
+     - -933.4 / -502,198
+     - 8.1 / 0
      - 0
      - 0
      - yes
      - yes
-     - 175.3 / 1,516.3
+     - -1.1 / 1,408.1
    * - jc_ren
+     - 57f5fc0
      - 183,956
      - 23,692
      - 0
@@ -413,6 +420,7 @@ is the router's count of violations after its last pass.
      - yes
      - 324.4 / 1,551.9
    * - jc_ra
+     - 1902817
      - 9,616
      - 1,326
      - 0
@@ -426,6 +434,7 @@ is the router's count of violations after its last pass.
      - yes
      - 1,392.9 / 2,086.8
    * - jc_biu
+     - 36b65b4
      - 37,240
      - 5,092
      - 0
@@ -439,19 +448,21 @@ is the router's count of violations after its last pass.
      - yes
      - 442.2 / 1,655.0
    * - jc_fe
-     - 216,665
-     - 40,882
+     - 07b2625
+     - 200,057
+     - 39,275
      - 32
-     - -804.2 / -30,670
-     - 54.3 / 0
-     - -620.3 / -1,617
-     - 13.6 / 0
+     - -868.0 / -2,799
+     - 49.8 / 0
+     - -663.9 / -1,695
+     - 8.3 / 0
      - 0
      - 0
      - yes
      - yes
-     - 30.0 / 1,375.3
+     - 54.2 / 1,407.1
    * - jc_dc
+     - 1ef6d89
      - 314,676
      - 56,223
      - 48
@@ -465,42 +476,54 @@ is the router's count of violations after its last pass.
      - yes
      - -218.8 / 1,343.2
 
-Two rows come from RTL older than this tree. jc_rob was laid out before its change for the
-trap value and error record of a cause 24 fetch trap, and jc_dc before its per-hart store
-fill wait output. The other rows match the RTL of this tree. The hold repair margin of 10 ps was added to the
-configuration after jc_ex, jc_fp, jc_rob and jc_ren had been laid out, so those four ran
-with a margin of zero, and jc_ren misses hold at BC by 1.5 ps. It was not laid out again
-with the margin, for lack of time.
+The RTL of jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu and jc_fe is that of this tree.
+jc_dc's row comes from older RTL, without its per-hart store fill wait output and the later
+changes to its error marks and FENCE.I clean. jc_ex, jc_fp, jc_ren, jc_ra, jc_biu and jc_bp were proved equal by one
+proof of the routed netlist against the RTL, jc_rob, jc_fe and jc_mmu by the two proofs that
+the check makes now. The hold repair margin of 10 ps was not in the configuration when
+jc_ex, jc_fp and jc_ren were laid out, so those three ran with a margin of zero, and jc_ren
+misses hold at BC by 1.5 ps.
 
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
-boundary paths. Between registers every routed unit meets the clock at both corners but
-jc_dc, which misses it by 219 ps at WC inside the unit and meets it at BC. A path from an
+boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
+(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
-paths are of the kinds that `Budgets at synthesis`_ lists. Every routed unit has every
-net routed and no router violation, and meets hold at both corners but for jc_ren. Every
-routed netlist is proved equal to its RTL but jc_dc's, whose check did not finish in the
-time of this run, and every one leaves reset with its control outputs known.
+paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed
+unit meets the clock at both corners but two, which miss it at WC and meet it at BC:
+
+* jc_dc misses it by 218.8 ps inside the unit.
+* jc_rob misses it by 1.1 ps, from bit 1 to bit 63 of hart 0's mcycle counter.
+
+Every routed unit has every net routed and no router violation, and meets hold at both
+corners but jc_ren (-1.5 ps at BC). Every routed netlist is proved equal to its RTL but
+jc_dc's, whose check did not finish in the time of its run, and every one leaves reset with
+its control outputs known.
 
 These units have no row:
 
-* jc_mmu ends routing with 36 violations on M4 at the pins of its fakeregfile_128x64
-  macros (10 after its best pass). The flow's extraction refuses a layout with shorts, so it
-  has no timing figures. Its
-  routed netlist is proved equal to its RTL, and its control outputs are known after reset.
-* jc_bp ends routing with 1,714 violations at the pins of its 34 fakeregfile_128x64
-  macros, mostly V4 cut spacing and M4 end-of-line spacing within 0.25 um of the pin edges.
-  The router reports that the violations sit at pins, obstructions or supply wires and do not
-  move. It has no timing figures for the same reason. Its routed netlist is proved equal to
-  its RTL, and its control outputs are known after reset.
-* jc_iq (388,823 cells after synthesis, 61,608 square um of cells after placement at 46%
-  utilization) did not route. Global routing left 351,718 gcell edges over capacity, the
-  first pass of detailed routing left 2,293,901 violations after about 4 minutes, and the
-  run was stopped there because it could not end in the time of this run. The setup repair
-  after global routing ended at -1,637 ps at WC, with 4,355 endpoints below zero (worst at
-  rf_rd_data_o). The unit is too large and too dense in wires for one layout at this
-  utilization. The sign-off paragraph of the requirements allows a reduced size, which was
-  not tried.
-* jc_lsu (214,302 cells after synthesis) was not laid out, for lack of time.
+* jc_mmu (laid out from 07b2625, 80,870 cells after synthesis, 16 fakeregfile_128x64
+  macros) ends routing with 26 violations (13 after its best pass), all within 0.11 um of
+  the pin edges of its macros: 14 M4 spacing and end-of-line violations, 7 cut spacing
+  violations on V4 to V6 and 5 shorts (4 on M4, 1 on M6). The flow's extraction refuses a
+  layout with shorts, so it has no timing figures. Its routed netlist is proved equal to its
+  RTL, and its control outputs are known after reset.
+* jc_bp, laid out from 8be0cc6 (the RTL of this tree), ends routing with 1,714 violations at
+  the pins of its 34 fakeregfile_128x64 macros, mostly V4 cut spacing and M4 end-of-line
+  spacing within 0.25 um of the pin edges. The router reports that the violations sit at
+  pins, obstructions or supply wires and do not move. It has no timing figures for the same
+  reason. Its routed netlist is proved equal to its RTL, and its control outputs are known
+  after reset.
+* jc_iq, laid out from 8be0cc6 (the RTL of this tree; 388,823 cells after synthesis, 61,608
+  square um of cells after placement at 46% utilization), did not route. Global routing left
+  351,718 gcell edges over capacity, the first pass of detailed routing left 2,293,901
+  violations after about 4 minutes, and the run was stopped there because it could not end
+  in the time of its run. The setup repair after global routing ended at -1,637 ps at WC,
+  with 4,355 endpoints below zero (worst at rf_rd_data_o). The unit is too large and too
+  dense in wires for one layout at this utilization. The sign-off paragraph of the
+  requirements allows a reduced size, which was not tried.
+* jc_lsu is not laid out on the RTL of this tree.
 
 The router used at most 9.9 GB (jc_iq in detailed routing), and at most 4.5 GB for every
-other unit. A layout of a routed unit took 1 to 20 minutes with 3 threads.
+other unit. A layout of a routed unit took 1 to 20 minutes with 3 threads, and a whole
+``make pnr-unit-UNIT`` of jc_rob, jc_mmu and jc_fe took 10, 11 and 20 minutes, with at most
+3.4 GB in one process (jc_fe's router).
