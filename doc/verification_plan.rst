@@ -250,8 +250,10 @@ run, and a run passes only on the testbench's PASS line.
      - st1 and smt2
      - A store to a cold line, an ordering instruction and an I/O store, with the line taken
        back after each read and with a slow read of it (see `Store order before an I/O
-       write`_), and four smt2 runs of one hart's fences and interrupts beside the other
-       hart's slow store fills (see `Fence isolation between harts`_).
+       write`_), five smt2 runs of one hart's fences and interrupts beside the other
+       hart's slow store fills (see `Fence isolation between harts`_) and three of its
+       fences beside the other hart's store misses in every MSHR (see `Fences beside a
+       full set of MSHRs`_).
    * - make test-fence-hold
      - smt2
      - One hart's fence latency while the other hart's store waits for a slow line (see
@@ -279,9 +281,9 @@ run, and a run passes only on the testbench's PASS line.
      - The fault cases below: loads whose line read fails while runahead is enabled,
        translated bursts with random back-invalidates, walks that read a poisoned or a
        corrected PTE, the line that POISON_TRAP names for a poisoned word under
-       translation, after a poisoned walk of its page and after two poisoned walks, and
-       resets between clock edges while an APB read ends with err_irq_o high, 20 cases in
-       25 runs on st1 and 19 cases in 24 runs on smt2.
+       translation, after a poisoned walk of its page and after two poisoned walks of
+       one hart or of both harts, and resets between clock edges while an APB read ends with
+       err_irq_o high, 20 cases in 25 runs on st1 and 21 cases in 26 runs on smt2.
    * - make test-bus-errs
      - st1 and smt2
      - The bus error and error log cases below: younger loads and blocking loads whose line
@@ -709,6 +711,22 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
        its own PC in the epc. The first POISON_TRAP logged names the PTE line of the first
        load's walk and the second that of the second access (ordered mailbox expectations).
        cp_walk_poison_two.
+   * - walk_poison_harts_smt2, walk_poison_harts_rev_smt2
+     - Each hart maps 0x8900_0000 (hart 0) or 0x8920_0000 (hart 1) through its own tables,
+       with its leaf PTE at 0x8f00_2000 or 0x8f10_2000, and poisons it with a double flip in
+       its dirty line, hart 0 first, while the other hart reads only I/O. With runahead off,
+       the slow hart (hart 0, hart 1 in the rev variant) loads a line that the L2 answers
+       after 1,500 cycles and then, from M mode with MPRV and MPP of S, loads at offset 0x18
+       of its page. The other hart waits for the slow hart's I/O flag and about 200 cycles,
+       then makes the same load of its own page. The handler waits until the log has been read.
+     - Each load takes cause 24 with its own virtual address in tval and its own PC in the
+       epc. Each hart's POISON_TRAP is logged, with the hart in ERR_LOG.HART and the hart's
+       own PTE line in ERR_ADDR (mailbox expectations ordered per hart). The two traps commit
+       hundreds of cycles apart (890 and 607 cycles at seeds 35 and 36) and the testbench
+       takes each event out of the log within about 30 cycles, so the log must capture each
+       of them. cp_walk_poison_harts_h1 (hart 1's walk
+       reads its poisoned PTE while hart 0's trap is pending), cp_walk_poison_harts_h0 in the
+       rev variant.
    * - reset_hold, reset_hold_smt2
      - An I/O store into a write error window raises err_irq_o. While it is high, an APB
        read of ERR_STATUS reaches its access phase, and in a cycle in which PREADY is high
@@ -963,6 +981,57 @@ write-back and the commit, which is why the run takes 96 pulses.
      - The control: hart 1 as in iso_lat_st, hart 0 waiting through both phases. Seed 5.
      - As iso_lat_st, without the cover points. It shows that the two phases differ by
        less than the bound when hart 0 stores nothing.
+
+Fences beside a full set of MSHRs
+---------------------------------
+
+A fence of one hart must not wait while the other hart's store misses hold every MSHR, since
+only the hart's own stores count (jc_core interface, Ordering kept by the core).
+make test-fence-order runs fence_mshr.S (dv/tests/cases) on smt2 for this, with every APB
+register at its reset value, no back-invalidates and no backpressure. Reads of the 1 MiB
+region at 0x8a000000 take 1,500 cycles (+axi_lat) and every other read 10 cycles. Hart 1
+first makes a line of its own held with a store and a FENCE. It then runs 24 rounds of an
+``sd`` to that line (a hit), the fence under test, 12 ``addi`` and a loop branch, while hart
+0 spins on an I/O flag. Hart 1 then sets the flag, and hart 0 stores to 64 cold lines of the
+slow region, 4,160 bytes apart (one per L1D set), and exits. Hart 1 reads the count of open
+reads of the slow region (+axi_lat_count) until it is 16, so all 16 MSHRs hold hart 0's
+store misses, or until eight reads in a row see the same nonzero count, about 200 cycles, so
+that a core that keeps MSHRs from a hart does not hang the run. It then runs the 24 rounds
+again. It fails with code 3 when its line does not
+hold the last value.
+
+The testbench takes the wait of each fence from the trace, as the fence's commit cycle less
+that of the hart's previous commit, and sorts it by whether a read of a line that hart 0
+stored to was open in any cycle of the wait (see the testbench guide). It takes the wait of
+the hart's next commit after each fence the same way, because after a FENCE.I the hart
+refetches, and a delay of that fetch falls on the instruction after the FENCE.I. A wait of
+that commit in which an instruction read waited behind an older read of its ARID is not
+judged, because AXI returns reads of one ID in order and the core may give a fetch the ARID
+of one of hart 0's slow reads (jc_core interface, IDs and outstanding requests). The
+longest wait with such a read open may exceed the longest without by 50 cycles
+(FMSHR_BOUND), and by 150 cycles for FENCE.I (FMSHR_BOUND_FENCE_I), both for the fence and
+for the commit after it. Hart 1 holds no store in hart 0's lines, so what
+hart 0 can cost its fence is the shared issue slots, L1D banks and drain path, and the
+installs of hart 0's fills, which take the banks first, one cycle for each of at most 16
+lines, since the 24 rounds take 1,000 to 2,000 cycles and can meet the first 16 fills.
+50 cycles covers these, and is under four 10-cycle line reads of four beats. FENCE.I also
+writes back every dirty line, so that hart 1's fetches see hart 0's installed stores
+(Ordering kept by the core), here up to 16 of hart 0's lines, 64 W beats and their B
+responses, so its bound adds 100 cycles. Both are far below one 1,500-cycle fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - mshr_fence_rw, mshr_fence_i, mshr_sfence
+     - Hart 1's fence is FENCE RW,RW, FENCE.I or SFENCE.VMA. Seeds 6, 7 and 8.
+     - At least 24 fences of the kind meet a read of hart 0's lines, at least 24 meet none,
+       and the longest wait of the first exceeds that of the second by at most 50 cycles
+       (150 for FENCE.I), for the fence and for the commit after it. The wait bounds are
+       judged first.
 
 Fences of one hart beside the other hart's stores
 -------------------------------------------------
@@ -1331,6 +1400,12 @@ jc_lsu unit test
        reported its completion. A line that leaves (kind 0) does not mark the load that
        ``head_id_i`` showed as its hart's ROB head in the event's cycle, and the run counts
        the loads that this exemption let commit unmarked.
+   * - Drain queues per hart
+     - jc_dc's ready of each hart falls now and then for 20 to 120 cycles. With two harts
+       the other hart's stores must drain meanwhile (the run counts them and fails at none).
+       jc_lsu_checker asserts that a hart's staged store stays until taken, that the port
+       presents the staged store of the hart it names, and that a staged store whose hart
+       is ready is never kept waiting behind the other hart's store.
 
 Two deliberate test bugs were planted in copies of the testbench and run for 4,000 cycles in
 the simulator. With the outside agent's line events withheld from the unit, the order check
@@ -1386,6 +1461,29 @@ follow a runahead access of its line within 400 cycles: a load with ``ld_ra_i``,
 whose hart has ``ra_active_i`` or ``ra_enter_i`` set in its TG or DA cycle, or a walk with
 ``ptw_req_ra_i``. A read requested three or more cycles after a demand load joined its MSHR,
 with no fill of the MSHR between them, must have the flag low.
+
+In smt2 the stores of each hart must complete in the order in which that hart handed them
+over, and the scoreboard counts the stores that completed before an older store of the
+other hart. A directed case gives hart 0 sixteen line reads of 300 cycles: hart 0 must hold
+exactly 14 MSHRs, a store miss of hart 1 must then complete within 60 cycles, and the
+MSHRs in use must peak at 15. In the next case 14 loads of hart 0 and 4 of hart 1 fill all
+16 MSHRs. jc_dc_checker asserts that the free MSHRs always cover what each hart needs to
+hold two, that a drain or locked read of a hart holding fewer than two never gets FULL,
+that ``mshr_kept_o`` is high only while an MSHR is free and for both harts only while a drain
+or locked read waits, and that every ``dr_done_valid_o`` pulse follows a drain's MP2
+report by one cycle. It covers a refusal by the share, a refusal while a drain or locked
+read of the hart waits, ``mshr_kept_o`` of a hart in runahead, and a hit drain of one hart
+in MP2 beside a miss drain of the other in MP1.
+
+The per-hart drain queues and the MSHR share are meant to leave st1 unchanged cycle for
+cycle. The st1 instances of the jc_dc and jc_ra benches get the same stimulus as before
+these changes, and their Verilator runs with seed 1 before and after give the same cycle
+at the end of every phase, the same check counts and the same statistics. The st1 jc_lsu
+bench now draws its drain backpressure differently, so it was not compared. make test-core
+on st1 was run on the trees before and after: each of its 34 run logs is the same but for
+the simulator's own wall time and speed, so every run ends in the same cycle with the same
+instruction count, IPC and counters. The commit traces were not compared entry by entry
+(see the known issues).
 
 Reset tests
 ===========
@@ -1617,6 +1715,10 @@ Cover points
      - Two PTE reads of one hart return poisoned data for different lines with no hart flush
        of that hart between them, so both walks read their poisoned PTEs before the first
        trap committed (ports of jc_mmu, jc_walk_monitor.sv).
+   * - cp_walk_poison_harts_h1, cp_walk_poison_harts_h0
+     - A PTE read of hart 1 (hart 0) returns poisoned data for its line while the other hart
+       has read a poisoned PTE of another line and had no hart flush since, so its trap is
+       still pending (ports of jc_mmu, jc_walk_monitor.sv).
    * - cp_reset_hold_apb_irq
      - rst_ni falls between two edges while PREADY of an APB read and err_irq_o are high.
    * - cp_ra_watch_drain, cp_ra_watch_store, cp_ra_watch_locked, cp_ra_watch_io
@@ -1784,13 +1886,16 @@ the tasks of one target running side by side. That run of make formal took 36 mi
        bit before its fill pulse, and each allocation ends once. A request answered OK (a
        merged load, store or walk, or an allocation) is held by the MSHR it names in the
        next cycle, an MSHR with a waiting load is not freed, and merged store bytes end only
-       with an install or a failed fill.
-     - k-induction, depth 4, proved, 16 minutes
+       with an install or a failed fill. The free MSHRs cover what each hart needs to hold
+       two, a drain or locked read of a hart that holds fewer than two never gets FULL, and
+       MSHRs are kept from both harts only while a drain or locked read waits.
+     - k-induction, depth 4, proved, 4 minutes
    * - formal-jc_dc, reach
      - the same
-     - A load merges into a read in flight, a miss ends, and a line is read again for its
-       merged stores in the cycle of its fill pulse.
-     - cover, 12 steps, reached at steps 4 and 5, 2 minutes
+     - A load merges into a read in flight, a miss ends, a line is read again for its
+       merged stores in the cycle of its fill pulse, and a load is refused by the other
+       hart's share while MSHRs are free.
+     - cover, 12 steps, reached at steps 4 to 6, 1 minute
    * - formal-jc_biu, rid
      - jc_biu_rid, 16 IDs
      - No ID holds more than two reads, a read finds an ID while fewer than 19 are
@@ -1818,17 +1923,18 @@ the tasks of one target running side by side. That run of make formal took 36 mi
    * - formal-jc_lsu, prove
      - jc_lsu_sq with jc_lsu_drain, both harts, 24 entries of which dispatch allocates the
        first four
-     - A store is staged for the L1D or the I/O channel, and handed over, only when it has
-       committed and every older store of its hart still in the SQ has been, so stores leave
-       in program order. Each store is staged and handed over once. A committed store leaves
+     - A store is staged for the L1D (in its hart's stage) or the I/O channel, and handed
+       over, only when it has committed and every older store of its hart still in the SQ
+       has been, so stores leave in program order. The drain port presents a hart's staged
+       store, and a hart never has a staged store on both channels. Each store is staged and handed over once. A committed store leaves
        the SQ only after it was handed over. The unit's age matrix agrees with the
        allocation order.
-     - k-induction, depth 2, proved, 4 minutes
+     - k-induction, depth 2, proved, 2 minutes
    * - formal-jc_lsu, reach
      - the same
      - A store is drained behind an older store of its hart that waits for its answer, an I/O
        write is taken, and a drained store is freed by its answer.
-     - cover, 12 steps, reached at steps 4 and 5, 8 minutes
+     - cover, 12 steps, reached at steps 4 and 5, 4 minutes
 
 The environment of each proof, from the specification:
 
@@ -1870,7 +1976,9 @@ in the CI run of this landing, with the snapshot cap checker below.
    * - jc_dc_mshr_checker (dv/sva/jc_dc_checker.sv)
      - jc_dc_mshr
      - a_line_once, a_read_waits, a_one_read, a_out_state, a_fill_busy, a_fill_reported,
-       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept
+       a_alloc_once, a_end_once, a_ok_held, a_waiter_kept, a_store_kept, and in
+       jc_dc_checker, bound to jc_dc, the MSHR share: a_share_room, a_share_writer,
+       a_kept_one
    * - jc_biu_rid_checker and jc_biu_order_checker (dv/sva/jc_biu_checker.sv)
      - jc_biu_rid and jc_biu
      - a_two_per_id, a_id_found, a_valid_is_out, a_pop_out, a_in_order, a_wb_read_order

@@ -49,8 +49,8 @@ it stands.
 | jc_iq | integer queues A and B (20 each), memory queue (24), FP queue (20), one issue module per queue with age-matrix select, speculative load wakeup with cancel in LW, register files 192x64 and 128x64 in flops with INV bits, bypass | `make test-jc_iq` (written from the port table only) |
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
-| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
+| jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain with a stage per hart, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs with two kept for each hart in smt2, a 4-entry drain queue per hart, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays, cause 24 for a walk that reads a poisoned PTE | `make test-jc_mmu`, `make test-faults` |
 | jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, fences that wait for their own hart's drain before they claim the shared fence sequencer, POISON_TRAP with the physical line, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make test-fence-order`, `make test-fence-hold`, `make formal` (commit choice) |
 | jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters, one entry decision per blocking load across its exit, whose fill's bus error reaches the load | `make test-jc_ra`, `make test-faults`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
@@ -71,9 +71,9 @@ it stands.
 | runahead invariants and corner cases: on and off commit logs, the bound checker, every corner case of the requirements and the runahead review rows | st1 15 of 16 and smt2 5 of 6 runs pass; ra_overlap (hash-probe at reset values) and ra_both_full fail on listed cover points, which ra_overlap_early and ra_both_full_thr0 hit | `make test-ra`, `make test-ra-smt2` |
 | litmus (MP, SB, LB, S, R, 2+2W, CoRR with no ordering, fences, and acquire and release), contention and hart isolation on smt2 | litmus 19 of 19, no forbidden outcome; contention 2 of 2; isolation 10 of 10 | `make test-smt-litmus`, `make test-smt-contention`, `make test-smt-isolation` |
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
-| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 4 of 5 pass, iso_lat_st fails on a listed fault (one drain queue and no MSHR cap per hart) | `make test-fence-order` |
+| a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 5 of 5 pass | `make test-fence-order` |
 | one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load, and a FENCE.I after the other hart's code store whose line install waits | smt2 6 of 6 pass, each fence in fewer than 100 cycles | `make test-fence-hold` |
-| bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, also after two poisoned walks of one hart, reset between clock edges with an APB read open | st1 19 of 20 and smt2 18 of 19 pass; ra_bus_err_fence fails on a listed cover check (no runahead entry behind a FENCE) | `make test-faults` |
+| bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, also after two poisoned walks of one hart or while the other hart's poisoned walk awaits its trap, reset between clock edges with an APB read open | st1 19 of 20 and smt2 20 of 21 pass; ra_bus_err_fence fails on a listed cover check (no runahead entry behind a FENCE) | `make test-faults` |
 | bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 18 of 19 and smt2 12 of 13 pass; ra_err_fence fails on the same listed cover check | `make test-bus-errs` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
 | injected errors, SEED=7, each armed at a random point and given a verdict | 17 injections, 17 pass | `make inject SEED=7` |
