@@ -96,24 +96,22 @@ Targets not met
    * - Every unit routed with no DRC violation and no negative setup or hold slack at WC and
        BC, its routed netlist proved equal to its RTL, and its control outputs known after
        reset from an unknown state
-     - No unit passes. jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu and jc_fe are routed
-       with every net routed and no router violation, the routed netlist proved equal and
-       the control outputs known after reset, but setup fails at both corners on boundary
-       paths (worst at WC: jc_ra -530.8 ps, jc_fp -701.5 ps, jc_ex -731.1 ps, jc_biu
-       -779.5 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_rob -1,445.6 ps; at BC from
-       jc_ra -475.1 ps to jc_rob -933.4 ps). Paths between registers meet at both corners
-       but in jc_rob, which misses by 1.1 ps at WC on hart 0's mcycle counter. Hold is met
-       at both corners but in jc_ren, which misses it at BC by 1.5 ps (laid out without the
-       hold repair margin). jc_mmu ends routing with 26 violations and jc_bp with 1,714, at
-       the pins of their fakeregfile_128x64 macros, so neither has timing figures. Both are
-       proved equal and known after reset. jc_iq did not route: 2,293,901 violations after
-       the first detailed routing pass, with 351,718 gcell edges over capacity, and the run
-       was stopped for time. jc_dc, laid out from older RTL, is routed with no violation and
-       hold met, but misses setup by 974.7 ps at WC, and by 218.8 ps at WC between
-       registers. Its control outputs are known after reset, and its equivalence check did
-       not finish in the time of its run. jc_lsu is not laid out on the RTL of this tree.
-       The physical design document (Results) gives each unit's figures and the commit it
-       was laid out from.
+     - No unit passes. jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu, jc_fe, jc_dc and jc_lsu
+       are routed with every net routed and no router violation, the routed netlist proved
+       equal and the control outputs known after reset, but setup fails at both corners on
+       boundary paths (worst at WC: jc_ra -530.5 ps, jc_dc -630.7 ps, jc_fp -701.5 ps,
+       jc_ex -731.1 ps, jc_biu -779.5 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_lsu
+       -1,205.2 ps, jc_rob -1,445.6 ps; at BC from jc_ra -474.9 ps to jc_rob -933.4 ps).
+       Paths between registers meet at both corners but in jc_lsu and jc_rob, which miss at
+       WC by 173.4 ps and by 1.1 ps (hart 0's mcycle counter). Hold is met at both corners
+       but in jc_ren, which misses it at BC by 1.5 ps (laid out without the hold repair
+       margin). jc_mmu ends routing with 26 violations and jc_bp with 1,714, at the pins of
+       their fakeregfile_128x64 macros, so neither has timing figures. Both are proved equal
+       and known after reset. jc_iq did not route: 2,293,901 violations after the first
+       detailed routing pass, with 351,718 gcell edges over capacity, and the run was
+       stopped for time. Every unit was laid out from RTL the same as this tree's. The
+       physical design document (Results) gives each unit's figures and the commit it was
+       laid out from.
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 62.6% (compute 104,710 cycles beside hash-probe against 65,565 alone, IPC 1.088

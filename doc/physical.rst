@@ -236,9 +236,9 @@ spare. The port groups come from the list that make synth-units writes to
 ``build/syn/ports.txt``, whose slacks are those of the tool's plain timing report and run
 somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
 jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the RTL that `Results`_ gives for each
-unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 525 ps in jc_ra,
-748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob and 554 ps in
-jc_dc. jc_lsu was not synthesized again on the RTL of this tree.
+unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 522 ps in jc_ra,
+748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 566 ps in jc_dc
+and 1,145 ps in jc_lsu.
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +340,8 @@ Results
 =======
 
 These are the figures of ``make pnr-unit-UNIT`` (synthesis, layout, equivalence and the
-reset check) with the port budgets above, run with ``PNR_CORES=3`` and at most two units at
-a time, and printed by ``make pnr-table``. The column "Laid out from" gives the commit whose
+reset check) with the port budgets above, run with ``PNR_CORES=3`` and at most three units
+at a time, and printed by ``make pnr-table``. The column "Laid out from" gives the commit whose
 RTL each unit was laid out from. Setup and hold are the worst slack and the total negative
 slack in ps after routing, with parasitics extracted by the flow. DRC is the router's count
 of violations after its last pass.
@@ -420,19 +420,19 @@ of violations after its last pass.
      - yes
      - 324.4 / 1,551.9
    * - jc_ra
-     - 1902817
-     - 9,616
-     - 1,326
+     - 7854983
+     - 9,618
+     - 1,331
      - 0
-     - -530.8 / -1,060
-     - 24.7 / 0
-     - -475.1 / -949
-     - 12.4 / 0
+     - -530.5 / -1,061
+     - 23.0 / 0
+     - -474.9 / -950
+     - 18.5 / 0
      - 0
      - 0
      - yes
      - yes
-     - 1,392.9 / 2,086.8
+     - 1,323.4 / 2,057.7
    * - jc_biu
      - 36b65b4
      - 37,240
@@ -462,42 +462,57 @@ of violations after its last pass.
      - yes
      - 54.2 / 1,407.1
    * - jc_dc
-     - 1ef6d89
-     - 314,676
-     - 56,223
+     - 7854983
+     - 290,119
+     - 54,641
      - 48
-     - -974.7 / -3,257,742
-     - 20.9 / 0
-     - -563.3 / -1,566
-     - 9.3 / 0
+     - -630.7 / -11,314
+     - 45.9 / 0
+     - -521.5 / -1,486
+     - 9.7 / 0
      - 0
      - 0
-     - not run
      - yes
-     - -218.8 / 1,343.2
+     - yes
+     - 115.8 / 1,364.8
+   * - jc_lsu
+     - 7854983
+     - 284,223
+     - 35,438
+     - 0
+     - -1,205.2 / -866,424
+     - 39.1 / 0
+     - -819.8 / -362,410
+     - 10.7 / 0
+     - 0
+     - 0
+     - yes
+     - yes
+     - -173.4 / 1,277.2
 
-The RTL of jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu and jc_fe is that of this tree.
-jc_dc's row comes from older RTL, without its per-hart store fill wait output and the later
-changes to its error marks and FENCE.I clean. jc_ex, jc_fp, jc_ren, jc_ra, jc_biu and jc_bp were proved equal by one
-proof of the routed netlist against the RTL, jc_rob, jc_fe and jc_mmu by the two proofs that
-the check makes now. The hold repair margin of 10 ps was not in the configuration when
+Every row, and jc_mmu, jc_bp and jc_iq below, was laid out from the RTL of this tree: the
+RTL files and includes that each unit's layout reads are the same at its commit as in this
+tree. jc_ex, jc_fp, jc_ren, jc_biu and jc_bp were proved equal by one proof of the routed netlist
+against the RTL; jc_rob, jc_fe, jc_mmu, jc_dc, jc_lsu and jc_ra by the two proofs that the
+check makes now. The hold repair margin of 10 ps was not in the configuration when
 jc_ex, jc_fp and jc_ren were laid out, so those three ran with a margin of zero, and jc_ren
 misses hold at BC by 1.5 ps.
 
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
 boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
-(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). A path from an
+(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). The worst paths
+at WC of jc_lsu (-1,205.2 ps), jc_dc (-630.7 ps) and jc_ra (-530.5 ps) run from the reset
+input rst_ni to registers with an asynchronous reset. A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
 paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed
 unit meets the clock at both corners but two, which miss it at WC and meet it at BC:
 
-* jc_dc misses it by 218.8 ps inside the unit.
+* jc_lsu misses it by 173.4 ps.
 * jc_rob misses it by 1.1 ps, from bit 1 to bit 63 of hart 0's mcycle counter.
 
 Every routed unit has every net routed and no router violation, and meets hold at both
-corners but jc_ren (-1.5 ps at BC). Every routed netlist is proved equal to its RTL but
-jc_dc's, whose check did not finish in the time of its run, and every one leaves reset with
-its control outputs known.
+corners but jc_ren (-1.5 ps at BC). Every routed netlist is proved equal to its RTL, and
+every one leaves reset with its control outputs known.
 
 These units have no row:
 
@@ -521,9 +536,10 @@ These units have no row:
   with 4,355 endpoints below zero (worst at rf_rd_data_o). The unit is too large and too
   dense in wires for one layout at this utilization. The sign-off paragraph of the
   requirements allows a reduced size, which was not tried.
-* jc_lsu is not laid out on the RTL of this tree.
 
 The router used at most 9.9 GB (jc_iq in detailed routing), and at most 4.5 GB for every
 other unit. A layout of a routed unit took 1 to 20 minutes with 3 threads, and a whole
 ``make pnr-unit-UNIT`` of jc_rob, jc_mmu and jc_fe took 10, 11 and 20 minutes, with at most
-3.4 GB in one process (jc_fe's router).
+3.4 GB in one process (jc_fe's router). Run three at a time, a whole ``make
+pnr-unit-UNIT`` of jc_ra, jc_dc and jc_lsu took about 2, 18 and 19 minutes, with at most
+4.3 GB in one process (jc_dc's router).
