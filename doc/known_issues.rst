@@ -590,7 +590,7 @@ Weaknesses found
   to the text.
 * The hold budgets of the unit SDC count on a clock tree latency of 100 ps at both ends of a
   boundary. The routed units without memory macros have trees from 111 ps (jc_ra) to 357 ps
-  (jc_ren). Those with macros reach further: 605 ps with 304 ps of skew in jc_dc, 179 ps to
+  (jc_ren). Those with macros reach further: 506 ps with 319 ps of skew in jc_dc, 179 ps to
   447 ps in jc_rob and 211 ps to 438 ps in jc_fe (make pnr-layout-UNIT, clock tree step). A
   boundary between units of unlike trees has less hold margin, or less setup margin, than
   the SDC assumes, so the unit results hold for the core only with its trees balanced to

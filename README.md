@@ -9,8 +9,8 @@ All twelve units are wired in `jc_core` for both variants. st1 and smt2 run the 
 directed, privilege, FP, runahead, memory-system and two-hart programs and random programs, with
 the reference model checking every commit (fflags included) and an RVWMO checker judging every
 load of shared data. `make cosim` matches Spike on list-walk and sgemm. The core is not finished:
-the smt2 share target is missed, no unit passes `make pnr` (eight are routed, and all of them
-miss setup on paths that cross unit boundaries), the whole core misses the clock in synthesis,
+the smt2 share target is missed, no unit passes `make pnr` (nine are routed, all of them
+miss setup on paths that cross unit boundaries, and two also between registers), the whole core misses the clock in synthesis,
 and some top-level runs fail on listed cases. The figures below and `doc/known_issues.rst` say where
 it stands.
 
