@@ -66,7 +66,7 @@ APPLIED_RE = re.compile(r"^tb: injection ERR_INJ ([0-9a-f]+) applied by cycle (\
 EVENT_RE = re.compile(r"^tb: error event (\w+) array (\d+) hart (\d+) address ([0-9a-f]+) at cycle (\d+)")
 IRQ_RE = re.compile(r"^tb: err_irq asserted at cycle (\d+)")
 POISON_RE = re.compile(r"^jc_trace_monitor: cause 24 at pc ([0-9a-f]+) tval ([0-9a-f]+), physical address "
-                       r"([0-9a-f]+), cycle (\d+)")
+                       r"([0-9a-f]+), (?:hart \d+, )?cycle (\d+)")
 CLEARED_RE = re.compile(r"^tb: ERR_STATUS ([0-9a-f]+) cleared at cycle (\d+)")
 MEMORY_RE = re.compile(r"^tb: (\d+) stored bytes lost with a tag, (\d+) differ by the injected bits")
 MISMATCH_RE = re.compile(r"trace mismatch: .* cycle (\d+) hart \d+ slot \d+ .*expected commit x\d+=0x([0-9a-f]+), "
