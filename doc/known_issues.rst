@@ -120,10 +120,12 @@ Targets not met
        RTL.
      - make smt-share
    * - bash .ci/run within the 120-minute CI limit on a 2-core machine
-     - Not measured. On this 8-core machine a clean clone with an empty HOME took 24 minutes
-       42 seconds and 165 CPU-minutes (user and system), which meets the aim of about 30
-       minutes there. Spread perfectly over two cores the same work takes about 83 minutes,
-       so a 2-core machine has some margin. A 2-core run (see `CI time`_) was stopped
+     - Not measured. On this 8-core machine a clean clone with an empty HOME took 41 minutes
+       27 seconds for this tree, with the tail of a stopped earlier run on the machine for an
+       unknown part of it, against the aim of about 30 minutes. CPU time was not measured.
+       The tree before the per-hart drain queues took 24 minutes 42 seconds and 165
+       CPU-minutes, about 83 minutes spread perfectly over two cores, and this tree adds
+       top-level runs, so a 2-core machine may have little or no margin. A 2-core run (see `CI time`_) was stopped
        unfinished on a loaded machine.
      - bash .ci/run
 
@@ -344,6 +346,11 @@ sampled every 5 s, at its end, and it refuses to start with less than 3,000 MB f
      - 2,418 MB, 6 minutes in; 1,297 MB at the end
      - Passed, every target and 328 runs merged by make coverage, in 24 minutes 42 seconds
        on the otherwise idle machine
+   * - With SLIM=1, the tree with the per-hart drain queues (build folder, sampled every 5 s)
+     - 2,410 MB, 10 minutes in; 1,333 MB at the end
+     - Every target passed, 355 runs merged, in 41 minutes 27 seconds; the coverage step
+       failed on cp_drain_other_full, which the MSHR share makes unreachable and which is
+       now listed, and passed when run again on the same data
 
 The first two runs shared the machine with other jobs (a load average of 21 over 15 minutes
 near the end of the second), so their wall times are not those of an idle machine, where bash .ci/run
@@ -787,6 +794,9 @@ Weaknesses found
     its B response. The back-invalidate source used to clear the flags of cp_bi_mshr,
     cp_bi_dirty and cp_bi_wb_pending in the edge that set them. That testbench fault is
     fixed, and the first two are now hit.
+  * cp_drain_other_full cannot be hit in smt2 since each hart keeps a share of two MSHRs (jc_dc
+    document, MSHR share): one hart's store misses hold at most 14 of the 16 L1D reads while
+    the other hart drains. cp_drain_other_most (at least 12) is hit.
   * cp_rst_first_axi cannot be hit. In the first cycle after reset the core has no request
     (its first read follows a few cycles later, jc_core interface, Reset) and the L2 owes no
     response.
