@@ -18,6 +18,7 @@ PREFETCH_RE = re.compile(r"^tb: hart (\d+) prefetches issued (\d+) dropped (\d+)
 TRACE_RE = re.compile(r"^tb: hart (\d+) trace: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
 SLOT_RE = re.compile(r"^core +(\d+): (.*)$")
 INSN_RE = re.compile(r"^- 0x[0-9a-f]+ \(0x([0-9a-f]+)\)")
+PEAK_RE = re.compile(r"^tb: slow region: at most (\d+) L1D line reads open at once")
 
 # Settings that need a period, left out of the run with runahead disabled
 ON_ONLY_PLUSARGS = {"+ra_disable_mid"}
@@ -104,6 +105,16 @@ def read_log(path):
     return counters, prefetch
 
 
+def slow_peak(path):
+    """The most L1D reads of the slow region open at once, as the testbench printed it, or None."""
+    with open(path, errors="replace") as log:
+        for line in log:
+            match = PEAK_RE.match(line)
+            if match:
+                return int(match.group(1))
+    return None
+
+
 def trace_slots(path):
     """Commit log lines of each hart, with the values of timed CSR reads masked."""
     harts = {}
@@ -176,6 +187,9 @@ def judge(case, results, options):
         return problems, ""
     entered = [counters[h]["entered"] for h in range(case.harts)]
     notes.append("periods entered " + "/".join(str(e) for e in entered))
+    peak = slow_peak(log_path)
+    if peak is not None:
+        notes.append(f"slow reads open at once {peak}")
 
     data = os.path.join(options.work, f"{main_case.name}.dat")
     hits = coverage_report.cover_hits(data) if os.path.exists(data) else None

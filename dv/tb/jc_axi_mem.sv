@@ -154,8 +154,12 @@ module jc_axi_mem
   logic [PADDR_W-1:0] agent_addr[longint unsigned];
   longint unsigned stat_agent_recalls = 0;
 
-  // Reads of the fixed-latency region between AR and their last beat
+  // Reads of the fixed-latency region between AR and their last beat, and the L1D line reads
+  // among them, with the most of those open after the handshakes of any edge
   int fixlat_open = 0;
+  int fixlat_data_open = 0;
+  int fixlat_data_peak = 0;
+  longint unsigned fixlat_data_peak_cycle = 0;
 
   // B responses per line, to see a write-back that follows the B of an earlier one at once
   localparam longint unsigned WB_AFTER_B_CYCLES = 64;
@@ -383,6 +387,7 @@ module jc_axi_mem
     stat_reads++;
     if (t.addr >= fixlat_lo && t.addr < fixlat_hi) begin
       fixlat_open++;
+      if (!is_io(t.addr) && !t.prot[2]) fixlat_data_open++;
       $display("jc_axi_mem: cycle %0d: read of %h in the slow region, answered from cycle %0d", cycle, t.addr,
                t.due);
     end
@@ -615,7 +620,10 @@ module jc_axi_mem
       end
       count_read(t, -1);
       rd_count--;
-      if (t.addr >= fixlat_lo && t.addr < fixlat_hi) fixlat_open--;
+      if (t.addr >= fixlat_lo && t.addr < fixlat_hi) begin
+        fixlat_open--;
+        if (!is_io(t.addr) && !t.prot[2]) fixlat_data_open--;
+      end
     end
   endfunction
 
@@ -654,6 +662,7 @@ module jc_axi_mem
     w_cur_beats = 0;
     rd_count = 0;
     fixlat_open = 0;
+    fixlat_data_open = 0;
     wr_count = 0;
     io_wr_count = 0;
     wb_count = 0;
@@ -700,6 +709,12 @@ module jc_axi_mem
       if (axi_bvalid_o && axi_bready_i) retire_b(b_cur);
       pair_writes();
       perform_writes();
+
+      // Keep the most L1D reads of the slow region open at once
+      if (fixlat_data_open > fixlat_data_peak) begin
+        fixlat_data_peak = fixlat_data_open;
+        fixlat_data_peak_cycle = cycle;
+      end
 
       // Outputs for the next cycle
       drive_r();

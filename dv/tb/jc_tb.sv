@@ -458,6 +458,10 @@ module tb
   // fence met a walk in flight
   logic [63:0] across_pc;
   longint unsigned expect_across;
+
+  // The exact number of L1D reads of the slow region that must be open at once at most
+  bit lat_peak_set;
+  longint unsigned lat_peak;
   longint unsigned across_hits = 0;
   always @(posedge clk)
     if (rst_n && expect_across != 0)
@@ -1222,9 +1226,11 @@ module tb
         if ($sscanf(text, "%h:%h", addr, data) != 2) $fatal(1, "tb: bad +apbw%0d=%s", n, text);
         apb_write_checked(APB_ADDR_W'(addr), data);
       end
-    if ($value$plusargs("ra_ctrl=%h", data))
+    if ($value$plusargs("ra_ctrl=%h", data)) begin
       for (int h = 0; h < NUM_HARTS; h++)
         apb_write_checked(APB_HART_BASE_OFS + APB_HART_STRIDE * h + APB_RA_CTRL_OFS, data);
+      $display("tb: RA_CTRL of every hart written with %h by cycle %0d", data, u_mem.cycle);
+    end
   endtask
 
   // Starts an access on every slave port in the first cycle after reset
@@ -1503,6 +1509,14 @@ module tb
     if (across_hits < expect_across) begin
       $error("tb: pc %h committed %0d times with a slow read open, expected at least %0d", across_pc,
              across_hits, expect_across);
+      failed++;
+    end
+    if (u_mem.fixlat_hi > u_mem.fixlat_lo)
+      $display("tb: slow region: at most %0d L1D line reads open at once, first at cycle %0d",
+               u_mem.fixlat_data_peak, u_mem.fixlat_data_peak_cycle);
+    if (lat_peak_set && longint'(u_mem.fixlat_data_peak) != lat_peak) begin
+      $error("tb: at most %0d L1D line reads of the slow region were open at once, expected exactly %0d",
+             u_mem.fixlat_data_peak, lat_peak);
       failed++;
     end
     if (u_mem.stat_wb_after_held_b < expect_wb_after_wb) begin
@@ -1882,6 +1896,8 @@ module tb
     expect_flipped = plus_dec("expect_flipped", 0);
     across_pc = plus_hex("across_pc", 0);
     expect_across = plus_dec("expect_across", 0);
+    lat_peak_set = $test$plusargs("axi_lat_peak=");
+    lat_peak = plus_dec("axi_lat_peak", 0);
     foreach (seen_event[a]) seen_event[a] = '0;
     err_irq_ok = $test$plusargs("err_irq_ok") || err_irq_expect != 0;
     hart_id_base = plus_hex("hart_id_base", 0);
