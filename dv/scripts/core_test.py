@@ -12,6 +12,7 @@ import time
 RESULT_RE = re.compile(r"^tb: (PASS|FAIL)")
 FIGURE_RE = re.compile(r"^tb: hart (\d+) counters: cycles (\d+) instructions (\d+) ipc ([0-9.]+)")
 COUNTS_RE = re.compile(r"^tb: hart (\d+) counts: (.*)")
+ASSERT_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
 ERROR_RE = re.compile(r"^(?!tb: error (registers|events?) )(%Error|%Fatal|\[\d+\] %Error|.*\berror\b|trace mismatch|tb: FAIL)",
                       re.IGNORECASE)
 
@@ -48,6 +49,7 @@ def run(case, options):
     result = None
     figures = []
     first_error = ""
+    first_assert = ""
     with open(log_path, errors="replace") as log:
         log.readline()
         for line in log:
@@ -63,6 +65,8 @@ def run(case, options):
                 figures.append(f"hart {counts.group(1)} counts {counts.group(2)}")
             if not first_error and ERROR_RE.match(line):
                 first_error = line
+            if not first_assert and ASSERT_RE.match(line):
+                first_assert = line
     elapsed = time.time() - start
     if status == 0 and result == "PASS":
         return case, True, ", ".join(figures), elapsed
@@ -70,7 +74,8 @@ def run(case, options):
     data = os.path.join(options.work, case.name + ".dat")
     if os.path.exists(data):
         os.remove(data)
-    reason = first_error or (f"exit status {status}" if status else "no PASS line")
+    # A failed check names the fault better than an earlier line that merely mentions errors
+    reason = first_assert or first_error or (f"exit status {status}" if status else "no PASS line")
     return case, False, f"{reason} (log {log_path})", elapsed
 
 
