@@ -1761,6 +1761,9 @@ Cover points
    * - cp_drain_merge_harts
      - A drain of one hart offered while the read of its line is open, after a drain of the
        same line offered by the other hart from 64 cycles before that read's AR handshake on.
+   * - cp_mshr_all_beside_wfi
+     - All 16 L1D reads open at the ports, each accepted after the last trace slot of the
+       other hart, which is a WFI, and none of a line to which that hart committed a store.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill

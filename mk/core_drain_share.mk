@@ -8,6 +8,10 @@ DS_SRC := dv/tests/cases
 TB_EXTRA += dv/sva/jc_drain_cover_checker.sv dv/sva/jc_drain_cover_bind.sv \
   dv/sva/jc_ra_stop_checker.sv dv/sva/jc_ra_stop_bind.sv
 
+# Cover point of one hart's misses on every MSHR beside a hart asleep in WFI, bound in every
+# top-level build
+TB_EXTRA += dv/sva/jc_mlp_cover_checker.sv dv/sva/jc_mlp_cover_bind.sv
+
 # Store programs (drain_flood.S): lines 4,160 bytes apart in a region whose reads take
 # DS_FILL cycles, hart 1's lines 0x80000 above hart 0's unless shared
 DS_BASE := 8a000000
