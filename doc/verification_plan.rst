@@ -1139,6 +1139,18 @@ open at the ports (+drain_cover<h>).
        lr.d/sc.d loop and an amoadd.d on a line of the program.
      - Mark check on the last line, the LR's and AMO's old values, the read-back and the final
        memory check.
+   * - mshr_wfi_ld, mshr_wfi_sd (smt2, seeds 14 and 15), st1_mshr_wfi_ld, st1_mshr_wfi_sd
+       (st1, seeds 16 and 17)
+     - mshr_wfi.S: on smt2 hart 1 writes its exit word, raises an I/O flag and sleeps in a
+       WFI loop. Hart 0 waits for the flag and cycle 2,000, then runs 40 ld into x10 to x17
+       in turn, or 40 sd, to lines 4,160 bytes apart from 0x8a000000, each address one add
+       from the last, then FENCE. Reads of that 1 MiB take 1,500 cycles, every other read 10.
+       The ld runs clear RA_CTRL of both harts (+ra_ctrl=0).
+     - The most L1D reads of the region open at once, from AR handshake to last R beat, is
+       exactly 16 (+axi_lat_peak): 16 data misses in flight (architecture document, Budgets),
+       and a hart in WFI holds no resources beyond its committed state (SMT policy). The last
+       eight load values, the read-back of every line and the final memory check. On smt2
+       cp_mshr_all_beside_wfi.
 
 A run also fails on the watchdog (+max_cycles 400,000 unless the run sets it), on 40,000
 cycles without a commit (+stall_cycles), and on any checker or reference model error.

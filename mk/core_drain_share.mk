@@ -90,7 +90,28 @@ DS_RA_CASES = ra_useless_beside_st,$(call ds_flood,batch8,0),6,+elf1=$(call ra_h
 DS_ST1_CASES = st1_flood_lrsc,$(call ds_flood,lrsc64,0),9,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,64,0) \
   st1_flood_batch4,$(call ds_flood,batch4,0),10,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,24,0)
 
-DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES)
+# One hart's 40 loads or 40 stores (mshr_wfi.S) to cold lines of a 1 MiB region whose reads
+# take 1,500 cycles, every other read 10, with RA_CTRL of both harts cleared for the loads. On
+# smt2 hart 1 sleeps in WFI from the start and hart 0 waits for its flag. The most L1D reads of
+# the region open at once must be exactly 16, all MSHRs.
+MW_BASE := 8a000000
+MW_PROGRAMS := ld: ld_wait:-DPARTNER_FLAG sd:-DMISS_STORES sd_wait:-DMISS_STORES,-DPARTNER_FLAG
+mw_elf = $(DS_BUILD)/hart$(2)/mshr_wfi_$(1).elf
+$(foreach v,$(MW_PROGRAMS),$(eval \
+$(call mw_elf,$(word 1,$(subst :, ,$(v))),0): $(DS_SRC)/mshr_wfi.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,0) -Wl,--section-start=.slow=0x$(MW_BASE) $(subst $(comma), ,$(word \
+	  2,$(subst :, ,$(v)))) -o $$@ $$(CD_START) $$<))
+$(call mw_elf,sleep,1): $(DS_SRC)/mshr_wfi.S $$(CD_DEPS)
+	@mkdir -p $(@D) && $(call ds_link,1) -o $@ $(CD_START) $<
+
+MW_ARGS := +memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,+axi_lat_lo=$(MW_BASE),+axi_lat_hi=8a100000,+axi_lat=1500,+axi_lat_peak=16
+MW_SMT2_CASES = mshr_wfi_ld,$(call mw_elf,ld_wait,0),14,+elf1=$(call mw_elf,sleep,1),$(MW_ARGS),+ra_ctrl=0,@cover=cp_mshr_all_beside_wfi \
+  mshr_wfi_sd,$(call mw_elf,sd_wait,0),15,+elf1=$(call mw_elf,sleep,1),$(MW_ARGS),@cover=cp_mshr_all_beside_wfi
+MW_ST1_CASES = st1_mshr_wfi_ld,$(call mw_elf,ld,0),16,$(MW_ARGS),+ra_ctrl=0 \
+  st1_mshr_wfi_sd,$(call mw_elf,sd,0),17,$(MW_ARGS)
+
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES) $(MW_SMT2_CASES)
+DS_ST1_CASES += $(MW_ST1_CASES)
 
 # Runs that fail on a fault of the core, named in the known issues
 DS_KNOWN ?=
