@@ -1496,6 +1496,7 @@ module tb
       failed++;
     end
     failed += u_core.u_mem_cover_checker.check();
+    failed += u_core.u_wake_share_checker.check();
     failed += u_core.u_fault_monitor.check();
     failed += take_check();
     failed += u_fence.finish_check();

@@ -1,0 +1,445 @@
+// MSHR share of a hart in WFI
+
+// Bound inside jc_core on its AXI read ports, its commit trace and the drain offer of jc_lsu.
+// A test names the hart that sleeps (+wake_hart), the region that only the other hart's misses
+// read (+wake_flood_lo, +wake_flood_hi) and the sleeping hart's own store lines (+wake_lo,
+// +wake_hi), all hexadecimal with the upper bound excluded. A hart sleeps from the trace slot
+// of its WFI to its next trace slot, which is its wake.
+module jc_wake_share_checker #(
+    parameter int NUM_HARTS = 2,
+    parameter int SLOTS = 4,
+    parameter int LINE_W = 34
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI reads at the ports
+    input logic axi_arvalid_i,
+    input logic axi_arready_i,
+    input logic [3:0] axi_arid_i,
+    input logic [39:0] axi_araddr_i,
+    input logic [3:0] axi_arcache_i,
+    input logic [2:0] axi_arprot_i,
+    input logic axi_rvalid_i,
+    input logic axi_rready_i,
+    input logic axi_rlast_i,
+    input logic [3:0] axi_rid_i,
+
+    // Commit trace
+    input logic [SLOTS-1:0] trc_valid_i,
+    input logic [SLOTS-1:0] trc_hart_i,
+    input logic [SLOTS*64-1:0] trc_pc_i,
+    input logic [SLOTS*32-1:0] trc_insn_i,
+    input logic [SLOTS-1:0] trc_trap_i,
+    input logic [SLOTS-1:0] trc_st_valid_i,
+    input logic [SLOTS*64-1:0] trc_st_addr_i,
+
+    // Store drains offered by jc_lsu
+    input logic dr_valid_i,
+    input logic dr_hart_i
+);
+
+  localparam int LINE_LSB = 6;
+  localparam int MSHRS = 16;
+  localparam int SHARE = 2;
+  localparam logic [31:0] WFI = 32'h10500073;
+
+  // Settings
+  bit armed;
+  int sleeper;
+  logic [LINE_W-1:0] flood_lo;
+  logic [LINE_W-1:0] flood_hi;
+  logic [LINE_W-1:0] own_lo;
+  logic [LINE_W-1:0] own_hi;
+  logic [63:0] end_pc;
+  bit end_pc_set;
+  longint unsigned margin;
+  int unsigned expect_ends;
+  int unsigned expect_stores;
+
+  function automatic bit read_hex(string name, output longint unsigned value);
+    return $value$plusargs({name, "=%h"}, value) != 0;
+  endfunction
+
+  initial begin
+    longint unsigned value;
+    longint unsigned lo;
+    longint unsigned hi;
+    armed = $value$plusargs("wake_hart=%d", sleeper) != 0;
+    flood_lo = '0;
+    flood_hi = '0;
+    own_lo = '0;
+    own_hi = '0;
+    end_pc = '0;
+    end_pc_set = 1'b0;
+    if (!$value$plusargs("wake_margin=%d", margin)) margin = 100;
+    if (!$value$plusargs("wake_expect_ends=%d", expect_ends)) expect_ends = 0;
+    if (!$value$plusargs("wake_expect_stores=%d", expect_stores)) expect_stores = 0;
+    if (armed) begin
+      if (sleeper < 0 || sleeper >= NUM_HARTS || NUM_HARTS != 2) begin
+        $error("jc_wake_share_checker: +wake_hart=%0d needs a hart of two", sleeper);
+        jc_sva_pkg::failures++;
+        armed = 1'b0;
+      end else if (!read_hex("wake_flood_lo", lo) || !read_hex("wake_flood_hi", hi)) begin
+        $error("jc_wake_share_checker: +wake_hart needs +wake_flood_lo and +wake_flood_hi");
+        jc_sva_pkg::failures++;
+        armed = 1'b0;
+      end else begin
+        flood_lo = LINE_W'(lo >> LINE_LSB);
+        flood_hi = LINE_W'(hi >> LINE_LSB);
+        if (!read_hex("wake_lo", lo) || !read_hex("wake_hi", hi)) begin
+          $error("jc_wake_share_checker: +wake_hart needs +wake_lo and +wake_hi");
+          jc_sva_pkg::failures++;
+          armed = 1'b0;
+        end
+        own_lo = LINE_W'(lo >> LINE_LSB);
+        own_hi = LINE_W'(hi >> LINE_LSB);
+      end
+      if (read_hex("wake_end_pc", value)) begin
+        end_pc = value;
+        end_pc_set = 1'b1;
+      end
+      if (armed)
+        $display("jc_wake_share_checker: hart %0d sleeps, flood lines %h to %h, own lines %h to %h, margin %0d",
+                 sleeper, flood_lo, flood_hi, own_lo, own_hi, margin);
+    end
+  end
+
+  function automatic bit in_flood(logic [LINE_W-1:0] line);
+    return line >= flood_lo && line < flood_hi;
+  endfunction
+
+  function automatic bit in_own(logic [LINE_W-1:0] line);
+    return line >= own_lo && line < own_hi;
+  endfunction
+
+  wire ar_fire = axi_arvalid_i && axi_arready_i;
+  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
+
+  // Open reads by ID, in issue order
+  typedef struct {
+    longint unsigned serial;
+    logic [LINE_W-1:0] line;
+    bit data;
+    bit flood;
+    bit own;
+    bit behind;
+  } read_t;
+  read_t open_reads[16][$];
+  longint unsigned serial;
+  int unsigned open_flood;
+  int unsigned open_data;
+  int unsigned own_behind;
+  longint unsigned cycle;
+
+  // Sleep of the sleeping hart
+  bit asleep;
+  int unsigned wakes;
+  int unsigned max_flood_asleep;
+  int unsigned max_flood_awake;
+
+  // The wait of the end PC after a wake: reads open at the wake and the first of them to end
+  bit end_pending;
+  longint unsigned wake_at;
+  longint unsigned wake_serial;
+  int unsigned wake_open;
+  longint unsigned wake_first_end;
+  bit wake_first_seen;
+  longint unsigned wake_behind_end;
+  bit first_own_pending;
+  int unsigned ends_judged;
+
+  // Committed stores of the sleeping hart to its own lines, in commit order
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    longint unsigned commit;
+  } store_t;
+  store_t stores[$];
+  bit store_started;
+  longint unsigned store_start;
+  longint unsigned store_serial;
+  int unsigned store_open;
+  longint unsigned store_first_end;
+  bit store_first_seen;
+  longint unsigned store_behind_end;
+  longint unsigned last_store_read;
+  bit own_read_seen[logic [LINE_W-1:0]];
+  int unsigned stores_judged;
+  longint unsigned longest_store_wait;
+
+  // Failures, also counted in jc_sva_pkg::failures
+  int unsigned errors;
+
+  bit cov_wake_full;
+  bit cov_first_waited;
+  bit cov_sleep_drain_most;
+  bit cov_sleep_read_most;
+
+  function automatic void fail(string text);
+    $error("jc_wake_share_checker: cycle %0d: %s", cycle, text);
+    errors++;
+    jc_sva_pkg::failures++;
+  endfunction
+
+  // Starts the wait of the oldest store, with the reads open now
+  function automatic void start_store();
+    if (store_started || stores.size() == 0) return;
+    store_started = 1'b1;
+    store_start = cycle;
+    store_serial = serial;
+    store_open = open_data;
+    store_first_seen = open_data == 0;
+    store_first_end = cycle;
+    store_behind_end = 0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < 16; id++) open_reads[id].delete();
+      serial = 0;
+      open_flood = 0;
+      open_data = 0;
+      own_behind = 0;
+      cycle = 0;
+      asleep = 1'b0;
+      wakes = 0;
+      max_flood_asleep = 0;
+      max_flood_awake = 0;
+      end_pending = 1'b0;
+      wake_at = 0;
+      wake_serial = 0;
+      wake_open = 0;
+      wake_first_end = 0;
+      wake_first_seen = 1'b0;
+      wake_behind_end = 0;
+      first_own_pending = 1'b0;
+      ends_judged = 0;
+      stores.delete();
+      store_started = 1'b0;
+      store_start = 0;
+      store_serial = 0;
+      store_open = 0;
+      store_first_end = 0;
+      store_first_seen = 1'b0;
+      store_behind_end = 0;
+      last_store_read = 0;
+      own_read_seen.delete();
+      stores_judged = 0;
+      longest_store_wait = 0;
+      cov_wake_full = 1'b0;
+      cov_first_waited = 1'b0;
+      cov_sleep_drain_most = 1'b0;
+      cov_sleep_read_most = 1'b0;
+    end else if (armed) begin
+      cycle++;
+      cov_wake_full = 1'b0;
+      cov_first_waited = 1'b0;
+      cov_sleep_drain_most = dr_valid_i && int'(dr_hart_i) == sleeper && asleep && open_flood >= MSHRS - SHARE;
+      cov_sleep_read_most = 1'b0;
+
+      // Deadlines that passed before this edge
+      if (end_pending && wake_first_seen && own_behind == 0 && cycle > wake_deadline()) begin
+        fail($sformatf("hart %0d woke at cycle %0d with %0d reads open, the first ended at %0d, and pc %h has not committed by %0d",
+                       sleeper, wake_at, wake_open, wake_first_end, end_pc, wake_deadline()));
+        end_pending = 1'b0;
+      end
+      if (store_started && store_first_seen && own_behind == 0 && cycle > store_deadline()) begin
+        fail($sformatf("store of hart %0d to line %h, committed at cycle %0d and oldest from %0d with %0d reads open, has no read by %0d, the first of them having ended at %0d",
+                       sleeper, stores[0].line, stores[0].commit, store_start, store_open, store_deadline(),
+                       store_first_end));
+        last_store_read = cycle;
+        void'(stores.pop_front());
+        store_started = 1'b0;
+        start_store();
+      end
+
+      // Trace slots of the sleeping hart in slot order
+      for (int s = 0; s < SLOTS; s++) begin
+        logic [63:0] pc;
+        logic [31:0] insn;
+        if (!trc_valid_i[s] || int'(trc_hart_i[s]) != sleeper) continue;
+        pc = trc_pc_i[64*s+:64];
+        insn = trc_insn_i[32*s+:32];
+        if (asleep) begin
+          asleep = 1'b0;
+          wakes++;
+          cov_wake_full = open_flood == MSHRS;
+          $display("jc_wake_share_checker: hart %0d wakes at cycle %0d with %0d reads of the flood lines open",
+                   sleeper, cycle, open_flood);
+          if (end_pc_set) begin
+            end_pending = 1'b1;
+            wake_at = cycle;
+            wake_serial = serial;
+            wake_open = open_data;
+            wake_first_seen = open_data == 0;
+            wake_first_end = cycle;
+            wake_behind_end = 0;
+          end
+          first_own_pending = 1'b1;
+        end
+        if (trc_trap_i[s]) continue;
+        if (insn == WFI) begin
+          asleep = 1'b1;
+          $display("jc_wake_share_checker: hart %0d sleeps at cycle %0d with %0d reads of the flood lines open",
+                   sleeper, cycle, open_flood);
+        end
+        if (end_pending && end_pc_set && pc == end_pc) begin
+          end_pending = 1'b0;
+          ends_judged++;
+          $display("jc_wake_share_checker: pc %h of hart %0d commits at cycle %0d, %0d after its wake, %0d reads open at the wake%s",
+                   pc, sleeper, cycle, cycle - wake_at, wake_open,
+                   wake_first_seen ? $sformatf(", the first ended at %0d, bound %0d", wake_first_end, wake_deadline()) :
+                   ", none of them ended yet");
+          if (wake_first_seen && cycle > wake_deadline())
+            fail($sformatf("pc %h of hart %0d committed at cycle %0d, after the bound %0d", pc, sleeper, cycle,
+                           wake_deadline()));
+        end
+        if (trc_st_valid_i[s]) begin
+          logic [LINE_W-1:0] line;
+          line = trc_st_addr_i[64*s+LINE_LSB+:LINE_W];
+          if (in_own(line)) begin
+            if (own_read_seen.exists(line)) begin
+              $display("jc_wake_share_checker: store of hart %0d to line %h commits at cycle %0d after its read",
+                       sleeper, line, cycle);
+              stores_judged++;
+            end else begin
+              stores.push_back('{line: line, commit: cycle});
+              start_store();
+            end
+          end
+        end
+      end
+
+      // Reads accepted in this cycle
+      if (ar_fire) begin
+        read_t entry;
+        entry.serial = ++serial;
+        entry.line = axi_araddr_i[39:LINE_LSB];
+        entry.data = data_read;
+        entry.flood = data_read && in_flood(entry.line);
+        entry.own = data_read && in_own(entry.line);
+        entry.behind = entry.own && open_reads[axi_arid_i].size() != 0;
+        if (entry.behind) begin
+          own_behind++;
+          $display("jc_wake_share_checker: read of line %h of hart %0d waits behind %0d older reads of ARID %0d",
+                   entry.line, sleeper, open_reads[axi_arid_i].size(), axi_arid_i);
+        end
+        open_reads[axi_arid_i].push_back(entry);
+        if (entry.data) open_data++;
+        if (entry.flood) begin
+          open_flood++;
+          if (asleep && open_flood > max_flood_asleep) max_flood_asleep = open_flood;
+          if (!asleep && open_flood > max_flood_awake) max_flood_awake = open_flood;
+          if (!asleep && open_flood > MSHRS - SHARE)
+            fail($sformatf("hart %0d is awake and the other hart has %0d line reads open", sleeper, open_flood));
+        end
+        if (entry.own) begin
+          own_read_seen[entry.line] = 1'b1;
+          cov_sleep_read_most = asleep && open_flood >= MSHRS - SHARE;
+          if (first_own_pending) begin
+            first_own_pending = 1'b0;
+            cov_first_waited = end_pc_set && wake_first_seen && wake_open != 0;
+          end
+          if (store_started && entry.line == stores[0].line) begin
+            longint unsigned wait_cycles;
+            wait_cycles = cycle - store_start;
+            if (wait_cycles > longest_store_wait) longest_store_wait = wait_cycles;
+            $display("jc_wake_share_checker: store of hart %0d to line %h, committed at cycle %0d, read at %0d, %0d after it became the oldest with %0d reads open%s",
+                     sleeper, entry.line, stores[0].commit, cycle, wait_cycles, store_open,
+                     store_first_seen ? $sformatf(", the first ended at %0d", store_first_end) : "");
+            if (store_first_seen && own_behind == 0 && cycle > store_deadline())
+              fail($sformatf("store of hart %0d to line %h read at cycle %0d, after the bound %0d", sleeper,
+                             entry.line, cycle, store_deadline()));
+            stores_judged++;
+            last_store_read = cycle;
+            void'(stores.pop_front());
+            store_started = 1'b0;
+            start_store();
+          end
+        end
+      end
+
+      // Last beats of this cycle
+      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && open_reads[axi_rid_i].size() != 0) begin
+        read_t done;
+        done = open_reads[axi_rid_i].pop_front();
+        if (done.data && open_data > 0) open_data--;
+        if (done.flood && open_flood > 0) open_flood--;
+        if (end_pending && !wake_first_seen && done.data && done.serial <= wake_serial) begin
+          wake_first_seen = 1'b1;
+          wake_first_end = cycle;
+        end
+        if (store_started && !store_first_seen && done.data && done.serial <= store_serial) begin
+          store_first_seen = 1'b1;
+          store_first_end = cycle;
+        end
+        // A read that waited behind this one may be late by as much, as AXI allows
+        if (open_reads[axi_rid_i].size() != 0 && open_reads[axi_rid_i][0].behind) begin
+          open_reads[axi_rid_i][0].behind = 1'b0;
+          if (own_behind > 0) own_behind--;
+          wake_behind_end = cycle;
+          store_behind_end = cycle;
+        end
+      end
+    end
+  end
+
+  // The latest cycle of the end PC's commit, and of the oldest store's read
+  function automatic longint unsigned wake_deadline();
+    longint unsigned base;
+    base = wake_first_end > wake_at ? wake_first_end : wake_at;
+    if (wake_behind_end > base) base = wake_behind_end;
+    return base + margin;
+  endfunction
+
+  function automatic longint unsigned store_deadline();
+    longint unsigned base;
+    base = store_first_end > store_start ? store_first_end : store_start;
+    if (store_behind_end > base) base = store_behind_end;
+    return base + margin;
+  endfunction
+
+  // End-of-test checks, called by the testbench
+  function automatic int check();
+    int failed;
+    failed = int'(errors);
+    if (!armed) return failed;
+    $display("jc_wake_share_checker: %0d wakes, %0d end pcs and %0d stores judged, longest store wait %0d, most flood reads open %0d asleep and %0d awake",
+             wakes, ends_judged, stores_judged, longest_store_wait, max_flood_asleep, max_flood_awake);
+    if (end_pending) begin
+      $error("jc_wake_share_checker: pc %h of hart %0d never committed after its wake at cycle %0d", end_pc, sleeper,
+             wake_at);
+      failed++;
+    end
+    foreach (stores[i]) begin
+      $error("jc_wake_share_checker: store of hart %0d to line %h, committed at cycle %0d, was never read", sleeper,
+             stores[i].line, stores[i].commit);
+      failed++;
+    end
+    if (ends_judged < expect_ends) begin
+      $error("jc_wake_share_checker: %0d end pcs judged, expected at least %0d", ends_judged, expect_ends);
+      failed++;
+    end
+    if (stores_judged < expect_stores) begin
+      $error("jc_wake_share_checker: %0d stores judged, expected at least %0d", stores_judged, expect_stores);
+      failed++;
+    end
+    return failed;
+  endfunction
+
+  // A wake while the other hart's reads fill every MSHR
+  cp_wake_other_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_wake_full);
+
+  // The first line read of the woken hart waited for a read open at its wake to end
+  cp_wake_first_miss_waited :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_first_waited);
+
+  // A drain of the sleeping hart offered, and its line read, while the other hart has 14 reads open
+  cp_sleep_drain_other_most :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_sleep_drain_most);
+
+  cp_sleep_read_other_most :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_sleep_read_most);
+
+endmodule
