@@ -4,9 +4,10 @@ DS_BUILD = $(BUILD)/drain_share
 DS_SRC := dv/tests/cases
 
 # Cover points of drains beside store misses and the runahead fetch stop at the prefetch cap,
-# bound in every top-level build
+# and the checker of the MSHR share of a hart in WFI, bound in every top-level build
 TB_EXTRA += dv/sva/jc_drain_cover_checker.sv dv/sva/jc_drain_cover_bind.sv \
-  dv/sva/jc_ra_stop_checker.sv dv/sva/jc_ra_stop_bind.sv
+  dv/sva/jc_ra_stop_checker.sv dv/sva/jc_ra_stop_bind.sv \
+  dv/sva/jc_wake_share_checker.sv dv/sva/jc_wake_share_bind.sv
 
 # Store programs (drain_flood.S): lines 4,160 bytes apart in a region whose reads take
 # DS_FILL cycles, hart 1's lines 0x80000 above hart 0's unless shared
@@ -86,7 +87,40 @@ DS_RA_CASES = ra_useless_beside_st,$(call ds_flood,batch8,0),6,+elf1=$(call ra_h
 DS_ST1_CASES = st1_flood_lrsc,$(call ds_flood,lrsc64,0),9,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,64,0) \
   st1_flood_batch4,$(call ds_flood,batch4,0),10,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,24,0)
 
-DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES)
+# The MSHR share of a hart in WFI (wake_share.S). Hart 1 sleeps while hart 0 stores to or
+# loads from 96 slow lines, 16 at a time once hart 1 is idle. Hart 0's read of its first line
+# raises hart 1's MEIP WS_WAKE_DELAY cycles later, and hart 1 wakes with interrupts off in
+# mstatus. After the wake its store miss and FENCE RW,RW, or its load miss and a use, must
+# commit within WS_MARGIN cycles of the first end of a read open at the wake. In sleep_drain
+# hart 1 commits 16 store misses and WFI while hart 0 holds all but its share, and wakes at
+# hart 0's 49th line, and each store's line read must follow within WS_MARGIN cycles of the
+# first end of a read open when the store became its hart's oldest. Other reads take 10 cycles.
+WS_MARGIN := 100
+WS_WAKE_DELAY := 400
+WS_SLEEPERS := fence:-DMODE=1 load:-DMODE=2 drain:-DMODE=3
+WS_FLOODS := st: ld:-DFLOOD_LOADS
+ws_elf = $(DS_BUILD)/hart$(2)/wake_share_$(1).elf
+$(foreach v,$(WS_SLEEPERS),$(eval \
+$(call ws_elf,$(word 1,$(subst :, ,$(v))),1): $(DS_SRC)/wake_share.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,1) $(word 2,$(subst :, ,$(v))) -o $$@ $$(CD_START) $$<))
+$(foreach v,$(WS_FLOODS),$(eval \
+$(call ws_elf,$(word 1,$(subst :, ,$(v))),0): $(DS_SRC)/wake_share.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,0) $(word 2,$(subst :, ,$(v))) -o $$@ $$(CD_START) $$<))
+
+ws_line = $(call ds_hex,0x$(DS_BASE) + $(1) * $(DS_STRIDE))
+WS_ARGS := +memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,$(DS_SLOW),+axi_lat_count=0200c040,+wake_hart=1 \
+  +wake_flood_lo=$(DS_BASE),+wake_flood_hi=8a400000,+wake_lo=addr1:ws_lines,+wake_hi=addr1:ws_lines_end \
+  +wake_margin=$(WS_MARGIN),+irq_rd_hart=1,+irq_rd_min=$(WS_WAKE_DELAY),+irq_rd_max=$(WS_WAKE_DELAY)
+ws_wake_at = +irq_rd_lo=$(call ws_line,$(1)),+irq_rd_hi=$(call ds_hex,0x$(call ws_line,$(1)) + 64)
+WS_WAKE_COVER := @cover=cp_wake_other_full,@cover=cp_wake_first_miss_waited
+ws_case = $(1),$(call ws_elf,$(2),0),$(3),+elf1=$(call ws_elf,$(4),1),$(subst $(space),$(comma),$(WS_ARGS)),$(5)
+WS_CASES = $(call ws_case,wake_st_fence,st,21,fence,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)+wake_expect_stores=2$(comma)$(WS_WAKE_COVER)) \
+  $(call ws_case,wake_ld_fence,ld,22,fence,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)+wake_expect_stores=2$(comma)$(WS_WAKE_COVER)) \
+  $(call ws_case,wake_st_load,st,23,load,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)$(WS_WAKE_COVER)) \
+  $(call ws_case,sleep_drain,st,24,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most) \
+  $(call ws_case,sleep_drain_ld,ld,25,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most)
+
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES) $(WS_CASES)
 
 # Runs that fail on a fault of the core, named in the known issues
 DS_KNOWN ?=
