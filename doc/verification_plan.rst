@@ -1143,6 +1143,75 @@ open at the ports (+drain_cover<h>).
 A run also fails on the watchdog (+max_cycles 400,000 unless the run sets it), on 40,000
 cycles without a commit (+stall_cycles), and on any checker or reference model error.
 
+MSHR share of a hart in WFI
+---------------------------
+
+A hart that sleeps in WFI with no store or locked access waiting for an MSHR is idle, and its
+share of two MSHRs is zero, so the other hart may have 16 data misses in flight. Once it wakes,
+or a store that it committed before its WFI finds no MSHR, its share applies again, and its
+first miss or the waiting store takes the first MSHR that the other hart frees (jc_core
+interface, IDs and outstanding requests and Ordering kept by the core). make test-drain-share
+runs wake_share.S (dv/tests/cases) on smt2 for this, through dv/scripts/ra_test.py, with no
+back-invalidates and no backpressure. Hart 0 waits for an I/O flag and then stores to, or
+loads from, 96 cold lines of the slow region, 4,160 bytes apart, whose reads take 1,500
+cycles. Every other read takes 10 cycles. The wake is MEIP, raised 400 cycles after the AR
+handshake of hart 0's read of a named line (+irq_rd_lo, +irq_rd_hi), with mie.MEIE set and
+mstatus.MIE clear, so hart 1 resumes after its WFI and takes no trap.
+
+The wake share checker (dv/sva/jc_wake_share_checker.sv, bound by jc_wake_share_bind.sv)
+takes the sleep of hart 1 from the commit trace, from the slot of its WFI to its next slot,
+and counts the data reads open at the AXI ports, those of hart 0's region and those of hart
+1's lines. It checks:
+
+* that the commit of a named PC of hart 1 (+wake_end_pc) after a wake comes no later than
+  WS_MARGIN cycles after the first last R beat of a read open at the wake,
+* that the read of the line of each store of hart 1 to its lines comes no later than
+  WS_MARGIN cycles after the first last R beat of a read open when the store became the
+  oldest of its hart, that is, at its commit or at the read of the store before it,
+* that hart 0 has at most 14 reads of its region open at each of their AR handshakes while
+  hart 1 is awake, because every MSHR that hart 0 takes while hart 1 is awake leaves hart 1
+  two, or hart 1 holds them.
+
+A read of hart 1 that the L2 accepted while an older read of its ARID was open may wait for
+that read, which the interface allows, so its bound counts from that read's last beat and the
+checker prints it. WS_MARGIN is 100 cycles. It covers the install of the freed line, hart 1's
+own 10-cycle read of four beats and its install, and the store's write, the fence or the load
+and its use up to the commit, each a few cycles through jc_dc and the commit pipeline. It is
+far below the 1,500 cycles that hart 1 would wait if hart 0 took the freed MSHR and hart 1
+had to wait for the next round of hart 0's reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - wake_st_fence, wake_ld_fence (smt2, seeds 21 and 22)
+     - Hart 1 runs its body once awake, then sets the flag and sleeps. Hart 0 stores to
+       (st) or loads from (ld) its lines. The read of hart 0's first line times the wake. The
+       body is a store miss to a line of hart 1 and FENCE RW,RW.
+     - The commit after the fence (+wake_end_pc wake_done) within the bound, both stores'
+       reads within the bound, at most 14 reads of hart 0 open while hart 1 is awake, and the
+       read-back of both stores. Hart 1 wakes while 16 reads of hart 0 are open
+       (cp_wake_other_full), and its first read after the wake waits for one of them to end
+       (cp_wake_first_miss_waited).
+   * - wake_st_load (smt2, seed 23)
+     - As wake_st_fence, with a load miss to a line of hart 1 and an add that uses it as
+       the body. The load's address depends on a read of mip, so that the load cannot run
+       before the WFI.
+     - As wake_st_fence for the commit after the add, and the sum of both loads.
+   * - sleep_drain, sleep_drain_ld (smt2, seeds 24 and 25)
+     - Hart 1 sets the flag and reads the count of open reads of the slow region
+       (+axi_lat_count) until it is 14, or the same for eight reads. It then stores to 16
+       cold lines of its own and runs WFI at once, so that most of the stores drain while it
+       sleeps. Hart 0 stores to or loads from its lines.
+       The read of hart 0's 49th line times the wake.
+     - Every store's read within the bound, at most 14 reads of hart 0 open while hart 1 is
+       awake, the read-back of the 16 words after the wake and the final memory check. A drain
+       of hart 1 is offered, and a read of its lines accepted, while it sleeps and hart 0 has
+       14 reads open (cp_sleep_drain_other_most, cp_sleep_read_other_most).
+
 Corner cases
 ------------
 
@@ -1761,6 +1830,15 @@ Cover points
    * - cp_drain_merge_harts
      - A drain of one hart offered while the read of its line is open, after a drain of the
        same line offered by the other hart from 64 cycles before that read's AR handshake on.
+   * - cp_wake_other_full
+     - A hart wakes from WFI while 16 data reads of the other hart's region are open
+       (wake share checker).
+   * - cp_wake_first_miss_waited
+     - The first line read of a woken hart is accepted after the first end of a read that was
+       open at its wake.
+   * - cp_sleep_drain_other_most, cp_sleep_read_other_most
+     - A store drain of a sleeping hart offered, and a read of its lines accepted, while at
+       least 14 reads of the other hart's region are open.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill
