@@ -374,6 +374,27 @@ module jc_dc_mshr #(
     end
   end
 
+  // Gather the lines that a store of each hart or a locked access waits on
+  localparam WAIT_N = NUM_HARTS + 1;
+  wire [WAIT_N-1:0] wt_valid = {wt_lk_q, wt_st_q[NUM_HARTS-1:0]};
+  wire [WAIT_N*LINE_ADDR_W-1:0] wt_lines = {wt_lk_line_q, wt_st_line_q[NUM_HARTS*LINE_ADDR_W-1:0]};
+
+  // Test a line against the waited lines
+  function automatic waited_on;
+    input [LINE_ADDR_W-1:0] line;
+    input [WAIT_N-1:0] valid;
+    input [WAIT_N*LINE_ADDR_W-1:0] lines;
+    integer wait_index;
+    begin
+      waited_on = 1'b0;
+      for (wait_index = 0; wait_index < WAIT_N; wait_index = wait_index + 1) begin
+        if (valid[wait_index] && (lines[wait_index*LINE_ADDR_W+:LINE_ADDR_W] == line)) begin
+          waited_on = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   reg [REQ_N-1:0] req_alloc;
   reg [REQ_N*MSHR_N-1:0] req_alloc_vec;
   reg [REQ_N-1:0] req_ok;
@@ -442,9 +463,7 @@ module jc_dc_mshr #(
       // A store or locked access retries in the cycle in which a back-invalidate of its line arrives
       writer = (kind == DC_MK_STORE) || ((req == 0) && (kind == DC_MK_TOUCH) && req_lock_i);
 
-      waited = (wt_lk_q && (wt_lk_line_q == line)) ||
-          (wt_st_q[0] && (wt_st_line_q[0+:LINE_ADDR_W] == line)) ||
-          (wt_st_q[1] && (wt_st_line_q[LINE_ADDR_W+:LINE_ADDR_W] == line));
+      waited = waited_on(line, wt_valid, wt_lines);
 
       // Leave the other hart free MSHRs for its share, and let a waiting store or locked access
       // of the hart go first
@@ -576,6 +595,17 @@ module jc_dc_mshr #(
     end
   end
 
+  // Find the harts that the other hart's share leaves no free MSHR
+  reg [NUM_HARTS-1:0] share_none;
+  integer share_h;
+
+  always @(*) begin
+    for (share_h = 0; share_h < NUM_HARTS; share_h = share_h + 1) begin
+      share_none[share_h] = (NUM_HARTS > 1) &&
+          (free_count <= need_of(held[(share_h ^ 1)*CNT_W+:CNT_W]));
+    end
+  end
+
   // Drains that wait need not ask the main pipe again until an MSHR of their line is in use,
   // the marked one has ended, or the share lets the hart take a free one
   reg [MSHR_N-1:0] park_match;
@@ -591,8 +621,7 @@ module jc_dc_mshr #(
                                 wt_st_line_q[park_h*LINE_ADDR_W+:LINE_ADDR_W]));
       end
       park_o[park_h] = (NUM_HARTS > 1) &&
-          ((st_wait_q[park_h] && !(|park_match) &&
-            (free_count <= need_of(held[(park_h ^ 1)*CNT_W+:CNT_W]))) ||
+          ((st_wait_q[park_h] && !(|park_match) && share_none[park_h]) ||
            (wt_st_q[park_h] && (|(park_match & noinst_q))));
     end
   end
@@ -603,7 +632,7 @@ module jc_dc_mshr #(
   always @(*) begin
     for (kept_h = 0; kept_h < NUM_HARTS; kept_h = kept_h + 1) begin
       kept_o[kept_h] = (NUM_HARTS > 1) && (free_count != {CNT_W{1'b0}}) &&
-          ((free_count <= need_of(held[(kept_h ^ 1)*CNT_W+:CNT_W])) || guard[kept_h]);
+          (share_none[kept_h] || guard[kept_h]);
     end
   end
 
@@ -678,9 +707,7 @@ module jc_dc_mshr #(
 
   always @(*) begin
     for (index = 0; index < MSHR_N; index = index + 1) begin
-      inst_hold[index] = (wt_lk_q && (line_q[index] == wt_lk_line_q)) ||
-          (wt_st_q[0] && (line_q[index] == wt_st_line_q[0+:LINE_ADDR_W])) ||
-          (wt_st_q[1] && (line_q[index] == wt_st_line_q[LINE_ADDR_W+:LINE_ADDR_W]));
+      inst_hold[index] = waited_on(line_q[index], wt_valid, wt_lines);
       inst_cand[index] = (state_q[index] == DC_MS_FILLED) && !has_waiter_i[index] && !bi_hit[index] &&
           !inst_hold[index];
     end
