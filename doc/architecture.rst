@@ -331,13 +331,16 @@ Each MSHR keeps a list of waiting loads and a no-install flag that a back-invali
 sets when it meets the MSHR's read on the bus and the MSHR holds no committed store and no
 locked access.
 
-In smt2 each hart keeps a share of two MSHRs. A hart takes a free MSHR only if the other
-hart can still hold two afterwards, counting the ones it already holds, so a hart that
-holds fewer than two always finds one. While a committed store or an LR or AMO of a hart
-finds no MSHR that it may take, the loads, prefetches and walks of that hart take none, so
-the store or locked access gets the next one. One hart alone holds at most 14 MSHRs while
-the other holds none, so with the other hart in WFI or not started a hart of smt2 has 14
-data misses in flight, and both harts together have 16.
+In smt2 each hart keeps a share of the MSHRs. An awake hart's share is two, counting the
+MSHRs it already holds. A hart asleep in WFI keeps one while a committed store of it, or a
+page walk that jc_dc still holds for it, waits for an MSHR, and none otherwise, whatever it
+holds. A hart takes a free MSHR only if the free MSHRs left afterwards still cover the other
+hart's share. While a committed store or an LR or AMO of a hart finds no MSHR that it may
+take, the loads, prefetches and walks of that hart take none, so the store or locked access
+gets the next one. While both harts are awake, one hart alone holds at most 14 MSHRs. While
+the other hart sleeps in WFI with nothing waiting, one hart can hold all 16, so a single
+program on smt2 has 16 data misses in flight. When the sleeping hart wakes, or its store or
+walk starts to wait, the MSHRs that the running hart frees are kept for its share again.
 
 Write-back buffer
 -----------------
@@ -517,8 +520,9 @@ snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB
 15, 15, 18 and 15 entries of the queues A, B, memory and FP, 24 of 32 LQ entries, 18 of 24
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
-default) is shared by both harts, and each hart keeps a share of two MSHRs (see L1D). A hart in WFI holds no resources beyond its committed
-state. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
+default) is shared by both harts, and each hart keeps a share of the MSHRs (see L1D). A hart in WFI holds no resources beyond its committed
+state and the page walks already under way for it, and keeps one MSHR only while a store or
+walk of it waits for one. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
 until it wakes, so nothing is fetched or dispatched for it in between.
 
 The issue queues select the oldest ready entry whatever its hart, and the load pipes and

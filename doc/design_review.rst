@@ -23,7 +23,9 @@ interface, jc_dc, jc_lsu and jc_rob documents. Row 51 and rows 52 to 59 come fro
 reviews made after the fence isolation changes and the error marks of failed fills were
 built, from the changed interface, architecture, jc_dc, jc_lsu and jc_ra documents. Rows 60
 to 69 come from a review of the plan for per-hart drain queues and the MSHR share, made from
-the plan and the documents while it was being built. The
+the plan and the documents while it was being built. Rows 70 to 74 come from a review of the
+changed plan for the MSHR share of a hart asleep in WFI, made from the plan, the documents
+and the RTL before it was built. The
 specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
@@ -688,8 +690,9 @@ test-mem those of the memory rows.
      - A hart holding fewer than two MSHRs can still be refused while its store or locked
        access waits.
      - Low
-     - Fixed in the documents. The store or locked access itself is never refused then.
-     - a_share_writer in jc_dc_checker and formal-jc_dc.
+     - Fixed in the documents. The store or locked access itself is never refused then
+       while the other hart is awake and an MSHR is free. Row 71 gives the wait after a wake.
+     - a_share_writer and a_share_writer_awake in jc_dc_checker and formal-jc_dc.
    * - 66
      - A store miss of one hart can share an ARID with a read of the other hart once all 16 IDs
        are busy.
@@ -707,11 +710,60 @@ test-mem those of the memory rows.
      - With the other hart in WFI or not started, one hart of smt2 has 14 data misses in
        flight, not 16.
      - Medium
-     - Not fixed. Stated in the architecture document and listed in the known issues.
-     - make test-jc_dc checks the 14.
+     - Fixed in jc_dc for a hart in WFI. jc_rob's sleep_o reaches jc_dc, and a hart asleep in
+       WFI keeps no MSHR share while no store or walk of it waits for one, so the other hart
+       can hold all 16. Its share comes back when it wakes or its store or walk starts to
+       wait. A hart that is awake still keeps two.
+     - make test-jc_dc checks 16 beside a sleeping hart and 14 beside an awake one.
+       share_sleep and share_wake of make test-drain-share hit cp_share_sleep_all.
    * - 69
      - The fetch stop, rule 4 of memory ordering, the jc_dc completion order and the jc_lsu
        port table were worded wrongly.
      - Low
      - Fixed in the documents, and jc_lsu_checker checks the stage of each hart.
      - make test-jc_lsu.
+   * - 70
+     - A walk that a hart started before its WFI is never cancelled. With the sleeping hart's
+       share at zero, the other hart's loads take every MSHR that ends, so the walk's PTE read
+       can wait without bound and hold a page walker of both harts.
+     - High
+     - Fixed in jc_dc. A hart asleep in WFI keeps one MSHR while the walkers hold a walk of
+       it, so each PTE read takes the first MSHR that ends. The architecture document names
+       the walks under way among what a hart in WFI holds.
+     - The walk case of make test-jc_dc: hart 0 holds at most 15 beside the walk, which ends
+       within 440 cycles of the first last beat. Passes.
+   * - 71
+     - The plan bounded the wait of a woken hart's store drain and fences by the first of the
+       other hart's MSHRs to end. Two store misses and a FENCE after the wake wait for the
+       second, and a hart that holds one MSHR when its share comes back waits for the first
+       of all 16.
+     - Medium
+     - Fixed in the interface (Ordering kept by the core). A hart that wakes while holding k
+       MSHRs (k below two) waits at most until the (2 - k)-th of the other hart's MSHRs then
+       in flight ends, and the end of an MSHR is defined there.
+     - The wake case of make test-jc_dc: two store misses of the woken hart complete within
+       40 cycles of the first and second last beats. share_wake of make test-drain-share
+       stores to two cold lines and fences after the wake.
+   * - 72
+     - An LR, SC or AMO of a woken hart can wait for an MSHR that the other hart frees, which
+       the interface excluded.
+     - Low
+     - Fixed in the interface. LR, SC and AMO are named in the exception with its bound, and
+       one locked access waits for the other hart's for an MSHR that either hart frees.
+     - No test of a locked access after a wake.
+   * - 73
+     - The plan said that the other hart takes no freed MSHR until the woken hart holds two.
+       It takes one once two less what the woken hart holds stay free, also when the woken
+       hart asks for none.
+     - Low
+     - Fixed in the jc_dc document (MSHR share).
+     - a_share_room in jc_dc_checker, make test-jc_dc.
+   * - 74
+     - The guard of a sleeping hart brought back its share of two for one waiting store, so a
+       second free MSHR stayed unused while the other hart was refused, and the store's wait
+       depended on how many MSHRs the sleeping hart held.
+     - Low
+     - Fixed in jc_dc. A hart asleep in WFI keeps exactly one MSHR while its store or walk
+       waits, whatever it holds, in the allocation rule, the drain park and mshr_kept_o.
+     - The sleep case of make test-jc_dc: the store completes within 40 cycles of the first
+       last beat. share_sleep of make test-drain-share hits cp_share_sleep_guard.

@@ -349,8 +349,8 @@ sampled every 5 s, at its end, and it refuses to start with less than 3,000 MB f
    * - With SLIM=1, the tree with the per-hart drain queues (build folder, sampled every 5 s)
      - 2,410 MB, 10 minutes in; 1,333 MB at the end
      - Every target passed, 355 runs merged, in 41 minutes 27 seconds; the coverage step
-       failed on cp_drain_other_full, which the MSHR share makes unreachable and which is
-       now listed, and passed when run again on the same data
+       failed on cp_drain_other_full, which the MSHR share of that tree made unreachable,
+       and passed when run again on the same data with the point listed
 
 The first two runs shared the machine with other jobs (a load average of 21 over 15 minutes
 near the end of the second), so their wall times are not those of an idle machine, where bash .ci/run
@@ -435,23 +435,30 @@ Mutants
 Weaknesses found
 ================
 
-* In smt2 a hart takes an L1D MSHR only while the other hart can still hold two (jc_dc
-  document, MSHR share), so a hart whose partner is in WFI or not started has 14 data misses
-  in flight, not the 16 of the requirements. Both harts together, and st1, have 16.
+* A probe of make test-jc_dc fed hart 0's competing loads of the share cases from a forked
+  process, which the simulator orders differently from Verilator against the bench's
+  drivers, so the simulator drew another random stream for the second random phase. In that
+  run (smt2 instance, seed 31, both harts awake throughout the phase) the scoreboard
+  reported a load result ERR with no failed fill that a load of its hart waited on, at
+  cycles 32,875 (pipe 0, address 0x008102d25c, hart 1) and 34,087 (pipe 1, address
+  0x008102225c, hart 0). Whether jc_dc or the scoreboard is at fault was not investigated.
+  The bench as committed offers those loads from its drivers and passes on both simulators.
 * That st1 is unchanged cycle for cycle by the per-hart drain queues and the MSHR share
   was checked on the st1 instances of the jc_dc and jc_ra unit benches and on the end cycle,
   instruction count and counters of the 34 runs of make test-core (verification plan, jc_dc
   unit test), not on each commit's cycle and not by an equivalence proof.
-* The two page walkers of jc_mmu serve both harts. When one hart holds 14 or more MSHRs,
-  its walks whose PTE reads miss are refused by the MSHR share and keep their walkers until
-  one of the hart's own fills ends, so a TLB miss of the other hart can wait for a walker that
-  long, although two MSHRs are kept for it. Found by reasoning in a review, not seen in a run.
-  Fences and store drains do not wait for walkers.
+* The two page walkers of jc_mmu serve both harts. When one hart holds 14 or more MSHRs
+  (16 while the other hart sleeps in WFI), its walks whose PTE reads miss are refused by the
+  MSHR share and keep their walkers until enough of its own fills end to leave the other
+  hart's share free, up to three after the other hart wakes. A TLB miss of the other hart
+  can wait for a walker that long, although its share is kept for it. Found by reasoning in a
+  review, not seen in a run. Fences and store drains do not wait for walkers.
 * jc_biu lets a read share an ARID with an outstanding read once all 16 IDs are busy
   (interface, IDs and outstanding requests), and reads of one ID return in order. With 14 L1D
-  reads, an L1I miss and an I/O read of one hart outstanding, a store miss of the other hart
-  can get an ID whose read is the first hart's, and the fences of the other hart then wait
-  for that read's return. Found by reasoning in a review, not seen in a run.
+  reads (16 while the other hart sleeps in WFI), an L1I miss and an I/O read of one hart
+  outstanding, a store miss of the other hart can get an ID whose read is the first hart's,
+  and the fences of the other hart then wait for that read's return. Found by reasoning in a
+  review, not seen in a run.
 
 * mshr_fence_i (make test-fence-order) needs hart 0's fills to stay open for all 24 of hart
   1's FENCE.I rounds. A core that gives the refetch after a FENCE.I the ARID of one of hart
@@ -794,9 +801,6 @@ Weaknesses found
     its B response. The back-invalidate source used to clear the flags of cp_bi_mshr,
     cp_bi_dirty and cp_bi_wb_pending in the edge that set them. That testbench fault is
     fixed, and the first two are now hit.
-  * cp_drain_other_full cannot be hit in smt2 since each hart keeps a share of two MSHRs (jc_dc
-    document, MSHR share): one hart's store misses hold at most 14 of the 16 L1D reads while
-    the other hart drains. cp_drain_other_most (at least 12) is hit.
   * cp_rst_first_axi cannot be hit. In the first cycle after reset the core has no request
     (its first read follows a few cycles later, jc_core interface, Reset) and the L2 owes no
     response.

@@ -1116,6 +1116,17 @@ open at the ports (+drain_cover<h>).
        line, and the final memory check. drain_both offers a drain while at least 12 store
        reads of both harts are open (cp_drain_both_most), drain_both_shared offers drains of
        one line from both harts while its read is open (cp_drain_merge_harts).
+   * - share_sleep, share_wake (smt2, seeds 14 and 15)
+     - Hart 0 stores to 64 slow lines from reset. In share_sleep hart 1 stores to 24 slow
+       lines and sleeps in WFI until the timer at cycle 20,000 (+mtimecmp1). In share_wake
+       hart 1 sleeps first, the timer wakes it at cycle 3,000 while hart 0's misses hold the
+       MSHRs, and it then stores to two slow lines.
+     - Both programs end within 40,000 cycles, with each hart's read-back and mark check on
+       its last line after FENCE IORW,IORW. share_sleep sets the guard of the sleeping hart
+       while no MSHR is free (cp_share_sleep_guard). share_wake has hart 0 hold all 16 MSHRs
+       beside the sleeping hart (cp_share_sleep_all), wakes hart 1 while hart 0 holds 15 or
+       16 (cp_share_wake_full) and offers its drain while all 16 reads are hart 0's
+       (cp_drain_other_full).
    * - ra_useless_beside_st (smt2, seed 6)
      - Hart 0 stores to 96 slow lines with a FENCE after every 8 stores, so it holds at most
        8 MSHRs, and reads nothing back. Hart 1 runs 40 steps of ra_chase, whose periods issue
@@ -1540,16 +1551,40 @@ with no fill of the MSHR between them, must have the flag low.
 
 In smt2 the stores of each hart must complete in the order in which that hart handed them
 over, and the scoreboard counts the stores that completed before an older store of the
-other hart. A directed case gives hart 0 sixteen line reads of 300 cycles: hart 0 must hold
-exactly 14 MSHRs, a store miss of hart 1 must then complete within 60 cycles, and the
-MSHRs in use must peak at 15. In the next case 14 loads of hart 0 and 4 of hart 1 fill all
-16 MSHRs. jc_dc_checker asserts that the free MSHRs always cover what each hart needs to
-hold two, that a drain or locked read of a hart holding fewer than two never gets FULL,
-that ``mshr_kept_o`` is high only while an MSHR is free and for both harts only while a drain
-or locked read waits, and that every ``dr_done_valid_o`` pulse follows a drain's MP2
-report by one cycle. It covers a refusal by the share, a refusal while a drain or locked
-read of the hart waits, ``mshr_kept_o`` of a hart in runahead, and a hit drain of one hart
-in MP2 beside a miss drain of the other in MP1.
+other hart. The directed cases of the MSHR share use line reads of 300 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - Both harts awake, hart 0 loads 16 lines
+     - Hart 0 holds exactly 14 MSHRs, a store miss of hart 1 then completes within 60
+       cycles, and the MSHRs in use peak at 15
+   * - Hart 1 asleep (``sleep_i``), hart 0 loads 18 lines
+     - Hart 0 holds all 16
+   * - Then a store miss of hart 1, while hart 0 keeps a load of a new line offered
+     - The store sets hart 1's guard and completes within 40 cycles of the first last beat
+   * - Hart 1 wakes while hart 0 holds 16 and keeps a load of a new line offered, then two
+       store misses of hart 1
+     - The stores complete within 40 cycles of the first and of the second last beat
+   * - Hart 1 asleep, hart 0 holds 16 and keeps a load of a new line offered, then a walk of
+       hart 1 whose PTE read misses
+     - From the first freed MSHR until the walk leaves the walkers hart 0 holds at most 15,
+       and the walk ends within 440 cycles of the first last beat
+   * - 14 loads of hart 0 and 4 of hart 1
+     - All 16 MSHRs in use
+
+jc_dc_checker asserts that a hart that allocates leaves the other hart's share free (two
+less what an awake hart holds, one for a sleeping hart whose drain, locked read or walk
+waits, else none), that a drain or locked read of a hart holding fewer than two gets FULL
+only while at most one MSHR is free or, beside an awake hart, none, that ``mshr_kept_o`` is
+high only while an MSHR is free and for both harts only while a drain or locked read waits
+or a sleeping hart keeps one, and that every ``dr_done_valid_o`` pulse follows a drain's
+MP2 report by one cycle. It covers a refusal by the share, a refusal while a drain or
+locked read of the hart waits, ``mshr_kept_o`` of a hart in runahead, all 16 MSHRs held by
+one hart beside a sleeping hart, and a hit drain of one hart in MP2 beside a miss drain of
+the other in MP1.
 
 The per-hart drain queues and the MSHR share are meant to leave st1 unchanged cycle for
 cycle. The st1 instances of the jc_dc and jc_ra benches get the same stimulus as before
@@ -1750,6 +1785,13 @@ Cover points
      - A store drain of one hart offered to jc_dc while all 16, or at least 12, L1D reads
        open at the ports are store misses of the other hart (reads of that hart's store
        region, +drain_cover<h>).
+   * - cp_share_sleep_all
+     - One hart holds all 16 MSHRs while the other hart sleeps in WFI.
+   * - cp_share_sleep_guard
+     - The guard of a hart asleep in WFI sets (its committed store found no MSHR) while no
+       MSHR is free.
+   * - cp_share_wake_full
+     - A hart wakes from WFI while the other hart holds 15 or 16 MSHRs.
    * - cp_drain_other_most_locked, cp_drain_other_most_io
      - An LR, SC or AMO, or an I/O write, of one hart offered while at least 12 reads of the
        other hart's store region are open.
@@ -1982,10 +2024,12 @@ the tasks of one target running side by side. That run of make formal took 36 mi
        bit before its fill pulse, and each allocation ends once. A request answered OK (a
        merged load, store or walk, or an allocation) is held by the MSHR it names in the
        next cycle, an MSHR with a waiting load is not freed, and merged store bytes end only
-       with an install or a failed fill. The free MSHRs cover what each hart needs to hold
-       two, a drain or locked read of a hart that holds fewer than two never gets FULL, and
-       MSHRs are kept from both harts only while a drain or locked read waits.
-     - k-induction, depth 4, proved, 4 minutes
+       with an install or a failed fill. A hart that allocates leaves the other hart's share
+       free, a drain or locked read of a hart that holds fewer than two gets FULL only while
+       at most one MSHR is free or, beside an awake hart, none, and MSHRs are kept from both
+       harts only while a drain or locked read waits or a sleeping hart keeps one. A hart
+       asleep in WFI is assumed to have no request in the load pipes.
+     - k-induction, depth 4, proved, 3 minutes
    * - formal-jc_dc, reach
      - the same
      - A load merges into a read in flight, a miss ends, a line is read again for its

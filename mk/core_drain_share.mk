@@ -16,7 +16,8 @@ DS_FILL := 1500
 DS_SLOW := +axi_lat_lo=$(DS_BASE),+axi_lat_hi=8a400000,+axi_lat=$(DS_FILL)
 DS_FLOODS := flood64:-DFLOOD_LINES=64 shared64:-DFLOOD_LINES=64,-DFLOOD_SHARED \
   batch8:-DFLOOD_LINES=96,-DFLOOD_BATCH=8,-DFLOOD_NO_READBACK long:-DFLOOD_LINES=96,-DFLOOD_NO_READBACK \
-  lrsc64:-DFLOOD_LINES=64,-DFLOOD_LRSC batch4:-DFLOOD_LINES=24,-DFLOOD_BATCH=4,-DFLOOD_LRSC
+  lrsc64:-DFLOOD_LINES=64,-DFLOOD_LRSC batch4:-DFLOOD_LINES=24,-DFLOOD_BATCH=4,-DFLOOD_LRSC \
+  sleep24:-DFLOOD_LINES=24,-DFLOOD_SLEEP=2 wake2:-DFLOOD_LINES=2,-DFLOOD_SLEEP=1
 ds_flood = $(DS_BUILD)/hart$(2)/drain_flood_$(1).elf
 ds_link = $(RISCV_PREFIX)gcc $(CD_CFLAGS) -UJC_HART -DJC_HART=$(1) -Wl,--defsym=jc_boot_address=$(CASES_BOOT_hart$(1))
 
@@ -63,6 +64,19 @@ DS_BOTH_CASES = drain_both,$(call ds_flood,flood64,0),4,+elf1=$(call ds_flood,fl
     ds_mark,64,0,s),$(call ds_mark,64,1,s),$(call ds_region,0),+drain_cover1=$(DS_BASE):$(call \
     ds_hex,0x$(DS_BASE) + 0x80000),@cover=cp_drain_merge_harts
 
+# Hart 1 in WFI beside hart 0's 64 store misses. In share_sleep hart 1 stores to 24 cold lines
+# and sleeps, so its last stores drain while it sleeps, set its guard beside hart 0's misses and
+# get its share back, and the timer wakes it after hart 0's stores (DS_WAKE_LATE). In share_wake
+# hart 1 sleeps first and the timer wakes it while hart 0's misses hold the MSHRs
+# (DS_WAKE_EARLY), then it stores to two cold lines, which it drains beside 16 reads of
+# hart 0, and fences.
+DS_WAKE_LATE := 4e20
+DS_WAKE_EARLY := bb8
+DS_SLEEP_CASES = share_sleep,$(call ds_flood,flood64,0),14,+elf1=$(call ds_flood,sleep24,1),$(DS_BOTH_ARGS),+mtimecmp1=$(DS_WAKE_LATE),$(call \
+    ds_mark,64,0),$(call ds_mark,24,1),$(call ds_region,0),$(call ds_region,1),@cover=cp_share_sleep_guard \
+  share_wake,$(call ds_flood,flood64,0),15,+elf1=$(call ds_flood,wake2,1),$(DS_BOTH_ARGS),+mtimecmp1=$(DS_WAKE_EARLY),$(call \
+    ds_mark,64,0),$(call ds_mark,2,1),$(call ds_region,0),$(call ds_region,1),@cover=cp_share_sleep_all,@cover=cp_share_wake_full,@cover=cp_drain_other_full
+
 # Runahead of hart 1 beside hart 0's 96 store misses, at a 300-cycle miss, with 40 steps of
 # ra_chase, whose periods issue no prefetch, or of ra_mlp. Beside 8 store misses at most
 # (batch8) MSHRs are free for hart 1 in every period, hart 0 being above its share, so the useless filter lets the first decision and
@@ -86,7 +100,7 @@ DS_RA_CASES = ra_useless_beside_st,$(call ds_flood,batch8,0),6,+elf1=$(call ra_h
 DS_ST1_CASES = st1_flood_lrsc,$(call ds_flood,lrsc64,0),9,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,64,0) \
   st1_flood_batch4,$(call ds_flood,batch4,0),10,+memlat=100,+bi_rate=0,$(DS_SLOW),$(call ds_mark,24,0)
 
-DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_RA_CASES)
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_SLEEP_CASES) $(DS_RA_CASES)
 
 # Runs that fail on a fault of the core, named in the known issues
 DS_KNOWN ?=

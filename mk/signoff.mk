@@ -40,7 +40,7 @@ COVERAGE_TARGET ?= 90
 
 # Planned cover points that no run of make test hits, each listed in the known issues with its reason
 COVER_KNOWN ?= cp_ra_useless_eighth cp_br_resolve_after_exit cp_rst_first_axi cp_rst_first_bi cp_bi_wb_pending \
-  cp_parity_tlb cp_bus_err_pf cp_apb_slverr cp_drain_other_full
+  cp_parity_tlb cp_bus_err_pf cp_apb_slverr
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_RUNS += core-runs
 COVERAGE_DATA += $(CORE_BUILD)/logs

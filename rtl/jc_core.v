@@ -910,7 +910,6 @@ module jc_core #(
     ren_ds_br_snap,
     rob_drain_req,
     rob_ra_head_id,
-    rob_sleep,
     rob_sfence_vaddr[XLEN-1:PAGE_OFF_W+VPN_W],
     rob_sfence_vaddr[PAGE_OFF_W-1:0]
   };
@@ -1698,6 +1697,7 @@ module jc_core #(
       .flush_hart_i(rob_flush_hart),
       .ra_active_i(ra_active),
       .ra_enter_i(ra_enter),
+      .sleep_i(rob_sleep),
       .pf_cap_i(biu_smt_pf_cap),
       .ld_valid_i(lsu_dc_tg_valid),
       .ld_hart_i(lsu_dc_tg_hart),

@@ -234,24 +234,43 @@ MSHR share
 
 In smt2 an MSHR counts as held by the hart whose request allocated it until it is freed.
 A request of a hart (load, prefetch, drain, walk or locked read) may allocate a free MSHR
-only if the free MSHRs left after it still let the other hart hold two, that is, at least
-two less the number the other hart holds. The three requests of a cycle are taken in
-order, each against the counts that the earlier ones leave. Joining an MSHR of the line
-is never limited. A request refused in this way gets FULL as when no MSHR is free: a load
-replays, a runahead load completes INV and counts in PF_DROPPED, and a drain, walk or
-locked read retries.
+only if the free MSHRs left after it still cover the other hart's share. The three requests
+of a cycle are taken in order, each against the counts that the earlier ones leave.
+Joining an MSHR of the line is never limited. A request refused in this way gets FULL as
+when no MSHR is free: a load replays, a runahead load completes INV and counts in
+PF_DROPPED, and a drain, walk or locked read retries.
 
-The free MSHRs therefore always cover what each hart needs to reach two, so a hart that
-holds fewer than two always finds one, unless a drain or locked read of that hart waits as
-described below, which then takes it. One hart alone holds at most 14 while the other holds
-none, and both harts together can still fill all 16.
+.. list-table:: Share of the other hart
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Other hart
+     - Free MSHRs left for it
+   * - Awake (``sleep_i`` low)
+     - Two less the number it holds, at least zero
+   * - Asleep, with a drain or locked read that waits (see below) or a walk in the walkers
+     - One, whatever it holds
+   * - Asleep otherwise
+     - None
+
+While both harts are awake, the free MSHRs therefore cover what each hart needs to reach
+two, so a hart that holds fewer than two always finds one, unless a drain or locked read of
+that hart waits as described below, which then takes it. One hart alone holds at most 14
+while the other holds none, and both harts together can still fill all 16. While the other
+hart sleeps with nothing waiting, one hart can hold all 16. A drain that the sleeping hart
+committed before its WFI and that finds no MSHR waits as described below, and a walk that
+started before the WFI runs to its end in the walkers. While either is there, one MSHR is
+kept for the sleeping hart, so the drain or the walk's read takes the first MSHR that ends.
+When the sleeping hart wakes, its share is two again from the next cycle, and each of its
+next allocations up to two takes the next MSHR that ends, since the other hart takes a freed
+MSHR only while two less what the woken hart holds stay free.
 
 When a drain or a locked read of a hart gets FULL, jc_dc notes it, and until that drain or
 locked read is performed, no load, prefetch or walk of the same hart allocates an MSHR.
 Every report of the locked read other than RETRY ends its wait, the WAIT of its allocation
 included, and nothing else does. The hart's MSHRs then only end, and once it holds fewer
-than two the waiting access takes the next one. It never waits for the other hart's
-reads. Meanwhile the hart's drain queue issues nothing until an MSHR of the store's line is
+than two the waiting access takes the next one. It waits for the other hart's reads only
+while its hart sleeps or has just woken, as described above. Meanwhile the hart's drain queue issues nothing until an MSHR of the store's line is
 in use or the share lets the hart take a free MSHR, and a drain that waits for a marked
 MSHR issues nothing until that MSHR's miss has ended, so that retries do not take the main
 pipe from the other hart's drains and from walks. ``mshr_kept_o`` tells jc_ra,
@@ -717,6 +736,11 @@ valid and ready are both high, and a valid is held with its payload until then.
      - NUM_HARTS
      - jc_ra: one-cycle pulse at runahead entry. Detaches the hart's waiting loads in that
        cycle.
+   * - sleep_i
+     - in
+     - NUM_HARTS
+     - jc_rob ``sleep_o``: the hart is asleep in WFI, from the cycle after its WFI flush until
+       the cycle after its wake condition. Sets the hart's MSHR share (see MSHR share).
    * - pf_cap_i
      - in
      - 5

@@ -78,6 +78,9 @@ module jc_dc_checker #(
     input logic [4:0] mshr_free,
     input logic [9:0] mshr_held,
     input logic [1:0] mshr_guard,
+    input logic [1:0] mshr_asleep,
+    input logic [1:0] mshr_keep,
+    input logic [2:0] mshr_alloc_req,
     input logic rpt_drain_done,
     input logic mp_cross_pair
 );
@@ -278,29 +281,56 @@ module jc_dc_checker #(
   final $display("jc_dc_checker: %0d stores completed while the read of their line was in flight",
                  st_wait_seen);
 
-  // MSHR share of smt2: the free MSHRs cover what each hart needs to hold two, a store or locked
-  // read of a hart that holds fewer than two always finds one, and nothing is kept while none is free
-  function automatic logic [4:0] need_of(input logic [4:0] held);
+  // MSHR share of smt2: a hart that allocates leaves the other hart its share (two less what
+  // an awake hart holds, one for a hart asleep in WFI whose store, locked read or walk waits,
+  // else none), a store or locked read of a hart that holds fewer than two is refused only
+  // while at most one MSHR is free or the other hart sleeps, and nothing is kept while none
+  // is free. The room check relies on a hart in WFI having no load in the load pipes.
+  function automatic logic [4:0] need_of(input logic asleep, input logic keep, input logic [4:0] held);
+    if (asleep) return keep ? 5'd1 : 5'd0;
     return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
   endfunction
 
   logic mm_writer;
   logic [4:0] held_self;
+  logic [4:0] allocs[2];
+  logic [4:0] free_after;
+  logic [4:0] held_after[2];
+  logic [1:0] room_ok;
   always_comb begin
     mm_writer = mm_valid && (mm_kind == 2'd3 || (mm_kind == 2'd2 && mm_lock));
     held_self = mshr_held[5*int'(mm_hart)+:5];
+    allocs[0] = '0;
+    allocs[1] = '0;
+    for (int r = 0; r < 3; r++) begin
+      if (mshr_alloc_req[r]) begin
+        if (r == 0) allocs[int'(mm_hart)] = allocs[int'(mm_hart)] + 5'd1;
+        else allocs[int'(mreq_hart[r-1])] = allocs[int'(mreq_hart[r-1])] + 5'd1;
+      end
+    end
+    free_after = mshr_free - allocs[0] - allocs[1];
+    for (int h = 0; h < 2; h++) held_after[h] = mshr_held[5*h+:5] + allocs[h];
+    for (int h = 0; h < 2; h++) begin
+      room_ok[h] = allocs[h] == 5'd0 ||
+          free_after >= need_of(mshr_asleep[1-h], mshr_keep[1-h], held_after[1-h]);
+    end
   end
 
   if (NUM_HARTS == 2) begin : g_share
-    `JC_DC_ASSERT(a_share_room, mshr_free >= need_of(mshr_held[4:0]) + need_of(mshr_held[9:5]),
-                  "free MSHRs below the two harts' shares")
-    `JC_DC_ASSERT(a_share_writer, mm_writer && held_self < 5'd2 |-> m_outcome[1:0] != 2'd2,
-                  "store or locked read refused an MSHR while its hart holds fewer than two")
+    for (genvar h = 0; h < 2; h++) begin : g_room
+      `JC_DC_ASSERT(a_share_room, room_ok[h], $sformatf("hart %0d took the other hart's share", h))
+    end
+    `JC_DC_ASSERT(a_share_writer, mm_writer && held_self < 5'd2 && mshr_free >= 5'd2 |-> m_outcome[1:0] != 2'd2,
+                  "store or locked read refused an MSHR while its hart holds fewer than two and two are free")
+    `JC_DC_ASSERT(a_share_writer_awake,
+                  mm_writer && held_self < 5'd2 && mshr_free != 5'd0 && !mshr_asleep[1-int'(mm_hart)] |->
+                  m_outcome[1:0] != 2'd2,
+                  "store or locked read refused a free MSHR while its hart holds fewer than two beside an awake hart")
     `JC_DC_ASSERT(a_share_held, mshr_held[4:0] + mshr_held[9:5] == mshr_busy_o,
                   "MSHRs held by the harts differ from the busy count")
     `JC_DC_ASSERT(a_kept_free, (|mshr_kept_o) |-> mshr_free != 5'd0, "MSHRs kept while none is free")
-    `JC_DC_ASSERT(a_kept_one, !(|mshr_guard) |-> !(&mshr_kept_o),
-                  "free MSHRs kept from both harts with no store or locked read waiting")
+    `JC_DC_ASSERT(a_kept_one, !(|mshr_guard) && !(|(mshr_asleep & mshr_keep)) |-> !(&mshr_kept_o),
+                  "free MSHRs kept from both harts with no store, locked read or walk of a sleeping hart waiting")
     for (genvar h = 0; h < 2; h++) begin : g_kept
       c_kept_ra : cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_kept_o[h] && ra_active_i[h]);
     end
@@ -311,6 +341,9 @@ module jc_dc_checker #(
     c_guard_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
                     mreq_valid[0] && m_outcome[3:2] == 2'd2 && mshr_guard[mreq_hart[0]]);
+    c_share_asleep_all :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    (mshr_held[4:0] == 5'd16 && mshr_asleep[1]) || (mshr_held[9:5] == 5'd16 && mshr_asleep[0]));
   end
 
   // Line event slots keep their kinds

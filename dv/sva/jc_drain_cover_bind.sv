@@ -22,5 +22,9 @@ bind jc_core jc_drain_cover_checker #(
     .lk_req_hart_i(lsu_lk_req_hart),
     .io_wr_valid_i(lsu_io_wr_req_valid),
     .io_wr_hart_i(lsu_io_wr_req_hart),
-    .ra_active_i(ra_active)
+    .ra_active_i(ra_active),
+    .sleep_i(rob_sleep),
+    .mshr_free_i(u_dc.u_mshr.free_count),
+    .mshr_held_i(u_dc.u_mshr.held),
+    .mshr_guard_i(u_dc.u_mshr.guard)
 );

@@ -1,6 +1,7 @@
 // Cover points of drains beside store misses
 
-// Bound inside jc_core on its AXI read ports and on the nets between jc_lsu, jc_dc and jc_ra.
+// Bound inside jc_core on its AXI read ports, on the nets between jc_lsu, jc_dc and jc_ra,
+// and on the MSHR counts of jc_dc.
 // The test names each hart's store region (+drain_cover<h>=LO:HI, hexadecimal, upper bound
 // excluded), lines that only that hart's stores touch, so every data read of the region open
 // at the ports is the MSHR of one of its store misses. In the shared form both harts name one
@@ -32,7 +33,13 @@ module jc_drain_cover_checker #(
     input logic lk_req_hart_i,
     input logic io_wr_valid_i,
     input logic io_wr_hart_i,
-    input logic [NUM_HARTS-1:0] ra_active_i
+    input logic [NUM_HARTS-1:0] ra_active_i,
+
+    // Harts asleep in WFI, and MSHRs free, held by each hart and guarded per hart
+    input logic [NUM_HARTS-1:0] sleep_i,
+    input logic [4:0] mshr_free_i,
+    input logic [9:0] mshr_held_i,
+    input logic [1:0] mshr_guard_i
 );
 
   localparam int LINE_LSB = 6;
@@ -164,6 +171,50 @@ module jc_drain_cover_checker #(
       end
     end
   end
+
+  // Share of a hart asleep in WFI: the other hart holds all 16 MSHRs, the sleeper's guard
+  // sets while no MSHR is free, and the sleeper wakes while the other hart holds 15 or 16
+  logic [NUM_HARTS-1:0] sleep_q;
+  logic [1:0] guard_q;
+  logic cov_sleep_all;
+  logic cov_sleep_guard;
+  logic cov_wake_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_q <= '0;
+      guard_q <= '0;
+    end else begin
+      sleep_q <= sleep_i;
+      guard_q <= mshr_guard_i;
+    end
+  end
+
+  always_comb begin
+    cov_sleep_all   = 1'b0;
+    cov_sleep_guard = 1'b0;
+    cov_wake_full   = 1'b0;
+    if (NUM_HARTS == 2) begin
+      for (int h = 0; h < 2; h++) begin
+        int other;
+        other = 1 - h;
+        if (mshr_held_i[5*h+:5] == 5'(MSHRS) && sleep_i[other]) cov_sleep_all = 1'b1;
+        if (sleep_i[other] && mshr_guard_i[other] && !guard_q[other] && mshr_free_i == 5'd0)
+          cov_sleep_guard = 1'b1;
+        if (sleep_q[other] && !sleep_i[other] && mshr_held_i[5*h+:5] >= 5'(MSHRS - 1))
+          cov_wake_full = 1'b1;
+      end
+    end
+  end
+
+  cp_share_sleep_all :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_sleep_all);
+
+  cp_share_sleep_guard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_sleep_guard);
+
+  cp_share_wake_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_wake_full);
 
   // All 16, or at least 12, MSHRs hold one hart's store misses while the other hart offers
   // a store drain, an LR, SC or AMO, or an I/O write

@@ -12,6 +12,7 @@ module jc_dc #(
     flush_hart_i,
     ra_active_i,
     ra_enter_i,
+    sleep_i,
     pf_cap_i,
     ld_valid_i,
     ld_hart_i,
@@ -149,9 +150,10 @@ module jc_dc #(
   input wire flush_valid_i;
   input wire [HART_W-1:0] flush_hart_i;
 
-  // Runahead state and prefetch cap
+  // Runahead state, harts asleep in WFI and prefetch cap
   input wire [NUM_HARTS-1:0] ra_active_i;
   input wire [NUM_HARTS-1:0] ra_enter_i;
+  input wire [NUM_HARTS-1:0] sleep_i;
   input wire [CNT_W-1:0] pf_cap_i;
 
   // Loads in TG, P4 in slice 0 and P5 in slice 1
@@ -440,6 +442,7 @@ module jc_dc #(
   wire [2*MAX_HARTS*LINE_ADDR_W-1:0] prot_lines;
   wire [2*MAX_HARTS-1:0] prot_pause;
   wire [MSHR_N-1:0] wk_hold;
+  wire [NUM_HARTS-1:0] wk_harts;
   wire [MSHR_IDX_W-1:0] wk_rd_idx;
   wire [L1D_BANK_W-1:0] wk_rd_word;
   wire [XLEN-1:0] wk_rd_data;
@@ -724,6 +727,8 @@ module jc_dc #(
       .rsp_outcome_o    (m_outcome),
       .rsp_idx_o        (m_idx),
       .pf_cap_i         (pf_cap_i),
+      .sleep_i          (sleep_i),
+      .walk_i           (wk_harts),
       .wbb_busy_i       (wbb_busy),
       .wbb_lines_i      (wbb_lines),
       .wbb_free_i       (wbb_freed),
@@ -1170,7 +1175,9 @@ module jc_dc #(
       .st_done_sq_idx_o(dr_done_sq_idx_o)
   );
 
-  jc_dc_walk u_walk (
+  jc_dc_walk #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_walk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ptw_req_valid_i (ptw_req_valid_i),
@@ -1204,6 +1211,7 @@ module jc_dc #(
       .done_err_vec_i  (done_err_vec),
       .done_bi_vec_i   (done_bi_vec),
       .wk_hold_o       (wk_hold),
+      .wk_harts_o      (wk_harts),
       .wk_rd_idx_o     (wk_rd_idx),
       .wk_rd_word_o    (wk_rd_word),
       .wk_rd_data_i    (wk_rd_data)

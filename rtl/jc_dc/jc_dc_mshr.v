@@ -19,6 +19,8 @@ module jc_dc_mshr #(
     rsp_outcome_o,
     rsp_idx_o,
     pf_cap_i,
+    sleep_i,
+    walk_i,
     wbb_busy_i,
     wbb_lines_i,
     wbb_free_i,
@@ -118,6 +120,10 @@ module jc_dc_mshr #(
   output reg [REQ_N*DC_MO_W-1:0] rsp_outcome_o;
   output reg [REQ_N*MSHR_IDX_W-1:0] rsp_idx_o;
   input wire [CNT_W-1:0] pf_cap_i;
+
+  // Harts asleep in WFI, and harts with a walk in jc_dc
+  input wire [NUM_HARTS-1:0] sleep_i;
+  input wire [NUM_HARTS-1:0] walk_i;
 
   // Write-back buffer lines that hold a read back
   input wire [WBB_N-1:0] wbb_busy_i;
@@ -313,11 +319,18 @@ module jc_dc_mshr #(
     end
   end
 
-  // Free MSHRs that a hart must leave for the other hart to hold its share
+  // Free MSHRs that a hart must leave for the other hart's share. A hart asleep in WFI keeps
+  // one only while a store, locked access or walk of it waits for one, whatever it holds.
   function automatic [CNT_W-1:0] need_of;
+    input asleep;
+    input keep_one;
     input [CNT_W-1:0] held_count;
     begin
-      need_of = (held_count >= DC_MSHR_RSV) ? {CNT_W{1'b0}} : (DC_MSHR_RSV - held_count);
+      if (asleep) begin
+        need_of = keep_one ? {{(CNT_W - 1) {1'b0}}, 1'b1} : {CNT_W{1'b0}};
+      end else begin
+        need_of = (held_count >= DC_MSHR_RSV) ? {CNT_W{1'b0}} : (DC_MSHR_RSV - held_count);
+      end
     end
   endfunction
 
@@ -371,6 +384,20 @@ module jc_dc_mshr #(
     for (guard_h = 0; guard_h < NUM_HARTS; guard_h = guard_h + 1) begin
       guard[guard_h] = (NUM_HARTS > 1) &&
           (st_wait_q[guard_h] || (lk_wait_q && (lk_wait_hart_q == guard_h[HART_W-1:0])));
+    end
+  end
+
+  // Find the harts asleep in WFI, and those of them that keep one MSHR
+  reg [MAX_HARTS-1:0] asleep;
+  reg [MAX_HARTS-1:0] keep_one;
+  integer sleep_h;
+
+  always @(*) begin
+    asleep   = {MAX_HARTS{1'b0}};
+    keep_one = {MAX_HARTS{1'b0}};
+    for (sleep_h = 0; sleep_h < NUM_HARTS; sleep_h = sleep_h + 1) begin
+      asleep[sleep_h]   = sleep_i[sleep_h];
+      keep_one[sleep_h] = guard[sleep_h] || walk_i[sleep_h];
     end
   end
 
@@ -469,7 +496,8 @@ module jc_dc_mshr #(
       // of the hart go first
       owner = req_hart_i[req*HART_W+:HART_W];
       other = ~owner;
-      share_ok = (NUM_HARTS == 1) || (frees > need_of(holds[other*CNT_W+:CNT_W]));
+      share_ok = (NUM_HARTS == 1) ||
+          (frees > need_of(asleep[other], keep_one[other], holds[other*CNT_W+:CNT_W]));
       guard_ok = !guard[owner] || ((req == 0) && writer);
 
       if (!followed && writer && bi_valid_i && (bi_line_i == line)) begin
@@ -601,8 +629,8 @@ module jc_dc_mshr #(
 
   always @(*) begin
     for (share_h = 0; share_h < NUM_HARTS; share_h = share_h + 1) begin
-      share_none[share_h] = (NUM_HARTS > 1) &&
-          (free_count <= need_of(held[(share_h ^ 1)*CNT_W+:CNT_W]));
+      share_none[share_h] = free_count <=
+          need_of(asleep[share_h^1], keep_one[share_h^1], held[(share_h^1)*CNT_W+:CNT_W]);
     end
   end
 

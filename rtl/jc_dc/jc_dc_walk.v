@@ -1,6 +1,8 @@
 // Page-table walker reads
 
-module jc_dc_walk (
+module jc_dc_walk #(
+    parameter NUM_HARTS = 2
+) (
     clk_i,
     rst_ni,
     ptw_req_valid_i,
@@ -34,6 +36,7 @@ module jc_dc_walk (
     done_err_vec_i,
     done_bi_vec_i,
     wk_hold_o,
+    wk_harts_o,
     wk_rd_idx_o,
     wk_rd_word_o,
     wk_rd_data_i
@@ -94,6 +97,9 @@ module jc_dc_walk (
   output wire [L1D_BANK_W-1:0] wk_rd_word_o;
   input wire [XLEN-1:0] wk_rd_data_i;
 
+  // Harts with a walk here, for the MSHR share
+  output reg [NUM_HARTS-1:0] wk_harts_o;
+
   reg [ST_W-1:0] state_q[0:WALKERS-1];
   reg [PADDR_W-1:3] paddr_q[0:WALKERS-1];
   reg [HART_W-1:0] hart_q[0:WALKERS-1];
@@ -133,12 +139,19 @@ module jc_dc_walk (
   assign wk_rd_idx_o  = mshr_q[fill_pick];
   assign wk_rd_word_o = paddr_q[fill_pick][LINE_OFF_W-1:3];
   integer hold;
+  integer hold_h;
 
   always @(*) begin
-    wk_hold_o = {MSHR_N{1'b0}};
+    wk_hold_o  = {MSHR_N{1'b0}};
+    wk_harts_o = {NUM_HARTS{1'b0}};
     for (hold = 0; hold < WALKERS; hold = hold + 1) begin
       if ((state_q[hold] == ST_WAIT) || (state_q[hold] == ST_FILL)) begin
         wk_hold_o[mshr_q[hold]] = 1'b1;
+      end
+      for (hold_h = 0; hold_h < NUM_HARTS; hold_h = hold_h + 1) begin
+        if ((state_q[hold] != ST_IDLE) && (hart_q[hold] == hold_h[HART_W-1:0])) begin
+          wk_harts_o[hold_h] = 1'b1;
+        end
       end
     end
   end

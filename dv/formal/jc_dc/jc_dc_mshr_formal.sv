@@ -14,6 +14,8 @@ module jc_dc_mshr_formal (
     input logic [7:0] st_mask_i,
     input logic [63:0] st_data_i,
     input logic [4:0] pf_cap_i,
+    input logic [1:0] sleep_i,
+    input logic [1:0] walk_i,
     input logic [7:0] wbb_busy_i,
     input logic [8*34-1:0] wbb_lines_i,
     input logic [7:0] wbb_free_i,
@@ -119,6 +121,8 @@ module jc_dc_mshr_formal (
       .rsp_outcome_o(rsp_outcome),
       .rsp_idx_o(rsp_idx),
       .pf_cap_i(pf_cap_i),
+      .sleep_i(sleep_i),
+      .walk_i(walk_i),
       .wbb_busy_i(wbb_busy_i),
       .wbb_lines_i(wbb_lines_i),
       .wbb_free_i(wbb_free_i),
@@ -187,14 +191,18 @@ module jc_dc_mshr_formal (
       .fevt_line_o(fevt_line)
   );
 
-  // MSHRs free and held by each hart, and what a hart needs to hold two
+  // MSHRs free and held by each hart, and the share of each hart: two less what it holds while
+  // awake, and while asleep one if a store, locked read or walk of it waits, else none
   localparam logic [1:0] O_FULL = 2'd2;
-  function automatic logic [4:0] need(input logic [4:0] held);
+  function automatic logic [4:0] need(input logic asleep, input logic keep, input logic [4:0] held);
+    if (asleep) return keep ? 5'd1 : 5'd0;
     return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
   endfunction
   logic [4:0] free_n;
   logic [4:0] held_n[2];
   logic req_writer;
+  logic [4:0] allocs[2];
+  logic [4:0] free_after;
   always_comb begin
     free_n = '0;
     held_n[0] = '0;
@@ -204,6 +212,12 @@ module jc_dc_mshr_formal (
       else held_n[u_mshr.hart_q[m]] = held_n[u_mshr.hart_q[m]] + 5'd1;
     end
     req_writer = req_kind_i[1:0] == K_STORE || (req_kind_i[1:0] == 2'd2 && req_lock_i);
+    allocs[0] = '0;
+    allocs[1] = '0;
+    for (int r = 0; r < 3; r++) begin
+      if (u_mshr.req_alloc[r]) allocs[req_hart_i[r]] = allocs[req_hart_i[r]] + 5'd1;
+    end
+    free_after = free_n - allocs[0] - allocs[1];
   end
 
   // Entry states read from the unit
@@ -247,6 +261,8 @@ module jc_dc_mshr_formal (
     assume (!(inst_grant_i && inst_end_valid_i && inst_end_idx_i == inst_req_idx));
     // A waiting hart is a waiter of the MSHR
     for (int m = 0; m < N; m++) assume (!(wait_i[m] || wait_i[N+m]) || has_waiter_i[m]);
+    // A hart asleep in WFI holds no LQ entry, so it has no request in the load pipes
+    for (int r = 1; r < 3; r++) assume (!(req_valid_i[r] && sleep_i[req_hart_i[r]]));
   end
 
   // Reads reported to jc_ra: one allocation bit before each read, one fill pulse after it
@@ -318,11 +334,18 @@ module jc_dc_mshr_formal (
         assert (!(u_mshr.noinst_q[i] && has_store[i]));
         assert (!(st[i] == S_FREE && (rpt_q[i] || out_q[i])));
       end
-      // The free MSHRs cover what each hart needs to hold two, and a store or locked read of a
-      // hart that holds fewer than two is never refused for want of an MSHR
-      assert (free_n >= need(held_n[0]) + need(held_n[1]));
-      assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && rsp_outcome[1:0] == O_FULL));
-      assert (!(kept[0] && kept[1]) || u_mshr.guard != 2'b00);
+      // A hart that allocates leaves the other hart's share free, and a store or locked read of
+      // a hart that holds fewer than two is refused only while at most one MSHR is free, or
+      // none beside a hart that is awake
+      for (int h = 0; h < 2; h++) begin
+        assert (allocs[h] == 5'd0 ||
+                free_after >= need(sleep_i[1-h], u_mshr.keep_one[1-h], held_n[1-h] + allocs[1-h]));
+      end
+      assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && free_n >= 5'd2 &&
+                rsp_outcome[1:0] == O_FULL));
+      assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && free_n != 5'd0 &&
+                !sleep_i[~req_hart_i[0]] && rsp_outcome[1:0] == O_FULL));
+      assert (!(kept[0] && kept[1]) || u_mshr.guard != 2'b00 || (sleep_i & u_mshr.keep_one) != 2'b00);
       // A pending read names an MSHR that waits for it, with its line
       assert (!rd_valid || (st[rd_mshr] == S_REQ && rd_line == ln[rd_mshr]));
       assert (!dc_fill_valid_i || st[dc_fill_mshr_i] == S_OUT);

@@ -5,7 +5,8 @@
 // that the hart holds at most that many MSHRs. After the last store a FENCE and an I/O store
 // to the hart's mark address, then every word is read back unless FLOOD_NO_READBACK is set.
 // With FLOOD_SHARED both harts store to the same lines, hart h to word h. With FLOOD_LRSC an
-// LR/SC pair and an AMO on a line of the hart follow the mark.
+// LR/SC pair and an AMO on a line of the hart follow the mark. FLOOD_SLEEP 1 sleeps in WFI
+// until the machine timer is pending before the first store, and FLOOD_SLEEP 2 after the last.
 #include "jc_test.h"
 
 #ifndef FLOOD_BASE
@@ -23,6 +24,23 @@
 #ifndef FLOOD_START
 #define FLOOD_START 0
 #endif
+#ifndef FLOOD_SLEEP
+#define FLOOD_SLEEP 0
+#endif
+#define MIP_MTIP 0x80
+
+// Sleep in WFI until the machine timer is pending. MIE stays clear, so the timer wakes WFI
+// without a trap.
+.macro sleep_until_timer
+  li t0, MIP_MTIP
+  csrs mie, t0
+7:
+  wfi
+  csrr t1, mip
+  and t1, t1, t0
+  beqz t1, 7b
+  csrc mie, t0
+.endm
 
 // Hart h's lines, and the word it writes in each
 #ifdef FLOOD_SHARED
@@ -46,6 +64,9 @@ main:
 1:
   csrr t1, cycle
   bltu t1, t0, 1b
+#if FLOOD_SLEEP == 1
+  sleep_until_timer
+#endif
 
   // Store to every line: s0 address, s1 value, s2 lines left, s3 stores left in the batch
   li s0, HART_BASE + WORD_OFFSET
@@ -66,6 +87,9 @@ main:
 3:
 #endif
   bnez s2, 2b
+#if FLOOD_SLEEP == 2
+  sleep_until_timer
+#endif
   fence iorw, iorw
   li t0, MARK_ADDR
   sd TESTNUM, 0(t0)

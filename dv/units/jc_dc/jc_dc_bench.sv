@@ -152,6 +152,7 @@ module jc_dc_bench
   logic flush_hart;
   logic [NUM_HARTS-1:0] ra_active;
   logic [NUM_HARTS-1:0] ra_enter;
+  logic [NUM_HARTS-1:0] sleep = '0;
   logic [1:0] ld_valid;
   logic [1:0] ld_hart;
   logic [31:0] ld_mask;
@@ -251,6 +252,7 @@ module jc_dc_bench
       .flush_hart_i      (flush_hart),
       .ra_active_i       (ra_active),
       .ra_enter_i        (ra_enter),
+      .sleep_i           (sleep),
       .pf_cap_i          (smt_pf_cap),
       .ld_valid_i        (ld_valid),
       .ld_hart_i         (ld_hart),

@@ -209,6 +209,7 @@ int bi_each_read_n = 0;
 int bi_each_rsp_n = 0;
 longint unsigned bi_each_due = 0;
 logic [39:0] dir_walk_q[$];
+bit dir_walk_hart = 1'b0;
 int unsigned n_walk_done = 0;
 logic [63:0] walk_last_data;
 bit walk_last_err;
@@ -251,6 +252,14 @@ bit lk_last_resv;
 int ev_count[16];
 logic [39:0] ev_addr[16];
 int unsigned mshr_peak = 0;
+// Fill ends, store completions and the sleeping hart's guard, recorded for the share cases
+bit share_rec = 1'b0;
+longint unsigned fill_ends[$];
+longint unsigned st_dones[$];
+bit guard_seen = 1'b0;
+int held0_peak = 0;
+bit compete = 1'b0;
+int compete_next = 0;
 int unsigned wb_peak = 0;
 int wb_out = 0;
 int fill_reads[longint];
@@ -472,6 +481,11 @@ task automatic step();
       ev_addr[dc_evt_code] = dc_evt_addr;
     end
     if (int'(mshr_busy) > mshr_peak) mshr_peak = mshr_busy;
+    if (share_rec) begin
+      if (dc_fill_valid && dc_fill_ready && dc_fill_last) fill_ends.push_back(cyc);
+      if (dr_done_valid) st_dones.push_back(cyc);
+      if (NUM_HARTS == 2 && u_dut.u_mshr.guard[1] && sleep[NUM_HARTS-1]) guard_seen = 1'b1;
+    end
     if (wb_valid && wb_ready && !wb_hold) begin
       wb_out++;
       wb_of_line[longint'(wb_line)] = wb_of_line.exists(longint'(wb_line)) ? wb_of_line[longint'(wb_line)] + 1 : 1;
@@ -616,6 +630,10 @@ task automatic drive();
     bit go = 1'b0;
     ld_req_t r;
     bit is_dir = 1'b0;
+    if (p == 0 && dir_ld_q.size() == 0 && compete) begin
+      hart0_loads(compete_next, 1);
+      compete_next++;
+    end
     if (p == 0 && dir_ld_q.size() != 0) begin
       r = dir_ld_q[0];
       go = 1'b1;
@@ -744,7 +762,7 @@ task automatic drive();
     walk_out[0] = 1'b1;
     ptw_valid <= 1'b1;
     ptw_id <= 1'b0;
-    ptw_hart <= 1'b0;
+    ptw_hart <= dir_walk_hart;
     ptw_paddr <= dir_walk_q.pop_front();
     ptw_ra <= 1'b0;
     ptw_nomiss <= 1'b0;
@@ -1178,6 +1196,133 @@ task automatic error_cases();
               "killed_amo_after_corrected_read: the load found the error again");
 endtask
 
+// Loads of hart 0 to lines of sets 31 to 36 from spare line `base` on, through pipe 0
+task automatic hart0_loads(int base, int n);
+  for (int i = 0; i < n; i++) begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {spare(base + i / 6, 31 + i % 6), 6'h00};
+    dir_ld_q.push_back(r);
+  end
+endtask
+
+// Offer a load of hart 0 to a new line on pipe 0 in every cycle while compete is set, so that
+// hart 0 asks for every MSHR that ends
+task automatic compete_loads(int base);
+  compete_next = base;
+  compete = 1'b1;
+endtask
+
+// Start recording fill ends and store completions
+task automatic share_mark();
+  fill_ends.delete();
+  st_dones.delete();
+  guard_seen = 1'b0;
+  held0_peak = 0;
+  share_rec = 1'b1;
+endtask
+
+// Share of a hart asleep in WFI (hart 1): none while its guard is clear and it has no walk,
+// one for its store or walk, two again from its wake. SHARE_SLACK covers the install and the
+// free of the ended MSHR and the trip of the waiting access through the main pipe.
+localparam int SHARE_SLACK = 40;
+
+task automatic share_sleep_cases();
+  longint unsigned t0;
+
+  // Hart 0 takes all 16 MSHRs while hart 1 sleeps with its guard clear
+  set_latency(300, 300);
+  sleep[NUM_HARTS-1] <= 1'b1;
+  tick(2);
+  mshr_peak = 0;
+  hart0_loads(100, 18);
+  tick(60);
+  expect_true(mshr_peak == 16, $sformatf("sleep: MSHRs of hart 0 peaked at %0d, expected 16", mshr_peak));
+
+  // A store that hart 1 committed before its WFI misses, sets its guard and takes the first
+  // MSHR that ends, although hart 0 asks for every MSHR that ends
+  share_mark();
+  compete_loads(200);
+  t0 = cyc;
+  do_store(1, {spare(0, 54), 6'h08}, 8'hFF, 64'h5252_0000_5252_0001);
+  compete = 1'b0;
+  expect_true(guard_seen, "sleep: the store of the sleeping hart set no guard beside 16 MSHRs of hart 0");
+  expect_true(fill_ends.size() >= 1 && st_dones.size() >= 1 && st_dones[0] <= fill_ends[0] + SHARE_SLACK,
+              $sformatf("sleep: store of the sleeping hart done at cycle %0d, first fill end at %0d", st_dones.size() ?
+                        st_dones[0] : 0, fill_ends.size() ? fill_ends[0] : 0));
+  $display("%s: sleep: store of the sleeping hart done %0d cycles after the first fill end", NAME,
+           (fill_ends.size() && st_dones.size()) ? longint'(st_dones[0]) - longint'(fill_ends[0]) : -1);
+  share_rec = 1'b0;
+  wait_quiet("share of a sleeping hart");
+
+  // Hart 1 wakes while hart 0 holds all 16: its two store misses take the first two MSHRs that end
+  mshr_peak = 0;
+  hart0_loads(400, 18);
+  tick(60);
+  expect_true(mshr_peak == 16, $sformatf("wake: MSHRs of hart 0 peaked at %0d, expected 16", mshr_peak));
+  compete_loads(500);
+  sleep[NUM_HARTS-1] <= 1'b0;
+  tick(1);
+  share_mark();
+  begin
+    st_req_t st;
+    st.hart = 1;
+    st.mask = 8'hFF;
+    st.addr = {spare(1, 54), 6'h10};
+    st.data = 64'h5353_0000_5353_0001;
+    dir_st_q.push_back(st);
+    st.addr = {spare(2, 54), 6'h18};
+    st.data = 64'h5353_0000_5353_0002;
+    dir_st_q.push_back(st);
+  end
+  while (dir_st_q.size() != 0 || stores_out != 0) tick(1);
+  compete = 1'b0;
+  expect_true(fill_ends.size() >= 2 && st_dones.size() == 2 && st_dones[0] <= fill_ends[0] + SHARE_SLACK &&
+              st_dones[1] <= fill_ends[1] + SHARE_SLACK,
+              $sformatf("wake: stores of the woken hart done at cycles %0d and %0d, fill ends at %0d and %0d",
+                        st_dones.size() > 0 ? st_dones[0] : 0, st_dones.size() > 1 ? st_dones[1] : 0,
+                        fill_ends.size() > 0 ? fill_ends[0] : 0, fill_ends.size() > 1 ? fill_ends[1] : 0));
+  $display("%s: wake: stores of the woken hart done %0d and %0d cycles after the first and second fill ends", NAME,
+           (fill_ends.size() > 1 && st_dones.size() > 1) ? longint'(st_dones[0]) - longint'(fill_ends[0]) : -1,
+           (fill_ends.size() > 1 && st_dones.size() > 1) ? longint'(st_dones[1]) - longint'(fill_ends[1]) : -1);
+  share_rec = 1'b0;
+  wait_quiet("share of a woken hart");
+
+  // A walk of hart 1 that jc_dc holds while hart 1 sleeps keeps one MSHR for its PTE read, so
+  // its read takes the first MSHR that ends and hart 0 holds at most 15 until the walk leaves
+  sleep[NUM_HARTS-1] <= 1'b1;
+  tick(2);
+  mshr_peak = 0;
+  hart0_loads(700, 18);
+  tick(60);
+  expect_true(mshr_peak == 16, $sformatf("walk: MSHRs of hart 0 peaked at %0d, expected 16", mshr_peak));
+  compete_loads(800);
+  share_mark();
+  begin
+    dir_walk_hart = 1'b1;
+    dir_walk_q.push_back({spare(3, 54), 6'h20});
+    while (dir_walk_q.size() != 0) tick(1);
+    while (u_dut.u_mshr.held[4:0] == 5'd16) tick(1);
+    held0_peak = 0;
+    while (walk_out[0]) begin
+      if (u_dut.u_mshr.walk_i[NUM_HARTS-1] && int'(u_dut.u_mshr.held[4:0]) > held0_peak)
+        held0_peak = int'(u_dut.u_mshr.held[4:0]);
+      tick(1);
+    end
+    dir_walk_hart = 1'b0;
+  end
+  compete = 1'b0;
+  expect_true(held0_peak <= 15, $sformatf("walk: hart 0 held %0d MSHRs beside a walk of the sleeping hart",
+                                           held0_peak));
+  expect_true(fill_ends.size() >= 2 && cyc <= fill_ends[0] + SHARE_SLACK + 300 + 100,
+              $sformatf("walk: PTE read of the sleeping hart done at cycle %0d, first fill end at %0d", cyc,
+                        fill_ends.size() ? fill_ends[0] : 0));
+  share_rec = 1'b0;
+  sleep[NUM_HARTS-1] <= 1'b0;
+  wait_quiet("walk of a sleeping hart");
+endtask
+
 task automatic protocol_cases();
   logic [39:0] a;
   logic [33:0] l;
@@ -1200,8 +1345,9 @@ task automatic protocol_cases();
   expect_true(fill_reads.exists(longint'(l)) && fill_reads[longint'(l)] == 1,
               $sformatf("two misses of one line made %0d reads", fill_reads.exists(longint'(l)) ? fill_reads[longint'(l)] : 0));
 
-  // In smt2 one hart alone takes at most 14 MSHRs, and a store of the other hart that misses
-  // beside them takes one of the two left and completes without waiting for a fill
+  // In smt2 one hart alone takes at most 14 MSHRs while the other is awake, and a store of the
+  // other hart that misses beside them takes one of the two left and completes without waiting
+  // for a fill
   if (NUM_HARTS == 2) begin
     longint unsigned t0;
     set_latency(300, 300);
@@ -1220,6 +1366,7 @@ task automatic protocol_cases();
     expect_true(cyc - t0 < 60, $sformatf("store miss of hart 1 took %0d cycles beside 14 reads of hart 0", cyc - t0));
     wait_quiet("MSHR share");
     expect_true(mshr_peak == 15, $sformatf("MSHRs in use peaked at %0d, expected 15", mshr_peak));
+    share_sleep_cases();
   end
 
   // All 16 MSHRs busy, and a load that finds none free replays. In smt2 the last two are
