@@ -282,10 +282,11 @@ module jc_axi_mem
   endfunction
 
   // L2 presence model
-  function automatic bit l2_lookup(longint unsigned line);
+  function automatic bit l2_lookup(longint unsigned line, bit install = 1'b1);
     int victim;
     longint unsigned last;
     if (l2_has.exists(line)) return 1'b1;
+    if (!install) return 1'b0;
     l2_has[line]   = 1'b1;
     l2_index[line] = l2_keys.size();
     l2_keys.push_back(line);
@@ -304,10 +305,11 @@ module jc_axi_mem
     return 1'b0;
   endfunction
 
+  // A read answered with an error does not bring its line into the L2
   function automatic longint unsigned read_latency(jc_axi_txn t);
     if (t.addr >= fixlat_lo && t.addr < fixlat_hi) return fixlat;
     if (is_io(t.addr)) return io_lat;
-    if (l2_lookup(longint'(line_of(t.addr)))) begin
+    if (l2_lookup(longint'(line_of(t.addr)), t.resp == AXI_RESP_OKAY)) begin
       stat_l2_hits++;
       return l2_lat;
     end
@@ -341,7 +343,6 @@ module jc_axi_mem
     line = longint'(line_of(t.addr));
     if (!is_io(t.addr) && wb_open.exists(line))
       contract($sformatf("read of line %h while its write-back waits for B", t.addr));
-    t.due  = cycle + read_latency(t) + rng.below(int'(jitter) + 1);
     t.resp = burst_resp(t, 1'b0);
 
     // Fail the first read of a line in the one-shot window, and no later one
@@ -353,6 +354,7 @@ module jc_axi_mem
     end else if (t.addr >= once_lo && t.addr < once_hi) begin
       $display("jc_axi_mem: cycle %0d: read of line %h after its one-shot failure", cycle, t.addr);
     end
+    t.due = cycle + read_latency(t) + rng.below(int'(jitter) + 1);
 
     // The L2 takes a line back from the second agent before it answers a read of it
     if (!is_io(t.addr) && agent_word.exists(line)) begin

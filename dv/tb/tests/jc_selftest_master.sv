@@ -735,7 +735,7 @@ module jc_selftest_master
           latency_unknown[i] = 1'b0;
           if (in_l2[i]) hits_seen++;
           else misses_seen++;
-          in_l2[i] = 1'b1;
+          if (expect_resp(t.addr) == AXI_RESP_OKAY) in_l2[i] = 1'b1;
         end
         rd_open[t.id].push_back(t);
       end
