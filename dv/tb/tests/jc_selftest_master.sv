@@ -406,10 +406,13 @@ module jc_selftest_master
         continue;
       end
       if (rd_busy[i] != 0) continue;
+      // A dirty line waits for a free write-back buffer entry before it leaves
       if (dirty[i] && held[i] && wb_busy[i] == 0 && !bi_wb_sent[n]) begin
-        write_back(i);
-        bi_wb_sent[n] = 1'b1;
-        if (brk == "bi_early" && !brk_done && cycle >= brk_at) brk_req = aw_q[aw_q.size()-1];
+        if (wb_writes < WBB_N) begin
+          write_back(i);
+          bi_wb_sent[n] = 1'b1;
+          if (brk == "bi_early" && !brk_done && cycle >= brk_at) brk_req = aw_q[aw_q.size()-1];
+        end
         continue;
       end
 
@@ -611,6 +614,12 @@ module jc_selftest_master
     if (brk_req != null && !brk_done) brk_req = null;
   endfunction
 
+  // A back-invalidate is not accepted while the AR channel holds a read of its line
+  function automatic bit read_waits(longint unsigned line);
+    foreach (ar_q[n]) if (ar_q[n].kind == K_LINE && longint'(line_of(ar_q[n].addr)) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void drive_outputs();
     st_req t;
 
@@ -668,7 +677,7 @@ module jc_selftest_master
 
     axi_rready_o   <= rng.chance(80);
     axi_bready_o   <= rng.chance(80);
-    bi_req_ready_o <= rng.chance(70);
+    bi_req_ready_o <= rng.chance(70) && bi_req_valid_i && !read_waits(longint'(bi_req_addr_i));
     bi_rsp_valid_o <= rsp_busy;
   endfunction
 
