@@ -46,23 +46,6 @@ the target reports them and does not fail on them.
   exit, so the MSHRs could drain before a chase miss, which is the likely reason why the point
   was hit before. ra_both_full_thr0 runs the same programs with RA_ENTRY.THRESHOLD 0 on both
   harts and hits the cover point.
-* make test-faults: ra_bus_err_fence and ra_bus_err_fence_smt2, and make test-bus-errs:
-  ra_err_fence and ra_err_fence_smt2 (loads behind FENCE RW,RW on lines whose first read
-  alone fails, RA_CTRL of 1). The @onoff check of dv/scripts/ra_test.py requires a period on
-  every hart, which the specification does not promise for these loads. Each load issues
-  before its fence commits and sends the line's first read, and the fence's commit flush
-  kills it. The load is dispatched again only after that failed read has ended, so it reads
-  the line again (jc_core interface, Bus errors). The L2 model counts the line as present
-  from its first read, so the second read is an L2 hit (+axi_l2_lat of 14), and the load
-  waits on its L1D miss at the ROB head for 23 to 26 cycles, from its miss result to its
-  fill. That is less than RA_ENTRY.THRESHOLD (32), so no entry decision is due (jc_core
-  interface, Runahead seen from outside, and the jc_ra document, Entry decision), and every
-  hart ends with periods entered 0 and filtered 0. In the st1 run of ra_bus_err_fence, for
-  example, the first load is flushed at cycle 1663, its failed fill ends at cycle 1962, and
-  the load fetched again is dispatched at 1964, misses at 1971 and is filled at 1994, with
-  a waited count of 23 when its miss mark clears. A monitor bound into jc_ra for the
-  diagnosis (not kept in the project) saw the same in all four runs. The programs' own
-  checks pass and the commit logs with runahead on and off are identical.
 * make ra-full: onoff-intkernel and onoff-compute (seed 1). Both L1-resident kernels take no
   entry decision with runahead enabled, so the check that runahead was entered fails. Their
   commit logs are identical with runahead on and off.

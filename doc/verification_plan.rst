@@ -630,10 +630,12 @@ make test-faults runs these cases through dv/scripts/ra_test.py, at a 300-cycle 
      - As ra_bus_err_persist, and the third load returns the line's data with no trap.
    * - ra_bus_err_fence, ra_bus_err_fence_smt2
      - RA_CTRL of 1. The loads of ra_bus_err_once, each behind a FENCE RW,RW, whose commit
-       flush kills the load after its read was sent.
+       flush kills the load after its read was sent. The load fetched again reads the line a
+       second time, which misses the L2 model because a failed read leaves its line out of
+       the L2.
      - Each load takes cause 5 with its address in tval, or returns the line's data of a
-       second read with no trap. Commit logs identical with RA_CTRL.EN clear. Listed as a
-       known failure (no entry decision, see the known issues).
+       second read with no trap. Commit logs identical with RA_CTRL.EN clear, every hart
+       enters a period, and at most one period ends at each blocking load.
    * - ra_bus_err_young, ra_bus_err_young_smt2
      - Every APB register at its reset value. A blocking load whose line reads without an
        error after 600 cycles (+axi_lat_lo), then a younger load whose line fails on its
@@ -796,8 +798,12 @@ region whose reads take +axi_lat cycles.
      - As ra_err_sweep.
    * - ra_err_fence
      - RA_CTRL of 1. Four steps of a store to a cold line, FENCE RW,RW, and a load of a
-       one-shot line, which misses after the fence has waited for the store's fill.
-     - The load takes cause 5 with its address in tval, and the store reads back. On/off.
+       one-shot line, which misses after the fence has waited for the store's fill. A load
+       that the fence's flush killed after its read was sent is fetched again and reads the
+       line a second time, at the miss latency.
+     - Each load takes cause 5 with its address in tval, or returns the line's data of the
+       second read with no trap, and the store reads back. On/off, every hart enters a
+       period, and at most one period ends at each blocking load.
    * - atomic_bus_err
      - Every register at its reset value. LR.D, SC.D without a reservation, SC.D after an
        LR of another line, AMOADD.D and AMOSWAP.W on one-shot lines, each retried, then LR,

@@ -119,10 +119,8 @@ BUSERR_SMT2_CASES = \
   ra_err_fence_smt2,$(call buserr_pair,ra_err_fence,81),$(BUSERR_FENCE),$(BUSERR_BLOCK1),+ra_block_periods_max=8,$(BUSERR_RA_CHECKS) \
   atomic_bus_err_smt2,$(call buserr_pair,atomic_bus_err,82),$(BUSERR_ATOMIC),@cover=cp_bus_err_atomic
 
-# Runs that fail, each listed in the known issues: the loads behind a FENCE read their lines a
-# second time, which hits in the L2 model, and wait too briefly for an entry decision, as in
-# ra_bus_err_fence of test-faults
-BUSERR_KNOWN ?= ra_err_fence ra_err_fence_smt2
+# Runs that fail, each listed in the known issues
+BUSERR_KNOWN ?=
 
 buserr_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 

@@ -164,12 +164,8 @@ FAULTS_SMT2_CASES = \
   walk_poison_harts_rev_smt2,$(call faults_h0,walk_poison_harts_rev),36,+elf1=$(call faults_h1,walk_poison_harts_rev),$(FAULTS_HARTS_SLOW1),@cover=cp_walk_poison_harts_h0 \
   reset_hold_smt2,$(call faults_h0,reset_hold),17,+elf1=$(call faults_h1,reset_hold),$(FAULTS_HOLD),@cover=cp_reset_hold_apb_irq
 
-# Runs that fail, each listed in the known issues. ra_bus_err_fence and its smt2 form: the load
-# behind the fence reads its line a second time, which hits in the L2 model, so it waits at the
-# head for fewer cycles than RA_ENTRY.THRESHOLD, no entry decision is due and the check that
-# runahead was entered fails. The program's own checks pass and the commit logs with runahead on
-# and off match.
-FAULTS_KNOWN ?= ra_bus_err_fence ra_bus_err_fence_smt2
+# Runs that fail, each listed in the known issues
+FAULTS_KNOWN ?=
 
 faults_elfs = $(sort $(foreach c,$(1),$(word 2,$(subst $(comma), ,$(c))) $(patsubst +elf1=%,%,$(filter +elf1=%,$(subst $(comma), ,$(c))))))
 
