@@ -520,10 +520,11 @@ snapshots, which in smt2 reset to three quarters of each structure: 24 of 32 ROB
 15, 15, 18 and 15 entries of the queues A, B, memory and FP, 24 of 32 LQ entries, 18 of 24
 SQ entries and 12 of 16 snapshots. Commit alternates priority between the harts with at
 most the commit cap (3 by default) from one hart. The prefetch cap (12 of 16 MSHRs by
-default) is shared by both harts, and each hart keeps a share of the MSHRs (see L1D). A hart in WFI holds no resources beyond its committed
-state and the page walks already under way for it, and keeps one MSHR only while a store or
-walk of it waits for one. Its WFI flush empties it, and jc_rob stops its fetch from the cycle of that flush
-until it wakes, so nothing is fetched or dispatched for it in between.
+default) is shared by both harts, and each hart keeps a share of the MSHRs (see L1D). A hart
+in WFI holds no resources beyond its committed state and the page walks already under way
+for it, and keeps one MSHR only while a store or walk of it waits for one. Its WFI flush
+empties it, and jc_rob stops its fetch from the cycle of that flush until it wakes, so
+nothing is fetched or dispatched for it in between.
 
 The issue queues select the oldest ready entry whatever its hart, and the load pipes and
 MSHRs serve loads without regard to hart, in the pipe order of the jc_dc document. A

@@ -797,12 +797,12 @@ RREADY and BREADY low for any number of cycles.
 IDs and outstanding requests
 ----------------------------
 
-At most 19 reads are outstanding: 16 L1D line reads (one per MSHR), one L1I line read
-per hart and one I/O read. In smt2 one hart holds at most 14 of the 16 L1D line reads
-while the other hart is awake and holds none, and all 16 while the other hart sleeps in
-WFI with no store or page walk waiting for an MSHR. The core picks each ARID from all 16
-values and several outstanding reads may share one. It relies on the AXI rule that reads with the same ID
-return in the order in which they were issued. R beats of different IDs may interleave.
+At most 19 reads are outstanding: 16 L1D line reads (one per MSHR), one L1I line read per
+hart and one I/O read. In smt2 one hart holds at most 14 of the 16 L1D line reads while the
+other hart is awake and holds none, and all 16 while the other hart sleeps in WFI with no
+store or page walk waiting for an MSHR. The core picks each ARID from all 16 values and
+several outstanding reads may share one. It relies on the AXI rule that reads with the same
+ID return in the order in which they were issued. R beats of different IDs may interleave.
 Do not rely on any particular ARID assignment.
 
 A write-back carries the AWID of its write-back buffer entry (0 to 7). Every I/O write
@@ -828,8 +828,8 @@ Ordering kept by the core
   committed store of their hart has received its last R beat (or an error response). So no
   I/O write or read that follows them reaches the bus while the L2 has not yet given the
   core a line that the hart has written, except a line whose read failed. The store into
-  such a line is dropped and reported by err_irq_o (BUS_ST_FILL). Only the hart's own
-  stores count, so a read whose line holds only stores of the other hart does not hold these
+  such a line is dropped and reported by err_irq_o (BUS_ST_FILL). Only the hart's own stores
+  count, so a read whose line holds only stores of the other hart does not hold these
   instructions back, unless they access that line themselves. In smt2 a hart takes an L1D
   MSHR only while the free ones left cover the other hart's share. That share is two less
   what the other hart holds while it is awake, and while it sleeps in WFI one if a committed
@@ -837,13 +837,13 @@ Ordering kept by the core
   fences and satp writes above and its LR, SC and AMO never wait for a read of the other
   hart, except one of a line that the hart stores to itself, one whose ARID the hart's own
   read shares (see IDs and outstanding requests), and the reads in flight when its share
-  comes back, with this bound. A hart that wakes from WFI
-  while it holds k MSHRs (k below two) and finds none free waits at most until the
-  (2 - k)-th of the other hart's MSHRs then in flight ends. A store or walk of a hart asleep
-  in WFI that finds no MSHR free waits at most until the first MSHR then in flight ends. An
-  MSHR ends with its last R beat, the serving of its waiting loads one a cycle and its
-  install, which can wait for a free write-back buffer entry. An LR, SC or AMO can also wait
-  for one LR, SC or AMO of the other hart, which may wait for an MSHR that either hart frees.
+  comes back, with this bound. A hart that wakes from WFI while it holds k MSHRs (k below
+  two) and finds none free waits at most until the (2 - k)-th of the other hart's MSHRs then
+  in flight ends. A store or walk of a hart asleep in WFI that finds no MSHR free waits at
+  most until the first MSHR then in flight ends. An MSHR ends with its last R beat, the
+  serving of its waiting loads one a cycle and its install, which can wait for a free
+  write-back buffer entry. An LR, SC or AMO can also wait for one LR, SC or AMO of the other
+  hart, which may wait for an MSHR that either hart frees.
 * After a FENCE.I, the hart's fetches see every store that its loads could see before it,
   the other hart's included.
 
