@@ -32,13 +32,17 @@ TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_fence_check
 # Monitors bound inside jc_core, which the self-test leaves out
 TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv dv/tb/jc_mmu_monitor.sv
 
+# The open-read tracker of the AXI read ports, which the memory, drain, back-invalidate wait
+# and runahead stop checkers instantiate. It comes before them, for its package.
+TB_CORE_TRACKERS := dv/sva/jc_open_read_tracker.sv
+
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
   dv/tb/tests/jc_selftest_bind.sv dv/tb/tests/jc_tb_selftest.sv
 
 # Random initial state: Verilator randomizes every variable that has no initializer
 # (--x-initial unique, run with +verilator+rand+reset+2), the simulator by its option
 TB_VFLAGS = --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -Irtl/include $(abspath $(TB_DPI_LIB)) \
+  --x-initial unique --x-assign unique -Irtl/include -Idv/sva $(abspath $(TB_DPI_LIB)) \
   -LDFLAGS "-Wl,-rpath,$(abspath $(TB_DPI_DIR))"
 
 # The core's model is large, so it is compiled at -O1 in as many files as Verilator writes; the
@@ -70,8 +74,9 @@ TB_TRACE_LOG := $(TB_SIM_DIR)/trace.log
 TB_RUN_ARGS = +elf0=$(ELF0) $(if $(filter 2,$(NUM_HARTS)),+elf1=$(ELF1)) +memlat=$(MEMLAT) \
   +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(TB_SIM_DIR)/coverage.dat $(TB_ARGS)
-TB_SOURCES = $(TB_PKGS) $(TB_SVA) $(TB_UNIT_SVA) $(TB_MODELS) $(TB_CORE_MONITORS) $(TB_TOP)
-TB_DEPS = $(TB_CORE_DEPS) $(TB_SOURCES) $(MACRO_MODELS) $(TB_EXTRA) $(wildcard rtl/include/*.vh) mk/tb.mk
+TB_SOURCES = $(TB_PKGS) $(TB_SVA) $(TB_UNIT_SVA) $(TB_MODELS) $(TB_CORE_MONITORS) $(TB_CORE_TRACKERS) $(TB_TOP)
+TB_DEPS = $(TB_CORE_DEPS) $(TB_SOURCES) $(MACRO_MODELS) $(TB_EXTRA) $(wildcard rtl/include/*.vh) \
+  dv/sva/jc_axi_read_ports.svh mk/tb.mk
 
 # Line and branch coverage of the RTL, and the cover properties of the checkers
 TB_COV_FLAGS := --coverage-line --coverage-user
