@@ -1,21 +1,14 @@
 // Cover points of back-invalidates that meet a waiting access, bound inside jc_core
 
+`include "jc_axi_read_ports.svh"
+
 bind jc_core jc_bi_wait_cover_checker u_bi_wait_cover_checker (
     .clk_i(clk_i),
     .rst_ni(core_rst_n),
     .bi_req_valid_i(bi_req_valid_i),
     .bi_req_ready_i(bi_req_ready_o),
     .bi_req_line_i(bi_req_addr_i),
-    .axi_arvalid_i(axi_arvalid_o),
-    .axi_arready_i(axi_arready_i),
-    .axi_arid_i(axi_arid_o),
-    .axi_araddr_i(axi_araddr_o[39:0]),
-    .axi_arcache_i(axi_arcache_o),
-    .axi_arprot_i(axi_arprot_o),
-    .axi_rvalid_i(axi_rvalid_i),
-    .axi_rready_i(axi_rready_o),
-    .axi_rlast_i(axi_rlast_i),
-    .axi_rid_i(axi_rid_i),
+    `JC_AXI_READ_BIND,
     .fl_valid_i(dc_fl_valid),
     .fl_ready_i(lsu_fl_ready),
     .dr_valid_i(lsu_dr_valid),

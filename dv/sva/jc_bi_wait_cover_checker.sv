@@ -1,5 +1,7 @@
 // Cover points of back-invalidates that meet a waiting access
 
+`include "jc_axi_read_ports.svh"
+
 // Bound inside jc_core on its ports and on the nets between jc_lsu, jc_dc and jc_mmu. A
 // request is looked at in its acceptance cycle against the state before that edge.
 module jc_bi_wait_cover_checker #(
@@ -14,16 +16,7 @@ module jc_bi_wait_cover_checker #(
     input logic bi_req_valid_i,
     input logic bi_req_ready_i,
     input logic [LINE_W-1:0] bi_req_line_i,
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
 
     // Fill responses, committed stores and locked accesses between jc_lsu and jc_dc
     input logic fl_valid_i,
@@ -47,16 +40,14 @@ module jc_bi_wait_cover_checker #(
   localparam int LINE_LSB = 6;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
+  import jc_open_read_pkg::*;
+
   wire bi_fire = bi_req_valid_i && bi_req_ready_i;
-  wire ar_fire = axi_arvalid_i && axi_arready_i;
-  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
 
   longint unsigned cycle;
 
-  // Data line reads open at the ports, by ID
-  int unsigned data_open[logic [LINE_W-1:0]];
-  logic [LINE_W-1:0] read_line[16][$];
-  bit read_data[16][$];
+  // Reads open at the ports
+  jc_open_read_tracker u_reads (.*);
 
   // The last data fill that ended, and whether a load took a fill response after it
   logic [LINE_W-1:0] fill_line;
@@ -80,11 +71,7 @@ module jc_bi_wait_cover_checker #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle = 0;
-      data_open.delete();
-      for (int id = 0; id < 16; id++) begin
-        read_line[id].delete();
-        read_data[id].delete();
-      end
+      u_reads.clear();
       fill_line = '0;
       fill_end = NEVER;
       fill_served = 1'b0;
@@ -107,10 +94,12 @@ module jc_bi_wait_cover_checker #(
 
       // Look at an accepted request against the state before this edge
       if (bi_fire) begin
-        if (!data_open.exists(bi_req_line_i) && fill_line == bi_req_line_i && fill_end != NEVER &&
-            cycle - fill_end <= FILL_WINDOW && fill_served)
+        bit data_open;
+        data_open = u_reads.open_on_line(READ_DATA, bi_req_line_i) != 0;
+        if (!data_open && fill_line == bi_req_line_i && fill_end != NEVER && cycle - fill_end <= FILL_WINDOW &&
+            fill_served)
           cov_fill_served = 1'b1;
-        if (data_open.exists(bi_req_line_i)) begin
+        if (data_open) begin
           cov_store = store_seen.exists(bi_req_line_i) && cycle - store_seen[bi_req_line_i] <= RECENT;
           cov_amo = amo_seen.exists(bi_req_line_i) && cycle - amo_seen[bi_req_line_i] <= RECENT;
           cov_lrsc = lrsc_seen.exists(bi_req_line_i) && cycle - lrsc_seen[bi_req_line_i] <= RECENT;
@@ -118,25 +107,14 @@ module jc_bi_wait_cover_checker #(
         end
       end
 
-      // Track data line reads and their last beats
-      if (ar_fire) begin
-        read_line[axi_arid_i].push_back(axi_araddr_i[39:LINE_LSB]);
-        read_data[axi_arid_i].push_back(data_read);
-        if (data_read) data_open[axi_araddr_i[39:LINE_LSB]]++;
-      end
+      // Track the reads and the last data fill. A fill response in the cycle of the fill's
+      // last beat does not count as serving it.
+      u_reads.update();
       if (fl_valid_i && fl_ready_i) fill_served = 1'b1;
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_line[axi_rid_i].size() != 0) begin
-        logic [LINE_W-1:0] line;
-        bit data;
-        line = read_line[axi_rid_i].pop_front();
-        data = read_data[axi_rid_i].pop_front();
-        if (data && data_open.exists(line)) begin
-          if (data_open[line] <= 1) data_open.delete(line);
-          else data_open[line]--;
-          fill_line = line;
-          fill_end = cycle;
-          fill_served = 1'b0;
-        end
+      if (u_reads.retired && u_reads.retired_read.kind == READ_DATA) begin
+        fill_line = line_of(u_reads.retired_read.addr);
+        fill_end = cycle;
+        fill_served = 1'b0;
       end
 
       // Track the accesses that can wait on a line
