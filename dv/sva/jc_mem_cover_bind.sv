@@ -1,5 +1,7 @@
 // Memory-system cover points bound inside jc_core
 
+`include "jc_axi_read_ports.svh"
+
 bind jc_core jc_mem_cover_checker #(
     .NUM_HARTS(NUM_HARTS)
 ) u_mem_cover_checker (
@@ -8,16 +10,7 @@ bind jc_core jc_mem_cover_checker #(
     .bi_req_valid_i(bi_req_valid_i),
     .bi_req_ready_i(bi_req_ready_o),
     .bi_req_line_i(bi_req_addr_i),
-    .axi_arvalid_i(axi_arvalid_o),
-    .axi_arready_i(axi_arready_i),
-    .axi_arid_i(axi_arid_o),
-    .axi_araddr_i(axi_araddr_o[39:0]),
-    .axi_arcache_i(axi_arcache_o),
-    .axi_arprot_i(axi_arprot_o),
-    .axi_rvalid_i(axi_rvalid_i),
-    .axi_rready_i(axi_rready_o),
-    .axi_rlast_i(axi_rlast_i),
-    .axi_rid_i(axi_rid_i),
+    `JC_AXI_READ_BIND,
     .ra_active_i(ra_active),
     .ra_exit_i(ra_exit),
     .ra_exit_pc_i(ra_exit_pc),

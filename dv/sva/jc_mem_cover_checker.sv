@@ -1,5 +1,7 @@
 // Memory-system cover points of jc_core
 
+`include "jc_axi_read_ports.svh"
+
 // Bound inside jc_core on its ports and on the nets between jc_lsu, jc_dc, jc_biu and jc_rob.
 // Every case comes from the jc_core interface document and the jc_lsu and jc_dc unit documents.
 module jc_mem_cover_checker #(
@@ -14,16 +16,7 @@ module jc_mem_cover_checker #(
     input logic bi_req_valid_i,
     input logic bi_req_ready_i,
     input logic [LINE_W-1:0] bi_req_line_i,
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
 
     // Runahead, commit lanes and interrupts
     input logic [NUM_HARTS-1:0] ra_active_i,
@@ -119,15 +112,13 @@ module jc_mem_cover_checker #(
     return missed;
   endfunction
 
+  import jc_open_read_pkg::*;
+
   wire bi_fire = bi_req_valid_i && bi_req_ready_i;
-  wire ar_fire = axi_arvalid_i && axi_arready_i;
   wire lk_fire = lk_req_valid_i && lk_req_ready_i;
 
-  // Line reads open at the ports, by ID, and which of them are L1I reads
-  int unsigned line_reads[logic [LINE_W-1:0]];
-  int unsigned insn_reads[logic [LINE_W-1:0]];
-  logic [LINE_W-1:0] read_line[16][$];
-  bit read_insn[16][$];
+  // Reads open at the ports
+  jc_open_read_tracker u_reads (.*);
 
   // Locked lines: an LR until its hart's next locked request, an AMO until its write
   logic [LINE_W-1:0] lr_line[NUM_HARTS];
@@ -161,10 +152,6 @@ module jc_mem_cover_checker #(
   bit cov_cross_hart;
   bit cov_drain_fill;
 
-  function automatic logic [LINE_W-1:0] line_of_addr(logic [39:0] addr);
-    return addr[39:LINE_LSB];
-  endfunction
-
   // A period retired past pc when pc lies after the blocking load by fewer 4-byte instructions
   // than were pseudo-retired. The programs that use it have no compressed code there.
   function automatic bit retired_past(longint unsigned pc, longint unsigned block_pc, longint unsigned count);
@@ -174,12 +161,7 @@ module jc_mem_cover_checker #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_reads.delete();
-      insn_reads.delete();
-      for (int id = 0; id < 16; id++) begin
-        read_line[id].delete();
-        read_insn[id].delete();
-      end
+      u_reads.clear();
       for (int h = 0; h < NUM_HARTS; h++) begin
         lr_open[h] = 1'b0;
         retired[h] = 0;
@@ -216,51 +198,33 @@ module jc_mem_cover_checker #(
 
       // Look at an accepted back-invalidate against the state before this edge
       if (bi_fire) begin
-        if (insn_reads.exists(bi_req_line_i)) cov_bi_l1i = 1'b1;
+        int unsigned insn_reads;
+        int unsigned line_reads;
+        insn_reads = u_reads.open_on_line(READ_INSN, bi_req_line_i);
+        line_reads = u_reads.open_on_line(READ_DATA, bi_req_line_i) + insn_reads;
+        if (insn_reads != 0) cov_bi_l1i = 1'b1;
         for (int h = 0; h < NUM_HARTS; h++) begin
           if (lr_open[h] && lr_line[h] == bi_req_line_i) cov_bi_reserved = 1'b1;
-          if (lr_open[h] && lr_line[h] == bi_req_line_i && line_reads.exists(bi_req_line_i)) cov_fill_lr = 1'b1;
+          if (lr_open[h] && lr_line[h] == bi_req_line_i && line_reads != 0) cov_fill_lr = 1'b1;
         end
         if (amo_open && amo_line == bi_req_line_i) cov_bi_amo = 1'b1;
         for (int m = 0; m < MSHRS; m++)
         if (mshr_open[m] && mshr_pf[m] && mshr_line[m] == bi_req_line_i) cov_bi_prefetched = 1'b1;
       end
 
-      // Track line reads at the ports
-      if (ar_fire && axi_arcache_i == 4'b1111) begin
-        read_line[axi_arid_i].push_back(line_of_addr(axi_araddr_i));
-        read_insn[axi_arid_i].push_back(axi_arprot_i[2]);
-        line_reads[line_of_addr(axi_araddr_i)]++;
-        if (axi_arprot_i[2]) insn_reads[line_of_addr(axi_araddr_i)]++;
-      end else if (ar_fire) begin
-        read_line[axi_arid_i].push_back('1);
-        read_insn[axi_arid_i].push_back(1'b0);
-      end
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_line[axi_rid_i].size() != 0) begin
-        logic [LINE_W-1:0] line;
-        bit insn;
-        line = read_line[axi_rid_i].pop_front();
-        insn = read_insn[axi_rid_i].pop_front();
-        if (line_reads.exists(line)) begin
-          if (line_reads[line] <= 1) line_reads.delete(line);
-          else line_reads[line]--;
-        end
-        if (insn && insn_reads.exists(line)) begin
-          if (insn_reads[line] <= 1) insn_reads.delete(line);
-          else insn_reads[line]--;
-        end
-      end
+      // Track the reads at the ports
+      u_reads.update();
 
       // Track locked requests
       if (lk_fire) begin
         if (int'(lk_req_kind_i) == KIND_LR) begin
-          lr_line[lk_req_hart_i] = line_of_addr(lk_req_paddr_i);
+          lr_line[lk_req_hart_i] = line_of(lk_req_paddr_i);
           lr_open[lk_req_hart_i] = 1'b1;
         end else begin
           lr_open[lk_req_hart_i] = 1'b0;
         end
         if (int'(lk_req_kind_i) == KIND_AMO) begin
-          amo_line = line_of_addr(lk_req_paddr_i);
+          amo_line = line_of(lk_req_paddr_i);
           amo_open = 1'b1;
         end
       end
@@ -297,7 +261,7 @@ module jc_mem_cover_checker #(
 
       // A store, SC or AMO of one hart written to a line that the other hart loaded lately
       for (int p = 0; p < 2; p++)
-      if (tg_valid_i[p]) load_seen[tg_hart_i[p]][line_of_addr(tg_paddr_i[40*p+:40])] = cycle;
+      if (tg_valid_i[p]) load_seen[tg_hart_i[p]][line_of(tg_paddr_i[40*p+:40])] = cycle;
       if (lev_valid_i[1] && NUM_HARTS > 1) begin
         int other;
         other = 1 - int'(lev_hart_i[1]);
