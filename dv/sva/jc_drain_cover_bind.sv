@@ -1,20 +1,13 @@
 // Cover points of drains beside store misses, bound inside jc_core
 
+`include "jc_axi_read_ports.svh"
+
 bind jc_core jc_drain_cover_checker #(
     .NUM_HARTS(NUM_HARTS)
 ) u_drain_cover_checker (
     .clk_i(clk_i),
     .rst_ni(core_rst_n),
-    .axi_arvalid_i(axi_arvalid_o),
-    .axi_arready_i(axi_arready_i),
-    .axi_arid_i(axi_arid_o),
-    .axi_araddr_i(axi_araddr_o[39:0]),
-    .axi_arcache_i(axi_arcache_o),
-    .axi_arprot_i(axi_arprot_o),
-    .axi_rvalid_i(axi_rvalid_i),
-    .axi_rready_i(axi_rready_o),
-    .axi_rlast_i(axi_rlast_i),
-    .axi_rid_i(axi_rid_i),
+    `JC_AXI_READ_BIND,
     .dr_valid_i(lsu_dr_valid),
     .dr_hart_i(lsu_dr_hart),
     .dr_paddr_i(lsu_dr_paddr),

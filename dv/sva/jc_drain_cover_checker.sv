@@ -1,5 +1,7 @@
 // Cover points of drains beside store misses
 
+`include "jc_axi_read_ports.svh"
+
 // Bound inside jc_core on its AXI read ports and on the nets between jc_lsu, jc_dc and jc_ra.
 // The test names each hart's store region (+drain_cover<h>=LO:HI, hexadecimal, upper bound
 // excluded), lines that only that hart's stores touch, so every data read of the region open
@@ -13,16 +15,7 @@ module jc_drain_cover_checker #(
     input logic rst_ni,
 
     // AXI reads at the ports
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
 
     // Store drains, locked requests and I/O writes offered by jc_lsu, and runahead
     input logic dr_valid_i,
@@ -68,17 +61,12 @@ module jc_drain_cover_checker #(
     return region_set[h] && line >= region_lo[h] && line < region_hi[h];
   endfunction
 
-  wire ar_fire = axi_arvalid_i && axi_arready_i;
-  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
+  import jc_open_read_pkg::*;
 
-  // Data reads of each region open at the ports, by ID, the cycle of the AR handshake of each
-  // open read of a region line, and the last cycle in which each hart offered a drain of a line
+  // Reads open at the ports, and the last cycle in which each hart offered a drain of a line
   localparam longint unsigned MERGE_WINDOW = 64;
   longint unsigned cycle;
-  int unsigned open_reads[2];
-  logic [LINE_W-1:0] read_line[16][$];
-  bit read_data[16][$];
-  longint unsigned read_start[logic [LINE_W-1:0]];
+  jc_open_read_tracker u_reads (.*);
   longint unsigned drain_seen[2][logic [LINE_W-1:0]];
 
   bit cov_other_full;
@@ -91,13 +79,8 @@ module jc_drain_cover_checker #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int h = 0; h < 2; h++) open_reads[h] = 0;
-      for (int id = 0; id < 16; id++) begin
-        read_line[id].delete();
-        read_data[id].delete();
-      end
+      u_reads.clear();
       cycle = 0;
-      read_start.delete();
       for (int h = 0; h < 2; h++) drain_seen[h].delete();
       cov_other_full = 1'b0;
       cov_other_most = 1'b0;
@@ -108,10 +91,15 @@ module jc_drain_cover_checker #(
       cov_merge = 1'b0;
     end else begin
       logic [LINE_W-1:0] dr_line;
+      int unsigned open_reads[2];
       dr_line = dr_paddr_i[36:LINE_LSB-3];
       cycle++;
 
-      // Judge this cycle against the reads open before its edge
+      // Count the data reads of each region open before this edge
+      for (int h = 0; h < 2; h++)
+      open_reads[h] = region_set[h] ? u_reads.open_in(READ_DATA, region_lo[h], region_hi[h]) : 0;
+
+      // Judge this cycle against them
       cov_other_full = 1'b0;
       cov_other_most = 1'b0;
       cov_other_locked = 1'b0;
@@ -133,35 +121,19 @@ module jc_drain_cover_checker #(
       // A drain of a line with its read open, whose read the other hart's drain started or
       // met: that hart offered a drain of the line from shortly before the AR handshake on
       cov_merge = 1'b0;
-      if (dr_valid_i && NUM_HARTS == 2 && read_start.exists(dr_line)) begin
-        int other;
-        other = 1 - int'(dr_hart_i);
-        cov_merge = drain_seen[other].exists(dr_line) &&
-            drain_seen[other][dr_line] + MERGE_WINDOW >= read_start[dr_line];
+      if (dr_valid_i && NUM_HARTS == 2 && (in_region(0, dr_line) || in_region(1, dr_line))) begin
+        read_t read;
+        if (u_reads.newest_on_line(READ_DATA, dr_line, read)) begin
+          int other;
+          other = 1 - int'(dr_hart_i);
+          cov_merge = drain_seen[other].exists(dr_line) &&
+              drain_seen[other][dr_line] + MERGE_WINDOW >= read.issued;
+        end
       end
       if (dr_valid_i && (in_region(0, dr_line) || in_region(1, dr_line))) drain_seen[dr_hart_i][dr_line] = cycle;
 
-      // Track the data reads of the regions and their last beats
-      if (ar_fire) begin
-        logic [LINE_W-1:0] line;
-        line = axi_araddr_i[39:LINE_LSB];
-        read_line[axi_arid_i].push_back(line);
-        read_data[axi_arid_i].push_back(data_read);
-        if (data_read) begin
-          for (int h = 0; h < 2; h++) if (in_region(h, line)) open_reads[h]++;
-          if (in_region(0, line) || in_region(1, line)) read_start[line] = cycle;
-        end
-      end
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_line[axi_rid_i].size() != 0) begin
-        logic [LINE_W-1:0] line;
-        bit data;
-        line = read_line[axi_rid_i].pop_front();
-        data = read_data[axi_rid_i].pop_front();
-        if (data) begin
-          for (int h = 0; h < 2; h++) if (in_region(h, line) && open_reads[h] > 0) open_reads[h]--;
-          if (read_start.exists(line)) read_start.delete(line);
-        end
-      end
+      // Track the reads at the ports
+      u_reads.update();
     end
   end
 
