@@ -1,20 +1,13 @@
 // Runahead fetch stop checkers, bound inside jc_core and into jc_fe
 
+`include "jc_axi_read_ports.svh"
+
 bind jc_core jc_ra_stop_checker #(
     .NUM_HARTS(NUM_HARTS)
 ) u_ra_stop_checker (
     .clk_i(clk_i),
     .rst_ni(u_ra.rst_ni),
-    .axi_arvalid_i(axi_arvalid_o),
-    .axi_arready_i(axi_arready_i),
-    .axi_arid_i(axi_arid_o),
-    .axi_araddr_i(axi_araddr_o[39:0]),
-    .axi_arcache_i(axi_arcache_o),
-    .axi_arprot_i(axi_arprot_o),
-    .axi_rvalid_i(axi_rvalid_i),
-    .axi_rready_i(axi_rready_o),
-    .axi_rlast_i(axi_rlast_i),
-    .axi_rid_i(axi_rid_i),
+    `JC_AXI_READ_BIND,
     .axi_awvalid_i(axi_awvalid_o),
     .axi_awready_i(axi_awready_i),
     .axi_bvalid_i(axi_bvalid_i),

@@ -1,5 +1,7 @@
 // Runahead fetch stop at the prefetch cap and the MSHR share
 
+`include "jc_axi_read_ports.svh"
+
 // A hart in runahead stops fetching while the prefetch cap is reached, or while an MSHR is
 // free but the hart may take none (architecture document, Pseudo-retirement and L1D). In
 // smt2 a hart may take a free MSHR only if the other hart can still hold two afterwards, so
@@ -22,16 +24,7 @@ module jc_ra_stop_checker #(
     input logic rst_ni,
 
     // AXI at the core's ports
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
     input logic axi_awvalid_i,
     input logic axi_awready_i,
     input logic axi_bvalid_i,
@@ -43,6 +36,8 @@ module jc_ra_stop_checker #(
     input logic [NUM_HARTS-1:0] ra_active_i,
     input logic [NUM_HARTS-1:0] fetch_stop_i
 );
+
+  import jc_open_read_pkg::*;
 
   localparam int MSHRS = 16;
   localparam int SHARE = 2;
@@ -105,14 +100,18 @@ module jc_ra_stop_checker #(
     return found;
   endfunction
 
-  // Open data reads by ID with their harts, ended reads still in their tail, and writes
-  // outstanding
-  int read_hart[16][$];
+  // The hart of a read, hart 0 for every read without regions, and -1 outside them
+  function automatic int hart_of_read(logic [39:0] addr);
+    return regions_set ? hart_of(longint'(addr)) : 0;
+  endfunction
+
+  // Reads open at the ports, data reads per hart counted from their first AR cycle, ended
+  // reads still in their tail, and writes outstanding
+  jc_open_read_tracker u_reads (.*);
   int tail_left[$];
   int tail_hart[$];
   int open_reads[2];
   int writes_open;
-  bit ar_offered;
 
   // Possibly held MSHRs per hart, and the stop judged LEAD cycles late
   int held_hi[2];
@@ -126,11 +125,9 @@ module jc_ra_stop_checker #(
   bit bad_stop[2];
   bit was_kept[2];
 
-  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int id = 0; id < 16; id++) read_hart[id].delete();
+      u_reads.clear();
       tail_left.delete();
       tail_hart.delete();
       for (int h = 0; h < 2; h++) begin
@@ -141,40 +138,30 @@ module jc_ra_stop_checker #(
         was_kept[h] = 1'b0;
       end
       writes_open = 0;
-      ar_offered = 1'b0;
       filled = 0;
     end else begin
-      // Count a read from the first cycle its AR is offered
-      if (axi_arvalid_i && !ar_offered && data_read) begin
+      u_reads.update();
+
+      // Count a data read from the first cycle its AR is offered
+      if (u_reads.offered && u_reads.offered_read.kind == READ_DATA) begin
         int h;
-        h = 0;
-        if (regions_set) begin
-          h = hart_of(longint'(axi_araddr_i));
-          if (h < 0) begin
-            $error("jc_ra_stop_checker: data read of %010h outside the harts' regions", axi_araddr_i);
-            jc_sva_pkg::failures++;
-            h = 0;
-          end
+        h = hart_of_read(u_reads.offered_read.addr);
+        if (h < 0) begin
+          $error("jc_ra_stop_checker: data read of %010h outside the harts' regions", u_reads.offered_read.addr);
+          jc_sva_pkg::failures++;
+          h = 0;
         end
         open_reads[h]++;
       end
-      if (axi_arvalid_i && axi_arready_i) begin
-        int h;
-        h = 0;
-        if (regions_set) h = hart_of(longint'(axi_araddr_i));
-        read_hart[axi_arid_i].push_back(data_read ? (h < 0 ? 0 : h) : -1);
-      end
-      ar_offered = axi_arvalid_i && !axi_arready_i;
 
-      // Move a read to its tail at its last beat
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_hart[axi_rid_i].size() != 0) begin
+      // Move a data read to its tail at its last beat
+      if (u_reads.retired && u_reads.retired_read.kind == READ_DATA) begin
         int h;
-        h = read_hart[axi_rid_i].pop_front();
-        if (h >= 0) begin
-          open_reads[h]--;
-          tail_left.push_back(TAIL + LEAD);
-          tail_hart.push_back(h);
-        end
+        h = hart_of_read(u_reads.retired_read.addr);
+        if (h < 0) h = 0;
+        open_reads[h]--;
+        tail_left.push_back(TAIL + LEAD);
+        tail_hart.push_back(h);
       end
 
       // Run the tails while the write-back buffer may have room
