@@ -140,6 +140,7 @@ module jc_ra_stop_checker #(
       writes_open = 0;
       filled = 0;
     end else begin
+      // Track the reads at the ports
       u_reads.update();
 
       // Count a data read from the first cycle its AR is offered
