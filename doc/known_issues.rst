@@ -84,8 +84,8 @@ Targets not met
      - No unit passes. jc_ex, jc_fp, jc_rob, jc_ren, jc_ra, jc_biu, jc_fe, jc_dc and jc_lsu
        are routed with every net routed and no router violation, the routed netlist proved
        equal and the control outputs known after reset, but setup fails at both corners on
-       boundary paths (worst at WC: jc_ra -530.5 ps, jc_dc -630.7 ps, jc_fp -701.5 ps,
-       jc_ex -731.1 ps, jc_biu -779.5 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_lsu
+       boundary paths (worst at WC: jc_ra -530.5 ps, jc_fp -701.5 ps, jc_ex -731.1 ps,
+       jc_biu -779.5 ps, jc_dc -783.0 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_lsu
        -1,205.2 ps, jc_rob -1,445.6 ps; at BC from jc_ra -474.9 ps to jc_rob -933.4 ps).
        Paths between registers meet at both corners but in jc_lsu and jc_rob, which miss at
        WC by 173.4 ps and by 1.1 ps (hart 0's mcycle counter). Hold is met at both corners
@@ -100,7 +100,7 @@ Targets not met
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
      - 62.6% (compute 104,710 cycles beside hash-probe against 65,565 alone, IPC 1.088
-       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 159,801
+       against 1.738, MEMLAT=300, every APB register at reset). hash-probe took 161,119
        cycles in the same run. The breakdown of lost slots below was measured on earlier
        RTL.
      - make smt-share
@@ -589,7 +589,7 @@ Weaknesses found
   to the text.
 * The hold budgets of the unit SDC count on a clock tree latency of 100 ps at both ends of a
   boundary. The routed units without memory macros have trees from 111 ps (jc_ra) to 357 ps
-  (jc_ren). Those with macros reach further: 506 ps with 319 ps of skew in jc_dc, 179 ps to
+  (jc_ren). Those with macros reach further: 557 ps with 373 ps of skew in jc_dc, 179 ps to
   447 ps in jc_rob and 211 ps to 438 ps in jc_fe (make pnr-layout-UNIT, clock tree step). A
   boundary between units of unlike trees has less hold margin, or less setup margin, than
   the SDC assumes, so the unit results hold for the core only with its trees balanced to

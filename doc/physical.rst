@@ -237,7 +237,7 @@ spare. The port groups come from the list that make synth-units writes to
 somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
 jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the RTL that `Results`_ gives for each
 unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 522 ps in jc_ra,
-748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 566 ps in jc_dc
+748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 619 ps in jc_dc
 and 1,145 ps in jc_lsu.
 
 .. list-table::
@@ -462,19 +462,19 @@ of violations after its last pass.
      - yes
      - 54.2 / 1,407.1
    * - jc_dc
-     - 7854983
-     - 290,119
-     - 54,641
+     - b04727f
+     - 295,305
+     - 54,983
      - 48
-     - -630.7 / -11,314
-     - 45.9 / 0
-     - -521.5 / -1,486
-     - 9.7 / 0
+     - -783.0 / -10,784
+     - 43.4 / 0
+     - -608.3 / -2,753
+     - 9.2 / 0
      - 0
      - 0
      - yes
      - yes
-     - 115.8 / 1,364.8
+     - 49.1 / 1,377.9
    * - jc_lsu
      - 7854983
      - 284,223
@@ -501,7 +501,7 @@ misses hold at BC by 1.5 ps.
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
 boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
 (-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). The worst paths
-at WC of jc_lsu (-1,205.2 ps), jc_dc (-630.7 ps) and jc_ra (-530.5 ps) run from the reset
+at WC of jc_lsu (-1,205.2 ps), jc_dc (-783.0 ps) and jc_ra (-530.5 ps) run from the reset
 input rst_ni to registers with an asynchronous reset. A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
 paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed

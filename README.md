@@ -50,7 +50,7 @@ it stands.
 | jc_ex | three ALUs, branch unit, 3-stage multiplier, radix-4 divider | `make test-jc_ex` |
 | jc_fp | 5-stage single and double FMA, divide and square root, conversions, all rounding modes and flags | `make test-jc_fp` (SoftFloat vectors) |
 | jc_lsu | LQ 32 and SQ 24, forwarding, store sets, ordering marks, drain with a stage per hart, I/O and atomics at the ROB head, 512-byte runahead cache, runahead loads that hit keep the 4-cycle load-to-use, replay picks in turn, stores counted as drained only once their line is granted | `make test-jc_lsu`, `make test-ra`, `make test-faults`, `make test-fence-order`, `make formal` (store drain) |
-| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs with two kept for each hart in smt2, a 4-entry drain queue per hart, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
+| jc_dc | 32 KiB 8-way L1D in 8 SRAM banks, 16 merging MSHRs, two kept for each awake hart in smt2 and all 16 open to one hart while the other sleeps in WFI, a 4-entry drain queue per hart, 8-entry write-back buffer, SECDED on data and tags, locked path for LR, SC and AMOs, a FENCE.I clean that waits only for the fencing hart's store fills and for stores whose line has arrived, error marks that give a failed fill's bus error to the loads that waited on it, runahead or not, back-invalidates that let every store, atomic, LR/SC pair and walk finish within two reads of its line, runahead prefetch | `make test-jc_dc` (written from the port table only), `make test-bi-progress`, `make test-bus-errs`, `make test-fence-hold`, `make formal` (MSHRs) |
 | jc_mmu | shared L1 TLB, DTLB, 1,024-entry L2 TLB, two Sv39 walkers with walk cache, PMP and PMA, entries pinned until their retried access replays, cause 24 for a walk that reads a poisoned PTE | `make test-jc_mmu`, `make test-faults` |
 | jc_rob | 32 rows of four, four-wide commit with alternating priority, precise traps, M, S and U modes with delegation, satp and the PMP CSRs, interrupts with the hold-off rule, fences that wait for their own hart's drain before they claim the shared fence sequencer, POISON_TRAP with the physical line, commit trace with each FP instruction's accrued flags | `make test-jc_rob`, `make test-fence-order`, `make test-fence-hold`, `make formal` (commit choice) |
 | jc_ra | per-hart runahead entry with short, useless and overlap filters (the last on per-MSHR marks of each hart's early prefetches), checkpoint, exit and counters, one entry decision per blocking load across its exit, whose fill's bus error reaches the load | `make test-jc_ra`, `make test-faults`, `make ra-sweep`, `make test-ra`, `make test-ra-smt2`, `make planted-ra` |
@@ -82,13 +82,13 @@ it stands.
 | st1 IPC, L1-resident integer kernel, MEMLAT=300 (target 2.0) | 2.48 (met), in the runahead-on run at MEMLAT=300 and a 14-cycle L2 hit | `make ra-sweep` |
 | runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
-| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 159,801 cycles in the same run | `make smt-share` |
+| smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 161,119 cycles in the same run | `make smt-share` |
 | line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 355 top-level runs of `make test`; 130 of the 138 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
-| layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,445.6 ps), and jc_lsu (-173.4 ps) and jc_rob (-1.1 ps, its mcycle counter) also between registers at WC. jc_mmu (26 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route. Every unit was laid out from RTL the same as this tree's: jc_dc, jc_lsu, jc_ra 7854983; jc_fe, jc_rob, jc_mmu 07b2625; jc_ex, jc_fp, jc_bp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
+| layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,445.6 ps), and jc_lsu (-173.4 ps) and jc_rob (-1.1 ps, its mcycle counter) also between registers at WC. jc_mmu (26 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route. Every unit was laid out from RTL the same as this tree's: jc_dc b04727f; jc_lsu, jc_ra 7854983; jc_fe, jc_rob, jc_mmu 07b2625; jc_ex, jc_fp, jc_bp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
 | bash .ci/run on this 8-core machine, clean clone, empty HOME | 41 minutes 27 seconds (CPU time not measured), with the tail of a stopped earlier run still on the machine for its first minutes | `bash .ci/run` |
 | disk that bash .ci/run uses at its peak, on a clean clone | 2,418 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,000 MB free | `bash .ci/run` |
