@@ -697,6 +697,7 @@ module jc_dc_bench
       .inj_double_i     (inj_double),
       .inj_target_i     (inj_target),
       .mshr_busy_i      (mshr_busy),
+      .mshr_alloc_i     (mshr_alloc),
       .mshr_kept_i      (mshr_kept),
       .pf_busy_i        (pf_busy),
       .pf_cap_i         (smt_pf_cap),

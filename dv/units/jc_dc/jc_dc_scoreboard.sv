@@ -133,6 +133,7 @@ module jc_dc_scoreboard #(
     input logic inj_double_i,
     input logic [2:0] inj_target_i,
     input logic [4:0] mshr_busy_i,
+    input logic [15:0] mshr_alloc_i,
     input logic [NUM_HARTS-1:0] mshr_kept_i,
     input logic [4:0] pf_busy_i,
     input logic [4:0] pf_cap_i,
@@ -287,6 +288,19 @@ module jc_dc_scoreboard #(
   // beat or later, since the hart's last flush outside runahead. Only these lines may end a
   // load ERR.
   bit det_lines[NUM_HARTS][longint];
+
+  // Loads that the entry detached in LW after a demand miss in DA, which end INV. Each joined
+  // or allocated the MSHR of its line that was allocated by its DA cycle and had not ended
+  // before it, so a failed fill of such an MSHR marks the line for the load's hart.
+  typedef struct {
+    bit hart;
+    longint line;
+    longint unsigned da;
+  } det_cand_t;
+  det_cand_t det_cand[$];
+  longint unsigned alloc_t[16];
+  longint unsigned fill_err_alloc_t[longint];
+  int fill_err_mshr[longint];
   longint unsigned bi_arrive_t[longint];
   longint unsigned bi_done_t[longint];
   longint unsigned bi_done_arrive[longint];
@@ -556,6 +570,9 @@ module jc_dc_scoreboard #(
     stq[0].delete();
     stq[1].delete();
     fill_err_t.delete();
+    fill_err_alloc_t.delete();
+    fill_err_mshr.delete();
+    det_cand.delete();
     bi_arrive_t.delete();
     bi_done_t.delete();
     bi_done_arrive.delete();
@@ -580,6 +597,7 @@ module jc_dc_scoreboard #(
       demand_t[m] = -1;
       rd_first_t[m] = -1;
       fill_done[m] = 1'b0;
+      alloc_t[m] = 0;
     end
     rd_valid_q = 1'b0;
     for (int e = 0; e < 8; e++) wb_sent[e] = 1'b0;
@@ -625,12 +643,19 @@ module jc_dc_scoreboard #(
     observe_events();
 
     // End the hart's marks after this cycle's lookups, the marks set in this cycle included
-    if (flush_valid_i && !ra_active_i[flush_hart_i]) det_lines[flush_hart_i].delete();
+    if (flush_valid_i && !ra_active_i[flush_hart_i]) begin
+      det_lines[flush_hart_i].delete();
+      for (int i = det_cand.size() - 1; i >= 0; i--) if (det_cand[i].hart == flush_hart_i) det_cand.delete(i);
+    end
+    while (det_cand.size() != 0 && det_cand[0].da + 4000 < cyc) void'(det_cand.pop_front());
     if (done_i && !end_checked) end_check();
   endtask
 
   // Reads, fills, write-backs and back-invalidates between jc_dc and jc_biu
   task automatic observe_bus();
+    // The allocation bits name the MSHRs allocated in the cycle before
+    for (int m = 0; m < 16; m++) if (mshr_alloc_i[m]) alloc_t[m] = cyc - 1;
+
     // Note the first cycle of each read request
     if (rd_valid_i && !(rd_valid_q && rd_mshr_q == rd_mshr_i)) begin
       rd_first_t[rd_mshr_i] = cyc;
@@ -722,7 +747,12 @@ module jc_dc_scoreboard #(
           if (rd_err[m]) begin
             // Stores merged into a failed fill are discarded
             fill_err_t[l] = cyc;
+            fill_err_alloc_t[l] = alloc_t[m];
+            fill_err_mshr[l] = m;
             forget_line(line, FAR);
+            foreach (det_cand[i])
+              if (det_cand[i].line == l && alloc_t[m] <= det_cand[i].da && det_cand[i].da <= cyc)
+                det_lines[det_cand[i].hart][l] = 1'b1;
             // Mark the line for the harts of its waiters, a load killed in this cycle included
             foreach (waiters[key])
               if (longint'(waiters[key].addr[39:6]) == l && (waiters[key].t_gone == FAR || waiters[key].t_gone + 1 >= cyc))
@@ -882,6 +912,13 @@ module jc_dc_scoreboard #(
                 waiters[key] = w;
                 // A MISS result after the entry belongs to a load that the entry detached
                 if (w.t_gone != FAR) det_lines[r.hart][longint'(r.addr[39:6])] = 1'b1;
+                // A load that joined in DA at or before the failed last beat of its MSHR was
+                // waiting at that beat, although its MISS result comes later
+                begin
+                  longint l = longint'(r.addr[39:6]);
+                  if (fill_err_t.exists(l) && fill_err_t[l] >= r.t0 + 1 && fill_err_mshr[l] == int'(res_mshr_i[4*p+:4]))
+                    det_lines[r.hart][l] = 1'b1;
+                end
               end
             end
             S_REPLAY: n_replay++;
@@ -953,6 +990,17 @@ module jc_dc_scoreboard #(
           if (s == 1 && stage[p][s].ra_hart) ra_touch_t[longint'(stage[p][s].addr[39:6])] = cyc;
           // Only the DA cycle decides whether an error mark ends the load ERR
           if (s == 1 && (ra_active_i[stage[p][s].hart] || ra_enter_i[stage[p][s].hart])) stage[p][s].ra_da = 1'b1;
+          // An entry in LW detaches a load that missed in DA as a demand load
+          if (s == 2 && ra_enter_i[stage[p][s].hart] && !stage[p][s].killed && !stage[p][s].ra && !stage[p][s].ra_da &&
+              !stage[p][s].fwd_stall && !stage[p][s].lw_ok) begin
+            det_cand_t c;
+            c.hart = stage[p][s].hart;
+            c.line = longint'(stage[p][s].addr[39:6]);
+            c.da = stage[p][s].t0 + 1;
+            if (fill_err_t.exists(c.line) && fill_err_t[c.line] >= c.da && fill_err_alloc_t[c.line] <= c.da)
+              det_lines[c.hart][c.line] = 1'b1;
+            else det_cand.push_back(c);
+          end
           stage[p][s].mask = resolve(stage[p][s].mask);
         end
     end
