@@ -437,14 +437,24 @@ Mutants
 Weaknesses found
 ================
 
-* A probe of make test-jc_dc fed hart 0's competing loads of the share cases from a forked
-  process, which the simulator orders differently from Verilator against the bench's
-  drivers, so the simulator drew another random stream for the second random phase. In that
-  run (smt2 instance, seed 31, both harts awake throughout the phase) the scoreboard
-  reported a load result ERR with no failed fill that a load of its hart waited on, at
-  cycles 32,875 (pipe 0, address 0x008102d25c, hart 1) and 34,087 (pipe 1, address
-  0x008102225c, hart 0). Whether jc_dc or the scoreboard is at fault was not investigated.
-  The bench as committed offers those loads from its drivers and passes on both simulators.
+* The jc_dc scoreboard (make test-jc_dc) accepts a load ERR when its hart has been marked
+  for the line since its last flush outside runahead and some read of the line has failed.
+  It marks the hart for a load that waited at a failed last beat or later, also one that
+  joined the MSHR in DA up to that beat, and for a load that a runahead entry detached
+  while it waited, also in LW, where it ends INV. For a load detached after its MISS result
+  it does not tie the failed read to the MSHR that the load waited on, and it counts a load
+  killed in the cycle before the last beat as waiting, so there it is weaker than the
+  interface (Bus errors). It never requires ERR of a marked hart's load. jc_dc does not
+  mark the hart of a load that joins the MSHR in DA in the cycle of the failed last beat
+  and is killed by a mispredict in LW, which the interface's rule of a load waiting at the
+  last beat or later would ask for, so a later load of the hart reads the line again.
+  Found by reading the RTL, not seen in a run.
+* The write-back buffer case of make test-jc_dc (eight dirty lines of one set evicted
+  while B responses are slow) needs the state that the first random phase leaves. In a copy
+  of the smt2 bench run on Verilator with other seeds of the bench's random stream, 5 of 180
+  runs (seeds 156, 157, 161, 164 and 181, with 10 or 25 in 100 random addresses on lines
+  whose reads fail) saw at most 7 write-backs waiting for B. The cause was not
+  investigated. The fixed seeds of make test-jc_dc reach 8.
 * That st1 is unchanged cycle for cycle by the per-hart drain queues and the MSHR share
   was checked on the st1 instances of the jc_dc and jc_ra unit benches and on the end cycle,
   instruction count and counters of the 34 runs of make test-core (verification plan, jc_dc

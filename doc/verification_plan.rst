@@ -1630,6 +1630,18 @@ whose hart has ``ra_active_i`` or ``ra_enter_i`` set in its TG or DA cycle, or a
 ``ptw_req_ra_i``. A read requested three or more cycles after a demand load joined its MSHR,
 with no fill of the MSHR between them, must have the flag low.
 
+A load ERR must follow a failed fill of its line that marked the load's hart (interface,
+Bus errors) since the hart's last flush outside runahead. The scoreboard marks the hart for
+every load that waited on the fill at its last beat or later. Such a load can have joined
+the MSHR in DA up to the last beat and give its MISS result after it, or a runahead entry
+can have detached it in LW, where it ends INV, if the failed MSHR was allocated by its DA
+cycle. After the second random phase the error mark cases load a line whose reads fail,
+with reads of 60 cycles. A load of the last hart that the entry detaches in LW must end
+INV, its hart's load after the exit must end ERR, and after a flush of the hart outside
+runahead a load must be served the fault by a new read. Then, in 21 rounds that each begin
+with a flush of both harts, hart 0 misses on the line and eight loads of the last hart
+follow from offsets around the failed last beat, and at least one of them must end ERR.
+
 In smt2 the stores of each hart must complete in the order in which that hart handed them
 over, and the scoreboard counts the stores that completed before an older store of the
 other hart. The directed cases of the MSHR share use line reads of 300 cycles.

@@ -260,6 +260,11 @@ bit guard_seen = 1'b0;
 int held0_peak = 0;
 bit compete = 1'b0;
 int compete_next = 0;
+// Scripted runahead entry in the LW cycle of a directed load, and a scripted flush
+bit enter_lw = 1'b0;
+bit enter_lw_hart = 1'b0;
+bit dir_flush = 1'b0;
+bit dir_flush_hart = 1'b0;
 int unsigned wb_peak = 0;
 int wb_out = 0;
 int fill_reads[longint];
@@ -423,7 +428,7 @@ task automatic step();
       end
     if (fl_valid && fl_ready && waiting.exists(int'(fl_lq))) begin
       int q = int'(fl_lq);
-      lq_status[q] = fl_err ? 3'd7 : ST_HIT;
+      lq_status[q] = fl_err ? ST_FAULT : ST_HIT;
       lq_served[q] = 1'b1;
       lq_data[q] = fl_data;
       lq_final[q] = 1'b1;
@@ -597,6 +602,19 @@ task automatic drive();
       flush_now = 1'b1;
       flush_h = h;
     end
+  if (!flush_now && dir_flush) begin
+    flush_now = 1'b1;
+    flush_h = dir_flush_hart;
+    dir_flush = 1'b0;
+  end
+  if (enter_lw && !ra_on[enter_lw_hart] && !(flush_now && flush_h == enter_lw_hart))
+    for (int p = 0; p < 2; p++)
+      if (enter_lw && lw[p].valid && lw[p].dir && lw[p].hart == enter_lw_hart) begin
+        ra_on[enter_lw_hart] = 1'b1;
+        ra_until[enter_lw_hart] = cyc + 40;
+        enter_now[enter_lw_hart] = 1'b1;
+        enter_lw = 1'b0;
+      end
   if (!flush_now && rand_on && chance(p_flush)) begin
     flush_now = 1'b1;
     flush_h = NUM_HARTS == 2 ? rng.chance(50) : 1'b0;
@@ -1888,6 +1906,85 @@ task automatic bi_rsp_hold_set(bit v);
   bi_rsp_hold = v;
 endtask
 
+// Flush of one hart outside runahead, which ends its error marks
+task automatic do_flush(bit hart);
+  dir_flush_hart = hart;
+  dir_flush = 1'b1;
+  while (dir_flush) tick(1);
+  tick(2);
+endtask
+
+// Error marks of a failed demand fill, with the unit otherwise idle. A load that the entry
+// detaches in LW and a load that joins the MSHR in the cycle of the failed last beat end
+// without a fill response of their own before the hart's later loads look the line up.
+task automatic err_mark_cases();
+  bit h = NUM_HARTS == 2 ? 1'b1 : 1'b0;
+  logic [39:0] a = {err_pool[2], 6'h18};
+  int d;
+  int n_late = 0;
+  longint unsigned t0;
+  set_latency(60, 60);
+  do_flush(0);
+  do_flush(h);
+
+  // Detached in LW: the load ends INV, and the hart's loads after the exit take ERR
+  enter_lw_hart = h;
+  enter_lw = 1'b1;
+  load_once(h, a, 2'd3, dst, dv);
+  expect_true(dst == ST_INV, $sformatf("err_mark detached: load detached in LW ended with status %0d", dst));
+  wait_quiet("err_mark detached");
+  load_once(h, a, 2'd3, dst, dv);
+  expect_true(dst == ST_ERR, $sformatf("err_mark detached: load after the exit ended with status %0d", dst));
+
+  // A flush outside runahead ends the mark, so the next load reads the line again
+  do_flush(h);
+  load_once(h, a, 2'd3, dst, dv);
+  expect_true(dst == ST_FAULT, $sformatf("err_mark flushed: load after the flush ended with status %0d", dst));
+  wait_quiet("err_mark flushed");
+  do_flush(h);
+  wait_quiet("err_mark flushed");
+
+  // Time from a directed load to the last beat of its failed fill
+  t0 = cyc;
+  load_once(0, a, 2'd3, dst, dv);
+  d = int'(last_fill_t[longint'(a[39:6])] - t0);
+  wait_quiet("err_mark timing");
+
+  // Joined at the last beat: hart 0 misses, then eight loads of hart h follow from a range of
+  // offsets around the last beat; each round starts with a flush of both harts
+  for (int o = d - 8; o <= d + 12; o++) begin
+    ld_req_t r;
+    do_flush(0);
+    do_flush(h);
+    r.hart = 0;
+    r.addr = a;
+    r.size = 2'd3;
+    r.id = 0;
+    dir_ld_q.push_back(r);
+    tick(o);
+    for (int i = 0; i < 8; i++) begin
+      r.hart = h;
+      r.addr = {a[39:6], 6'(8 * i)};
+      r.id = dir_next++;
+      dir_ld_q.push_back(r);
+    end
+    for (int i = 0; i < 8; i++) begin
+      int q;
+      while (!dir_lq.exists(dir_next - 8 + i)) tick(1);
+      q = dir_lq[dir_next - 8 + i];
+      dir_lq.delete(dir_next - 8 + i);
+      while (!lq_final[q]) tick(1);
+      if (lq_status[q] == ST_ERR) n_late++;
+    end
+    wait_quiet("err_mark last beat");
+  end
+  expect_true(n_late > 0, "err_mark last beat: no load of the hart took ERR from the mark of a load that joined late");
+  do_flush(0);
+  do_flush(h);
+  set_latency(4, 40);
+  wait_quiet("err_mark");
+endtask
+
 // Runahead of one hart driven by the script: entry pulse, then exit with a flush
 task automatic force_ra(bit h, bit on);
   if (on) begin
@@ -1988,6 +2085,8 @@ initial begin
   tick(RAND_CYCLES / 2);
   rand_on = 1'b0;
   wait_quiet("second random phase");
+  err_mark_cases();
+  report("error marks");
   do_clean();
   wait_quiet("end");
   report("end");

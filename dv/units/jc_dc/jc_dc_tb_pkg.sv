@@ -8,6 +8,9 @@ package jc_dc_tb_pkg;
   localparam logic [2:0] ST_REPLAY = 3'd2;
   localparam logic [2:0] ST_INV = 3'd3;
   localparam logic [2:0] ST_POISON = 3'd4;
+  localparam logic [2:0] ST_ERR = 3'd5;
+  // Not a unit code: the bench's record of a fill response with the error
+  localparam logic [2:0] ST_FAULT = 3'd7;
 
   // Locked access kinds
   localparam logic [1:0] LK_LR = 2'd0;
