@@ -51,11 +51,13 @@ module jc_open_read_tracker (
   // An AR offered and not taken before this edge
   bit ar_waiting;
 
-  // Events of the last update: an AR offered for its first cycle, an AR handshake, a last beat
+  // Events of the last update: an AR offered for its first cycle, an AR handshake with the
+  // reads of its ID open before it, a last beat
   bit offered;
   read_t offered_read;
   bit accepted;
   read_t accepted_read;
+  int unsigned accepted_ahead;
   bit retired;
   read_t retired_read;
 
@@ -75,6 +77,7 @@ module jc_open_read_tracker (
     ar_waiting = 1'b0;
     offered = 1'b0;
     accepted = 1'b0;
+    accepted_ahead = 0;
     retired = 1'b0;
   endfunction
 
@@ -94,6 +97,7 @@ module jc_open_read_tracker (
     if (axi_arvalid_i && axi_arready_i) begin
       accepted = 1'b1;
       accepted_read = ar_read();
+      accepted_ahead = open[axi_arid_i].size();
       open[axi_arid_i].push_back(accepted_read);
       on_line[accepted_read.kind][line_of(accepted_read.addr)]++;
     end
@@ -123,6 +127,22 @@ module jc_open_read_tracker (
     foreach (open[id][i])
     if (open[id][i].kind == kind && line_of(open[id][i].addr) >= lo && line_of(open[id][i].addr) < hi) count++;
     return count;
+  endfunction
+
+  // Open reads of one kind, by ID and in issue order within an ID
+  function automatic void open_of_kind(read_kind_e kind, ref read_t reads[$]);
+    reads.delete();
+    for (int id = 0; id < IDS; id++)
+    foreach (open[id][i])
+    if (open[id][i].kind == kind) reads.push_back(open[id][i]);
+  endfunction
+
+  // The oldest open read of an ID
+  function automatic bit oldest_of_id(logic [3:0] id, output read_t oldest);
+    oldest = '0;
+    if (open[id].size() == 0) return 1'b0;
+    oldest = open[id][0];
+    return 1'b1;
   endfunction
 
   // The open read of one kind on a line whose AR handshake came last
