@@ -1,5 +1,7 @@
 // Cover points of one hart's misses beside a sleeping hart
 
+`include "jc_axi_read_ports.svh"
+
 // Bound to the ports of jc_core. It sees the data reads open at the AXI read ports and each
 // hart's trace slots and committed stores, and nothing inside the core. A hart is taken as
 // asleep while its last trace slot is a WFI. A committed store of that hart that still waits
@@ -13,16 +15,7 @@ module jc_mlp_cover_checker #(
     input logic rst_ni,
 
     // AXI reads at the ports
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
 
     // Commit trace
     input logic [SLOTS-1:0] trc_valid_i,
@@ -33,15 +26,14 @@ module jc_mlp_cover_checker #(
     input logic [SLOTS*64-1:0] trc_st_addr_i
 );
 
-  localparam int LINE_LSB = 6;
+  import jc_open_read_pkg::*;
+
   localparam int MSHRS = 16;
   localparam logic [31:0] WFI = 32'h1050_0073;
 
-  // Reads open at the ports per ID, in issue order: data or not, line and AR handshake cycle
+  // Reads open at the ports
   longint unsigned cycle;
-  bit read_data[16][$];
-  longint unsigned read_line[16][$];
-  longint unsigned read_start[16][$];
+  jc_open_read_tracker u_reads (.*);
 
   // Each hart's last trace slot and the lines of its committed stores
   longint unsigned last_slot[2];
@@ -54,11 +46,7 @@ module jc_mlp_cover_checker #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int id = 0; id < 16; id++) begin
-        read_data[id].delete();
-        read_line[id].delete();
-        read_start[id].delete();
-      end
+      u_reads.clear();
       for (int h = 0; h < 2; h++) begin
         last_slot[h] = 0;
         slot_seen[h] = 1'b0;
@@ -71,6 +59,7 @@ module jc_mlp_cover_checker #(
       bit slot_now[2];
       int open_data;
       longint unsigned oldest;
+      read_t data_reads[$];
       cycle++;
 
       // Find the hart slots of this cycle
@@ -82,18 +71,17 @@ module jc_mlp_cover_checker #(
       // Judge this cycle against the reads open before its edge
       cov_all_one_hart = 1'b0;
       if (NUM_HARTS == 2) begin
+        u_reads.open_of_kind(READ_DATA, data_reads);
         for (int h = 0; h < 2; h++) begin
           bit other_line;
           open_data = 0;
           oldest = cycle;
           other_line = 1'b0;
-          for (int id = 0; id < 16; id++)
-            foreach (read_data[id][i])
-              if (read_data[id][i]) begin
-                open_data++;
-                if (read_start[id][i] < oldest) oldest = read_start[id][i];
-                if (stored[h].exists(read_line[id][i])) other_line = 1'b1;
-              end
+          foreach (data_reads[i]) begin
+            open_data++;
+            if (data_reads[i].issued < oldest) oldest = data_reads[i].issued;
+            if (stored[h].exists(longint'(line_of(data_reads[i].addr)))) other_line = 1'b1;
+          end
           if (open_data == MSHRS && slot_seen[h] && last_wfi[h] && !slot_now[h] && last_slot[h] < oldest &&
               !other_line) begin
             cov_all_one_hart = 1'b1;
@@ -105,17 +93,8 @@ module jc_mlp_cover_checker #(
         end
       end
 
-      // Take the handshakes of this edge
-      if (axi_arvalid_i && axi_arready_i) begin
-        read_data[axi_arid_i].push_back(axi_arcache_i == 4'b1111 && !axi_arprot_i[2]);
-        read_line[axi_arid_i].push_back(longint'(axi_araddr_i >> LINE_LSB));
-        read_start[axi_arid_i].push_back(cycle);
-      end
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && read_data[axi_rid_i].size() != 0) begin
-        void'(read_data[axi_rid_i].pop_front());
-        void'(read_line[axi_rid_i].pop_front());
-        void'(read_start[axi_rid_i].pop_front());
-      end
+      // Track the reads at the ports
+      u_reads.update();
 
       // Take the trace slots of this cycle
       for (int s = 0; s < SLOTS; s++)
