@@ -1,5 +1,7 @@
 // MSHR share of a hart in WFI
 
+`include "jc_axi_read_ports.svh"
+
 // Bound inside jc_core on its AXI read ports, its commit trace and the drain offer of jc_lsu.
 // A test names the hart that sleeps (+wake_hart), the region that only the other hart's misses
 // read (+wake_flood_lo, +wake_flood_hi) and the sleeping hart's own store lines (+wake_lo,
@@ -14,16 +16,7 @@ module jc_wake_share_checker #(
     input logic rst_ni,
 
     // AXI reads at the ports
-    input logic axi_arvalid_i,
-    input logic axi_arready_i,
-    input logic [3:0] axi_arid_i,
-    input logic [39:0] axi_araddr_i,
-    input logic [3:0] axi_arcache_i,
-    input logic [2:0] axi_arprot_i,
-    input logic axi_rvalid_i,
-    input logic axi_rready_i,
-    input logic axi_rlast_i,
-    input logic [3:0] axi_rid_i,
+    `JC_AXI_READ_INPUTS,
 
     // Commit trace
     input logic [SLOTS-1:0] trc_valid_i,
@@ -39,7 +32,8 @@ module jc_wake_share_checker #(
     input logic dr_hart_i
 );
 
-  localparam int LINE_LSB = 6;
+  import jc_open_read_pkg::*;
+
   localparam int MSHRS = 16;
   localparam int SHARE = 2;
   localparam logic [31:0] WFI = 32'h10500073;
@@ -113,20 +107,18 @@ module jc_wake_share_checker #(
     return line >= own_lo && line < own_hi;
   endfunction
 
-  wire ar_fire = axi_arvalid_i && axi_arready_i;
-  wire data_read = axi_arcache_i == 4'b1111 && !axi_arprot_i[2];
+  function automatic bit is_flood(read_t read);
+    return read.kind == READ_DATA && in_flood(line_of(read.addr));
+  endfunction
 
-  // Open reads by ID, in issue order
-  typedef struct {
-    longint unsigned serial;
-    logic [LINE_W-1:0] line;
-    bit data;
-    bit flood;
-    bit own;
-    bit behind;
-  } read_t;
-  read_t open_reads[16][$];
-  longint unsigned serial;
+  function automatic bit is_own(read_t read);
+    return read.kind == READ_DATA && in_own(line_of(read.addr));
+  endfunction
+
+  // Reads open at the ports, and the sleeping hart's reads among them that wait behind an
+  // older read of their ARID, by the cycle of their AR handshake
+  jc_open_read_tracker u_reads (.*);
+  bit behind[longint unsigned];
   int unsigned open_flood;
   int unsigned open_data;
   int unsigned own_behind;
@@ -138,10 +130,11 @@ module jc_wake_share_checker #(
   int unsigned max_flood_asleep;
   int unsigned max_flood_awake;
 
-  // The wait of the end PC after a wake: reads open at the wake and the first of them to end
+  // The wait of the end PC after a wake: the reads open at the wake, whose AR handshakes came up
+  // to the tracker cycle wake_upto, and the first of them to end
   bit end_pending;
   longint unsigned wake_at;
-  longint unsigned wake_serial;
+  longint unsigned wake_upto;
   int unsigned wake_open;
   longint unsigned wake_first_end;
   bit wake_first_seen;
@@ -157,7 +150,7 @@ module jc_wake_share_checker #(
   store_t stores[$];
   bit store_started;
   longint unsigned store_start;
-  longint unsigned store_serial;
+  longint unsigned store_upto;
   int unsigned store_open;
   longint unsigned store_first_end;
   bit store_first_seen;
@@ -186,7 +179,7 @@ module jc_wake_share_checker #(
     if (store_started || stores.size() == 0) return;
     store_started = 1'b1;
     store_start = cycle;
-    store_serial = serial;
+    store_upto = u_reads.cycle;
     store_open = open_data;
     store_first_seen = open_data == 0;
     store_first_end = cycle;
@@ -195,8 +188,8 @@ module jc_wake_share_checker #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int id = 0; id < 16; id++) open_reads[id].delete();
-      serial = 0;
+      u_reads.clear();
+      behind.delete();
       open_flood = 0;
       open_data = 0;
       own_behind = 0;
@@ -207,7 +200,7 @@ module jc_wake_share_checker #(
       max_flood_awake = 0;
       end_pending = 1'b0;
       wake_at = 0;
-      wake_serial = 0;
+      wake_upto = 0;
       wake_open = 0;
       wake_first_end = 0;
       wake_first_seen = 1'b0;
@@ -217,7 +210,7 @@ module jc_wake_share_checker #(
       stores.delete();
       store_started = 1'b0;
       store_start = 0;
-      store_serial = 0;
+      store_upto = 0;
       store_open = 0;
       store_first_end = 0;
       store_first_seen = 1'b0;
@@ -269,7 +262,7 @@ module jc_wake_share_checker #(
           if (end_pc_set) begin
             end_pending = 1'b1;
             wake_at = cycle;
-            wake_serial = serial;
+            wake_upto = u_reads.cycle;
             wake_open = open_data;
             wake_first_seen = open_data == 0;
             wake_first_end = cycle;
@@ -310,46 +303,48 @@ module jc_wake_share_checker #(
         end
       end
 
+      // Track the reads at the ports
+      u_reads.update();
+
       // Reads accepted in this cycle
-      if (ar_fire) begin
+      if (u_reads.accepted) begin
         read_t entry;
-        entry.serial = ++serial;
-        entry.line = axi_araddr_i[39:LINE_LSB];
-        entry.data = data_read;
-        entry.flood = data_read && in_flood(entry.line);
-        entry.own = data_read && in_own(entry.line);
-        entry.behind = entry.own && open_reads[axi_arid_i].size() != 0;
-        if (entry.behind) begin
+        logic [LINE_W-1:0] line;
+        bit own;
+        entry = u_reads.accepted_read;
+        line = line_of(entry.addr);
+        own = is_own(entry);
+        if (own && u_reads.accepted_ahead != 0) begin
+          behind[entry.issued] = 1'b1;
           own_behind++;
           $display("jc_wake_share_checker: read of line %h of hart %0d waits behind %0d older reads of ARID %0d",
-                   entry.line, sleeper, open_reads[axi_arid_i].size(), axi_arid_i);
+                   line, sleeper, u_reads.accepted_ahead, entry.id);
         end
-        open_reads[axi_arid_i].push_back(entry);
-        if (entry.data) open_data++;
-        if (entry.flood) begin
+        if (entry.kind == READ_DATA) open_data++;
+        if (is_flood(entry)) begin
           open_flood++;
           if (asleep && open_flood > max_flood_asleep) max_flood_asleep = open_flood;
           if (!asleep && open_flood > max_flood_awake) max_flood_awake = open_flood;
           if (!asleep && open_flood > MSHRS - SHARE)
             fail($sformatf("hart %0d is awake and the other hart has %0d line reads open", sleeper, open_flood));
         end
-        if (entry.own) begin
-          own_read_seen[entry.line] = 1'b1;
+        if (own) begin
+          own_read_seen[line] = 1'b1;
           cov_sleep_read_most = asleep && open_flood >= MSHRS - SHARE;
           if (first_own_pending) begin
             first_own_pending = 1'b0;
             cov_first_waited = end_pc_set && wake_first_seen && wake_open != 0;
           end
-          if (store_started && entry.line == stores[0].line) begin
+          if (store_started && line == stores[0].line) begin
             longint unsigned wait_cycles;
             wait_cycles = cycle - store_start;
             if (wait_cycles > longest_store_wait) longest_store_wait = wait_cycles;
             $display("jc_wake_share_checker: store of hart %0d to line %h, committed at cycle %0d, read at %0d, %0d after it became the oldest with %0d reads open%s",
-                     sleeper, entry.line, stores[0].commit, cycle, wait_cycles, store_open,
+                     sleeper, line, stores[0].commit, cycle, wait_cycles, store_open,
                      store_first_seen ? $sformatf(", the first ended at %0d", store_first_end) : "");
             if (store_first_seen && own_behind == 0 && cycle > store_deadline())
               fail($sformatf("store of hart %0d to line %h read at cycle %0d, after the bound %0d", sleeper,
-                             entry.line, cycle, store_deadline()));
+                             line, cycle, store_deadline()));
             stores_judged++;
             last_store_read = cycle;
             void'(stores.pop_front());
@@ -360,22 +355,23 @@ module jc_wake_share_checker #(
       end
 
       // Last beats of this cycle
-      if (axi_rvalid_i && axi_rready_i && axi_rlast_i && open_reads[axi_rid_i].size() != 0) begin
+      if (u_reads.retired) begin
         read_t done;
-        done = open_reads[axi_rid_i].pop_front();
-        if (done.data && open_data > 0) open_data--;
-        if (done.flood && open_flood > 0) open_flood--;
-        if (end_pending && !wake_first_seen && done.data && done.serial <= wake_serial) begin
+        read_t next;
+        done = u_reads.retired_read;
+        if (done.kind == READ_DATA && open_data > 0) open_data--;
+        if (is_flood(done) && open_flood > 0) open_flood--;
+        if (end_pending && !wake_first_seen && done.kind == READ_DATA && done.issued <= wake_upto) begin
           wake_first_seen = 1'b1;
           wake_first_end = cycle;
         end
-        if (store_started && !store_first_seen && done.data && done.serial <= store_serial) begin
+        if (store_started && !store_first_seen && done.kind == READ_DATA && done.issued <= store_upto) begin
           store_first_seen = 1'b1;
           store_first_end = cycle;
         end
         // A read that waited behind this one may be late by as much, as AXI allows
-        if (open_reads[axi_rid_i].size() != 0 && open_reads[axi_rid_i][0].behind) begin
-          open_reads[axi_rid_i][0].behind = 1'b0;
+        if (u_reads.oldest_of_id(done.id, next) && behind.exists(next.issued)) begin
+          behind.delete(next.issued);
           if (own_behind > 0) own_behind--;
           wake_behind_end = cycle;
           store_behind_end = cycle;
