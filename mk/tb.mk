@@ -32,8 +32,9 @@ TB_TOP := dv/sva/jc_trace_checker.sv dv/sva/jc_core_bind.sv dv/tb/jc_fence_check
 # Monitors bound inside jc_core, which the self-test leaves out
 TB_CORE_MONITORS := dv/tb/jc_slot_monitor.sv dv/tb/jc_mmu_monitor.sv
 
-# The open-read tracker of the AXI read ports, which the memory, drain, back-invalidate wait
-# and runahead stop checkers instantiate. It comes before them, for its package.
+# The open-read tracker of the AXI read ports, which the memory, drain, back-invalidate wait,
+# runahead stop, sleeping-hart cover and wake share checkers instantiate. It comes before
+# them, for its package.
 TB_CORE_TRACKERS := dv/sva/jc_open_read_tracker.sv
 
 TB_SELFTEST := dv/tb/tests/jc_selftest_master.sv dv/tb/tests/jc_selftest_apb_slave.sv \
