@@ -116,7 +116,8 @@ module jc_wake_share_checker #(
   endfunction
 
   // Reads open at the ports, and the sleeping hart's reads among them that wait behind an
-  // older read of their ARID, by the cycle of their AR handshake
+  // older read of their ARID, by the cycle of their AR handshake. The tracker is updated only
+  // while the checker is armed, as nothing reads it otherwise.
   jc_open_read_tracker u_reads (.*);
   bit behind[longint unsigned];
   int unsigned open_flood;
