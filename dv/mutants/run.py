@@ -54,9 +54,10 @@ def prove_equivalent(tree, path, unit, timeout, ident):
             text = proof.read_text().replace("{gold}", str(Path.cwd().resolve())).replace("{gate}", str(tree.resolve()))
             (tree / f"own_{proof.stem}.eqy").write_text(text)
             print(f"mutants: {ident} proof {proof.name}", flush=True)
-            if not run_eqy(tree, f"own_{proof.stem}", timeout):
-                return False
-        return True
+        # The proofs run side by side, so that the row ends with its longest proof, not their sum
+        with ThreadPoolExecutor(max_workers=len(own)) as pool:
+            passed = list(pool.map(lambda proof: run_eqy(tree, f"own_{proof.stem}", timeout), own))
+        return all(passed)
 
     flist = Path("rtl", unit, f"{unit}.f")
     if not flist.exists():
