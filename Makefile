@@ -90,3 +90,21 @@ test-full:
 	@status=0; $(MAKE) --no-print-directory test $(FULL_LISTS) || status=1; \
 	  for target in $(FULL_TARGETS); do $(MAKE) --no-print-directory $$target || status=1; done; \
 	  exit $$status
+
+# make ci is what bash .ci/run makes: make test, formal, lint, elab and mutants in one make -j
+# call. make starts targets in the order in which it meets them and finds a free job, so the
+# order below decides when each starts. While the two top-level models build, the unit tests and
+# the reference model's tests fill the cores. Once both models are built, the top-level runs of
+# CI_FIRST start, the longest first, then make mutants, whose proofs take long, and make
+# formal, then the other top-level runs, longest first, and lint and elaboration. Under make
+# ci alone, mutants, the proofs, lint and elaboration wait for the models.
+CI_FIRST ?= core-directed-runs core-fp-st1 core-runs core-smt2-runs
+CI_NEXT ?= ra-runs fence-iso-runs bi-progress-smt2-runs bi-progress-runs faults-smt2-runs mem-runs ra-smt2-runs \
+  bus-errs-smt2-runs bus-errs-runs faults-runs test-inject test-smt-litmus test-smt-isolation
+.PHONY: ci
+ci: $(CI_FIRST) mutants formal $(CI_NEXT) test lint elab
+	@echo "ci: make test, formal, lint, elab and mutants passed"
+
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+mutants $(FORMAL) $(addprefix lint-,$(UNITS)) $(addprefix elab-,$(UNITS)): | core-model core-model-smt2
+endif
