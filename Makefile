@@ -97,7 +97,8 @@ test-full:
 # the reference model's tests fill the cores. Once both models are built, the top-level runs of
 # CI_FIRST start, the longest first, then make mutants, whose proofs take long, and make
 # formal, then the other top-level runs, longest first, and lint and elaboration. Under make
-# ci alone, mutants, the proofs, lint and elaboration wait for the models.
+# ci alone, every top-level run, the mutants, the proofs, lint and elaboration wait for both
+# models, so that a run of the model built first cannot take a job ahead of that order.
 CI_FIRST ?= core-directed-runs core-fp-st1 core-runs core-smt2-runs
 CI_NEXT ?= ra-runs fence-iso-runs bi-progress-smt2-runs bi-progress-runs faults-smt2-runs mem-runs ra-smt2-runs \
   bus-errs-smt2-runs bus-errs-runs faults-runs test-inject test-smt-litmus test-smt-isolation
@@ -106,5 +107,6 @@ ci: $(CI_FIRST) mutants formal $(CI_NEXT) test lint elab
 	@echo "ci: make test, formal, lint, elab and mutants passed"
 
 ifneq ($(filter ci,$(MAKECMDGOALS)),)
-mutants $(FORMAL) $(addprefix lint-,$(UNITS)) $(addprefix elab-,$(UNITS)): | core-model core-model-smt2
+$(sort $(CI_FIRST) $(CI_NEXT) $(COVERAGE_RUNS) core-fp-st1 core-fp-smt2) mutants $(FORMAL) $(addprefix lint-,$(UNITS)) \
+  $(addprefix elab-,$(UNITS)): | core-model core-model-smt2
 endif
