@@ -120,13 +120,11 @@ Targets not met
        RTL.
      - make smt-share
    * - bash .ci/run within the 120-minute CI limit on a 2-core machine
-     - Not measured. On this 8-core machine a clean clone with an empty HOME took 41 minutes
-       27 seconds for this tree, with the tail of a stopped earlier run on the machine for an
-       unknown part of it, against the aim of about 30 minutes. CPU time was not measured.
-       The tree before the per-hart drain queues took 24 minutes 42 seconds and 165
-       CPU-minutes, about 83 minutes spread perfectly over two cores, and this tree adds
-       top-level runs, so a 2-core machine may have little or no margin. A 2-core run (see `CI time`_) was stopped
-       unfinished on a loaded machine.
+     - Not measured on two cores. On this 8-core machine, shared with other jobs (a median load
+       average of 20), bash .ci/run's make commands took 31 minutes 6 seconds and 147.2
+       CPU-minutes with make ci (153.4 CPU-minutes before it), so a 2-core machine needs at
+       least 74 minutes if both cores are kept busy all the time; the margin to 120 minutes
+       has not been measured. See `CI time`_.
      - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the
@@ -302,23 +300,29 @@ straight to an output starts 420 ps below zero, because it crosses two routes be
 CI time
 -------
 
-bash .ci/run now spends its time as follows.
+bash .ci/run spends its time as follows.
 
 * make test runs the FP kernels once, in test-core-fp. test-core's second run of them is
   left to make test-full.
 * The st1 and smt2 models wait on the reference model library's file rather than on a
-  phony check, so that make -j starts them first. Before, make -j put them behind every
-  unit test, and the top-level runs with them.
-* lint and elab have one target a unit. They, make formal and make mutants run in the same
-  make -j call as make test, and make coverage then merges the data of make test without
-  running it again.
+  phony check, so that make -j starts them first.
+* bash .ci/run makes make ci, which is make test, formal, lint, elab and mutants in one make
+  -j call, and then make coverage, which merges the data of make test without running it
+  again. make starts targets in the order in which it meets them, and while a target waits
+  for a job it goes on through the rest of its goals before it comes back, so the order of
+  make ci's prerequisites decides when each target starts. The unit tests and the reference
+  model's tests run while the two top-level models build. Under make ci every top-level run,
+  make mutants, the proofs, lint and elaboration wait for both models; then the runs of
+  CI_FIRST (test-core-directed, the st1 part of test-core-fp, test-core, test-core-smt2)
+  start, then make mutants and make formal, then the runs of CI_NEXT, the longest first, the
+  rest of make test, lint and elaboration (one target a unit each).
 * Verilator compiles through ccache where it is installed, so that its runtime library is
   compiled once for all builds with the same options. A jc_bp harness build took 65
   CPU-seconds with an empty cache and 42 for a mutated copy whose runtime library came
   from the cache. Other files of a mutated model differ and are compiled again.
 * Each mutant row's test runs with one make job, so that its first failing part ends it,
-  and the rows run side by side, the longest first. M29 and M30 each ended after about six
-  minutes, where their earlier runs timed out.
+  and the rows run side by side, the longest first. A row's own proofs (M19's two) run side
+  by side.
 
 bash .ci/run keeps its disk footprint small. It runs its targets with SLIM=1, so that a
 Verilator build keeps only its executable once it is linked (its object files and its two
@@ -358,48 +362,140 @@ took 24 minutes 55 seconds before these changes. SLIM=1 only removes files once 
 the capped cache served 156 of 1,088 compiles, against 168 uncapped. The coverage data of each
 run, under 1 MB, is kept for make coverage.
 
-The 2-core run was made on a clean clone of this branch at the commit before the models
-were made to start first, in a folder outside the worktrees, with an empty HOME, under
-``taskset -c 0,1`` (so nproc, make -j, TB_JOBS and MUTANT_JOBS were 2). Every make recipe
-line was timed through a wrapper shell given in MAKEFLAGS. The parts that ended before the
-run was stopped took these CPU times, and their wall times were two to four times longer
-because of the load.
+Timing was measured on a clean clone of the branch (git clone) in a folder outside the
+worktrees, with HOME and CCACHE_DIR empty folders of its own and CCACHE_MAXSIZE=512M, by
+running bash .ci/run's three make commands (make tb-need-dpi, the make -j8 call and make
+coverage) each under /usr/bin/time -v; its package step was not run, every tool being
+installed. Every make recipe line was timed through a wrapper shell given on the make command
+line (SHELL='WRAPPER T=$@', kept outside the tree), which logs the line's target, its wall
+time and the CPU time (user and system) of everything the line waited for, so that a target's
+CPU time includes its sub-makes, simulators and scripts. The machine was shared with other
+jobs throughout, with the load average given below (sampled every 30 s), so the wall times
+are those of a loaded machine. The CPU time is the figure that predicts a 2-core machine,
+where half of it is a lower bound; no 2-core run has been made.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part of bash .ci/run
+   * - bash .ci/run's make commands, this 8-core machine
+     - Wall time
      - CPU minutes
-   * - The smt2 model build (one Verilator run with coverage, -O1)
-     - 13.8
-   * - make test-jc_iq (two harness builds, two Verilator runs, two simulator runs)
+     - Load average on the 8 cores
+     - Result
+   * - make test formal lint elab mutants in one make -j8 call, the tree before make ci
+     - 63 minutes 47 seconds
+     - 153.4
+     - median 26 (2 to 37)
+     - Every target passed; 355 runs merged, lines 98.1%, branches 95.7%, 130 of 138
+       planned cover points hit
+   * - make ci
+     - 31 minutes 6 seconds
+     - 147.2
+     - median 20 (5 to 37)
+     - Every target passed, with the same 30 mutant verdicts; the same 355 runs merged, with
+       the same coverage report, cover point counts included
+
+In the first row make started test-core-directed, the longest top-level target, 23 minutes
+after its model was built, because it went through the mutants, the proofs, lint,
+elaboration and the other top-level runs first, and test-core-directed then ran alone for the
+last 7 minutes. Under make ci it started as both models were built, 11.4 minutes in, and
+still ended last, 19.3 minutes later. make mutants ended 10.6 minutes after its start, where
+M19's two proofs one after the other had made it 22.1 before. The CPU time changed little: the
+order moves the work, it does not remove it, and the two runs had different loads. The
+parts below are the sums of the wrapper's lines; make's own 0.6 CPU-minutes are in none.
+
+.. list-table:: CPU minutes by part of bash .ci/run's make commands
+   :header-rows: 1
+
+   * - Part
+     - Before make ci
+     - make ci
+   * - Top-level runs (make test's targets on the st1 and smt2 models)
+     - 75.6
+     - 71.9
+   * - make mutants (30 rows)
+     - 32.9
+     - 32.3
+   * - Unit tests with their harness builds, test-common and test-tb
+     - 18.3
+     - 18.4
+   * - The st1 and smt2 model builds (one Verilator run each, -O1, with coverage)
+     - 14.2
+     - 13.2
+   * - make formal
+     - 6.9
+     - 6.5
+   * - make lint and make elab
+     - 2.9
+     - 2.4
+   * - Programs, the reference model and its tests, make coverage
+     - 2.0
+     - 1.9
+
+.. list-table:: The ten targets that took the most CPU time, make ci
+   :header-rows: 1
+
+   * - Target
+     - CPU minutes
+     - Wall minutes
+     - Started, minutes into the make -j8 call
+   * - make mutants
+     - 32.3
      - 10.6
-   * - The other 13 unit tests, test-common and test-tb, with their builds
-     - 21
-   * - The reference model and its library
-     - 1.3
-   * - make formal (formal-jc_ren)
-     - 0.3
-   * - make elab and most of make lint
-     - 4.2
-   * - Eight mutant rows (M19 with its two proofs, M22 to M25, M28 to M30)
-     - 31
+     - 11.4
+   * - core-directed-runs (test-core-directed)
+     - 13.8
+     - 19.3
+     - 11.4
+   * - core-model-smt2 (the smt2 model)
+     - 6.7
+     - 11.4
+     - 0.0
+   * - core-model (the st1 model)
+     - 6.5
+     - 11.3
+     - 0.0
+   * - core-runs (test-core)
+     - 5.6
+     - 12.6
+     - 11.4
+   * - ra-runs (test-ra)
+     - 5.3
+     - 4.4
+     - 20.5
+   * - core-fp-st1 (test-core-fp on st1)
+     - 5.2
+     - 11.5
+     - 11.4
+   * - faults-smt2-runs (test-faults on smt2)
+     - 4.0
+     - 3.0
+     - 22.6
+   * - core-smt2-runs (test-core-smt2)
+     - 3.5
+     - 9.5
+     - 11.4
+   * - ra-smt2-runs (test-ra-smt2)
+     - 3.4
+     - 2.9
+     - 23.9
 
-The st1 model build started only after every unit test (the ordering fixed since) and had not
-ended after 26 minutes, so no top-level run, no reference model comparison and no coverage
-merge ran, and 22 mutant rows did not end. The mutant rows that ended agree with the
-verdicts below. From these parts and the previous landing's 141 CPU-minutes for make test,
-the whole of bash .ci/run is estimated at about 200 CPU-minutes, which is near the
-120-minute limit on two idle cores. That is an estimate, not a measurement.
+Three options were measured on the st1 model alone (its build, then 13 test-core runs) and
+not taken. Built at -O0 throughout, the model took 271 CPU-seconds to build against 414 at
+-O1, but its first nine test-core runs took 1,456 s of wall time against 284 s. Built at -O2
+(OPT_FAST and OPT_GLOBAL), it took 1,723 CPU-seconds to build and 196 CPU-seconds for the 13
+runs against 202. Switching line coverage off for the testbench's own files (a coverage_off
+rule for dv/ in a Verilator configuration file), which make coverage does not read, gave the
+same RTL line and branch counts and the same cover points over the 13 runs, and took 409
+CPU-seconds to build against 414 and 195 CPU-seconds for the runs against 202: about 3%,
+within what the load varies.
 
-make test-bus-errs came after that run. With both models built it took 5.6 CPU-minutes and
-3.6 minutes of wall time at three jobs on the shared 8-core machine.
-
-Each top-level model build is a single Verilator run at -O1, and the jc_iq harnesses and
-the mutants' rebuilds of them are the largest unit costs. A mutant rebuilds its whole unit
-harness, as the C++ of a mutated model differs in most files. Building the unchanged parts
-once would need Verilator's hierarchical blocks in each unit harness, which has not been
-tried.
+Each top-level model build is a single Verilator run at -O1 of 6.5 to 7.2 CPU-minutes, of
+which the conversion of the Verilog is one thread (174 s of the st1 build's 884 s
+on the loaded machine). The jc_iq harnesses (2.5 CPU-minutes each) and the mutants' rebuilds of
+them are the largest unit costs. A mutant rebuilds its whole unit harness, as the C++ of a
+mutated model differs in most files. Building the unchanged parts once would need Verilator's
+hierarchical blocks in each unit harness, which has not been tried.
 
 Mutants
 =======

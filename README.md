@@ -90,7 +90,7 @@ it stands.
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,445.6 ps), and jc_lsu (-173.4 ps) and jc_rob (-1.1 ps, its mcycle counter) also between registers at WC. jc_mmu (26 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route. Every unit was laid out from RTL the same as this tree's: jc_dc, jc_lsu, jc_ra 7854983; jc_fe, jc_rob, jc_mmu 07b2625; jc_ex, jc_fp, jc_bp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
-| bash .ci/run on this 8-core machine, clean clone, empty HOME | 41 minutes 27 seconds (CPU time not measured), with the tail of a stopped earlier run still on the machine for its first minutes | `bash .ci/run` |
+| bash .ci/run's make commands on this 8-core machine, clean clone, empty HOME and compiler cache | 31 minutes 6 seconds and 147.2 CPU-minutes (at least 74 minutes on two cores, not measured there), on the machine shared with other jobs at a median load average of 20; 63 minutes 47 seconds and 153.4 CPU-minutes before `make ci` | `bash .ci/run` (`make ci`, then `make coverage`) |
 | disk that bash .ci/run uses at its peak, on a clean clone | 2,418 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,000 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
@@ -131,9 +131,10 @@ make model       # Murphi protocol models (not in CI)
 (`syn/jc_unit.sdc`), because the whole core (about 1.3 million cells) is far past the 40,000
 cells that can be laid out whole. `doc/physical.rst` describes it.
 
-The test command is `bash .ci/run`, which installs what it uses and runs `make test`,
-`make formal`, `make lint`, `make elab` and `make mutants` in one parallel make, then
-`make coverage` over the data of `make test`. It runs them with `SLIM=1`, which removes what
+The test command is `bash .ci/run`, which installs what it uses and runs `make ci`, which is
+`make test`, `make formal`, `make lint`, `make elab` and `make mutants` in one parallel make,
+the longest top-level runs first once both top-level models are built, then `make coverage`
+over the data of `make test`. It runs them with `SLIM=1`, which removes what
 a target has used and no longer reads, such as the object files of a linked Verilator model
 and each mutant row's copy of the tree. The team's programs are built by
 `make test-refmodel` under `build/refmodel/cases`.
