@@ -105,11 +105,10 @@ Targets not met
        RTL.
      - make smt-share
    * - bash .ci/run within the 120-minute CI limit on a 2-core machine
-     - Not measured on two cores. On this 8-core machine, shared with other jobs (a median load
-       average of 20), bash .ci/run's make commands took 31 minutes 6 seconds and 147.2
-       CPU-minutes with make ci (153.4 CPU-minutes before it), so a 2-core machine needs at
-       least 74 minutes if both cores are kept busy all the time; the margin to 120 minutes
-       has not been measured. See `CI time`_.
+     - Not measured on two cores. On this 8-core machine, otherwise idle, bash .ci/run took
+       19 minutes 28 seconds and 145.2 CPU-minutes for the tree of this landing, so a 2-core
+       machine needs at least 73 minutes if both cores are kept busy all the time; the margin
+       to 120 minutes has not been measured. See `CI time`_.
      - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the
@@ -314,7 +313,7 @@ Verilator build keeps only its executable once it is linked (its object files an
 precompiled headers of 75 to 120 MB each go), each mutant row's copy of the tree goes once its
 verdict is written (its logs and proof scripts stay), and the compiler cache in the build
 folder is capped at 512 MB. It prints ``df -h .`` at its start and the build folder's peak,
-sampled every 5 s, at its end, and it refuses to start with less than 3,000 MB free.
+sampled every 5 s, at its end, and it refuses to start with less than 3,200 MB free.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +339,10 @@ sampled every 5 s, at its end, and it refuses to start with less than 3,000 MB f
      - Every target passed, 355 runs merged, in 41 minutes 27 seconds; the coverage step
        failed on cp_drain_other_full, which the MSHR share of that tree made unreachable,
        and passed when run again on the same data with the point listed
+   * - With SLIM=1 and make ci, the tree of this landing (build folder, sampled every 5 s)
+     - 2,562 MB, 4.5 minutes in; 1,404 MB at the end
+     - Passed, every target and 366 runs merged by make coverage, in 19 minutes 28 seconds
+       on the otherwise idle machine
 
 The first two runs shared the machine with other jobs (a load average of 21 over 15 minutes
 near the end of the second), so their wall times are not those of an idle machine, where bash .ci/run
@@ -379,6 +382,12 @@ where half of it is a lower bound; no 2-core run has been made.
      - median 20 (5 to 37)
      - Every target passed, with the same 30 mutant verdicts; the same 355 runs merged, with
        the same coverage report, cover point counts included
+   * - The whole of bash .ci/run (make ci), the tree of this landing, under /usr/bin/time -v
+     - 19 minutes 28 seconds
+     - 145.2
+     - the machine otherwise idle
+     - Every target passed; 366 runs merged, lines 98.1%, branches 95.7%, 139 of 146
+       planned cover points hit
 
 In the first row make started test-core-directed, the longest top-level target, 23 minutes
 after its model was built, because it went through the mutants, the proofs, lint,
