@@ -750,7 +750,9 @@ test-mem those of the memory rows.
      - Low
      - Fixed in the interface. LR, SC and AMO are named in the exception with its bound, and
        one locked access waits for the other hart's for an MSHR that either hart frees.
-     - No test of a locked access after a wake.
+     - wake_st_amo, wake_st_lrsc and wake_st_amo2 of make test-drain-share: an AMO, an LR/SC
+       pair or two AMOs to cold lines after the wake, within the bound of the first or second
+       end of the other hart's reads.
    * - 73
      - The plan said that the other hart takes no freed MSHR until the woken hart holds two.
        It takes one once two less what the woken hart holds stay free, also when the woken

@@ -1193,7 +1193,13 @@ and counts the data reads open at the AXI ports, those of hart 0's region and th
 1's lines. It checks:
 
 * that the commit of a named PC of hart 1 (+wake_end_pc) after a wake comes no later than
-  WS_MARGIN cycles after the first last R beat of a read open at the wake,
+  WS_MARGIN cycles after the first last R beat of a read open at the wake, or the second one
+  where hart 1 needs two MSHRs after it (+wake_end_nth),
+* that each LR, SC or AMO of hart 1 before that PC commits no later than WS_MARGIN cycles
+  after the later of the n-th such last beat (n counting its locked accesses since the wake,
+  at most two) and the commit of its locked access before it, because the locked accesses
+  of a hart run one at a time, and that the named PC's bound also counts from the last of
+  them,
 * that the read of the line of each store of hart 1 to its lines comes no later than
   WS_MARGIN cycles after the first last R beat of a read open when the store became the
   oldest of its hart, that is, at its commit or at the read of the store before it,
@@ -1230,6 +1236,25 @@ had to wait for the next round of hart 0's reads.
        the body. The load's address depends on a read of mip, so that the load cannot run
        before the WFI.
      - As wake_st_fence for the commit after the add, and the sum of both loads.
+   * - wake_st_amo, wake_st_lrsc (smt2, seeds 26 and 27)
+     - As wake_st_load, with an AMOADD.D to a cold line of hart 1 as the body, or an LR.D and
+       an SC.D of the loaded word plus a constant, retried until the SC succeeds.
+     - As wake_st_load for the commit after the AMO or the successful SC, and each LR, SC or
+       AMO within the bound of the first end, the old values returned by both passes and
+       both lines after them. The AMO or SC commits on a line whose read waited for one of
+       hart 0's reads (cp_wake_locked_waited).
+   * - wake_st_amo2 (smt2, seed 28)
+     - As wake_st_amo, with an AMOADD.D and an AMOSWAP.D to two cold lines of hart 1 as the
+       body. Hart 1 holds no MSHR at its wake, so the second AMO may wait for the second end
+       of a read of hart 0.
+     - The first AMO within WS_MARGIN cycles of the first last R beat of a read open at the
+       wake, the second within WS_MARGIN cycles of the second one or of the first AMO's
+       commit, and the commit after it within WS_MARGIN cycles of the second AMO
+       (+wake_end_nth=2), the four old values and the four lines after them, and
+       cp_wake_locked_waited. A second round of hart 0's reads would take 1,500 cycles more
+       and fail the bound. The last beats of hart 0's first reads come a few cycles apart,
+       and the first AMO commits after the second of them, so the run cannot tell a wait for
+       the second end from one for the first.
    * - sleep_drain, sleep_drain_ld (smt2, seeds 24 and 25)
      - Hart 1 sets the flag and reads the count of open reads of the slow region
        (+axi_lat_count) until it is 14, or the same for eight reads. It then stores to 16
@@ -1911,6 +1936,9 @@ Cover points
    * - cp_wake_first_miss_waited
      - The first line read of a woken hart is accepted after the first end of a read that was
        open at its wake.
+   * - cp_wake_locked_waited
+     - An AMO or successful SC of a woken hart commits on a line of it whose read was accepted
+       after the first end of a read that was open at its wake.
    * - cp_sleep_drain_other_most, cp_sleep_read_other_most
      - A store drain of a sleeping hart offered, and a read of its lines accepted, while at
        least 14 reads of the other hart's region are open.

@@ -135,9 +135,13 @@ DS_ST1_CASES += $(MW_ST1_CASES)
 # hart 1 commits 16 store misses and WFI while hart 0 holds all but its share, and wakes at
 # hart 0's 49th line, and each store's line read must follow within WS_MARGIN cycles of the
 # first end of a read open when the store became its hart's oldest. Other reads take 10 cycles.
+# In wake_st_amo and wake_st_lrsc hart 1's body is an AMO, or an LR/SC retried until the SC
+# succeeds, to a cold line, and each locked access is bound by the first end as the store. In
+# wake_st_amo2 it is two AMOs to two cold lines, and the second may wait for the second end
+# (+wake_end_nth) or the first AMO's commit.
 WS_MARGIN := 100
 WS_WAKE_DELAY := 400
-WS_SLEEPERS := fence:-DMODE=1 load:-DMODE=2 drain:-DMODE=3
+WS_SLEEPERS := fence:-DMODE=1 load:-DMODE=2 drain:-DMODE=3 amo:-DMODE=4 lrsc:-DMODE=5 amo2:-DMODE=6
 WS_FLOODS := st: ld:-DFLOOD_LOADS
 ws_elf = $(DS_BUILD)/hart$(2)/wake_share_$(1).elf
 $(foreach v,$(WS_SLEEPERS),$(eval \
@@ -153,10 +157,14 @@ WS_ARGS := +memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,$(DS_SLOW),+axi_l
   +wake_margin=$(WS_MARGIN),+irq_rd_hart=1,+irq_rd_min=$(WS_WAKE_DELAY),+irq_rd_max=$(WS_WAKE_DELAY)
 ws_wake_at = +irq_rd_lo=$(call ws_line,$(1)),+irq_rd_hi=$(call ds_hex,0x$(call ws_line,$(1)) + 64)
 WS_WAKE_COVER := @cover=cp_wake_other_full,@cover=cp_wake_first_miss_waited
+WS_LOCKED = $(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)$(WS_WAKE_COVER)$(comma)@cover=cp_wake_locked_waited
 ws_case = $(1),$(call ws_elf,$(2),0),$(3),+elf1=$(call ws_elf,$(4),1),$(subst $(space),$(comma),$(WS_ARGS)),$(5)
 WS_CASES = $(call ws_case,wake_st_fence,st,21,fence,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)+wake_expect_stores=2$(comma)$(WS_WAKE_COVER)) \
   $(call ws_case,wake_ld_fence,ld,22,fence,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)+wake_expect_stores=2$(comma)$(WS_WAKE_COVER)) \
   $(call ws_case,wake_st_load,st,23,load,$(call ws_wake_at,0)$(comma)+wake_end_pc=addr1:wake_done$(comma)+wake_expect_ends=1$(comma)$(WS_WAKE_COVER)) \
+  $(call ws_case,wake_st_amo,st,26,amo,$(WS_LOCKED)$(comma)+wake_expect_locked=1) \
+  $(call ws_case,wake_st_lrsc,st,27,lrsc,$(WS_LOCKED)$(comma)+wake_expect_locked=2) \
+  $(call ws_case,wake_st_amo2,st,28,amo2,$(WS_LOCKED)$(comma)+wake_expect_locked=2$(comma)+wake_end_nth=2) \
   $(call ws_case,sleep_drain,st,24,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most) \
   $(call ws_case,sleep_drain_ld,ld,25,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most)
 

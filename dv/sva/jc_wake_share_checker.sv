@@ -37,6 +37,7 @@ module jc_wake_share_checker #(
   localparam int MSHRS = 16;
   localparam int SHARE = 2;
   localparam logic [31:0] WFI = 32'h10500073;
+  localparam logic [6:0] OP_AMO = 7'b0101111;
 
   // Settings
   bit armed;
@@ -48,8 +49,10 @@ module jc_wake_share_checker #(
   logic [63:0] end_pc;
   bit end_pc_set;
   longint unsigned margin;
+  int unsigned end_nth;
   int unsigned expect_ends;
   int unsigned expect_stores;
+  int unsigned expect_locked;
 
   function automatic bit read_hex(string name, output longint unsigned value);
     return $value$plusargs({name, "=%h"}, value) != 0;
@@ -67,8 +70,15 @@ module jc_wake_share_checker #(
     end_pc = '0;
     end_pc_set = 1'b0;
     if (!$value$plusargs("wake_margin=%d", margin)) margin = 100;
+    if (!$value$plusargs("wake_end_nth=%d", end_nth)) end_nth = 1;
+    if (end_nth < 1 || end_nth > SHARE) begin
+      $error("jc_wake_share_checker: +wake_end_nth=%0d is not 1 to %0d", end_nth, SHARE);
+      jc_sva_pkg::failures++;
+      end_nth = 1;
+    end
     if (!$value$plusargs("wake_expect_ends=%d", expect_ends)) expect_ends = 0;
     if (!$value$plusargs("wake_expect_stores=%d", expect_stores)) expect_stores = 0;
+    if (!$value$plusargs("wake_expect_locked=%d", expect_locked)) expect_locked = 0;
     if (armed) begin
       if (sleeper < 0 || sleeper >= NUM_HARTS || NUM_HARTS != 2) begin
         $error("jc_wake_share_checker: +wake_hart=%0d needs a hart of two", sleeper);
@@ -94,8 +104,8 @@ module jc_wake_share_checker #(
         end_pc_set = 1'b1;
       end
       if (armed)
-        $display("jc_wake_share_checker: hart %0d sleeps, flood lines %h to %h, own lines %h to %h, margin %0d",
-                 sleeper, flood_lo, flood_hi, own_lo, own_hi, margin);
+        $display("jc_wake_share_checker: hart %0d sleeps, flood lines %h to %h, own lines %h to %h, margin %0d from end %0d",
+                 sleeper, flood_lo, flood_hi, own_lo, own_hi, margin, end_nth);
     end
   end
 
@@ -132,16 +142,28 @@ module jc_wake_share_checker #(
   int unsigned max_flood_awake;
 
   // The wait of the end PC after a wake: the reads open at the wake, whose AR handshakes came up
-  // to the tracker cycle wake_upto, and the first of them to end
+  // to the tracker cycle wake_upto, how many of them ended, and the end that starts the margin
+  // (the +wake_end_nth-th, or the last if fewer were open)
   bit end_pending;
   longint unsigned wake_at;
   longint unsigned wake_upto;
   int unsigned wake_open;
+  int unsigned wake_need;
+  int unsigned wake_ends;
+  longint unsigned wake_end_at[SHARE];
   longint unsigned wake_first_end;
   bit wake_first_seen;
   longint unsigned wake_behind_end;
   bit first_own_pending;
   int unsigned ends_judged;
+
+  // LR, SC and AMO commits of the woken hart before its end PC, and the last of them
+  int unsigned wake_locked;
+  longint unsigned wake_locked_at;
+  int unsigned locked_judged;
+
+  // Lines of the sleeping hart read after its wake once a read open at the wake had ended
+  bit own_read_waited[logic [LINE_W-1:0]];
 
   // Committed stores of the sleeping hart to its own lines, in commit order
   typedef struct {
@@ -168,6 +190,7 @@ module jc_wake_share_checker #(
   bit cov_first_waited;
   bit cov_sleep_drain_most;
   bit cov_sleep_read_most;
+  bit cov_locked_waited;
 
   function automatic void fail(string text);
     $error("jc_wake_share_checker: cycle %0d: %s", cycle, text);
@@ -203,11 +226,17 @@ module jc_wake_share_checker #(
       wake_at = 0;
       wake_upto = 0;
       wake_open = 0;
+      wake_need = 0;
+      wake_ends = 0;
+      wake_locked = 0;
+      wake_locked_at = 0;
+      locked_judged = 0;
       wake_first_end = 0;
       wake_first_seen = 1'b0;
       wake_behind_end = 0;
       first_own_pending = 1'b0;
       ends_judged = 0;
+      own_read_waited.delete();
       stores.delete();
       store_started = 1'b0;
       store_start = 0;
@@ -224,17 +253,19 @@ module jc_wake_share_checker #(
       cov_first_waited = 1'b0;
       cov_sleep_drain_most = 1'b0;
       cov_sleep_read_most = 1'b0;
+      cov_locked_waited = 1'b0;
     end else if (armed) begin
       cycle++;
       cov_wake_full = 1'b0;
       cov_first_waited = 1'b0;
       cov_sleep_drain_most = dr_valid_i && int'(dr_hart_i) == sleeper && asleep && open_flood >= MSHRS - SHARE;
       cov_sleep_read_most = 1'b0;
+      cov_locked_waited = 1'b0;
 
       // Deadlines that passed before this edge
       if (end_pending && wake_first_seen && own_behind == 0 && cycle > wake_deadline()) begin
-        fail($sformatf("hart %0d woke at cycle %0d with %0d reads open, the first ended at %0d, and pc %h has not committed by %0d",
-                       sleeper, wake_at, wake_open, wake_first_end, end_pc, wake_deadline()));
+        fail($sformatf("hart %0d woke at cycle %0d with %0d reads open, end %0d of them was at %0d, and pc %h has not committed by %0d",
+                       sleeper, wake_at, wake_open, wake_need, wake_first_end, end_pc, wake_deadline()));
         end_pending = 1'b0;
       end
       if (store_started && store_first_seen && own_behind == 0 && cycle > store_deadline()) begin
@@ -265,13 +296,50 @@ module jc_wake_share_checker #(
             wake_at = cycle;
             wake_upto = u_reads.cycle;
             wake_open = open_data;
-            wake_first_seen = open_data == 0;
+            wake_need = open_data < end_nth ? open_data : end_nth;
+            wake_ends = 0;
+            wake_locked = 0;
+            wake_locked_at = 0;
+            wake_first_seen = wake_need == 0;
             wake_first_end = cycle;
             wake_behind_end = 0;
           end
           first_own_pending = 1'b1;
         end
         if (trc_trap_i[s]) continue;
+
+        // Judge the n-th locked access after the wake from the n-th end (up to +wake_end_nth)
+        // or the locked access before it, as the locked accesses of a hart run one at a time
+        if (end_pending && insn[6:0] == OP_AMO) begin
+          int unsigned step;
+          int unsigned need;
+          longint unsigned base;
+          step = wake_locked + 1 < end_nth ? wake_locked + 1 : end_nth;
+          need = step < wake_open ? step : wake_open;
+          if (need == 0 || wake_ends >= need) begin
+            base = need == 0 ? wake_at : wake_end_at[need-1];
+            if (wake_at > base) base = wake_at;
+            if (wake_locked != 0 && wake_locked_at > base) base = wake_locked_at;
+            if (wake_behind_end > base) base = wake_behind_end;
+            locked_judged++;
+            $display("jc_wake_share_checker: locked access %0d at pc %h of hart %0d commits at cycle %0d, end %0d at %0d, bound %0d",
+                     wake_locked + 1, pc, sleeper, cycle, need, need == 0 ? wake_at : wake_end_at[need-1],
+                     base + margin);
+            if (own_behind == 0 && cycle > base + margin)
+              fail($sformatf("locked access %0d at pc %h of hart %0d committed at cycle %0d, after the bound %0d",
+                             wake_locked + 1, pc, sleeper, cycle, base + margin));
+          end
+          wake_locked++;
+          wake_locked_at = cycle;
+        end
+
+        // Count an AMO or SC of the woken hart on a line whose read waited for the other hart
+        if (wakes != 0 && insn[6:0] == OP_AMO && trc_st_valid_i[s] &&
+            own_read_waited.exists(trc_st_addr_i[64*s+LINE_LSB+:LINE_W])) begin
+          cov_locked_waited = 1'b1;
+          $display("jc_wake_share_checker: locked access at pc %h of hart %0d commits at cycle %0d on a line read after an end",
+                   pc, sleeper, cycle);
+        end
         if (insn == WFI) begin
           asleep = 1'b1;
           $display("jc_wake_share_checker: hart %0d sleeps at cycle %0d with %0d reads of the flood lines open",
@@ -282,8 +350,9 @@ module jc_wake_share_checker #(
           ends_judged++;
           $display("jc_wake_share_checker: pc %h of hart %0d commits at cycle %0d, %0d after its wake, %0d reads open at the wake%s",
                    pc, sleeper, cycle, cycle - wake_at, wake_open,
-                   wake_first_seen ? $sformatf(", the first ended at %0d, bound %0d", wake_first_end, wake_deadline()) :
-                   ", none of them ended yet");
+                   wake_first_seen ? $sformatf(", end %0d of them at %0d, bound %0d", wake_need, wake_first_end,
+                                               wake_deadline()) :
+                   $sformatf(", %0d of them ended", wake_ends));
           if (wake_first_seen && cycle > wake_deadline())
             fail($sformatf("pc %h of hart %0d committed at cycle %0d, after the bound %0d", pc, sleeper, cycle,
                            wake_deadline()));
@@ -334,8 +403,9 @@ module jc_wake_share_checker #(
           cov_sleep_read_most = asleep && open_flood >= MSHRS - SHARE;
           if (first_own_pending) begin
             first_own_pending = 1'b0;
-            cov_first_waited = end_pc_set && wake_first_seen && wake_open != 0;
+            cov_first_waited = end_pc_set && wake_ends != 0;
           end
+          if (!asleep && wakes != 0 && end_pc_set && wake_ends != 0) own_read_waited[line] = 1'b1;
           if (store_started && line == stores[0].line) begin
             longint unsigned wait_cycles;
             wait_cycles = cycle - store_start;
@@ -362,9 +432,13 @@ module jc_wake_share_checker #(
         done = u_reads.retired_read;
         if (done.kind == READ_DATA && open_data > 0) open_data--;
         if (is_flood(done) && open_flood > 0) open_flood--;
-        if (end_pending && !wake_first_seen && done.kind == READ_DATA && done.issued <= wake_upto) begin
-          wake_first_seen = 1'b1;
-          wake_first_end = cycle;
+        if (end_pending && done.kind == READ_DATA && done.issued <= wake_upto && wake_ends < wake_open) begin
+          if (wake_ends < SHARE) wake_end_at[wake_ends] = cycle;
+          wake_ends++;
+          if (!wake_first_seen && wake_ends == wake_need) begin
+            wake_first_seen = 1'b1;
+            wake_first_end = cycle;
+          end
         end
         if (store_started && !store_first_seen && done.kind == READ_DATA && done.issued <= store_upto) begin
           store_first_seen = 1'b1;
@@ -385,6 +459,7 @@ module jc_wake_share_checker #(
   function automatic longint unsigned wake_deadline();
     longint unsigned base;
     base = wake_first_end > wake_at ? wake_first_end : wake_at;
+    if (wake_locked != 0 && wake_locked_at > base) base = wake_locked_at;
     if (wake_behind_end > base) base = wake_behind_end;
     return base + margin;
   endfunction
@@ -401,8 +476,8 @@ module jc_wake_share_checker #(
     int failed;
     failed = int'(errors);
     if (!armed) return failed;
-    $display("jc_wake_share_checker: %0d wakes, %0d end pcs and %0d stores judged, longest store wait %0d, most flood reads open %0d asleep and %0d awake",
-             wakes, ends_judged, stores_judged, longest_store_wait, max_flood_asleep, max_flood_awake);
+    $display("jc_wake_share_checker: %0d wakes, %0d end pcs, %0d locked accesses and %0d stores judged, longest store wait %0d, most flood reads open %0d asleep and %0d awake",
+             wakes, ends_judged, locked_judged, stores_judged, longest_store_wait, max_flood_asleep, max_flood_awake);
     if (end_pending) begin
       $error("jc_wake_share_checker: pc %h of hart %0d never committed after its wake at cycle %0d", end_pc, sleeper,
              wake_at);
@@ -415,6 +490,10 @@ module jc_wake_share_checker #(
     end
     if (ends_judged < expect_ends) begin
       $error("jc_wake_share_checker: %0d end pcs judged, expected at least %0d", ends_judged, expect_ends);
+      failed++;
+    end
+    if (locked_judged < expect_locked) begin
+      $error("jc_wake_share_checker: %0d locked accesses judged, expected at least %0d", locked_judged, expect_locked);
       failed++;
     end
     if (stores_judged < expect_stores) begin
@@ -438,5 +517,9 @@ module jc_wake_share_checker #(
 
   cp_sleep_read_other_most :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cov_sleep_read_most);
+
+  // An AMO or SC of the woken hart commits on a line whose read waited for a read open at the wake to end
+  cp_wake_locked_waited :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cov_locked_waited);
 
 endmodule

@@ -5,6 +5,9 @@
 #define MODE_STORE_FENCE 1
 #define MODE_LOAD_USE 2
 #define MODE_SLEEP_DRAIN 3
+#define MODE_AMO 4
+#define MODE_LRSC 5
+#define MODE_AMO_PAIR 6
 
 #ifndef MODE
 #define MODE MODE_STORE_FENCE
@@ -123,6 +126,7 @@ main:
 #else
   // Run the body twice on cold lines of hart 1, first without the flag and WFI, so that its
   // code is in the L1I when hart 1 wakes
+  li s5, 0
   li s9, 0
   j 1f
   .align 6
@@ -139,6 +143,29 @@ main:
   add t3, s0, t2
   ld t1, 0(t3)
   add s4, s4, t1
+#elif MODE == MODE_AMO || MODE == MODE_LRSC || MODE == MODE_AMO_PAIR
+  // The locked access's address also waits for a read of mip
+  csrr t2, mip
+  andi t2, t2, 0
+  add t3, s0, t2
+#if MODE == MODE_AMO
+  amoadd.d t1, s1, (t3)
+  add s5, s5, t1
+#elif MODE == MODE_LRSC
+3:
+  lr.d t1, (t3)
+  add t2, t1, s1
+  sc.d t4, t2, (t3)
+  bnez t4, 3b
+  add s5, s5, t1
+#else
+  // Two AMOs to two cold lines, the second line the one after the first
+  amoadd.d t1, s1, (t3)
+  addi t4, t3, 64
+  amoswap.d t2, s1, (t4)
+  add s5, s5, t1
+  add s5, s5, t2
+#endif
 #else
   sd s1, 0(s0)
   fence rw, rw
@@ -146,6 +173,9 @@ main:
   .globl wake_done
 wake_done:
   addi s0, s0, 64
+#if MODE == MODE_AMO_PAIR
+  addi s0, s0, 64
+#endif
   addi s1, s1, 1
   addi s9, s9, 1
   li t0, 2
@@ -158,6 +188,40 @@ wake_done:
 #if MODE == MODE_LOAD_USE
   li t0, 2 * INIT_BASE + 1
   FAIL_IF_NE(s4, t0)
+#elif MODE == MODE_AMO || MODE == MODE_LRSC
+  // Old values of lines 0 and 1, and the sums left in them
+  li t0, 2 * INIT_BASE + 1
+  FAIL_IF_NE(s5, t0)
+  li TESTNUM, 2
+  li t1, INIT_BASE
+  add t1, t1, s1
+  ld t0, 0(s0)
+  FAIL_IF_NE(t0, t1)
+  li TESTNUM, 3
+  addi t1, t1, 2
+  ld t0, 64(s0)
+  FAIL_IF_NE(t0, t1)
+#elif MODE == MODE_AMO_PAIR
+  // Old values of lines 0 to 3, the sums left in lines 0 and 2 and the swapped values in
+  // lines 1 and 3
+  li t0, 4 * INIT_BASE + 6
+  FAIL_IF_NE(s5, t0)
+  li TESTNUM, 2
+  li t1, INIT_BASE
+  add t1, t1, s1
+  ld t0, 0(s0)
+  FAIL_IF_NE(t0, t1)
+  li TESTNUM, 3
+  ld t0, 64(s0)
+  FAIL_IF_NE(t0, s1)
+  li TESTNUM, 4
+  addi t1, t1, 3
+  ld t0, 128(s0)
+  FAIL_IF_NE(t0, t1)
+  li TESTNUM, 5
+  addi t2, s1, 1
+  ld t0, 192(s0)
+  FAIL_IF_NE(t0, t2)
 #else
   ld t0, 0(s0)
   FAIL_IF_NE(t0, s1)

@@ -73,7 +73,7 @@ it stands.
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
 | a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 8 of 8 pass, three of them with every MSHR but the other hart's share holding hart 0's store misses | `make test-fence-order` |
 | one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load, and a FENCE.I after the other hart's code store whose line install waits | smt2 6 of 6 pass, each fence in fewer than 100 cycles | `make test-fence-hold` |
-| one hart's store, AMO or LR/SC on a line taken back after each read while the other hart's 64 store misses hold the MSHRs (both ways), both harts' 64 store misses each to their own or the same lines, runahead filters, prefetch cap and fetch stop beside the other hart's store misses, st1 store misses with fences and LR/SC, one hart's 40 misses while the other sleeps in WFI (16 in flight, on smt2 and st1), and a hart's store, fence or load after it wakes, or its stores while it sleeps, beside the other hart's 16 misses | st1 4 of 4 and smt2 20 of 20 pass, each access within 1 read of its line (bound 2), 16 line reads in flight beside a sleeping hart, each woken or sleeping hart's access within 100 cycles of the first end of the other hart's reads | `make test-drain-share` |
+| one hart's store, AMO or LR/SC on a line taken back after each read while the other hart's 64 store misses hold the MSHRs (both ways), both harts' 64 store misses each to their own or the same lines, runahead filters, prefetch cap and fetch stop beside the other hart's store misses, st1 store misses with fences and LR/SC, one hart's 40 misses while the other sleeps in WFI (16 in flight, on smt2 and st1), and a hart's store, fence, load, AMO, LR/SC or two AMOs after it wakes, or its stores while it sleeps, beside the other hart's 16 misses | st1 4 of 4 and smt2 23 of 23 pass, each access within 1 read of its line (bound 2), 16 line reads in flight beside a sleeping hart, each woken or sleeping hart's access within 100 cycles of the first end of the other hart's reads (the second end for the second of two AMOs) | `make test-drain-share` |
 | bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, also after two poisoned walks of one hart or while the other hart's poisoned walk awaits its trap, reset between clock edges with an APB read open | st1 20 of 20 and smt2 21 of 21 pass | `make test-faults` |
 | bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 19 of 19 and smt2 13 of 13 pass | `make test-bus-errs` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
