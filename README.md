@@ -83,7 +83,7 @@ it stands.
 | runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
 | smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 161,119 cycles in the same run | `make smt-share` |
-| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 366 top-level runs of `make test`; 139 of the 146 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
+| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 366 top-level runs of `make test`; 139 of the 146 planned cover points hit (measured before the three locked-access wake runs and their cover point cp_wake_locked_waited were added; make test-drain-share hits that point in each of them), the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
