@@ -104,12 +104,6 @@ Targets not met
        cycles in the same run. The breakdown of lost slots below was measured on earlier
        RTL.
      - make smt-share
-   * - bash .ci/run within the 120-minute CI limit on a 2-core machine
-     - Not measured on two cores. On this 8-core machine, otherwise idle, bash .ci/run took
-       19 minutes 28 seconds and 145.2 CPU-minutes for the tree of this landing, so a 2-core
-       machine needs at least 73 minutes if both cores are kept busy all the time; the margin
-       to 120 minutes has not been measured. See `CI time`_.
-     - bash .ci/run
 
 Compute's lost commit slots on smt2 beside hash-probe, against compute alone on st1, from the
 commit-slot monitor and the grant monitor (dv/tb/jc_grant_monitor.sv, added to the build with
@@ -360,7 +354,7 @@ time and the CPU time (user and system) of everything the line waited for, so th
 CPU time includes its sub-makes, simulators and scripts. The machine was shared with other
 jobs throughout, with the load average given below (sampled every 30 s), so the wall times
 are those of a loaded machine. The CPU time is the figure that predicts a 2-core machine,
-where half of it is a lower bound; no 2-core run has been made.
+where half of it is a lower bound. The tree of this landing was also run pinned to two cores (below).
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +382,12 @@ where half of it is a lower bound; no 2-core run has been made.
      - the machine otherwise idle
      - Every target passed; 366 runs merged, lines 98.1%, branches 95.7%, 139 of 146
        planned cover points hit
+   * - The whole of bash .ci/run, the same tree, pinned to two cores (taskset -c 6,7, so make
+       ran with -j2), the other six cores partly busy with other jobs
+     - 71 minutes 55 seconds
+     - 142.9
+     - two cores
+     - Every target passed, with the same coverage figures
 
 In the first row make started test-core-directed, the longest top-level target, 23 minutes
 after its model was built, because it went through the mutants, the proofs, lint,
