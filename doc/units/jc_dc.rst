@@ -236,6 +236,9 @@ In smt2 an MSHR counts as held by the hart whose request allocated it until it i
 A request of a hart (load, prefetch, drain, walk or locked read) may allocate a free MSHR
 only if the free MSHRs left after it still cover the other hart's share. The three requests
 of a cycle are taken in order, each against the counts that the earlier ones leave.
+jc_dc registers ``sleep_i``, so the share follows it one cycle later. A hart therefore counts
+as asleep exactly while jc_rob's ``sleep_o`` is high, from the cycle after its WFI flush
+until the cycle after its wake condition.
 Joining an MSHR of the line is never limited. A request refused in this way gets FULL as
 when no MSHR is free: a load replays, a runahead load completes INV and counts in
 PF_DROPPED, and a drain, walk or locked read retries.
@@ -246,7 +249,7 @@ PF_DROPPED, and a drain, walk or locked read retries.
 
    * - Other hart
      - Free MSHRs left for it
-   * - Awake (``sleep_i`` low)
+   * - Awake (``sleep_i`` low in the cycle before)
      - Two less the number it holds, at least zero
    * - Asleep, with a drain or locked read that waits (see below) or a walk in the walkers
      - One, whatever it holds
@@ -261,9 +264,9 @@ hart sleeps with nothing waiting, one hart can hold all 16. A drain that the sle
 committed before its WFI and that finds no MSHR waits as described below, and a walk that
 started before the WFI runs to its end in the walkers. While either is there, one MSHR is
 kept for the sleeping hart, so the drain or the walk's read takes the first MSHR that ends.
-When the sleeping hart wakes, its share is two again from the next cycle, and each of its
-next allocations up to two takes the next MSHR that ends, since the other hart takes a freed
-MSHR only while two less what the woken hart holds stay free.
+When the sleeping hart wakes, its share is two again from the cycle after its wake
+condition, and each of its next allocations up to two takes the next MSHR that ends, since
+the other hart takes a freed MSHR only while two less what the woken hart holds stay free.
 
 When a drain or a locked read of a hart gets FULL, jc_dc notes it, and until that drain or
 locked read is performed, no load, prefetch or walk of the same hart allocates an MSHR.
@@ -739,8 +742,10 @@ valid and ready are both high, and a valid is held with its payload until then.
    * - sleep_i
      - in
      - NUM_HARTS
-     - jc_rob ``sleep_o``: the hart is asleep in WFI, from the cycle after its WFI flush until
-       the cycle after its wake condition. Sets the hart's MSHR share (see MSHR share).
+     - jc_rob ``sleep_next_o``: the hart is asleep in WFI in the next cycle. jc_dc registers
+       it, and the register, which equals jc_rob ``sleep_o``, sets the hart's MSHR share
+       (see MSHR share). No path leads from this port to an output or to the allocation
+       within one cycle.
    * - pf_cap_i
      - in
      - 5

@@ -232,7 +232,9 @@ and while ``sleep_o`` is high. The front end must not fetch for the hart while
 ``wfi_stop_o`` is high, because a block fetched at the flush's redirect would otherwise be
 dispatched into a sleeping hart. ``sleep_o`` falls when an interrupt is pending and enabled
 in mie, whatever mstatus.MIE and mideleg say, and the hart then fetches the next instruction
-or takes the interrupt.
+or takes the interrupt. ``sleep_next_o`` gives the value that ``sleep_o`` takes in the next
+cycle, so that jc_dc can register it for its MSHR share and still follow ``sleep_o`` cycle
+for cycle.
 
 FENCE (and FENCE.TSO), FENCE.I and SFENCE.VMA run one at a time on a sequencer shared by
 both harts. Such an instruction waits at the head until its hart's ``drain_done_i`` is high
@@ -781,6 +783,11 @@ Ports
      - H
      - the hart waits in WFI
      - from flops
+   * - ``sleep_next_o``
+     - out
+     - H
+     - ``sleep_o`` of the next cycle
+     - from flops, through the WFI flush and the pending interrupts
    * - ``wfi_stop_o``
      - out
      - H
