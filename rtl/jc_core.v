@@ -682,6 +682,7 @@ module jc_core #(
   wire rob_sfence_all_addr;
   wire rob_sfence_all_asid;
   wire [NUM_HARTS-1:0] rob_sleep;
+  wire [NUM_HARTS-1:0] rob_sleep_next;
   wire [NUM_HARTS-1:0] rob_wfi_stop;
   wire [NUM_HARTS*3-1:0] rob_frm;
   wire [NUM_HARTS*2-1:0] rob_csr_priv;
@@ -1697,7 +1698,7 @@ module jc_core #(
       .flush_hart_i(rob_flush_hart),
       .ra_active_i(ra_active),
       .ra_enter_i(ra_enter),
-      .sleep_i(rob_sleep),
+      .sleep_i(rob_sleep_next),
       .pf_cap_i(biu_smt_pf_cap),
       .ld_valid_i(lsu_dc_tg_valid),
       .ld_hart_i(lsu_dc_tg_hart),
@@ -2034,6 +2035,7 @@ module jc_core #(
       .sfence_all_asid_o(rob_sfence_all_asid),
       .sfence_done_i(mmu_sfence_done),
       .sleep_o(rob_sleep),
+      .sleep_next_o(rob_sleep_next),
       .wfi_stop_o(rob_wfi_stop),
       .frm_o(rob_frm),
       .csr_priv_o(rob_csr_priv),

@@ -285,7 +285,8 @@ module jc_dc_checker #(
   // an awake hart holds, one for a hart asleep in WFI whose store, locked read or walk waits,
   // else none), a store or locked read of a hart that holds fewer than two is refused only
   // while at most one MSHR is free or the other hart sleeps, and nothing is kept while none
-  // is free. The room check relies on a hart in WFI having no load in the load pipes.
+  // is free. The room check relies on no load of a hart being in the load pipes while jc_dc
+  // counts the hart as asleep, from the cycle after its sleep_i is high.
   function automatic logic [4:0] need_of(input logic asleep, input logic keep, input logic [4:0] held);
     if (asleep) return keep ? 5'd1 : 5'd0;
     return (held >= 5'd2) ? 5'd0 : 5'd2 - held;

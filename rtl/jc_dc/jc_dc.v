@@ -150,7 +150,7 @@ module jc_dc #(
   input wire flush_valid_i;
   input wire [HART_W-1:0] flush_hart_i;
 
-  // Runahead state, harts asleep in WFI and prefetch cap
+  // Runahead state, harts asleep in WFI in the next cycle and prefetch cap
   input wire [NUM_HARTS-1:0] ra_active_i;
   input wire [NUM_HARTS-1:0] ra_enter_i;
   input wire [NUM_HARTS-1:0] sleep_i;

@@ -121,7 +121,7 @@ module jc_dc_mshr #(
   output reg [REQ_N*MSHR_IDX_W-1:0] rsp_idx_o;
   input wire [CNT_W-1:0] pf_cap_i;
 
-  // Harts asleep in WFI, and harts with a walk in jc_dc
+  // Harts asleep in WFI in the next cycle, and harts with a walk in jc_dc
   input wire [NUM_HARTS-1:0] sleep_i;
   input wire [NUM_HARTS-1:0] walk_i;
 
@@ -387,6 +387,19 @@ module jc_dc_mshr #(
     end
   end
 
+  // Register the harts asleep in WFI. Read from the port, sleep_i reached mshr_kept_o and the
+  // allocation within one cycle and failed timing at the unit's layout, so jc_rob gives it one
+  // cycle early and this flop equals its sleep state.
+  reg [NUM_HARTS-1:0] sleep_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_q <= {NUM_HARTS{1'b0}};
+    end else begin
+      sleep_q <= sleep_i;
+    end
+  end
+
   // Find the harts asleep in WFI, and those of them that keep one MSHR
   reg [MAX_HARTS-1:0] asleep;
   reg [MAX_HARTS-1:0] keep_one;
@@ -396,7 +409,7 @@ module jc_dc_mshr #(
     asleep   = {MAX_HARTS{1'b0}};
     keep_one = {MAX_HARTS{1'b0}};
     for (sleep_h = 0; sleep_h < NUM_HARTS; sleep_h = sleep_h + 1) begin
-      asleep[sleep_h]   = sleep_i[sleep_h];
+      asleep[sleep_h]   = sleep_q[sleep_h];
       keep_one[sleep_h] = guard[sleep_h] || walk_i[sleep_h];
     end
   end

@@ -122,6 +122,7 @@ module jc_rob #(
     sfence_all_asid_o,
     sfence_done_i,
     sleep_o,
+    sleep_next_o,
     wfi_stop_o,
     frm_o,
     csr_priv_o,
@@ -329,6 +330,7 @@ module jc_rob #(
 
   // Hart state for the front end and the FP unit
   output wire [NH-1:0] sleep_o;
+  output wire [NH-1:0] sleep_next_o;
   output wire [NH-1:0] wfi_stop_o;
   output wire [NH*3-1:0] frm_o;
 
@@ -1159,14 +1161,18 @@ module jc_rob #(
   // Sleep after WFI until an interrupt is pending
   wire [NH-1:0] sleep_set;
   reg  [NH-1:0] sleep_q;
+  wire [NH-1:0] sleep_next = (sleep_q | sleep_set) & ~wake;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sleep_q <= {NH{1'b0}};
     end else begin
-      sleep_q <= (sleep_q | sleep_set) & ~wake;
+      sleep_q <= sleep_next;
     end
   end
   assign sleep_o = sleep_q;
+
+  // Give jc_dc the next sleep state, so that its own flop for the MSHR share equals sleep_q
+  assign sleep_next_o = sleep_next;
 
   // Stop fetch from the WFI flush on. The flush redirects fetch in the cycle before sleep_q
   // rises, so a block fetched then would be dispatched into a sleeping hart.

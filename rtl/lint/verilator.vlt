@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/jc_rst_sync.v"
 // clock edge, so that those outputs never change between edges, and every other flop takes it
 // asynchronously. In the lint of jc_core the net is the synchronizer's output, waived above.
 lint_off -rule SYNCASYNCNET -file "*rtl/jc_biu/jc_biu.v" -match "*'rst_ni'*"
+// jc_rob's sleep_o stays wired in jc_core for the checkers bound there, and jc_dc takes
+// sleep_next_o instead, so no RTL reads the net
+lint_off -rule UNUSEDSIGNAL -file "*rtl/jc_core.v" -match "*'rob_sleep'*"

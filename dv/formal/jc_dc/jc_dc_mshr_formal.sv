@@ -198,6 +198,11 @@ module jc_dc_mshr_formal (
     if (asleep) return keep ? 5'd1 : 5'd0;
     return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
   endfunction
+  // jc_dc registers sleep_i, the sleep state of the next cycle, so the share of a cycle follows
+  // sleep_i of the cycle before
+  logic [1:0] asleep_q;
+  always_ff @(posedge clk_i) asleep_q <= rst_ni ? sleep_i : 2'b00;
+
   logic [4:0] free_n;
   logic [4:0] held_n[2];
   logic req_writer;
@@ -261,8 +266,9 @@ module jc_dc_mshr_formal (
     assume (!(inst_grant_i && inst_end_valid_i && inst_end_idx_i == inst_req_idx));
     // A waiting hart is a waiter of the MSHR
     for (int m = 0; m < N; m++) assume (!(wait_i[m] || wait_i[N+m]) || has_waiter_i[m]);
-    // A hart asleep in WFI holds no LQ entry, so it has no request in the load pipes
-    for (int r = 1; r < 3; r++) assume (!(req_valid_i[r] && sleep_i[req_hart_i[r]]));
+    // A hart asleep in WFI holds no LQ entry, so it has no request in the load pipes while
+    // jc_dc counts it as asleep
+    for (int r = 1; r < 3; r++) assume (!(req_valid_i[r] && asleep_q[req_hart_i[r]]));
   end
 
   // Reads reported to jc_ra: one allocation bit before each read, one fill pulse after it
@@ -339,13 +345,15 @@ module jc_dc_mshr_formal (
       // none beside a hart that is awake
       for (int h = 0; h < 2; h++) begin
         assert (allocs[h] == 5'd0 ||
-                free_after >= need(sleep_i[1-h], u_mshr.keep_one[1-h], held_n[1-h] + allocs[1-h]));
+                free_after >= need(asleep_q[1-h], u_mshr.keep_one[1-h], held_n[1-h] + allocs[1-h]));
       end
       assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && free_n >= 5'd2 &&
                 rsp_outcome[1:0] == O_FULL));
       assert (!(req_valid_i[0] && req_writer && held_n[req_hart_i[0]] < 5'd2 && free_n != 5'd0 &&
-                !sleep_i[~req_hart_i[0]] && rsp_outcome[1:0] == O_FULL));
-      assert (!(kept[0] && kept[1]) || u_mshr.guard != 2'b00 || (sleep_i & u_mshr.keep_one) != 2'b00);
+                !asleep_q[~req_hart_i[0]] && rsp_outcome[1:0] == O_FULL));
+      assert (!(kept[0] && kept[1]) || u_mshr.guard != 2'b00 || (asleep_q & u_mshr.keep_one) != 2'b00);
+      // The share reads the sleep state registered from sleep_i
+      assert (u_mshr.asleep[1:0] == asleep_q);
       // A pending read names an MSHR that waits for it, with its line
       assert (!rd_valid || (st[rd_mshr] == S_REQ && rd_line == ln[rd_mshr]));
       assert (!dc_fill_valid_i || st[dc_fill_mshr_i] == S_OUT);
