@@ -25,7 +25,10 @@ built, from the changed interface, architecture, jc_dc, jc_lsu and jc_ra documen
 to 69 come from a review of the plan for per-hart drain queues and the MSHR share, made from
 the plan and the documents while it was being built. Rows 70 to 74 come from a review of the
 changed plan for the MSHR share of a hart asleep in WFI, made from the plan, the documents
-and the RTL before it was built. The
+and the RTL before it was built. Rows 75 to 78 come from a review of the plan to register the
+sleep state in jc_dc, after the unit's layout found a path from sleep_i to mshr_kept_o and
+into the MSHR allocation within one cycle, made from the RTL and the documents before the
+change was built. The
 specification (the jc_core interface
 and the architecture documents) contains every fix that the last column does not list as
 open.
@@ -710,7 +713,7 @@ test-mem those of the memory rows.
      - With the other hart in WFI or not started, one hart of smt2 has 14 data misses in
        flight, not 16.
      - Medium
-     - Fixed in jc_dc for a hart in WFI. jc_rob's sleep_o reaches jc_dc, and a hart asleep in
+     - Fixed in jc_dc for a hart in WFI. jc_rob's sleep state reaches jc_dc, and a hart asleep in
        WFI keeps no MSHR share while no store or walk of it waits for one, so the other hart
        can hold all 16. Its share comes back when it wakes or its store or walk starts to
        wait. A hart that is awake still keeps two.
@@ -769,3 +772,43 @@ test-mem those of the memory rows.
        waits, whatever it holds, in the allocation rule, the drain park and mshr_kept_o.
      - The sleep case of make test-jc_dc: the store completes within 40 cycles of the first
        last beat. share_sleep of make test-drain-share hits cp_share_sleep_guard.
+   * - 75
+     - The MSHR proof compares the share with sleep_i of the same cycle. With the sleep state
+       registered, its induction step can start with the flop of hart 1 high and sleep_i low,
+       two MSHRs free and hart 1 holding none, where a load of hart 0 takes one, which the
+       proof reads as taking the share of an awake hart 1. With its load-pipe assumption left
+       on sleep_i, a load of hart 1 in the cycle after its wake could take the one MSHR that
+       its own share keeps.
+     - High
+     - Fixed in the proof. It registers sleep_i itself, checks the share, the refused store and
+       mshr_kept_o against that flop, asserts that jc_dc's share reads the same value, and
+       assumes no load-pipe request of a hart while jc_dc counts it as asleep.
+     - make formal-jc_dc: both tasks pass, the proof by k-induction at depth 4 and the covers
+       within 12 steps.
+   * - 76
+     - With jc_rob's sleep_o read through a flop in jc_dc, a woken hart's share would come back
+       one cycle late. In that cycle the other hart can take up to three freed MSHRs, so it
+       holds more than 14 reads beside an awake hart, which the wake share checker asserts at
+       the read address handshake.
+     - Medium
+     - Fixed in jc_rob and jc_dc. jc_rob gives sleep_next_o, the next state of its sleep flop,
+       and jc_dc registers it, so the flop equals sleep_o and the share follows the sleep and
+       the wake in the same cycles as before.
+     - make test-drain-share: the 4 st1 and 23 smt2 runs pass, and every run log, with the
+       end cycle and the cycle counts of each hart, is the same as before the change. make
+       test-jc_dc and make test-jc_rob pass.
+   * - 77
+     - The same lag would give a hart the share of an awake hart in its first cycle of sleep.
+       While it holds two or more MSHRs and a store or walk of it waits, the other hart could
+       then take the one MSHR that the sleeping hart's share keeps.
+     - Low
+     - Fixed as in row 76.
+     - make test-drain-share, as in row 76.
+   * - 78
+     - The comments of jc_dc_checker and of the MSHR proof said that a hart in WFI has no load
+       in the load pipes. With the sleep state registered, this must hold while jc_dc counts
+       the hart as asleep.
+     - Low
+     - Both comments restated.
+     - Comments only. make formal-jc_dc assumes it, and make test-jc_dc, which passes,
+       checks the share rule that relies on it.
