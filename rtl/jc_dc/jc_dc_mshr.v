@@ -387,9 +387,8 @@ module jc_dc_mshr #(
     end
   end
 
-  // Register the harts asleep in WFI. Read from the port, sleep_i reached mshr_kept_o and the
-  // allocation within one cycle and failed timing at the unit's layout, so jc_rob gives it one
-  // cycle early and this flop equals its sleep state.
+  // Register the harts asleep in WFI, so that no input reaches the allocation, park_o or kept_o
+  // within the cycle. jc_rob gives the sleep state one cycle early, so this flop equals it.
   reg [NUM_HARTS-1:0] sleep_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
