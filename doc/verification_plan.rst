@@ -1699,9 +1699,40 @@ other hart. The directed cases of the MSHR share use line reads of 300 cycles.
    * - 14 loads of hart 0 and 4 of hart 1
      - All 16 MSHRs in use
 
+After the error mark cases the smt2 bench drives ``sleep_i`` and hart 0's requests at set
+cycles and compares ``mshr_alloc_o`` in every cycle with the allocations that the share
+allows, where the share counts hart 1 asleep in the cycle after its ``sleep_i``. Hart 1
+holds no MSHR, and after each case a store of hart 1, while hart 0 keeps a load of a new
+line offered, must complete within 60 cycles when an MSHR is free, or else within 40 cycles
+of the first last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - A lone load, then a lone store of a new line
+     - The load's allocation shows on ``mshr_alloc_o`` in the cycle after its DA cycle. The
+       store's delay gives the MP1 cycle used below
+   * - Hart 0 holds 14 beside an awake hart 1 and loads two new lines in each of seven
+       cycles, while ``sleep_i`` of hart 1 is high for one cycle
+     - Hart 0 takes its 15th and 16th MSHRs in the cycle after the sleep cycle and in no
+       other cycle
+   * - Hart 1 wakes (``sleep_i`` falls) in the DA cycle of two loads of hart 0 that holds 14
+     - Both loads allocate
+   * - The same beside 15
+     - One load allocates
+   * - ``sleep_i`` falls one cycle before that DA cycle, beside 14
+     - No load allocates
+   * - ``sleep_i`` falls one cycle after that DA cycle, beside 15
+     - One load allocates
+   * - Hart 0 holds 13 and a store miss in MP1 meets two load misses in DA, with ``sleep_i``
+       falling in that cycle, one cycle later and one cycle earlier
+     - Three, three and one allocate
+
 jc_dc_checker asserts that a hart that allocates leaves the other hart's share free (two
 less what an awake hart holds, one for a sleeping hart whose drain, locked read or walk
-waits, else none), that a drain or locked read of a hart holding fewer than two gets FULL
+waits, else none, where a hart counts as asleep in the cycle after its ``sleep_i``), that a drain or locked read of a hart holding fewer than two gets FULL
 only while at most one MSHR is free or, beside an awake hart, none, that ``mshr_kept_o`` is
 high only while an MSHR is free and for both harts only while a drain or locked read waits
 or a sleeping hart keeps one, and that every ``dr_done_valid_o`` pulse follows a drain's

@@ -6,6 +6,7 @@ module jc_dc_checker #(
     input logic clk_i,
     input logic rst_ni,
     input logic [NUM_HARTS-1:0] ra_active_i,
+    input logic [NUM_HARTS-1:0] sleep_i,
     input logic [4:0] pf_cap_i,
     input logic [1:0] ld_res_valid_o,
     input logic [5:0] ld_res_status_o,
@@ -78,7 +79,6 @@ module jc_dc_checker #(
     input logic [4:0] mshr_free,
     input logic [9:0] mshr_held,
     input logic [1:0] mshr_guard,
-    input logic [1:0] mshr_asleep,
     input logic [1:0] mshr_keep,
     input logic [2:0] mshr_alloc_req,
     input logic rpt_drain_done,
@@ -285,7 +285,15 @@ module jc_dc_checker #(
   // an awake hart holds, one for a hart asleep in WFI whose store, locked read or walk waits,
   // else none), a store or locked read of a hart that holds fewer than two is refused only
   // while at most one MSHR is free or the other hart sleeps, and nothing is kept while none
-  // is free. The room check relies on a hart in WFI having no load in the load pipes.
+  // is free. The share counts a hart asleep one cycle after its sleep_i, as jc_dc registers
+  // it. The room check relies on a hart that the share counts asleep having no load in the
+  // load pipes.
+  logic [1:0] share_asleep;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) share_asleep <= '0;
+    else share_asleep <= 2'(sleep_i);
+  end
+
   function automatic logic [4:0] need_of(input logic asleep, input logic keep, input logic [4:0] held);
     if (asleep) return keep ? 5'd1 : 5'd0;
     return (held >= 5'd2) ? 5'd0 : 5'd2 - held;
@@ -312,7 +320,7 @@ module jc_dc_checker #(
     for (int h = 0; h < 2; h++) held_after[h] = mshr_held[5*h+:5] + allocs[h];
     for (int h = 0; h < 2; h++) begin
       room_ok[h] = allocs[h] == 5'd0 ||
-          free_after >= need_of(mshr_asleep[1-h], mshr_keep[1-h], held_after[1-h]);
+          free_after >= need_of(share_asleep[1-h], mshr_keep[1-h], held_after[1-h]);
     end
   end
 
@@ -323,13 +331,13 @@ module jc_dc_checker #(
     `JC_DC_ASSERT(a_share_writer, mm_writer && held_self < 5'd2 && mshr_free >= 5'd2 |-> m_outcome[1:0] != 2'd2,
                   "store or locked read refused an MSHR while its hart holds fewer than two and two are free")
     `JC_DC_ASSERT(a_share_writer_awake,
-                  mm_writer && held_self < 5'd2 && mshr_free != 5'd0 && !mshr_asleep[1-int'(mm_hart)] |->
+                  mm_writer && held_self < 5'd2 && mshr_free != 5'd0 && !share_asleep[1-int'(mm_hart)] |->
                   m_outcome[1:0] != 2'd2,
                   "store or locked read refused a free MSHR while its hart holds fewer than two beside an awake hart")
     `JC_DC_ASSERT(a_share_held, mshr_held[4:0] + mshr_held[9:5] == mshr_busy_o,
                   "MSHRs held by the harts differ from the busy count")
     `JC_DC_ASSERT(a_kept_free, (|mshr_kept_o) |-> mshr_free != 5'd0, "MSHRs kept while none is free")
-    `JC_DC_ASSERT(a_kept_one, !(|mshr_guard) && !(|(mshr_asleep & mshr_keep)) |-> !(&mshr_kept_o),
+    `JC_DC_ASSERT(a_kept_one, !(|mshr_guard) && !(|(share_asleep & mshr_keep)) |-> !(&mshr_kept_o),
                   "free MSHRs kept from both harts with no store, locked read or walk of a sleeping hart waiting")
     for (genvar h = 0; h < 2; h++) begin : g_kept
       c_kept_ra : cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_kept_o[h] && ra_active_i[h]);
@@ -343,7 +351,7 @@ module jc_dc_checker #(
                     mreq_valid[0] && m_outcome[3:2] == 2'd2 && mshr_guard[mreq_hart[0]]);
     c_share_asleep_all :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
-                    (mshr_held[4:0] == 5'd16 && mshr_asleep[1]) || (mshr_held[9:5] == 5'd16 && mshr_asleep[0]));
+                    (mshr_held[4:0] == 5'd16 && share_asleep[1]) || (mshr_held[9:5] == 5'd16 && share_asleep[0]));
   end
 
   // Line event slots keep their kinds

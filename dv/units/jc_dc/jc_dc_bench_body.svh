@@ -260,6 +260,20 @@ bit guard_seen = 1'b0;
 int held0_peak = 0;
 bit compete = 1'b0;
 int compete_next = 0;
+int compete_set = 31;
+// Sleep as the MSHR share sees it, sleep_i of the cycle before
+logic [NUM_HARTS-1:0] share_sleep = '0;
+// Edge plan of the share edge cases: from its first edge, the sleep of hart 1 and new-line
+// requests of hart 0 at given edges, and the MSHR allocations seen at each edge
+bit ep_start = 1'b0;
+bit ep_on = 1'b0;
+int ep_t0 = 0;
+int ep_last = 0;
+bit ep_sleep[int];
+int ep_lds[int];
+bit ep_st[int];
+int ep_alloc[int];
+int ep_k = 0;
 // Scripted runahead entry in the LW cycle of a directed load, and a scripted flush
 bit enter_lw = 1'b0;
 bit enter_lw_hart = 1'b0;
@@ -486,10 +500,19 @@ task automatic step();
       ev_addr[dc_evt_code] = dc_evt_addr;
     end
     if (int'(mshr_busy) > mshr_peak) mshr_peak = mshr_busy;
+    if (ep_start) begin
+      ep_start = 1'b0;
+      ep_on = 1'b1;
+      ep_t0 = edge_n;
+    end
+    if (ep_on) begin
+      ep_alloc[edge_n - ep_t0] = $countones(mshr_alloc);
+      if (edge_n - ep_t0 >= ep_last) ep_on = 1'b0;
+    end
     if (share_rec) begin
       if (dc_fill_valid && dc_fill_ready && dc_fill_last) fill_ends.push_back(cyc);
       if (dr_done_valid) st_dones.push_back(cyc);
-      if (NUM_HARTS == 2 && u_dut.u_mshr.guard[1] && sleep[NUM_HARTS-1]) guard_seen = 1'b1;
+      if (NUM_HARTS == 2 && u_dut.u_mshr.guard[1] && share_sleep[NUM_HARTS-1]) guard_seen = 1'b1;
     end
     if (wb_valid && wb_ready && !wb_hold) begin
       wb_out++;
@@ -506,6 +529,8 @@ task automatic step();
     drive();
   end
 endtask
+
+always @(posedge clk) share_sleep <= sleep;
 
 // An MSHR that holds a committed store's bytes is never kept from installing, so it never
 // reads its line again
@@ -580,6 +605,11 @@ task automatic drive();
   bit flush_now = 1'b0;
   bit flush_h = 1'b0;
   logic [NUM_HARTS-1:0] enter_now = '0;
+  int ep_o = edge_n - ep_t0;
+  int ep_n = (ep_on && ep_lds.exists(ep_o)) ? ep_lds[ep_o] : 0;
+
+  // Planned sleep of hart 1
+  if (ep_on && ep_sleep.exists(ep_o)) sleep[NUM_HARTS-1] <= ep_sleep[ep_o];
 
   // Kill bus
   brk_valid <= 1'b0;
@@ -649,10 +679,15 @@ task automatic drive();
     ld_req_t r;
     bit is_dir = 1'b0;
     if (p == 0 && dir_ld_q.size() == 0 && compete) begin
-      hart0_loads(compete_next, 1);
+      hart0_loads(compete_next, 1, compete_set);
       compete_next++;
     end
-    if (p == 0 && dir_ld_q.size() != 0) begin
+    if (p < ep_n) begin
+      r.hart = 0;
+      r.size = 2'd3;
+      r.addr = {ep_line(), p == 0 ? 6'h00 : 6'h08};
+      go = 1'b1;
+    end else if (p == 0 && dir_ld_q.size() != 0) begin
       r = dir_ld_q[0];
       go = 1'b1;
       is_dir = 1'b1;
@@ -664,6 +699,7 @@ task automatic drive();
     end
     if (go) begin
       int q = take_lq();
+      if (q < 0 && p < ep_n) fail($sformatf("edge plan: no LQ entry for the load of pipe %0d at edge %0d", p, ep_o));
       if (q < 0) go = 1'b0;
       else begin
         if (is_dir) begin
@@ -674,7 +710,7 @@ task automatic drive();
         tg[p].valid = 1'b1;
         tg[p].lq = q;
         tg[p].hart = r.hart;
-        tg[p].mask = is_dir ? 16'd0 : pick_mask();
+        tg[p].mask = (is_dir || p < ep_n) ? 16'd0 : pick_mask();
         tg[p].dir = is_dir;
         ld_hart[p] <= r.hart;
         ld_mask[16*p+:16] <= tg[p].mask;
@@ -690,6 +726,14 @@ task automatic drive();
   fl_ready <= !fl_hold && (!rand_on || chance(80));
 
   // Committed stores
+  if (ep_on && ep_st.exists(ep_o)) begin
+    st_req_t s;
+    s.hart = 0;
+    s.addr = {ep_line(), 6'h10};
+    s.mask = 8'hFF;
+    s.data = 64'h5E5E_0000_0000_0000 | 64'(ep_o);
+    dir_st_q.push_front(s);
+  end
   if (!dr_valid || dr_ready[dr_hart]) begin
     dr_valid <= 1'b0;
     if (dir_st_q.size() != 0 || (rand_on && chance(p_store))) begin
@@ -1214,13 +1258,13 @@ task automatic error_cases();
               "killed_amo_after_corrected_read: the load found the error again");
 endtask
 
-// Loads of hart 0 to lines of sets 31 to 36 from spare line `base` on, through pipe 0
-task automatic hart0_loads(int base, int n);
+// Loads of hart 0 to lines of six sets from `set0` and spare line `base` on, through pipe 0
+task automatic hart0_loads(int base, int n, int set0 = 31);
   for (int i = 0; i < n; i++) begin
     ld_req_t r;
     r.hart = 0;
     r.size = 2'd3;
-    r.addr = {spare(base + i / 6, 31 + i % 6), 6'h00};
+    r.addr = {spare(base + i / 6, set0 + i % 6), 6'h00};
     dir_ld_q.push_back(r);
   end
 endtask
@@ -1339,6 +1383,162 @@ task automatic share_sleep_cases();
   share_rec = 1'b0;
   sleep[NUM_HARTS-1] <= 1'b0;
   wait_quiet("walk of a sleeping hart");
+endtask
+
+// Next new line of the share edge cases, in sets 22 to 27
+function automatic logic [33:0] ep_line();
+  logic [33:0] l = spare(ep_k / 6, 22 + ep_k % 6);
+  ep_k++;
+  return l;
+endfunction
+
+// Run the edge plan to edge `last`
+task automatic ep_run(int last);
+  ep_alloc.delete();
+  ep_last = last;
+  ep_start = 1'b1;
+  tick(1);
+  while (ep_start || ep_on) tick(1);
+endtask
+
+task automatic ep_clear();
+  ep_sleep.delete();
+  ep_lds.delete();
+  ep_st.delete();
+endtask
+
+// Loads of hart 0 to n new lines, one a cycle, each allocating an MSHR
+task automatic ep_fill(int n);
+  for (int i = 0; i < n; i++) begin
+    ld_req_t r;
+    r.hart = 0;
+    r.size = 2'd3;
+    r.addr = {ep_line(), 6'h00};
+    dir_ld_q.push_back(r);
+  end
+  while (dir_ld_q.size() != 0) tick(1);
+  tick(20);
+endtask
+
+// Allocations that the share leaves to n requests of hart 0 in one cycle, beside a hart 1 that
+// holds no MSHR and has no store, locked read or walk waiting
+function automatic int share_allows(int free_n, bit asleep1, int n);
+  int got = 0;
+  for (int r = 0; r < n; r++) if (free_n - got - 1 >= (asleep1 ? 0 : 2)) got++;
+  return got;
+endfunction
+
+// Sleep of hart 1 in cycle c of the plan
+function automatic bit ep_sleep_at(int c, bit start);
+  bit v = start;
+  for (int o = 0; o <= c; o++) if (ep_sleep.exists(o)) v = ep_sleep[o];
+  return v;
+endfunction
+
+// Edge plan of the share edge cases: requests of hart 0 that reach the MSHRs in each cycle (a
+// load driven at edge o looks them up in its DA cycle o + 1, the store in its MP1 cycle), and
+// the allocations the specification gives for them, compared with mshr_alloc_o of the cycle
+// after. Hart 1 holds no MSHR and its share takes its sleep of the cycle before.
+int ep_st_mp1 = 0;
+task automatic ep_check(string what, int free0, bit sleep0, int c_last);
+  int free_n = free0;
+  for (int c = 1; c <= c_last; c++) begin
+    int n = ep_lds.exists(c - 1) ? ep_lds[c - 1] : 0;
+    int got;
+    int seen;
+    foreach (ep_st[o]) if (o + ep_st_mp1 == c) n++;
+    got = share_allows(free_n, ep_sleep_at(c - 1, sleep0), n);
+    seen = ep_alloc.exists(c + 2) ? ep_alloc[c + 2] : -1;
+    expect_true(seen == got, $sformatf("%s: cycle %0d of the plan (sleep_i %0b, before %0b), %0d requests of hart 0 with %0d free: %0d allocated, expected %0d",
+                                       what, c, ep_sleep_at(c, sleep0), ep_sleep_at(c - 1, sleep0), n, free_n, seen, got));
+    free_n -= got;
+  end
+endtask
+
+// A store of the woken hart 1 while hart 0 offers a load of a new line in every cycle: it takes
+// a free MSHR at once, or the first one that ends
+task automatic ep_woken_store(string what);
+  longint unsigned t0 = cyc;
+  int free_n = 16 - int'(mshr_busy);
+  compete_set = 28;
+  compete_loads(compete_next);
+  share_mark();
+  do_store(1, {ep_line(), 6'h18}, 8'hFF, 64'h5F5F_0000_0000_0000 | 64'(ep_k));
+  compete = 1'b0;
+  if (free_n > 0)
+    expect_true(cyc - t0 < 60, $sformatf("%s: store of the woken hart took %0d cycles beside %0d free MSHRs", what,
+                                         cyc - t0, free_n));
+  else
+    expect_true(fill_ends.size() >= 1 && st_dones.size() >= 1 && st_dones[0] <= fill_ends[0] + SHARE_SLACK,
+                $sformatf("%s: store of the woken hart done at cycle %0d, first fill end at %0d", what,
+                          st_dones.size() ? st_dones[0] : 0, fill_ends.size() ? fill_ends[0] : 0));
+  share_rec = 1'b0;
+  wait_quiet(what);
+endtask
+
+// Edges of the share's one-cycle lag behind sleep_i: a sleep of one cycle, and wakes in the cycle
+// in which hart 0 allocates, beside 13, 14 and 15 MSHRs of hart 0
+task automatic share_edge_cases();
+  int k_st;
+  // Wakes: MSHRs of hart 0, requests in the cycle, wake edge against that cycle
+  int w_held[7] = '{14, 15, 14, 15, 13, 13, 13};
+  int w_req[7] = '{2, 2, 2, 2, 3, 3, 3};
+  int w_off[7] = '{0, 0, -1, 1, 0, 1, -1};
+  localparam int X = 12;
+
+  compete_next = 0;
+  set_latency(60, 60);
+
+  // Calibration: a load driven at edge 2 is allocated in its DA cycle 3 and shows on
+  // mshr_alloc_o in cycle 4; a store shows k_st edges after it is driven
+  ep_lds[2] = 1;
+  ep_run(12);
+  for (int o = 0; o <= 12; o++)
+    expect_true(ep_alloc[o] == ((o == 5) ? 1 : 0),
+                $sformatf("share edges: load driven at edge 2, %0d allocations shown at edge %0d", ep_alloc[o], o));
+  wait_quiet("share edges");
+  ep_clear();
+  ep_st[2] = 1'b1;
+  ep_run(20);
+  k_st = -1;
+  for (int o = 0; o <= 20; o++) if (ep_alloc[o] != 0 && k_st < 0) k_st = o - 2;
+  expect_true(k_st > 0, "share edges: the store of the calibration allocated no MSHR");
+  ep_st_mp1 = k_st - 2;
+  $display("%s: share edges: a drain driven at edge o looks up the MSHRs in cycle o + %0d", NAME, ep_st_mp1);
+  wait_quiet("share edges");
+  set_latency(300, 300);
+
+  // A sleep of one cycle beside 14 MSHRs of hart 0: hart 0 loads two new lines in every cycle
+  // around it, and takes the last two in the cycle after the sleep cycle only
+  ep_clear();
+  ep_fill(14);
+  expect_true(mshr_busy == 14, $sformatf("one-cycle sleep: %0d MSHRs in use before the sleep, expected 14", mshr_busy));
+  for (int o = X - 4; o <= X + 2; o++) ep_lds[o] = 2;
+  ep_sleep[X] = 1'b1;
+  ep_sleep[X + 1] = 1'b0;
+  ep_run(X + 8);
+  ep_check("one-cycle sleep", 2, 1'b0, X + 4);
+  expect_true(mshr_busy == 16, $sformatf("one-cycle sleep: %0d MSHRs in use after the sleep, expected 16", mshr_busy));
+  ep_woken_store("one-cycle sleep");
+
+  // Wakes beside hart 0's allocations: the store is driven so that its MP1 cycle is X, with
+  // the loads in their DA cycle X
+  for (int w = 0; w < 7; w++) begin
+    string what = $sformatf("wake beside %0d MSHRs of hart 0, %0d requests, wake edge %0d", w_held[w], w_req[w],
+                            w_off[w]);
+    sleep[NUM_HARTS-1] <= 1'b1;
+    tick(4);
+    ep_clear();
+    ep_fill(w_held[w]);
+    expect_true(mshr_busy == w_held[w], $sformatf("%s: %0d MSHRs in use before the wake", what, mshr_busy));
+    ep_lds[X - 1] = 2;
+    if (w_req[w] == 3) ep_st[X - ep_st_mp1] = 1'b1;
+    ep_sleep[X + w_off[w]] = 1'b0;
+    ep_run(X + 8);
+    ep_check(what, 16 - w_held[w], 1'b1, X + 4);
+    ep_woken_store(what);
+  end
+  set_latency(4, 40);
 endtask
 
 task automatic protocol_cases();
@@ -2087,6 +2287,10 @@ initial begin
   wait_quiet("second random phase");
   err_mark_cases();
   report("error marks");
+  if (NUM_HARTS == 2) begin
+    share_edge_cases();
+    report("share edges");
+  end
   do_clean();
   wait_quiet("end");
   report("end");

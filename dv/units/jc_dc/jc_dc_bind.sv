@@ -74,7 +74,6 @@ bind jc_dc jc_dc_checker #(
     .mshr_free      (u_mshr.free_count),
     .mshr_held      (u_mshr.held),
     .mshr_guard     (u_mshr.guard),
-    .mshr_asleep    (u_mshr.asleep),
     .mshr_keep      (u_mshr.keep_one),
     .mshr_alloc_req (u_mshr.req_alloc),
     .rpt_drain_done (rpt_valid && (rpt_op == 3'd6) && (rpt_outcome != 3'd1)),
