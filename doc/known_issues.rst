@@ -57,6 +57,22 @@ the target reports them and does not fail on them.
   ran to its end for the first time on this RTL, so whether earlier RTL hit the point is not
   known. A second run of the same case gave the same counts. ra_irq_fill_sweep of make
   test-ra hits the point with pulses timed from the chase reads.
+* make test-drain-share: wake_edge_ld_irq (wake_share.S loading on hart 0, wake_edge.S with
+  mstatus.MIE set on hart 1, seed 36) and wake_edge_st_irq (hart 0 storing, seed 37). Hart 1
+  sleeps holding no MSHR while hart 0 holds 14 slow reads with more misses waiting, and MEIP
+  of hart 1 becomes pending a few cycles after its WFI's trace slot, so hart 1 takes the
+  interrupt and its trap slot comes three cycles later. The interface allows hart 0 at most 14
+  line reads while hart 1 is awake (jc_core interface, IDs and outstanding requests), and both
+  wake checkers take hart 1 as awake from that trap slot. In wake_edge_ld_irq hart 1's WFI slot
+  is at cycle 1223 (counted from the release of reset), MEIP is pending from 1226 and the trap
+  slot is at 1229, and hart 0's 15th read is accepted at 1229 and its 16th at 1230. In
+  wake_edge_st_irq the slots are at 578, 580 and 583 and the 15th read is accepted at 585. The
+  run stops at the first failure. With the error limit raised, the same happened at 3 of the
+  16 wakes of each run, with MEIP pending 2 to 6 cycles after the WFI and the AR handshakes 0
+  to 2 cycles after the trap slot. The runs in which hart 1 resumes with mstatus.MIE clear
+  pass, because there the next slot comes 15 or more cycles after the wake condition. The
+  ports do not show when those reads were given their MSHRs. Either the core must keep such
+  reads off the bus after the trap slot, or the interface must state the rule by allocation.
 
 Targets not met
 ===============

@@ -261,8 +261,9 @@ run, and a run passes only on the testbench's PASS line.
    * - make test-drain-share
      - st1 and smt2
      - Store, AMO and LR/SC bounds, progress of both harts, runahead filters and the prefetch
-       cap beside store misses that hold many MSHRs, and st1 store misses with fences and
-       LR/SC (see `Drains of both harts beside store misses`_).
+       cap beside store misses that hold many MSHRs, st1 store misses with fences and LR/SC
+       (see `Drains of both harts beside store misses`_), and sleeps of a few cycles beside
+       the other hart's misses (see `Short sleeps and wakes`_).
    * - make test-inject
      - st1
      - Four injection kinds of make inject on seed 1 (see `Error cases`_).
@@ -1266,6 +1267,77 @@ had to wait for the next round of hart 0's reads.
        of hart 1 is offered, and a read of its lines accepted, while it sleeps and hart 0 has
        14 reads open (cp_sleep_drain_other_most, cp_sleep_read_other_most).
 
+Short sleeps and wakes
+----------------------
+
+The share follows a sleep from its WFI to its wake, so a sleep of a few cycles, or a WFI
+that commits with its wake condition already true, is where a share that lags the sleep by a
+cycle would show. make test-drain-share runs wake_edge.S (dv/tests/cases) as hart 1 on smt2
+beside wake_share.S as hart 0, which stores to or loads from 320 cold lines of the slow
+region (WE_LINES). These reads take 400 cycles (WE_FILL), so hart 0 keeps 14 to 16 reads
+open through all of hart 1's sleeps, and a second round of its reads would still exceed
+WS_MARGIN. Hart 1 releases hart 0, waits until hart 0 has 14 reads open and then runs 16
+passes (WE_SLEEPS). Each pass stores to a cold line of hart 1 (not in the load, AMO and
+interrupt-taken runs), commits the PC we_mark and WFI, and after the wake runs a store miss
+and FENCE RW,RW, a load miss and an add that uses it, or an AMOADD.D, each on another cold
+line, up to the PC we_done. The testbench raises MEIP of hart 1 for 8 cycles (60 in
+wake_edge_pending) at a delay from the commit of we_mark, or of the WFI itself in the
+interrupt-taken runs, that starts at 0 and grows by one cycle in every pass (+irq_pc,
++irq_pc_min, +irq_pc_max, +irq_pc_width). mie.MEIE is set. mstatus.MIE is clear, so hart 1
+resumes after its WFI, except in wake_edge_ld_irq and wake_edge_st_irq, where it takes the
+interrupt and the wake's trace slot is the trap slot, three cycles after the decision.
+
+The wake edge checker (dv/sva/jc_wake_edge_checker.sv, bound by jc_wake_edge_bind.sv) takes
+MEIP of mip from the core's input registered once, and the sleep of hart 1 from its WFI's
+trace slot to its next slot, as the wake share checker does. It checks:
+
+* that hart 1 resumes within 100 cycles (+wake_edge_resume) of the later of its WFI's slot
+  and the first cycle in which MEIP is pending. The interface gives no figure for a resume
+  with mstatus.MIE clear, so the checker uses the bound of a taken interrupt,
+* that hart 1's first line read after each wake is accepted, and we_done commits, no later
+  than WS_MARGIN cycles after the (2 - k)-th last R beat of hart 0's reads open at the wake,
+  where k is the number of hart 1's line reads open at the wake (not judged when k is two or
+  more). A read of hart 1 that waited behind an older read of its ARID moves the bound of
+  we_done to that read's last beat,
+* that hart 0 has at most 14 reads of its region open at each of their AR handshakes while
+  hart 1 is awake.
+
+The wake share checker runs in the same runs with +wake_end_nth=2. It judges we_done after
+every wake, each store of hart 1 against the first end of a read open when the store became
+its hart's oldest, which covers the store that drains while hart 1 sleeps, each AMO against
+the first end, and hart 0's open reads as above. Every run's commit stream is checked by the
+reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - wake_edge_st_fence, wake_edge_ld_fence (smt2, seeds 31 and 32)
+     - Hart 0 stores to (st) or loads from (ld) its lines. Hart 1 stores before each WFI
+       and stores and fences after it. MEIP becomes pending from 3 cycles before the WFI's
+       slot to 11 cycles after it.
+     - Both checkers on every wake and all 32 stores. A sleep shorter than 24 cycles
+       (WE_SHORT) beside 14 reads of hart 0 (cp_wake_edge_short), and hart 0's 15th read
+       accepted within 4 cycles of a wake condition (cp_wake_edge_grab).
+   * - wake_edge_ld_load, wake_edge_ld_amo (smt2, seeds 33 and 34)
+     - As wake_edge_ld_fence, with no store before the WFI, so that hart 1 holds no MSHR at
+       its wake and hart 0 reaches 16 reads, and a load and its use, or an AMO, after it.
+     - Both checkers on every wake, the sum of the loaded or old words and the words the
+       AMOs left, and cp_wake_edge_short.
+   * - wake_edge_pending (smt2, seed 35)
+     - As wake_edge_ld_fence, with hart 1 reading mip after we_mark until MEIP is pending
+       and only then running its WFI.
+     - Every WFI commits with MEIP pending (cp_wake_edge_pending, 16 of them), hart 1
+       resumes within the bound, and both checkers as above.
+   * - wake_edge_ld_irq, wake_edge_st_irq (smt2, seeds 36 and 37)
+     - As wake_edge_ld_load with mstatus.MIE set. MEIP rises 0 to 15 cycles after the WFI's
+       slot, so it is pending from 2 to 16 cycles after it.
+     - Both checkers on every wake, and the trap slot within 100 cycles. Both runs fail
+       today and are listed in the known issues.
+
 Corner cases
 ------------
 
@@ -1942,6 +2014,14 @@ Cover points
    * - cp_sleep_drain_other_most, cp_sleep_read_other_most
      - A store drain of a sleeping hart offered, and a read of its lines accepted, while at
        least 14 reads of the other hart's region are open.
+   * - cp_wake_edge_short
+     - A hart's sleep, from its WFI's trace slot to its next slot, shorter than +wake_edge_short
+       cycles while the other hart has at least 14 reads of its region open (wake edge checker).
+   * - cp_wake_edge_pending
+     - A WFI commits while MEIP of its hart is pending, with mie.MEIE set by the program.
+   * - cp_wake_edge_grab
+     - A 15th or 16th read of the other hart's region accepted within 4 cycles of the first
+       cycle in which MEIP of a sleeping hart is pending.
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill

@@ -13,6 +13,9 @@ TB_EXTRA += dv/sva/jc_drain_cover_checker.sv dv/sva/jc_drain_cover_bind.sv \
 # top-level build
 TB_EXTRA += dv/sva/jc_mlp_cover_checker.sv dv/sva/jc_mlp_cover_bind.sv
 
+# Checker of short sleeps and wakes beside the other hart's misses, bound in every top-level build
+TB_EXTRA += dv/sva/jc_wake_edge_checker.sv dv/sva/jc_wake_edge_bind.sv
+
 # Store programs (drain_flood.S): lines 4,160 bytes apart in a region whose reads take
 # DS_FILL cycles, hart 1's lines 0x80000 above hart 0's unless shared
 DS_BASE := 8a000000
@@ -168,11 +171,55 @@ WS_CASES = $(call ws_case,wake_st_fence,st,21,fence,$(call ws_wake_at,0)$(comma)
   $(call ws_case,sleep_drain,st,24,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most) \
   $(call ws_case,sleep_drain_ld,ld,25,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most)
 
-DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_SLEEP_CASES) $(DS_RA_CASES) $(MW_SMT2_CASES) $(WS_CASES)
+# Short sleeps of hart 1 (wake_edge.S) beside hart 0's stores to or loads from WE_LINES slow
+# lines of WE_FILL cycles. Hart 1 waits until hart 0 holds 14 MSHRs, then in each of WE_SLEEPS
+# passes stores to a cold line, sleeps, and after the wake stores and fences, loads and uses,
+# or runs an AMO on another cold line. Each commit of we_mark, just before the WFI, raises
+# MEIP of hart 1 0 to WE_SLEEPS - 1 cycles later, one more in every pass, for 8 cycles. In
+# wake_edge_pending hart 1 waits for MEIP in mip before its WFI, so every WFI commits with it
+# pending. In the irq runs hart 1 takes MEIP with mstatus.MIE set, so the wake's trace slot is
+# the trap slot, and the pulses are timed from the commit of the WFI itself (we_wfi) because a
+# pulse before it would be taken before the WFI. Both checkers judge each wake (+wake_end_nth=2 and the edge checker's 2 - k), every
+# store of hart 1, and hart 0's reads open at each of their AR handshakes while hart 1 is awake.
+WE_FILL := 400
+WE_LINES := 320
+WE_SLEEPS := 16
+WE_SHORT := 24
+WE_BODIES := fence:-DMODE=1 load:-DMODE=2,-DNO_SLEEP_STORE amo:-DMODE=3,-DNO_SLEEP_STORE pending:-DMODE=1,-DPOLL_PENDING \
+  irq:-DMODE=2,-DNO_SLEEP_STORE,-DTAKE_IRQ
+WE_FLOODS := st:-DSLOW_LINES=$(WE_LINES) ld:-DSLOW_LINES=$(WE_LINES),-DFLOOD_LOADS
+we_elf = $(DS_BUILD)/hart$(2)/wake_edge_$(1).elf
+we_flood = $(DS_BUILD)/hart0/wake_share_$(1)$(WE_LINES).elf
+$(foreach v,$(WE_BODIES),$(eval \
+$(call we_elf,$(word 1,$(subst :, ,$(v))),1): $(DS_SRC)/wake_edge.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,1) -DSLEEPS=$(WE_SLEEPS) $(subst $(comma), ,$(word 2,$(subst :, ,$(v)))) \
+	  -o $$@ $$(CD_START) $$<))
+$(foreach v,$(WE_FLOODS),$(eval \
+$(call we_flood,$(word 1,$(subst :, ,$(v)))): $(DS_SRC)/wake_share.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,0) $(subst $(comma), ,$(word 2,$(subst :, ,$(v)))) -o $$@ $$(CD_START) $$<))
+
+WE_ARGS := +memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,+axi_lat_lo=$(DS_BASE),+axi_lat_hi=8a400000 \
+  +axi_lat=$(WE_FILL),+axi_lat_count=0200c040,+wake_hart=1,+wake_flood_lo=$(DS_BASE),+wake_flood_hi=8a400000 \
+  +wake_lo=addr1:we_sleep_lines,+wake_hi=addr1:we_lines_end,+wake_margin=$(WS_MARGIN),+wake_end_pc=addr1:we_done \
+  +wake_end_nth=2,+wake_expect_ends=$(WE_SLEEPS),+wake_edge \
+  +wake_edge_lo=addr1:we_sleep_lines,+wake_edge_hi=addr1:we_lines_end,+wake_edge_pc=addr1:we_done \
+  +wake_edge_short=$(WE_SHORT),+wake_edge_expect_wakes=$(WE_SLEEPS),+irq_pc_hart=1 \
+  +irq_pc_min=0,+irq_pc_max=$(shell echo $$(($(WE_SLEEPS) - 1)))
+we_case = $(1),$(call we_flood,$(2)),$(3),+elf1=$(call we_elf,$(4),1),$(subst $(space),$(comma),$(WE_ARGS)),+irq_pc=addr1:$(if \
+  $(filter irq,$(4)),we_wfi,we_mark),+wake_expect_stores=$(5),@cover=cp_wake_edge_short$(if $(6),$(comma)$(6))
+WE_CASES = $(call we_case,wake_edge_st_fence,st,31,fence,$(shell echo $$((2 * $(WE_SLEEPS)))),@cover=cp_wake_edge_grab) \
+  $(call we_case,wake_edge_ld_fence,ld,32,fence,$(shell echo $$((2 * $(WE_SLEEPS)))),@cover=cp_wake_edge_grab) \
+  $(call we_case,wake_edge_ld_load,ld,33,load,0) \
+  $(call we_case,wake_edge_ld_amo,ld,34,amo,$(WE_SLEEPS)) \
+  $(call we_case,wake_edge_ld_irq,ld,36,irq,0) \
+  $(call we_case,wake_edge_st_irq,st,37,irq,0) \
+  $(call we_case,wake_edge_pending,ld,35,pending,$(shell echo $$((2 * $(WE_SLEEPS)))),+irq_pc_width=60$(comma)+wake_edge_expect_pending=$(WE_SLEEPS)$(comma)@cover=cp_wake_edge_pending)
+
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_SLEEP_CASES) $(DS_RA_CASES) $(MW_SMT2_CASES) $(WS_CASES) $(WE_CASES)
 
 # Runs that fail on a fault of the core, named in the known issues
 DS_KNOWN ?=
-DS_SMT2_KNOWN ?=
+DS_SMT2_KNOWN ?= wake_edge_ld_irq wake_edge_st_irq
 
 TESTS += test-drain-share
 COVERAGE_RUNS += drain-share-runs drain-share-smt2-runs

@@ -42,6 +42,18 @@ module jc_irq_source
   longint unsigned rd_due[$];
   longint unsigned rd_end;
 
+  // Pulses of MEIP timed from a trace slot: each commit of the PC +irq_pc by hart +irq_pc_hart
+  // raises that hart's MEIP after a delay that steps from irq_pc_min to irq_pc_max and wraps,
+  // so that the pulses sweep over the cycles around a WFI that follows the PC
+  bit pc_on = $test$plusargs("irq_pc=");
+  longint unsigned pc_min = plus_dec("irq_pc_min", 0);
+  longint unsigned pc_max = plus_dec("irq_pc_max", 0);
+  longint unsigned pc_width = plus_dec("irq_pc_width", 8);
+  longint unsigned pc_hart = plus_dec("irq_pc_hart", 0);
+  longint unsigned pc_delay;
+  longint unsigned pc_due[$];
+  longint unsigned pc_end;
+
   // State
   jc_rng rng = new(plus_seed(), 64'h1C);
   longint unsigned cycle;
@@ -80,6 +92,13 @@ module jc_irq_source
     tick = 0;
     rd_delay = rd_min;
     rd_end = 0;
+    if (pc_max < pc_min) pc_max = pc_min;
+    if (pc_width < 1) pc_width = 1;
+    pc_delay = pc_min;
+    pc_end = 0;
+    if (pc_on)
+      $display("jc_irq_source: MEIP of hart %0d %0d to %0d cycles after each commit of the named pc, width %0d",
+               pc_hart, pc_min, pc_max, pc_width);
     if (rd_max != 0)
       $display("jc_irq_source: MEIP of hart %0d %0d to %0d cycles after each reported read, width %0d",
                rd_hart, rd_min, rd_max, rd_width);
@@ -117,6 +136,23 @@ module jc_irq_source
       rd_end = cycle + rd_width;
     end
     return cycle < rd_end;
+  endfunction
+
+  // The named PC committed in this cycle: schedule its pulse and step the delay
+  function automatic void pc_seen();
+    if (!pc_on) return;
+    pc_due.push_back(cycle + pc_delay);
+    pc_delay = pc_delay >= pc_max ? pc_min : pc_delay + 1;
+  endfunction
+
+  // Level of the PC-timed pulse of hart h in this cycle
+  function automatic bit pc_level(int h);
+    if (!pc_on || h != int'(pc_hart)) return 1'b0;
+    while (pc_due.size() != 0 && pc_due[0] <= cycle) begin
+      void'(pc_due.pop_front());
+      pc_end = cycle + pc_width;
+    end
+    return cycle < pc_end;
   endfunction
 
   // Draws the next random change of one source
@@ -172,7 +208,7 @@ module jc_irq_source
       mip = '0;
       mip[MIP_MTIP] = pulse[h][K_MTIP] || timer_level(h, now);
       mip[MIP_MSIP] = pulse[h][K_MSIP];
-      mip[MIP_MEIP] = pulse[h][K_MEIP] || read_level(h);
+      mip[MIP_MEIP] = pulse[h][K_MEIP] || read_level(h) || pc_level(h);
       mip[MIP_SEIP] = pulse[h][K_SEIP];
       irq_mtip_o[h] <= mip[MIP_MTIP];
       irq_msip_o[h] <= mip[MIP_MSIP];

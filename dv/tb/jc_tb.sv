@@ -454,6 +454,15 @@ module tb
     if (rst_n && axi_arvalid && axi_arready && axi_araddr >= irq_rd_lo && axi_araddr < irq_rd_hi)
       u_irq.read_sent();
 
+  // Commits of +irq_pc by hart +irq_pc_hart time the PC-timed interrupt pulses
+  logic [63:0] irq_pc = plus_hex("irq_pc", 0);
+  int irq_pc_hart = int'(plus_dec("irq_pc_hart", 0));
+  always @(posedge clk)
+    if (rst_n && irq_pc != 0)
+      for (int s = 0; s < SLOTS; s++)
+      if (trc_valid[s] && !trc_trap[s] && int'(trc_hart[s]) == irq_pc_hart && trc_pc[64*s+:64] == irq_pc)
+        u_irq.pc_seen();
+
   // Commits of one PC while a read of the L2 model's fixed-latency region is open, to show that a
   // fence met a walk in flight
   logic [63:0] across_pc;
@@ -1503,6 +1512,7 @@ module tb
     end
     failed += u_core.u_mem_cover_checker.check();
     failed += u_core.u_wake_share_checker.check();
+    failed += u_core.u_wake_edge_checker.check();
     failed += u_core.u_fault_monitor.check();
     failed += take_check();
     failed += u_fence.finish_check();
