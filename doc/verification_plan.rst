@@ -1266,6 +1266,67 @@ had to wait for the next round of hart 0's reads.
        of hart 1 is offered, and a read of its lines accepted, while it sleeps and hart 0 has
        14 reads open (cp_sleep_drain_other_most, cp_sleep_read_other_most).
 
+Page walks of a hart in WFI
+---------------------------
+
+A hart in WFI keeps the page walks already under way for it, and a walk of it that finds no
+MSHR free waits at most until the first MSHR then in flight ends, an MSHR ending with its
+last R beat, the serving of its waiting loads and its install (jc_core interface, IDs and
+outstanding requests and Ordering kept by the core, and the architecture document, SMT
+policy). A load older than the WFI cannot leave a walk behind, because the WFI commits only
+after it, and WFI completes INV in runahead. A load past the WFI can: the WFI commits alone
+at the ROB head and flushes the younger instructions of its hart (jc_rob document, MRET, WFI
+and fences), and a walk is never cancelled by a kill (architecture document, MMU). make
+test-drain-share runs sleep_walk.S (dv/tests/cases) on smt2 for this, with no
+back-invalidates, no backpressure and RA_CTRL of both harts cleared.
+
+Hart 1 runs in S mode under Sv39 with ASID 5. Its root table and the level-1 and level-0
+tables of the two walks lie in the slow region (1,500 cycles a read), and nothing but the
+walks reads them, so every PTE line is cold. Hart 1 sets the I/O flag and reads the count of
+open reads of the slow region until hart 0 holds 14. Four dependent divides then hold its
+WFI at the ROB head while one or two loads past the WFI, to 0x2_0000_0000 and 0x2_4000_0000,
+miss the DTLB. Both walks read root line 1 and the first takes an MSHR for it while hart 1
+is awake. The WFI commits while that read is open, so the level-1 and level-0 reads need
+MSHRs while hart 1 sleeps. Hart 0 loads from 16 cold lines of the slow region at a time,
+4,160 bytes apart and round 1,024 lines, until hart 1 writes its done flag. MEIP wakes hart
+1 3,000 cycles after the AR handshake of a level-0 read, its M handler returns to the loads,
+which now find their translations, and the loaded words are checked.
+
+The sleep walk checker (dv/sva/jc_sleep_walk_checker.sv, bound by jc_sleep_walk_bind.sv)
+takes the sleep of hart 1 from the commit trace and each PTE read from jc_dc's page-table
+port. For each PTE read of hart 1 that jc_dc takes while hart 1 sleeps, the AR handshake of
+its line must come no later than SW_MARGIN cycles after the first last R beat, from 16
+cycles after jc_dc took the read, of an L1D read open at that moment. The 16 cycles cover
+the read's way into the miss logic, where it loses at most eight cycles to loads (the
+architecture document, L1D), so an end that the walk could not yet have used never sets the
+bound. SW_MARGIN is 100 cycles. It covers the rest of the end after the last beat (hart 0
+has one load on each line and the victims are clean, so the serving takes a cycle and the
+install waits for no write-back buffer entry), the walk's retry into jc_dc and the MSHR's
+read request through jc_biu to the AR channel. The longest wait from the last beat to the
+AR handshake in make test-drain-share was 19 cycles. A walk that waited for the next round of hart 0's reads
+would come about 1,500 cycles late. The checker also fails an AR handshake of hart 0's
+region that leaves more than 14 of its reads open while hart 1 is awake, or more than 16,
+and a PTE read that jc_dc took and that never reaches the bus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Run
+     - Stimulus
+     - Check
+   * - sleep_walk2 (smt2, seed 29)
+     - Two loads past the WFI, two walks that share root line 1 and then read two level-1
+       and two level-0 lines while hart 1 sleeps.
+     - The four PTE reads within the bound (+walk_expect=4), at most 14 reads of hart 0 open
+       while hart 1 is awake, at least 14 while it sleeps (+walk_expect_flood), both loaded
+       words after the wake and the final memory check. A PTE read waits for an end while
+       16 reads of other lines are open (cp_sleep_walk_waited).
+   * - sleep_walk1 (smt2, seed 30)
+     - One load past the WFI and one walk.
+     - As sleep_walk2 for the level-1 and level-0 reads (+walk_expect=2), the loaded word
+       and cp_sleep_walk_waited.
+
 Corner cases
 ------------
 
@@ -1942,6 +2003,10 @@ Cover points
    * - cp_sleep_drain_other_most, cp_sleep_read_other_most
      - A store drain of a sleeping hart offered, and a read of its lines accepted, while at
        least 14 reads of the other hart's region are open.
+   * - cp_sleep_walk_waited
+     - A PTE read of a hart asleep in WFI reaches the bus after the first end of an L1D read
+       that was open when jc_dc took it, and before that end 16 reads of other lines were
+       open on the bus at once (sleep walk checker).
    * - cp_walk_across_exit
      - A walk begun in runahead completes after the exit.
    * - cp_ra_fill_at_entry, cp_ra_irq_with_fill

@@ -9,6 +9,10 @@ TB_EXTRA += dv/sva/jc_drain_cover_checker.sv dv/sva/jc_drain_cover_bind.sv \
   dv/sva/jc_ra_stop_checker.sv dv/sva/jc_ra_stop_bind.sv \
   dv/sva/jc_wake_share_checker.sv dv/sva/jc_wake_share_bind.sv
 
+# Checker of the page walks of a hart in WFI beside the other hart's misses, bound in every
+# top-level build
+TB_EXTRA += dv/sva/jc_sleep_walk_checker.sv dv/sva/jc_sleep_walk_bind.sv
+
 # Cover point of one hart's misses on every MSHR beside a hart asleep in WFI, bound in every
 # top-level build
 TB_EXTRA += dv/sva/jc_mlp_cover_checker.sv dv/sva/jc_mlp_cover_bind.sv
@@ -168,7 +172,34 @@ WS_CASES = $(call ws_case,wake_st_fence,st,21,fence,$(call ws_wake_at,0)$(comma)
   $(call ws_case,sleep_drain,st,24,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most) \
   $(call ws_case,sleep_drain_ld,ld,25,drain,$(call ws_wake_at,48)$(comma)+wake_expect_stores=16$(comma)@cover=cp_sleep_drain_other_most$(comma)@cover=cp_sleep_read_other_most)
 
-DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_SLEEP_CASES) $(DS_RA_CASES) $(MW_SMT2_CASES) $(WS_CASES)
+# Page walks of a hart asleep in WFI (sleep_walk.S). Hart 1 runs in S mode under Sv39 and
+# releases hart 0, which loads from 16 cold lines of the slow region at a time until hart 1 is
+# done. Once hart 0 holds 14 reads, hart 1 holds its WFI behind four divides, so that two loads
+# past it (one in sleep_walk1) miss the DTLB and start walks whose shared root line is read
+# before the WFI commits. Every PTE line is cold and takes 1,500 cycles, so the level-1 and
+# level-0 reads need MSHRs while hart 1 sleeps. MEIP wakes hart 1 SW_WAKE_DELAY cycles after
+# the AR handshake of a level-0 read. Each PTE read that jc_dc takes while hart 1 sleeps must
+# reach the bus within SW_MARGIN cycles of the first end of a read open when jc_dc took it.
+SW_MARGIN := 100
+SW_WAKE_DELAY := 3000
+SW_PTE := +walk_pte_lo=8a800000,+walk_pte_hi=8a805000
+SW_SLEEPERS := walk2:-DWALKS=2 walk1:-DWALKS=1
+sw_elf = $(DS_BUILD)/hart$(2)/sleep_walk_$(1).elf
+$(foreach v,$(SW_SLEEPERS),$(eval \
+$(call sw_elf,$(word 1,$(subst :, ,$(v))),1): $(DS_SRC)/sleep_walk.S $$$$(CD_DEPS) ; \
+	@mkdir -p $$(@D) && $$(call ds_link,1) -Wl,--section-start=.walk=0x8a800000 $(word 2,$(subst :, ,$(v))) \
+	  -o $$@ $$(CD_START) $$<))
+$(call sw_elf,flood,0): $(DS_SRC)/sleep_walk.S $$(CD_DEPS)
+	@mkdir -p $(@D) && $(call ds_link,0) -o $@ $(CD_START) $<
+
+SW_ARGS := +memlat=10,+axi_l2_lat=10,+axi_io_lat=10,+bi_rate=0,+ra_ctrl=0,+axi_lat_lo=8a000000,+axi_lat_hi=8a805000,+axi_lat=1500 \
+  +axi_lat_count=0200c040,+walk_hart=1,+walk_flood_lo=8a000000,+walk_flood_hi=8a410000,$(SW_PTE),+walk_margin=$(SW_MARGIN) \
+  +walk_expect_flood=14,+irq_rd_hart=1,+irq_rd_lo=8a803000,+irq_rd_hi=8a804040,+irq_rd_min=$(SW_WAKE_DELAY),+irq_rd_max=$(SW_WAKE_DELAY)
+sw_case = $(1),$(call sw_elf,flood,0),$(2),+elf1=$(call sw_elf,$(3),1),$(subst $(space),$(comma),$(SW_ARGS)),$(4)
+SW_CASES = $(call sw_case,sleep_walk2,29,walk2,+walk_expect=4$(comma)@cover=cp_sleep_walk_waited) \
+  $(call sw_case,sleep_walk1,30,walk1,+walk_expect=2$(comma)@cover=cp_sleep_walk_waited)
+
+DS_SMT2_CASES = $(DS_BIP_CASES) $(DS_BOTH_CASES) $(DS_SLEEP_CASES) $(DS_RA_CASES) $(MW_SMT2_CASES) $(WS_CASES) $(SW_CASES)
 
 # Runs that fail on a fault of the core, named in the known issues
 DS_KNOWN ?=

@@ -1503,6 +1503,7 @@ module tb
     end
     failed += u_core.u_mem_cover_checker.check();
     failed += u_core.u_wake_share_checker.check();
+    failed += u_core.u_sleep_walk_checker.check();
     failed += u_core.u_fault_monitor.check();
     failed += take_check();
     failed += u_fence.finish_check();
