@@ -563,17 +563,6 @@ Weaknesses found
   was checked on the st1 instances of the jc_dc and jc_ra unit benches and on the end cycle,
   instruction count and counters of the 34 runs of make test-core (verification plan, jc_dc
   unit test), not on each commit's cycle and not by an equivalence proof.
-* The MSHR share table of the jc_dc document keeps one MSHR free for a hart asleep in WFI
-  while a walk of it is in the walkers, so that the walk's read takes the first MSHR that
-  ends. In sleep_walk1 of make test-drain-share (seed 30) jc_dc took the level-1 PTE read of
-  hart 1's walk at cycle 3682 with 15 MSHRs in use, and hart 0 took the last free MSHR at
-  cycle 3689 (``mshr_alloc_o``), so the walk waited until the first end of hart 0's reads at
-  cycle 5053 and its read went out at 5068. The interface's bound holds, because its rule
-  keeps the MSHR only while the walk waits for one, and the walk's read may still have been
-  on its way to the miss logic, where it can lose up to eight cycles to loads. The jc_dc
-  document's wording or the allocation disagrees by those cycles. Seen with a diagnostic
-  monitor of jc_dc's ports in a copy of that run's build, not kept in the project, and the
-  RTL was not read.
 * The two page walkers of jc_mmu serve both harts. When one hart holds 14 or more MSHRs
   (16 while the other hart sleeps in WFI), its walks whose PTE reads miss are refused by the
   MSHR share and keep their walkers until enough of its own fills end to leave the other

@@ -251,7 +251,8 @@ PF_DROPPED, and a drain, walk or locked read retries.
      - Free MSHRs left for it
    * - Awake (``sleep_i`` low in the cycle before)
      - Two less the number it holds, at least zero
-   * - Asleep, with a drain or locked read that waits (see below) or a walk in the walkers
+   * - Asleep, with a drain or locked read that waits (see below), or a PTE read of it taken
+       on ``ptw_req_*`` and not yet answered
      - One, whatever it holds
    * - Asleep otherwise
      - None
@@ -262,8 +263,12 @@ that hart waits as described below, which then takes it. One hart alone holds at
 while the other holds none, and both harts together can still fill all 16. While the other
 hart sleeps with nothing waiting, one hart can hold all 16. A drain that the sleeping hart
 committed before its WFI and that finds no MSHR waits as described below, and a walk that
-started before the WFI runs to its end in the walkers. While either is there, one MSHR is
-kept for the sleeping hart, so the drain or the walk's read takes the first MSHR that ends.
+started before the WFI runs to its end in the walkers of jc_mmu. While such a drain waits or
+a PTE read of the walk is in jc_dc, one MSHR is kept for the sleeping hart, so the drain or
+the PTE read takes the first MSHR that ends. Between two levels of the walk, from the
+response of one PTE read to the request of the next, jc_dc holds nothing of it and keeps no
+MSHR, so the other hart can take the last free one, and the next PTE read then also takes
+the first MSHR that ends.
 When the sleeping hart wakes, its share is two again from the cycle after its wake
 condition, and each of its next allocations up to two takes the next MSHR that ends, since
 the other hart takes a freed MSHR only while two less what the woken hart holds stay free.
