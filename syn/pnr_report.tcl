@@ -23,6 +23,31 @@ foreach corner $::env(CORNERS) {
     }
 }
 
+# Name the worst setup path of each corner, over every path group
+foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner -sort_by_slack]
+    if {[llength $paths] == 0} {
+        puts $report_file "path $corner none"
+    } else {
+        set path [lindex $paths 0]
+        puts $report_file [format "path %s slack %.1f from %s to %s" $corner [get_property $path slack] \
+            [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+}
+
+# Report the reset's worst recovery slack at the asynchronous pins
+foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner -from [get_ports rst_ni] \
+        -to [all_registers -async_pins]]
+    if {[llength $paths] == 0} {
+        puts $report_file "reset $corner none"
+    } else {
+        set path [lindex $paths 0]
+        puts $report_file [format "reset %s slack %.1f to %s" $corner [get_property $path slack] \
+            [get_full_name [get_property $path endpoint]]]
+    }
+}
+
 # Count signal nets that join two or more pins and have no wire
 set block [ord::get_db_block]
 set signal_nets 0

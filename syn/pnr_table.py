@@ -8,6 +8,9 @@ from pathlib import Path
 CORNER = re.compile(
     r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
 INTERNAL = re.compile(r"^internal (\S+) setup_ws (\S+)$")
+PATH = re.compile(r"^path (\S+) slack (\S+) from (\S+) to (\S+)$")
+RESET = re.compile(r"^reset (\S+) slack (\S+) to (\S+)$")
+RESET_NONE = re.compile(r"^reset (\S+) none$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
@@ -23,7 +26,7 @@ def read_unit(build, unit):
         return None, f"no sign-off report {signoff}"
     if not route_log.is_file():
         return None, f"no routing log {route_log}"
-    figures = {"corners": {}, "internal": {}}
+    figures = {"corners": {}, "internal": {}, "paths": {}, "reset": {}}
     for line in signoff.read_text().splitlines():
         match = CORNER.match(line)
         if match:
@@ -32,6 +35,18 @@ def read_unit(build, unit):
         match = INTERNAL.match(line)
         if match:
             figures["internal"][match.group(1)] = match.group(2)
+            continue
+        match = PATH.match(line)
+        if match:
+            figures["paths"][match.group(1)] = (float(match.group(2)), match.group(3), match.group(4))
+            continue
+        match = RESET.match(line)
+        if match:
+            figures["reset"][match.group(1)] = (float(match.group(2)), match.group(3))
+            continue
+        match = RESET_NONE.match(line)
+        if match:
+            figures["reset"][match.group(1)] = None
             continue
         match = NETS.match(line)
         if match:
@@ -45,9 +60,17 @@ def read_unit(build, unit):
         return None, f"unparsed line in {signoff}: {line}"
     missing = [c for c in CORNERS if c not in figures["corners"]]
     missing += [f"internal {c}" for c in CORNERS if c not in figures["internal"]]
+    missing += [f"path {c}" for c in CORNERS if c not in figures["paths"]]
+    missing += [f"reset {c}" for c in CORNERS if c not in figures["reset"]]
     missing += [k for k in ("nets", "cells") if k not in figures]
     if missing:
         return None, f"{signoff} lacks {', '.join(missing)}"
+
+    # Check that the named path is the one behind the corner's worst slack
+    for corner in CORNERS:
+        if figures["paths"][corner][0] != figures["corners"][corner][0]:
+            return None, (f"{signoff}: worst {corner} path slack {figures['paths'][corner][0]} "
+                          f"differs from setup_ws {figures['corners'][corner][0]}")
 
     # Take the router's count after its last pass
     counts = VIOLATIONS.findall(route_log.read_text())
@@ -61,7 +84,7 @@ def read_unit(build, unit):
 
     # Read the reset-from-unknown verdict, if the simulation ran
     status = base / "xstart" / "status"
-    figures["reset"] = status.read_text().strip() == "0" if status.is_file() else None
+    figures["known"] = status.read_text().strip() == "0" if status.is_file() else None
     return figures, None
 
 
@@ -78,26 +101,45 @@ def main():
     print(f"pnr: results of {len(args.units)} units")
     print(header)
     failed = []
+    routed = {}
     for unit in args.units:
         figures, problem = read_unit(args.build, unit)
         if problem:
-            print(f"{unit:13} missing: {problem}")
+            print(f"{unit:13} no row: {problem}")
             failed.append(unit)
             continue
         row = f"{unit:13} {figures['cells']:8d} {figures['area']:10.1f} {figures['macros']:6d}"
         clean = (figures["drc"] == 0 and figures["unrouted"] == 0 and figures["equal"] is True
-                 and figures["reset"] is True)
+                 and figures["known"] is True)
         for corner in CORNERS:
             setup_ws, setup_tns, hold_ws, hold_tns = figures["corners"][corner]
             row += f" {setup_ws:9.1f} {setup_tns:10.1f} {hold_ws:8.1f} {hold_tns:8.1f}"
             clean = clean and setup_ws >= 0 and hold_ws >= 0
         verdict = {True: "yes", False: "no", None: "not run"}
-        equal, reset = verdict[figures["equal"]], verdict[figures["reset"]]
+        equal, reset = verdict[figures["equal"]], verdict[figures["known"]]
         internal = "/".join(figures["internal"][c] for c in CORNERS)
         row += f" {figures['drc']:5d} {figures['unrouted']:8d} {equal:>7} {reset:>7} {internal:>15}  {'pass' if clean else 'FAIL'}"
         print(row)
         if not clean:
             failed.append(unit)
+        routed[unit] = figures
+
+    # Name each corner's worst setup path and the reset's worst recovery slack
+    if routed:
+        print(f"{'unit':13} {'corner':6} {'worst setup path':>16}  start point, end point")
+    for unit, figures in routed.items():
+        for corner in CORNERS:
+            slack, start, end = figures["paths"][corner]
+            print(f"{unit:13} {corner:6} {slack:16.1f}  {start}, {end}")
+    if routed:
+        print(f"{'unit':13} {'corner':6} {'rst_ni recovery':>16}  end point")
+    for unit, figures in routed.items():
+        for corner in CORNERS:
+            recovery = figures["reset"][corner]
+            if recovery is None:
+                print(f"{unit:13} {corner:6} {'no path':>16}")
+            else:
+                print(f"{unit:13} {corner:6} {recovery[0]:16.1f}  {recovery[1]}")
     if failed:
         print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
         return 1
