@@ -25,8 +25,9 @@ laid out inside jc_fe.
 You can run one unit with ``make pnr-unit-UNIT`` (for example ``make pnr-unit-jc_ra``), or
 one step of it with ``make pnr-synth-UNIT``, ``make pnr-layout-UNIT``, ``make pnr-eq-UNIT``
 and ``make pnr-xstart-UNIT``. ``make pnr-table`` prints the table again from the reports under
-``build/pnr``. A unit passes when every net is routed, the router reports no DRC violation,
-the worst setup and hold slacks are zero or more at both corners, the equivalence check
+``build/pnr``, and below it the start point, end point and slack of each unit's worst setup
+path at each corner and the worst recovery slack of rst_ni. A unit passes when every net is
+routed, the router reports no DRC violation, the worst setup and hold slacks are zero or more at both corners, the equivalence check
 passes and the control outputs are known after reset. A missing report or an unparsed line fails the table. make pnr runs outside the
 per-landing CI, and ``PNR_CORES`` sets the cores of each run (4 by default).
 
@@ -500,9 +501,12 @@ misses hold at BC by 1.5 ps.
 
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
 boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
-(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). The worst paths
-at WC of jc_lsu (-1,205.2 ps), jc_dc (-783.0 ps) and jc_ra (-530.5 ps) run from the reset
-input rst_ni to registers with an asynchronous reset. A path from an
+(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). jc_lsu's worst
+path runs from fl_lq_idx_i[0] to wb_prd_o[6] at WC (-1,205.2 ps) and to wb_data_o[118] at
+BC (-819.8 ps). jc_ra's runs from flush_valid_i to ra_exit_o[0] at WC (-530.5 ps) and from
+flush_ra_exit_i to ra_exit_o[1] at BC (-474.9 ps), and the two paths differ by less than
+0.1 ps at either corner. The reset input rst_ni meets recovery in both units, by 78.2 ps in
+jc_lsu and 830.0 ps in jc_ra at WC (647.4 ps and 1,003.3 ps at BC). A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
 paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed
 unit meets the clock at both corners but two, which miss it at WC and meet it at BC:
