@@ -238,7 +238,7 @@ spare. The port groups come from the list that make synth-units writes to
 somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
 jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the RTL that `Results`_ gives for each
 unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 522 ps in jc_ra,
-748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 619 ps in jc_dc
+748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 551 ps in jc_dc
 and 1,145 ps in jc_lsu.
 
 .. list-table::
@@ -463,19 +463,19 @@ of violations after its last pass.
      - yes
      - 54.2 / 1,407.1
    * - jc_dc
-     - b04727f
-     - 295,305
-     - 54,983
+     - 768613a
+     - 295,502
+     - 55,041
      - 48
-     - -783.0 / -10,784
-     - 43.4 / 0
-     - -608.3 / -2,753
-     - 9.2 / 0
+     - -741.8 / -25,201
+     - 41.7 / 0
+     - -553.9 / -1,518
+     - 10.1 / 0
      - 0
      - 0
      - yes
      - yes
-     - 49.1 / 1,377.9
+     - 36.2 / 1,358.0
    * - jc_lsu
      - 7854983
      - 284,223
@@ -491,22 +491,29 @@ of violations after its last pass.
      - yes
      - -173.4 / 1,277.2
 
-Every row, and jc_mmu, jc_bp and jc_iq below, was laid out from the RTL of this tree: the
-RTL files and includes that each unit's layout reads are the same at its commit as in this
-tree. jc_ex, jc_fp, jc_ren, jc_biu and jc_bp were proved equal by one proof of the routed netlist
-against the RTL; jc_rob, jc_fe, jc_mmu, jc_dc, jc_lsu and jc_ra by the two proofs that the
+Every row but jc_rob's, and jc_mmu, jc_bp and jc_iq below, was laid out from the RTL of
+this tree: the RTL files and includes that each unit's layout reads are the same at its
+commit as in this tree. jc_rob's RTL has since gained the sleep_next_o output, which jc_dc's
+sleep_i now takes, and is otherwise the same as at 07b2625. jc_ex, jc_fp, jc_ren, jc_biu
+and jc_bp were proved equal by one proof of the routed netlist against the RTL; jc_rob,
+jc_fe, jc_mmu, jc_dc, jc_lsu and jc_ra by the two proofs that the
 check makes now. The hold repair margin of 10 ps was not in the configuration when
 jc_ex, jc_fp and jc_ren were laid out, so those three ran with a margin of zero, and jc_ren
 misses hold at BC by 1.5 ps.
 
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
 boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
-(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). jc_lsu's worst
+(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). jc_dc's worst
+path ends at inj_done_o at both corners, from the register u_mpipe.mp0_set[0] at WC
+(-741.8 ps) and from inj_target_i[0] at BC (-553.9 ps). No input of jc_dc reaches
+mshr_kept_o within the cycle, and sleep_i reaches only the register of the MSHR share.
+jc_lsu's worst
 path runs from fl_lq_idx_i[0] to wb_prd_o[6] at WC (-1,205.2 ps) and to wb_data_o[118] at
 BC (-819.8 ps). jc_ra's runs from flush_valid_i to ra_exit_o[0] at WC (-530.5 ps) and from
 flush_ra_exit_i to ra_exit_o[1] at BC (-474.9 ps), and the two paths differ by less than
-0.1 ps at either corner. The reset input rst_ni meets recovery in both units, by 78.2 ps in
-jc_lsu and 830.0 ps in jc_ra at WC (647.4 ps and 1,003.3 ps at BC). A path from an
+0.1 ps at either corner. The reset input rst_ni meets recovery in these three units, by
+172.1 ps in jc_dc, 78.2 ps in jc_lsu and 830.0 ps in jc_ra at WC (716.2 ps, 647.4 ps and
+1,003.3 ps at BC). A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
 paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed
 unit meets the clock at both corners but two, which miss it at WC and meet it at BC:
@@ -542,8 +549,8 @@ These units have no row:
   requirements allows a reduced size, which was not tried.
 
 The router used at most 9.9 GB (jc_iq in detailed routing), and at most 4.5 GB for every
-other unit. A layout of a routed unit took 1 to 20 minutes with 3 threads, and a whole
+other unit. A layout of a routed unit took 1 to 25 minutes with 3 threads, and a whole
 ``make pnr-unit-UNIT`` of jc_rob, jc_mmu and jc_fe took 10, 11 and 20 minutes, with at most
-3.4 GB in one process (jc_fe's router). Run three at a time, a whole ``make
-pnr-unit-UNIT`` of jc_ra, jc_dc and jc_lsu took about 2, 18 and 19 minutes, with at most
-4.3 GB in one process (jc_dc's router).
+3.4 GB in one process (jc_fe's router). Run beside one or two other runs, a whole ``make
+pnr-unit-UNIT`` of jc_ra, jc_lsu and jc_dc took about 2, 25 and 34 minutes, with at most
+4.5 GB in one process (jc_dc's router).
