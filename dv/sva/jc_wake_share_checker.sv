@@ -141,19 +141,25 @@ module jc_wake_share_checker #(
   int unsigned max_flood_asleep;
   int unsigned max_flood_awake;
 
-  // The wait of the end PC after a wake: the reads open at the wake, whose AR handshakes came up
-  // to the tracker cycle wake_upto, how many of them ended, and the end that starts the margin
-  // (the +wake_end_nth-th, or the last if fewer were open)
+  // A wait for the reads open at its start, whose AR handshakes came up to the tracker cycle
+  // upto: how many of them ended, when the first SHARE ended, and the end that starts the
+  // margin (the need-th, or the last if fewer were open). It also holds the last end of a read
+  // that an own read waited behind.
+  typedef struct packed {
+    longint unsigned at;
+    longint unsigned upto;
+    int unsigned open;
+    int unsigned need;
+    int unsigned ends;
+    logic [SHARE-1:0][63:0] end_at;
+    longint unsigned first_end;
+    bit first_seen;
+    longint unsigned behind_end;
+  } wait_t;
+
+  // The wait of the end PC after a wake, from the +wake_end_nth-th end
   bit end_pending;
-  longint unsigned wake_at;
-  longint unsigned wake_upto;
-  int unsigned wake_open;
-  int unsigned wake_need;
-  int unsigned wake_ends;
-  longint unsigned wake_end_at[SHARE];
-  longint unsigned wake_first_end;
-  bit wake_first_seen;
-  longint unsigned wake_behind_end;
+  wait_t wake_wait;
   bit first_own_pending;
   int unsigned ends_judged;
 
@@ -171,13 +177,10 @@ module jc_wake_share_checker #(
     longint unsigned commit;
   } store_t;
   store_t stores[$];
+
+  // The wait of the oldest store's read, from the first end
   bit store_started;
-  longint unsigned store_start;
-  longint unsigned store_upto;
-  int unsigned store_open;
-  longint unsigned store_first_end;
-  bit store_first_seen;
-  longint unsigned store_behind_end;
+  wait_t store_wait;
   longint unsigned last_store_read;
   bit own_read_seen[logic [LINE_W-1:0]];
   int unsigned stores_judged;
@@ -198,16 +201,35 @@ module jc_wake_share_checker #(
     jc_sva_pkg::failures++;
   endfunction
 
-  // Starts the wait of the oldest store, with the reads open now
+  // Start a wait on the data reads open now, with its margin from the nth end
+  function automatic wait_t start_wait(int unsigned nth);
+    wait_t started;
+    started = '0;
+    started.at = cycle;
+    started.upto = u_reads.cycle;
+    started.open = open_data;
+    started.need = open_data < nth ? open_data : nth;
+    started.first_seen = started.need == 0;
+    started.first_end = cycle;
+    return started;
+  endfunction
+
+  // Count a last beat of a data read open at the start of a wait
+  function automatic void count_end(inout wait_t pending, input read_t done);
+    if (done.kind != READ_DATA || done.issued > pending.upto || pending.ends >= pending.open) return;
+    if (pending.ends < SHARE) pending.end_at[pending.ends] = cycle;
+    pending.ends++;
+    if (!pending.first_seen && pending.ends == pending.need) begin
+      pending.first_seen = 1'b1;
+      pending.first_end = cycle;
+    end
+  endfunction
+
+  // Start the wait of the oldest store, with the reads open now
   function automatic void start_store();
     if (store_started || stores.size() == 0) return;
     store_started = 1'b1;
-    store_start = cycle;
-    store_upto = u_reads.cycle;
-    store_open = open_data;
-    store_first_seen = open_data == 0;
-    store_first_end = cycle;
-    store_behind_end = 0;
+    store_wait = start_wait(1);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -223,28 +245,16 @@ module jc_wake_share_checker #(
       max_flood_asleep = 0;
       max_flood_awake = 0;
       end_pending = 1'b0;
-      wake_at = 0;
-      wake_upto = 0;
-      wake_open = 0;
-      wake_need = 0;
-      wake_ends = 0;
+      wake_wait = '0;
       wake_locked = 0;
       wake_locked_at = 0;
       locked_judged = 0;
-      wake_first_end = 0;
-      wake_first_seen = 1'b0;
-      wake_behind_end = 0;
       first_own_pending = 1'b0;
       ends_judged = 0;
       own_read_waited.delete();
       stores.delete();
       store_started = 1'b0;
-      store_start = 0;
-      store_upto = 0;
-      store_open = 0;
-      store_first_end = 0;
-      store_first_seen = 1'b0;
-      store_behind_end = 0;
+      store_wait = '0;
       last_store_read = 0;
       own_read_seen.delete();
       stores_judged = 0;
@@ -263,15 +273,16 @@ module jc_wake_share_checker #(
       cov_locked_waited = 1'b0;
 
       // Deadlines that passed before this edge
-      if (end_pending && wake_first_seen && own_behind == 0 && cycle > wake_deadline()) begin
+      if (end_pending && wake_wait.first_seen && own_behind == 0 && cycle > wake_deadline()) begin
         fail($sformatf("hart %0d woke at cycle %0d with %0d reads open, end %0d of them was at %0d, and pc %h has not committed by %0d",
-                       sleeper, wake_at, wake_open, wake_need, wake_first_end, end_pc, wake_deadline()));
+                       sleeper, wake_wait.at, wake_wait.open, wake_wait.need, wake_wait.first_end, end_pc,
+                       wake_deadline()));
         end_pending = 1'b0;
       end
-      if (store_started && store_first_seen && own_behind == 0 && cycle > store_deadline()) begin
+      if (store_started && store_wait.first_seen && own_behind == 0 && cycle > store_deadline()) begin
         fail($sformatf("store of hart %0d to line %h, committed at cycle %0d and oldest from %0d with %0d reads open, has no read by %0d, the first of them having ended at %0d",
-                       sleeper, stores[0].line, stores[0].commit, store_start, store_open, store_deadline(),
-                       store_first_end));
+                       sleeper, stores[0].line, stores[0].commit, store_wait.at, store_wait.open, store_deadline(),
+                       store_wait.first_end));
         last_store_read = cycle;
         void'(stores.pop_front());
         store_started = 1'b0;
@@ -293,16 +304,9 @@ module jc_wake_share_checker #(
                    sleeper, cycle, open_flood);
           if (end_pc_set) begin
             end_pending = 1'b1;
-            wake_at = cycle;
-            wake_upto = u_reads.cycle;
-            wake_open = open_data;
-            wake_need = open_data < end_nth ? open_data : end_nth;
-            wake_ends = 0;
+            wake_wait = start_wait(end_nth);
             wake_locked = 0;
             wake_locked_at = 0;
-            wake_first_seen = wake_need == 0;
-            wake_first_end = cycle;
-            wake_behind_end = 0;
           end
           first_own_pending = 1'b1;
         end
@@ -315,15 +319,15 @@ module jc_wake_share_checker #(
           int unsigned need;
           longint unsigned base;
           step = wake_locked + 1 < end_nth ? wake_locked + 1 : end_nth;
-          need = step < wake_open ? step : wake_open;
-          if (need == 0 || wake_ends >= need) begin
-            base = need == 0 ? wake_at : wake_end_at[need-1];
-            if (wake_at > base) base = wake_at;
+          need = step < wake_wait.open ? step : wake_wait.open;
+          if (need == 0 || wake_wait.ends >= need) begin
+            base = need == 0 ? wake_wait.at : wake_wait.end_at[need-1];
+            if (wake_wait.at > base) base = wake_wait.at;
             if (wake_locked != 0 && wake_locked_at > base) base = wake_locked_at;
-            if (wake_behind_end > base) base = wake_behind_end;
+            if (wake_wait.behind_end > base) base = wake_wait.behind_end;
             locked_judged++;
             $display("jc_wake_share_checker: locked access %0d at pc %h of hart %0d commits at cycle %0d, end %0d at %0d, bound %0d",
-                     wake_locked + 1, pc, sleeper, cycle, need, need == 0 ? wake_at : wake_end_at[need-1],
+                     wake_locked + 1, pc, sleeper, cycle, need, need == 0 ? wake_wait.at : wake_wait.end_at[need-1],
                      base + margin);
             if (own_behind == 0 && cycle > base + margin)
               fail($sformatf("locked access %0d at pc %h of hart %0d committed at cycle %0d, after the bound %0d",
@@ -349,11 +353,11 @@ module jc_wake_share_checker #(
           end_pending = 1'b0;
           ends_judged++;
           $display("jc_wake_share_checker: pc %h of hart %0d commits at cycle %0d, %0d after its wake, %0d reads open at the wake%s",
-                   pc, sleeper, cycle, cycle - wake_at, wake_open,
-                   wake_first_seen ? $sformatf(", end %0d of them at %0d, bound %0d", wake_need, wake_first_end,
-                                               wake_deadline()) :
-                   $sformatf(", %0d of them ended", wake_ends));
-          if (wake_first_seen && cycle > wake_deadline())
+                   pc, sleeper, cycle, cycle - wake_wait.at, wake_wait.open,
+                   wake_wait.first_seen ? $sformatf(", end %0d of them at %0d, bound %0d", wake_wait.need,
+                                                    wake_wait.first_end, wake_deadline()) :
+                   $sformatf(", %0d of them ended", wake_wait.ends));
+          if (wake_wait.first_seen && cycle > wake_deadline())
             fail($sformatf("pc %h of hart %0d committed at cycle %0d, after the bound %0d", pc, sleeper, cycle,
                            wake_deadline()));
         end
@@ -403,17 +407,17 @@ module jc_wake_share_checker #(
           cov_sleep_read_most = asleep && open_flood >= MSHRS - SHARE;
           if (first_own_pending) begin
             first_own_pending = 1'b0;
-            cov_first_waited = end_pc_set && wake_ends != 0;
+            cov_first_waited = end_pc_set && wake_wait.ends != 0;
           end
-          if (!asleep && wakes != 0 && end_pc_set && wake_ends != 0) own_read_waited[line] = 1'b1;
+          if (!asleep && wakes != 0 && end_pc_set && wake_wait.ends != 0) own_read_waited[line] = 1'b1;
           if (store_started && line == stores[0].line) begin
             longint unsigned wait_cycles;
-            wait_cycles = cycle - store_start;
+            wait_cycles = cycle - store_wait.at;
             if (wait_cycles > longest_store_wait) longest_store_wait = wait_cycles;
             $display("jc_wake_share_checker: store of hart %0d to line %h, committed at cycle %0d, read at %0d, %0d after it became the oldest with %0d reads open%s",
-                     sleeper, line, stores[0].commit, cycle, wait_cycles, store_open,
-                     store_first_seen ? $sformatf(", the first ended at %0d", store_first_end) : "");
-            if (store_first_seen && own_behind == 0 && cycle > store_deadline())
+                     sleeper, line, stores[0].commit, cycle, wait_cycles, store_wait.open,
+                     store_wait.first_seen ? $sformatf(", the first ended at %0d", store_wait.first_end) : "");
+            if (store_wait.first_seen && own_behind == 0 && cycle > store_deadline())
               fail($sformatf("store of hart %0d to line %h read at cycle %0d, after the bound %0d", sleeper,
                              line, cycle, store_deadline()));
             stores_judged++;
@@ -432,43 +436,37 @@ module jc_wake_share_checker #(
         done = u_reads.retired_read;
         if (done.kind == READ_DATA && open_data > 0) open_data--;
         if (is_flood(done) && open_flood > 0) open_flood--;
-        if (end_pending && done.kind == READ_DATA && done.issued <= wake_upto && wake_ends < wake_open) begin
-          if (wake_ends < SHARE) wake_end_at[wake_ends] = cycle;
-          wake_ends++;
-          if (!wake_first_seen && wake_ends == wake_need) begin
-            wake_first_seen = 1'b1;
-            wake_first_end = cycle;
-          end
-        end
-        if (store_started && !store_first_seen && done.kind == READ_DATA && done.issued <= store_upto) begin
-          store_first_seen = 1'b1;
-          store_first_end = cycle;
-        end
+        if (end_pending) count_end(wake_wait, done);
+        if (store_started) count_end(store_wait, done);
         // A read that waited behind this one may be late by as much, as AXI allows
         if (u_reads.oldest_of_id(done.id, next) && behind.exists(next.issued)) begin
           behind.delete(next.issued);
           if (own_behind > 0) own_behind--;
-          wake_behind_end = cycle;
-          store_behind_end = cycle;
+          wake_wait.behind_end = cycle;
+          store_wait.behind_end = cycle;
         end
       end
     end
   end
 
-  // The latest cycle of the end PC's commit, and of the oldest store's read
-  function automatic longint unsigned wake_deadline();
+  // The margin after the latest of a wait's start, its need-th end, the last end of a read that
+  // an own read waited behind, and a later cycle that the caller gives
+  function automatic longint unsigned wait_deadline(wait_t pending, longint unsigned later);
     longint unsigned base;
-    base = wake_first_end > wake_at ? wake_first_end : wake_at;
-    if (wake_locked != 0 && wake_locked_at > base) base = wake_locked_at;
-    if (wake_behind_end > base) base = wake_behind_end;
+    base = pending.first_end > pending.at ? pending.first_end : pending.at;
+    if (later > base) base = later;
+    if (pending.behind_end > base) base = pending.behind_end;
     return base + margin;
   endfunction
 
+  // The latest cycle of the end PC's commit, also after the last locked access, and of the
+  // oldest store's read
+  function automatic longint unsigned wake_deadline();
+    return wait_deadline(wake_wait, wake_locked != 0 ? wake_locked_at : 0);
+  endfunction
+
   function automatic longint unsigned store_deadline();
-    longint unsigned base;
-    base = store_first_end > store_start ? store_first_end : store_start;
-    if (store_behind_end > base) base = store_behind_end;
-    return base + margin;
+    return wait_deadline(store_wait, 0);
   endfunction
 
   // End-of-test checks, called by the testbench
@@ -480,7 +478,7 @@ module jc_wake_share_checker #(
              wakes, ends_judged, locked_judged, stores_judged, longest_store_wait, max_flood_asleep, max_flood_awake);
     if (end_pending) begin
       $error("jc_wake_share_checker: pc %h of hart %0d never committed after its wake at cycle %0d", end_pc, sleeper,
-             wake_at);
+             wake_wait.at);
       failed++;
     end
     foreach (stores[i]) begin
