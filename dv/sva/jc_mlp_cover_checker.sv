@@ -71,19 +71,22 @@ module jc_mlp_cover_checker #(
       // Judge this cycle against the reads open before its edge
       cov_all_one_hart = 1'b0;
       if (NUM_HARTS == 2) begin
+
+        // Count the open data reads and find the oldest, once for both harts
         u_reads.open_of_kind(READ_DATA, data_reads);
+        open_data = data_reads.size();
+        oldest = cycle;
+        foreach (data_reads[i])
+        if (data_reads[i].issued < oldest) oldest = data_reads[i].issued;
+
+        // Look for a hart asleep before every open read, none of them on a line it stored to
         for (int h = 0; h < 2; h++) begin
           bit other_line;
-          open_data = 0;
-          oldest = cycle;
+          if (open_data != MSHRS || !slot_seen[h] || !last_wfi[h] || slot_now[h] || last_slot[h] >= oldest) continue;
           other_line = 1'b0;
-          foreach (data_reads[i]) begin
-            open_data++;
-            if (data_reads[i].issued < oldest) oldest = data_reads[i].issued;
-            if (stored[h].exists(longint'(line_of(data_reads[i].addr)))) other_line = 1'b1;
-          end
-          if (open_data == MSHRS && slot_seen[h] && last_wfi[h] && !slot_now[h] && last_slot[h] < oldest &&
-              !other_line) begin
+          foreach (data_reads[i])
+          if (stored[h].exists(longint'(line_of(data_reads[i].addr)))) other_line = 1'b1;
+          if (!other_line) begin
             cov_all_one_hart = 1'b1;
             if (!reported)
               $display("jc_mlp_cover_checker: cycle %0d: %0d L1D reads open, the oldest from cycle %0d, hart %0d asleep in WFI since cycle %0d",
