@@ -930,6 +930,18 @@ Weaknesses found
   judges a decision. The wrong block and both wrong entries were caught.
 * A run stopped by the testbench's cycle watchdog prints no commit-slot or grant tables,
   because the watchdog stops before the final blocks.
+* The memory cover, back-invalidate wait, drain cover, runahead stop, sleeping-hart cover
+  and wake share checkers each instantiate their own open-read tracker, so every top-level
+  run keeps the same per-ARID queues five times, or six when the wake share checker is armed.
+  One shared tracker was not built, because the cost is small. It was measured on Verilator
+  with two models of this tree, one as is and one whose trackers each repeat their queue and
+  line-count work on five more copies, run at once in pairs, three pairs per run. The summed
+  CPU time rose by 0.6% for the rand5+listwalk pair of make test-core-smt2 (208.3 s against
+  209.5 s) and by 2.1% for bi_traffic.plain.seed1 of make test-core-directed (232.4 s
+  against 237.3 s), within the spread of single pairs (up to 6.6%). Sharing would remove at
+  most a fifth of that added work, so less than 0.5% of a run. In a sampled profile of the
+  rand5+listwalk run, all queue, associative array and allocator code of the whole testbench
+  took 1.4% of the time. These were measured by hand, not by a make target.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and
   pair, make test-bi-progress-full, make ra-full and make test-smt-full. make test-full as a
   whole was not run on this RTL, and neither were its unit tests. Its top-level runs that
