@@ -34,6 +34,9 @@ export PLACE_DENSITY = 0.55
 # Repair hold with 10 ps to spare, because routing moved some fast-corner paths by 1 to 2 ps
 export HOLD_SLACK_MARGIN = 10
 
+# Reroute the nets of any router violation left after detailed routing
+export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)pnr_drc_repair.tcl
+
 # Time the reset from the clock tree on, and write the sign-off figures
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)pnr_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)pnr_report.tcl
