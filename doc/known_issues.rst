@@ -102,16 +102,16 @@ Targets not met
        equal and the control outputs known after reset, but setup fails at both corners on
        boundary paths (worst at WC: jc_ra -530.5 ps, jc_fp -701.5 ps, jc_ex -731.1 ps,
        jc_dc -741.8 ps, jc_biu -779.5 ps, jc_fe -868.0 ps, jc_ren -1,107.7 ps, jc_lsu
-       -1,205.2 ps, jc_rob -1,445.6 ps; at BC from jc_ra -474.9 ps to jc_rob -933.4 ps).
-       Paths between registers meet at both corners but in jc_lsu and jc_rob, which miss at
-       WC by 173.4 ps and by 1.1 ps (hart 0's mcycle counter). Hold is met at both corners
-       but in jc_ren, which misses it at BC by 1.5 ps (laid out without the hold repair
-       margin). jc_mmu ends routing with 26 violations and jc_bp with 1,714, at the pins of
-       their fakeregfile_128x64 macros, so neither has timing figures. Both are proved equal
-       and known after reset. jc_iq did not route: 2,293,901 violations after the first
-       detailed routing pass, with 351,718 gcell edges over capacity, and the run was
-       stopped for time. Every unit but jc_rob was laid out from RTL the same as this
-       tree's, and jc_rob from RTL without its sleep_next_o output. The physical design
+       -1,205.2 ps, jc_rob -1,351.0 ps; at BC from jc_ra -474.9 ps to jc_rob -888.8 ps).
+       Paths between registers meet at both corners but in jc_lsu, which misses at WC by
+       173.4 ps. Hold is met at both corners but in jc_ren, which misses it at BC by 1.5 ps
+       (laid out without the hold repair margin). After three passes that reroute the nets
+       of the remaining violations, jc_mmu ends routing with 25 violations and jc_bp with
+       1,244, at the pins of their fakeregfile_128x64 macros, so neither has timing figures.
+       Both are proved equal and known after reset. jc_iq did not route: 2,293,901
+       violations after the first detailed routing pass, with 351,718 gcell edges over
+       capacity, and the run was stopped for time. Every unit was laid out from RTL the same
+       as this tree's (jc_dc but for one comment, with the same netlist). The physical design
        document (Results) gives each unit's figures and the commit it was laid out from.
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC

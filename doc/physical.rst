@@ -238,7 +238,7 @@ spare. The port groups come from the list that make synth-units writes to
 somewhat below the estimate. The table was measured before the repairs of jc_dc, jc_lsu,
 jc_fe, jc_ra, jc_mmu and jc_biu were merged. On the RTL that `Results`_ gives for each
 unit, the synthesis step of the layout (make pnr-synth-UNIT) misses by 522 ps in jc_ra,
-748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,263 ps in jc_rob, 551 ps in jc_dc
+748 ps in jc_biu, 1,296 ps in jc_mmu, 701 ps in jc_fe, 1,214 ps in jc_rob, 551 ps in jc_dc
 and 1,145 ps in jc_lsu.
 
 .. list-table::
@@ -337,6 +337,15 @@ of M4 forbids, so every pin is reached by M4 from outside the macro. The macros 
 jc_fe, fakeram7 macros with a pin every 0.5 um or more, stay where the macro placer puts
 them.
 
+A hook after detailed routing (``syn/pnr_drc_repair.tcl``) reads the router's final
+violation report, rips up the signal nets that it names and routes them again, at most three
+times. A route that ends with no violation leaves the report empty, and the hook then does
+nothing, so it changes no layout that the router closed by itself. jc_rob's route ended with
+one net shorted to VSS at a pin of a fakeregfile_128x64 macro, and one reroute pass cleared
+it. jc_rob, jc_mmu and jc_bp were laid out with the hook. jc_fe, laid out again with it
+from this tree, gave exactly the figures of its row, and the other units were laid out
+before the hook was added, each with a route that ended with no violation.
+
 Results
 =======
 
@@ -393,19 +402,19 @@ of violations after its last pass.
      - yes
      - 309.8 / 1,541.8
    * - jc_rob
-     - 07b2625
-     - 89,869
-     - 13,170
+     - 768613a
+     - 87,945
+     - 13,031
      - 23
-     - -1,445.6 / -637,394
-     - 15.4 / 0
-     - -933.4 / -502,198
-     - 8.1 / 0
+     - -1,351.0 / -635,106
+     - 17.8 / 0
+     - -888.8 / -505,914
+     - 10.8 / 0
      - 0
      - 0
      - yes
      - yes
-     - -1.1 / 1,408.1
+     - 281.3 / 1,510.4
    * - jc_ren
      - 57f5fc0
      - 183,956
@@ -491,10 +500,11 @@ of violations after its last pass.
      - yes
      - -173.4 / 1,277.2
 
-Every row but jc_rob's, and jc_mmu, jc_bp and jc_iq below, was laid out from the RTL of
-this tree: the RTL files and includes that each unit's layout reads are the same at its
-commit as in this tree. jc_rob's RTL has since gained the sleep_next_o output, which jc_dc's
-sleep_i now takes, and is otherwise the same as at 07b2625. jc_ex, jc_fp, jc_ren, jc_biu
+Every row, and jc_mmu, jc_bp and jc_iq below, was laid out from the RTL of this tree: the
+RTL files and includes that each unit's layout reads are the same at its commit as in this
+tree, except one comment in jc_dc_mshr, which has changed since 768613a. make pnr-synth-jc_dc
+on this tree gives a netlist identical byte for byte to the one that jc_dc's row was laid
+out from. jc_ex, jc_fp, jc_ren, jc_biu
 and jc_bp were proved equal by one proof of the routed netlist against the RTL; jc_rob,
 jc_fe, jc_mmu, jc_dc, jc_lsu and jc_ra by the two proofs that the
 check makes now. The hold repair margin of 10 ps was not in the configuration when
@@ -502,8 +512,9 @@ jc_ex, jc_fp and jc_ren were laid out, so those three ran with a margin of zero,
 misses hold at BC by 1.5 ps.
 
 No unit passes. Every routed unit has setup paths below zero at both corners, and they are
-boundary paths. jc_rob's worst path at WC runs from ra_mode_i to pmp_wr_data_o
-(-1,445.6 ps), and jc_fe's from bi_inv_line_i to inj_done_o (-868.0 ps). jc_dc's worst
+boundary paths. jc_rob's worst path runs from ra_mode_i[1] to pmp_wr_data_o at both
+corners (-1,351.0 ps at WC, -888.8 ps at BC), and jc_fe's from bi_inv_line_i to inj_done_o
+(-868.0 ps at WC, -663.9 ps at BC). jc_dc's worst
 path ends at inj_done_o at both corners, from the register u_mpipe.mp0_set[0] at WC
 (-741.8 ps) and from inj_target_i[0] at BC (-553.9 ps). No input of jc_dc reaches
 mshr_kept_o within the cycle, and sleep_i reaches only the register of the MSHR share.
@@ -511,15 +522,13 @@ jc_lsu's worst
 path runs from fl_lq_idx_i[0] to wb_prd_o[6] at WC (-1,205.2 ps) and to wb_data_o[118] at
 BC (-819.8 ps). jc_ra's runs from flush_valid_i to ra_exit_o[0] at WC (-530.5 ps) and from
 flush_ra_exit_i to ra_exit_o[1] at BC (-474.9 ps), and the two paths differ by less than
-0.1 ps at either corner. The reset input rst_ni meets recovery in these three units, by
-172.1 ps in jc_dc, 78.2 ps in jc_lsu and 830.0 ps in jc_ra at WC (716.2 ps, 647.4 ps and
-1,003.3 ps at BC). A path from an
+0.1 ps at either corner. The reset input rst_ni meets recovery in these five units, by
+356.6 ps in jc_rob, 452.0 ps in jc_fe, 172.1 ps in jc_dc, 78.2 ps in jc_lsu and 830.0 ps in
+jc_ra at WC (782.4 ps, 832.3 ps, 716.2 ps, 647.4 ps and 1,003.3 ps at BC). A path from an
 input straight to an output starts 420 ps below zero under these budgets, and the worst
 paths are of the kinds that `Budgets at synthesis`_ lists. Between registers every routed
-unit meets the clock at both corners but two, which miss it at WC and meet it at BC:
-
-* jc_lsu misses it by 173.4 ps.
-* jc_rob misses it by 1.1 ps, from bit 1 to bit 63 of hart 0's mcycle counter.
+unit meets the clock at both corners but jc_lsu, which misses it by 173.4 ps at WC and meets
+it at BC.
 
 Every routed unit has every net routed and no router violation, and meets hold at both
 corners but jc_ren (-1.5 ps at BC). Every routed netlist is proved equal to its RTL, and
@@ -527,15 +536,18 @@ every one leaves reset with its control outputs known.
 
 These units have no row:
 
-* jc_mmu (laid out from 07b2625, 80,870 cells after synthesis, 16 fakeregfile_128x64
-  macros) ends routing with 26 violations (13 after its best pass), all within 0.11 um of
-  the pin edges of its macros: 14 M4 spacing and end-of-line violations, 7 cut spacing
-  violations on V4 to V6 and 5 shorts (4 on M4, 1 on M6). The flow's extraction refuses a
+* jc_mmu (laid out from 768613a, the RTL of this tree, 80,870 cells after synthesis, 16
+  fakeregfile_128x64 macros) ends routing with 25 violations after three reroute passes, all
+  on M4 and M5 at the pins of its macros: 9 M4 spacing, 7 M4 end-of-line spacing and 3 M4
+  end-of-line keep-out violations and 6 shorts (5 on M4, 1 on M5). Without the reroute it
+  had ended with 26 (from 07b2625, the same RTL). The flow's extraction refuses a
   layout with shorts, so it has no timing figures. Its routed netlist is proved equal to its
   RTL, and its control outputs are known after reset.
-* jc_bp, laid out from 8be0cc6 (the RTL of this tree), ends routing with 1,714 violations at
-  the pins of its 34 fakeregfile_128x64 macros, mostly V4 cut spacing and M4 end-of-line
-  spacing within 0.25 um of the pin edges. The router reports that the violations sit at
+* jc_bp, laid out from 768613a (the RTL of this tree), ends routing with 1,244 violations
+  after three reroute passes at the pins of its 34 fakeregfile_128x64 macros (1,714 without
+  the reroute, from 8be0cc6). The kinds that the router counts most are 424 end-of-line
+  spacing and keep-out violations, 187 spacing violations and 170 shorts on M4, 241 cut
+  spacing violations on V4 to V6 and 70 end-of-line keep-out violations on M5. Before the reroute the router reported that the violations sit at
   pins, obstructions or supply wires and do not move. It has no timing figures for the same
   reason. Its routed netlist is proved equal to its RTL, and its control outputs are known
   after reset.

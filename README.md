@@ -88,7 +88,7 @@ it stands.
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
-| layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,445.6 ps), and jc_lsu (-173.4 ps) and jc_rob (-1.1 ps, its mcycle counter) also between registers at WC. jc_mmu (26 violations) and jc_bp (1,714) fail routing at their register-file macros, jc_iq did not route. Every unit but jc_rob was laid out from RTL the same as this tree's, and jc_rob from RTL without its sleep_next_o output: jc_dc 768613a; jc_lsu, jc_ra 7854983; jc_fe, jc_rob, jc_mmu 07b2625; jc_ex, jc_fp, jc_bp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
+| layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,351.0 ps), and jc_lsu also between registers at WC (-173.4 ps). jc_mmu (25 violations) and jc_bp (1,244) fail routing at their register-file macros after three reroute passes, jc_iq did not route. Every unit was laid out from RTL the same as this tree's (for jc_dc, the same but for one comment, with a netlist identical byte for byte): jc_dc, jc_rob, jc_mmu, jc_bp 768613a; jc_lsu, jc_ra 7854983; jc_fe 07b2625; jc_ex, jc_fp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
 | bash .ci/run on this 8-core machine, clean clone, empty HOME and compiler cache | 19 minutes 28 seconds and 145.2 CPU-minutes on the otherwise idle machine; 71 minutes 55 seconds pinned to two of its cores (limit 120 minutes) | `bash .ci/run` (`make ci`, then `make coverage`) |
 | disk that bash .ci/run uses at its peak, on a clean clone | 2,562 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,200 MB free | `bash .ci/run` |
