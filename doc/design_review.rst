@@ -793,7 +793,10 @@ test-mem those of the memory rows.
      - Medium
      - Fixed in jc_rob and jc_dc. jc_rob gives sleep_next_o, the next state of its sleep flop,
        and jc_dc registers it, so the flop equals sleep_o and the share follows the sleep and
-       the wake in the same cycles as before.
+       the wake in the same cycles as before. Without any lag the rule still fails at the bus
+       when the woken hart takes an interrupt, because reads that the other hart was given
+       while the hart slept reach the bus up to two cycles after the trap slot
+       (wake_edge_ld_irq and wake_edge_st_irq, listed in the known issues).
      - make test-drain-share: the 4 st1 and 23 smt2 runs pass, and every run log, with the
        end cycle and the cycle counts of each hart, is the same as before the change. make
        test-jc_dc and make test-jc_rob pass.

@@ -111,7 +111,12 @@ Targets not met
        Both are proved equal and known after reset. jc_iq did not route: 2,293,901
        violations after the first detailed routing pass, with 351,718 gcell edges over
        capacity, and the run was stopped for time. Every unit was laid out from RTL the same
-       as this tree's (jc_dc but for one comment, with the same netlist). The physical design
+       as this tree's (jc_dc but for one comment, with the same netlist). jc_dc routes worse
+       than it did before its MSHR share for a hart in WFI was built (-630.7 ps at WC,
+       -521.5 ps at BC and +115.8 ps between registers at WC then, against -741.8 ps,
+       -553.9 ps and +36.2 ps now). The paths that set these figures, into inj_done_o and a
+       bank's read, correct and write path, are not changed by the share logic, and none of
+       them has been mended. The physical design
        document (Results) gives each unit's figures and the commit it was laid out from.
      - make pnr-unit-UNIT
    * - In smt2, compute beside hashprobe keeps at least 75% of its single-hart IPC
