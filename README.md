@@ -73,7 +73,7 @@ it stands.
 | back-invalidates that meet a filled line or a waiting access: load order over 1,500 versions of a line, and a store, AMO, LR/SC loop, fetch and walk whose line is taken back after each read, within 2 reads | st1 8 of 8 and smt2 7 of 7 pass | `make test-bi-progress` |
 | a store, an ordering instruction (FENCE w,o, FENCE iorw,iorw, FENCE.TSO, amoswap.d.rl, sc.d.rl) and an I/O mark: the store's line held by the core or the store in memory at the mark; and on smt2, one hart's fence latencies and interrupts while the other hart's stores wait 1,500 cycles for their lines | st1 10 of 10 and smt2 10 of 10 pass; isolation 8 of 8 pass, three of them with every MSHR but the other hart's share holding hart 0's store misses | `make test-fence-order` |
 | one hart's FENCE, FENCE.I, SFENCE.VMA or satp write while the other hart's store waits 1,500 cycles for its line, in a FENCE or a load, and a FENCE.I after the other hart's code store whose line install waits | smt2 6 of 6 pass, each fence in fewer than 100 cycles | `make test-fence-hold` |
-| one hart's store, AMO or LR/SC on a line taken back after each read while the other hart's 64 store misses hold the MSHRs (both ways), both harts' 64 store misses each to their own or the same lines, runahead filters, prefetch cap and fetch stop beside the other hart's store misses, st1 store misses with fences and LR/SC, one hart's 40 misses while the other sleeps in WFI (16 in flight, on smt2 and st1), and a hart's store, fence, load, AMO, LR/SC or two AMOs after it wakes, or its stores while it sleeps, beside the other hart's 16 misses, and sleeps of a few cycles with MEIP pending from 3 cycles before to 16 cycles after the WFI beside the other hart's 14 to 16 misses | st1 4 of 4 and smt2 28 of 30 pass (wake_edge_ld_irq and wake_edge_st_irq fail, see the known issues: the other hart's 15th read reaches the bus up to 2 cycles after the woken hart's trap slot), each access within 1 read of its line (bound 2), 16 line reads in flight beside a sleeping hart, each woken or sleeping hart's access within 100 cycles of the first end of the other hart's reads (the second end for the second of two AMOs), each short-slept hart's first access within 100 cycles of the (2 - k)-th end, and each resume within 100 cycles of MEIP pending | `make test-drain-share` |
+| one hart's store, AMO or LR/SC on a line taken back after each read while the other hart's 64 store misses hold the MSHRs (both ways), both harts' 64 store misses each to their own or the same lines, runahead filters, prefetch cap and fetch stop beside the other hart's store misses, st1 store misses with fences and LR/SC, one hart's 40 misses while the other sleeps in WFI (16 in flight, on smt2 and st1), and a hart's store, fence, load, AMO, LR/SC or two AMOs after it wakes, or its stores while it sleeps, beside the other hart's 16 misses, sleeps of a few cycles with MEIP pending from 3 cycles before to 16 cycles after the WFI beside the other hart's 14 to 16 misses, and page walks that run on while their hart sleeps | st1 4 of 4 and smt2 30 of 32 pass (wake_edge_ld_irq and wake_edge_st_irq fail, see the known issues: the other hart's 15th read reaches the bus up to 2 cycles after the woken hart's trap slot), each access within 1 read of its line (bound 2), 16 line reads in flight beside a sleeping hart, each woken or sleeping hart's access within 100 cycles of the first end of the other hart's reads (the second end for the second of two AMOs), each short-slept hart's first access within 100 cycles of the (2 - k)-th end, each resume within 100 cycles of MEIP pending, and each PTE read of a sleeping hart within 100 cycles of the first end of a read open when jc_dc took it | `make test-drain-share` |
 | bus errors on blocking and younger loads in runahead and near an exit, translated store bursts that starve parked walk waiters, walks that read a poisoned PTE, the physical line that POISON_TRAP names, also after two poisoned walks of one hart or while the other hart's poisoned walk awaits its trap, reset between clock edges with an APB read open | st1 20 of 20 and smt2 21 of 21 pass | `make test-faults` |
 | bus errors on younger and blocking loads in runahead, on loads behind a fence and on LR, SC and AMO fills, and POISON_TRAP of poisoned loads under Sv39 | st1 19 of 19 and smt2 13 of 13 pass | `make test-bus-errs` |
 | memory-system review rows, bus errors on walks, I/O loads and stores, write-backs and store fills, Svade, superpages, ASIDs, SFENCE.VMA forms, two walks at once, four back-invalidates at once, DTLB thrash | 21 of 21 and 1 of 1 pass | `make test-mem`, `make test-mem-smt2` |
@@ -83,7 +83,7 @@ it stands.
 | runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
 | smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 161,119 cycles in the same run | `make smt-share` |
-| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 366 top-level runs of `make test`; 139 of the 146 planned cover points hit (measured before the three locked-access wake runs and their cover point cp_wake_locked_waited, and the seven short-sleep runs and their cover points cp_wake_edge_short, cp_wake_edge_pending and cp_wake_edge_grab, were added; make test-drain-share hits each of these points), the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
+| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 366 top-level runs of `make test`; 139 of the 146 planned cover points hit (measured before the three locked-access wake runs and their cover point cp_wake_locked_waited, the seven short-sleep runs and their cover points cp_wake_edge_short, cp_wake_edge_pending and cp_wake_edge_grab, and the two sleeping-hart walk runs and cp_sleep_walk_waited were added; make test-drain-share hits each of these points), the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
