@@ -354,10 +354,19 @@ sampled every 5 s, at its end, and it refuses to start with less than 3,200 MB f
      - Every target passed, 355 runs merged, in 41 minutes 27 seconds; the coverage step
        failed on cp_drain_other_full, which the MSHR share of that tree made unreachable,
        and passed when run again on the same data with the point listed
-   * - With SLIM=1 and make ci, the tree of this landing (build folder, sampled every 5 s)
+   * - With SLIM=1 and make ci, the tree with the three locked-access wake runs' parent
+       (build folder, sampled every 5 s)
      - 2,562 MB, 4.5 minutes in; 1,404 MB at the end
      - Passed, every target and 366 runs merged by make coverage, in 19 minutes 28 seconds
        on the otherwise idle machine
+   * - The same, the tree of this landing, on a later day
+     - 2,635 MB, 8.5 minutes in; 1,387 MB at the end
+     - Passed, every target and 376 runs merged, in 31 minutes 31 seconds on the otherwise
+       idle machine
+   * - The same, the tree before this landing, run right after it on the same day
+     - 2,707 MB, 9.6 minutes in; 1,396 MB at the end
+     - Passed, every target and 369 runs merged, in 37 minutes 49 seconds on the otherwise
+       idle machine
 
 The first two runs shared the machine with other jobs (a load average of 21 over 15 minutes
 near the end of the second), so their wall times are not those of an idle machine, where bash .ci/run
@@ -409,6 +418,25 @@ where half of it is a lower bound. The tree of this landing was also run pinned 
      - 142.9
      - two cores
      - Every target passed, with the same coverage figures
+   * - The whole of bash .ci/run, the tree of this landing, on a later day
+     - 31 minutes 31 seconds
+     - 241.8
+     - the machine otherwise idle
+     - Every target passed; 376 runs merged, lines 98.1%, branches 95.7%, 144 of 151
+       planned cover points hit
+   * - The whole of bash .ci/run, the tree before this landing (86db79c), right after it
+     - 37 minutes 49 seconds
+     - 285.6
+     - the machine otherwise idle
+     - Every target passed; 369 runs merged
+
+The last two rows ran on the same day on the same machine, one after the other. The tree
+before this landing took 285.6 CPU-minutes there, against 145.2 for its parent on the
+earlier day, so the machine gave about half the speed on that day, and the CPU time of a
+run is not comparable between days. The 2-core time of this landing was not measured. At
+the earlier day's speed, 241.8 CPU-minutes would be about 125, within the 2-core run's
+142.9, but on a machine as slow as on the later day a 2-core run would take about two
+hours, the limit of CI.
 
 In the first row make started test-core-directed, the longest top-level target, 23 minutes
 after its model was built, because it went through the mutants, the proofs, lint,

@@ -83,15 +83,15 @@ it stands.
 | runahead gain (target 25%): hash-probe, list-walk | 53.5% and 53.5% fewer cycles (met) | `make ra-sweep` |
 | runahead cost (target under 2%): intkernel, compute | 0.0% and 0.0% (met) | `make ra-sweep` |
 | smt2, compute beside hash-probe, share of its st1 IPC (target 75%), every APB register at reset | 62.6%, not met (compute IPC 1.088 beside hash-probe against 1.738 alone); hash-probe took 161,119 cycles in the same run | `make smt-share` |
-| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 366 top-level runs of `make test`; 139 of the 146 planned cover points hit (measured before the three locked-access wake runs and their cover point cp_wake_locked_waited, the seven short-sleep runs and their cover points cp_wake_edge_short, cp_wake_edge_pending and cp_wake_edge_grab, and the two sleeping-hart walk runs and cp_sleep_walk_waited were added; make test-drain-share hits each of these points), the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
+| line and branch coverage of the top-level runs (target 90%) | 98.1% of lines and 95.7% of branches (met), from the 376 top-level runs of `make test`; 144 of the 151 planned cover points hit, the rest listed with their reasons | the coverage step of `bash .ci/run` (`make coverage` on the data of `make test`) |
 | reference model against Spike, and its FP arithmetic against softfloatpy | 60 integer and 29 FP programs, 0 differences; 972,520 FP vectors, 0 differences | `make test-refmodel`, `make test-fp-vectors` |
 | proofs | jc_ren free lists and checkpoint, jc_dc MSHRs, jc_biu read IDs, jc_rob commit choice and jc_lsu store drain (4 of 24 entries) by induction; jc_biu write-back and read order bounded at 14 steps | `make formal` |
 | unit synthesis at the slow corner, 2,780 ps, with port budgets of 1,150 ps each side and 420 ps for the route between units | 12 of 13 units miss, from jc_iq by 330 ps to jc_mmu by 1,289 ps; jc_fe_decode meets it by 7 ps. The failing paths cross unit boundaries, most from an input straight to an output. Measured on earlier RTL of jc_dc, jc_lsu, jc_fe, jc_ra, jc_mmu, jc_biu and jc_rob | `make synth-units` |
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,351.0 ps), and jc_lsu also between registers at WC (-173.4 ps). jc_mmu (25 violations) and jc_bp (1,244) fail routing at their register-file macros after three reroute passes, jc_iq did not route. Every unit was laid out from RTL the same as this tree's (for jc_dc, the same but for one comment, with a netlist identical byte for byte): jc_dc, jc_rob, jc_mmu, jc_bp 768613a; jc_lsu, jc_ra 7854983; jc_fe 07b2625; jc_ex, jc_fp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
-| bash .ci/run on this 8-core machine, clean clone, empty HOME and compiler cache | 19 minutes 28 seconds and 145.2 CPU-minutes on the otherwise idle machine; 71 minutes 55 seconds pinned to two of its cores (limit 120 minutes) | `bash .ci/run` (`make ci`, then `make coverage`) |
-| disk that bash .ci/run uses at its peak, on a clean clone | 2,562 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,200 MB free | `bash .ci/run` |
+| bash .ci/run on this 8-core machine, clean clone, empty HOME and compiler cache | 31 minutes 31 seconds and 241.8 CPU-minutes on the otherwise idle machine, where the tree before this landing took 37 minutes 49 seconds and 285.6 CPU-minutes right after it (on an earlier day that tree's parent took 19 minutes 28 seconds and 145.2 CPU-minutes, and 71 minutes 55 seconds pinned to two of its cores; see the known issues, CI time) (limit 120 minutes) | `bash .ci/run` (`make ci`, then `make coverage`) |
+| disk that bash .ci/run uses at its peak, on a clean clone | 2,635 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,200 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
 each probe address from a random-number step, with a multiply and a shift-xor per probe as
