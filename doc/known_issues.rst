@@ -354,8 +354,7 @@ sampled every 5 s, at its end, and it refuses to start with less than 3,200 MB f
      - Every target passed, 355 runs merged, in 41 minutes 27 seconds; the coverage step
        failed on cp_drain_other_full, which the MSHR share of that tree made unreachable,
        and passed when run again on the same data with the point listed
-   * - With SLIM=1 and make ci, the tree with the three locked-access wake runs' parent
-       (build folder, sampled every 5 s)
+   * - With SLIM=1 and make ci, 67fa8fb (build folder, sampled every 5 s)
      - 2,562 MB, 4.5 minutes in; 1,404 MB at the end
      - Passed, every target and 366 runs merged by make coverage, in 19 minutes 28 seconds
        on the otherwise idle machine
@@ -431,8 +430,8 @@ where half of it is a lower bound. The tree of this landing was also run pinned 
      - Every target passed; 369 runs merged
 
 The last two rows ran on the same day on the same machine, one after the other. The tree
-before this landing took 285.6 CPU-minutes there, against 145.2 for its parent on the
-earlier day, so the machine gave about half the speed on that day, and the CPU time of a
+before this landing took 285.6 CPU-minutes there, against 145.2 for 67fa8fb, an earlier
+commit of it, on the earlier day, so the machine gave about half the speed on that day, and the CPU time of a
 run is not comparable between days. The 2-core time of this landing was not measured. At
 the earlier day's speed, 241.8 CPU-minutes would be about 125, within the 2-core run's
 142.9, but on a machine as slow as on the later day a 2-core run would take about two

@@ -90,7 +90,7 @@ it stands.
 | whole core at the slow corner (smt2), same script and settings as the units | misses 2,780 ps by 306 ps by the layout estimate, inside jc_fp's divider, 1,332,472 cells, with the earlier port budgets and on earlier RTL; not run again | `make synth-core` |
 | layout unit by unit at WC and BC, with the 420 ps wire share | No unit passes. 9 of 12 units routed with every net routed and no router violation, all 9 proved equal to their RTL and with their control outputs known after reset; all 9 miss setup on port paths (WC, from jc_ra -530.5 ps to jc_rob -1,351.0 ps), and jc_lsu also between registers at WC (-173.4 ps). jc_mmu (25 violations) and jc_bp (1,244) fail routing at their register-file macros after three reroute passes, jc_iq did not route. Every unit was laid out from RTL the same as this tree's (for jc_dc, the same but for one comment, with a netlist identical byte for byte): jc_dc, jc_rob, jc_mmu, jc_bp 768613a; jc_lsu, jc_ra 7854983; jc_fe 07b2625; jc_ex, jc_fp, jc_iq 8be0cc6; jc_ren 57f5fc0; jc_biu 36b65b4 | `make pnr-unit-UNIT` (table in `doc/physical.rst`) |
 | mutants | 30 rows: 25 killed, 3 proved equivalent by eqy (M01, M12, and M19 at one and two harts), 2 waived with their reasons (M24, M28) | `make mutants` |
-| bash .ci/run on this 8-core machine, clean clone, empty HOME and compiler cache | 31 minutes 31 seconds and 241.8 CPU-minutes on the otherwise idle machine, where the tree before this landing took 37 minutes 49 seconds and 285.6 CPU-minutes right after it (on an earlier day that tree's parent took 19 minutes 28 seconds and 145.2 CPU-minutes, and 71 minutes 55 seconds pinned to two of its cores; see the known issues, CI time) (limit 120 minutes) | `bash .ci/run` (`make ci`, then `make coverage`) |
+| bash .ci/run on this 8-core machine, clean clone, empty HOME and compiler cache | 31 minutes 31 seconds and 241.8 CPU-minutes on the otherwise idle machine, where the tree before this landing took 37 minutes 49 seconds and 285.6 CPU-minutes right after it (on an earlier day its earlier commit 67fa8fb took 19 minutes 28 seconds and 145.2 CPU-minutes, and 71 minutes 55 seconds pinned to two of its cores; see the known issues, CI time) (limit 120 minutes) | `bash .ci/run` (`make ci`, then `make coverage`) |
 | disk that bash .ci/run uses at its peak, on a clean clone | 2,635 MB in its build folder (11,742 MB before it ran with SLIM=1); it refuses to start with less than 3,200 MB free | `bash .ci/run` |
 
 The kernels: hash-probe makes 3,000 probes into a table of 16,384 slots of 64 bytes (1 MiB),
