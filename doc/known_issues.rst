@@ -989,9 +989,11 @@ Weaknesses found
   against 237.3 s), within the spread of single pairs (up to 6.6%). Sharing would remove at
   most a fifth of that added work, so less than 0.5% of a run. In a sampled profile of the
   rand5+listwalk run, all queue, associative array and allocator code of the whole testbench
-  took 1.4% of the time. These were measured by hand, not by a make target. The wake edge
-  and sleep walk checkers keep open-read lists of their own, which this measure did not
-  include.
+  took 1.4% of the time. These were measured by hand, not by a make target. The sleep walk
+  checker uses the tracker too. The wake edge checker keeps an open-read list of its own by
+  ARID, with fields per read that the tracker lacks (open at the wake, of the flood or own
+  region, behind an older read), although it could read the tracker's queues and keep only
+  those fields beside them. Its list works only in the seven runs that arm it.
 * make test runs the first seeds of the top-level lists. make test-full runs every seed and
   pair, make test-bi-progress-full, make ra-full and make test-smt-full. make test-full as a
   whole was not run on this RTL, and neither were its unit tests. Its top-level runs that
